@@ -1,0 +1,369 @@
+// Shared configuration, time, event, record and bus types
+package elt_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned NumPorts;
+    bit          HasServo;
+    bit          HasOneStep;
+    bit          HasRx;
+    int unsigned TxFifoDepth;
+    int unsigned RxFifoDepth;
+    int unsigned TsFifoDepth;
+    int unsigned FrameIdWidth;
+    int unsigned AxiAddrWidth;
+    int unsigned AxiDataWidth;
+    int unsigned AxiIdWidth;
+  } elt_cfg_t;
+
+  localparam elt_cfg_t DefaultCfg = '{
+    NumPorts:     4,
+    HasServo:     1'b1,
+    HasOneStep:   1'b1,
+    HasRx:        1'b1,
+    TxFifoDepth:  16,
+    RxFifoDepth:  4,
+    TsFifoDepth:  8,
+    FrameIdWidth: 32,
+    AxiAddrWidth: 64,
+    AxiDataWidth: 128,
+    AxiIdWidth:   4
+  };
+
+  localparam elt_cfg_t MinimalCfg = '{
+    NumPorts:     4,
+    HasServo:     1'b0,
+    HasOneStep:   1'b0,
+    HasRx:        1'b0,
+    TxFifoDepth:  16,
+    RxFifoDepth:  4,
+    TsFifoDepth:  8,
+    FrameIdWidth: 32,
+    AxiAddrWidth: 64,
+    AxiDataWidth: 128,
+    AxiIdWidth:   4
+  };
+
+  // Build selected at compile time
+`ifdef ELT_MINIMAL
+  localparam elt_cfg_t BuildCfg = MinimalCfg;
+`else
+  localparam elt_cfg_t BuildCfg = DefaultCfg;
+`endif
+
+  // Fixed widths
+  localparam int unsigned MaxPorts = 4;
+  localparam int unsigned SecWidth = 48;
+  localparam int unsigned NsWidth = 30;
+  localparam int unsigned FracWidth = 32;
+  localparam int unsigned AddendWidth = 40;
+  localparam int unsigned AddendIntWidth = 8;
+  localparam int unsigned EpochWidth = 4;
+  localparam int unsigned LowSecWidth = 10;
+  localparam int unsigned HighSecWidth = SecWidth - LowSecWidth;
+  localparam int unsigned PortFracWidth = 24;
+  localparam int unsigned SubNsWidth = 4;
+  localparam int unsigned LatencyWidth = 15;
+  localparam int unsigned FreqWidth = 32;
+  localparam int unsigned FrameIdWidth = 32;
+  localparam int unsigned PayloadWidth = 32;
+  localparam int unsigned DeltaWidth = 24;
+  localparam int unsigned TrimWidth = 24;
+  localparam int unsigned RateWidth = 32;
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned AxiAddrWidth = 64;
+  localparam int unsigned AxiDataWidth = 128;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxisDataWidth = 64;
+  localparam int unsigned AxisKeepWidth = AxisDataWidth / 8;
+
+  localparam logic [NsWidth-1:0] NsPerSec = 30'd1_000_000_000;
+
+  // Nominal addends: 360 MHz core (2.777... ns) and 390.625 MHz port (2.56 ns)
+  localparam logic [AddendWidth-1:0] CoreAddendNominal = 40'h02_C71C71C7;
+  localparam logic [PortFracWidth+AddendIntWidth-1:0] PortAddendNominal = 32'h02_8F5C29;
+
+  // Step lead: a scheduled step applies 2 us after it is requested
+  localparam logic [NsWidth-1:0] StepLeadNs = 30'd2000;
+
+  // Port time transfer
+  localparam int unsigned MarkerPeriod = 256;
+
+  // Time types
+  typedef struct packed {
+    logic [SecWidth-1:0]  sec;
+    logic [NsWidth-1:0]   ns;
+    logic [FracWidth-1:0] frac;
+  } elt_time_t;
+
+  // Signed step: seconds in two's complement, nanoseconds 0 to 999,999,999
+  typedef struct packed {
+    logic [SecWidth-1:0] sec;
+    logic [NsWidth-1:0]  ns;
+  } elt_step_t;
+
+  // Port-local time
+  typedef struct packed {
+    logic [HighSecWidth-1:0]  high_sec;
+    logic [LowSecWidth-1:0]   sec;
+    logic [NsWidth-1:0]       ns;
+    logic [PortFracWidth-1:0] frac;
+  } elt_port_time_t;
+
+  // 40-bit capture with epoch and sub-nanosecond
+  typedef struct packed {
+    logic [EpochWidth-1:0]  epoch;
+    logic [LowSecWidth-1:0] sec;
+    logic [NsWidth-1:0]     ns;
+    logic [SubNsWidth-1:0]  subns;
+  } elt_capture_t;
+
+  // Full stamp after extension
+  typedef struct packed {
+    logic [EpochWidth-1:0] epoch;
+    logic [SecWidth-1:0]   sec;
+    logic [NsWidth-1:0]    ns;
+    logic [SubNsWidth-1:0] subns;
+  } elt_stamp_t;
+
+  // Step broadcast from the PHC to the port time units
+  typedef struct packed {
+    logic [LowSecWidth-1:0]  apply_sec;
+    logic [NsWidth-1:0]      apply_ns;
+    logic [LowSecWidth-1:0]  delta_sec;
+    logic [NsWidth-1:0]      delta_ns;
+    logic                    negative;
+    logic [EpochWidth-1:0]   new_epoch;
+    logic [HighSecWidth-1:0] new_high_sec;
+  } elt_step_cmd_t;
+
+  // Record kinds
+  typedef enum logic [2:0] {
+    KindTxSof  = 3'd0,
+    KindCommit = 3'd1,
+    KindAbort  = 3'd2,
+    KindRxPtp  = 3'd3,
+    KindGap    = 3'd4,
+    KindExcl   = 3'd5,
+    KindIncl   = 3'd6
+  } elt_kind_e;
+
+  // Exclusion and inclusion payload
+  localparam int unsigned StreamRxBit = 0;
+  typedef enum logic [2:0] {
+    ReasonTimeout   = 3'd1,
+    ReasonPortReset = 3'd2,
+    ReasonAcquired  = 3'd3
+  } elt_reason_e;
+
+  // Decision from the order engine
+  typedef struct packed {
+    logic                    valid;
+    logic                    is_abort;
+    logic [FrameIdWidth-1:0] frame_id;
+  } elt_decision_t;
+
+  // TX event, produced by the TX stamp unit in the port clock
+  typedef struct packed {
+    logic                    valid;
+    elt_kind_e               kind;
+    elt_capture_t            stamp;
+    logic                    locked;
+    logic                    speculative;
+    logic                    two_step;
+    logic [FrameIdWidth-1:0] frame_id;
+  } elt_tx_event_t;
+
+  // RX PTP event payload
+  typedef struct packed {
+    logic [3:0]  msg_type;
+    logic [3:0]  reserved;
+    logic [7:0]  domain;
+    logic [15:0] sequence_id;
+  } elt_rx_ptp_t;
+
+  typedef struct packed {
+    logic         valid;
+    elt_capture_t stamp;
+    logic         locked;
+    elt_rx_ptp_t  ptp;
+  } elt_rx_event_t;
+
+  // Record produced by the merger, before compaction
+  typedef struct packed {
+    elt_kind_e               kind;
+    logic [1:0]              port;
+    logic                    speculative;
+    logic                    unlocked;
+    elt_stamp_t              stamp;
+    logic [PayloadWidth-1:0] payload;
+  } elt_record_t;
+
+  // 16-byte record, little-endian words w0..w3
+  typedef struct packed {
+    logic [PayloadWidth-1:0] payload;
+    logic [1:0]              reserved2;
+    logic [NsWidth-1:0]      ns;
+    logic [31:0]             sec_low;
+    logic [15:0]             sec_high;
+    logic [SubNsWidth-1:0]   subns;
+    logic [EpochWidth-1:0]   epoch;
+    logic                    unlocked;
+    logic                    speculative;
+    logic [1:0]              port;
+    logic                    size;
+    elt_kind_e               kind;
+  } elt_rec16_t;
+
+  // 8-byte record: delta in 1/16 ns from the previous record
+  typedef struct packed {
+    logic [PayloadWidth-1:0] payload;
+    logic [DeltaWidth-1:0]   delta;
+    logic                    unlocked;
+    logic                    speculative;
+    logic [1:0]              port;
+    logic                    size;
+    elt_kind_e               kind;
+  } elt_rec8_t;
+
+  // Record to the log buffer: 8-byte records use data[63:0]
+  typedef struct packed {
+    logic         valid;
+    logic         long_rec;
+    logic [127:0] data;
+  } elt_log_rec_t;
+
+  // Two-step completion from the merger to the register block
+  typedef struct packed {
+    logic                    valid;
+    logic [1:0]              port;
+    logic [FrameIdWidth-1:0] frame_id;
+    elt_stamp_t              stamp;
+  } elt_ts_cpl_t;
+
+  // APB4
+  typedef struct packed {
+    logic [ApbAddrWidth-1:0]   paddr;
+    logic [2:0]                pprot;
+    logic                      psel;
+    logic                      penable;
+    logic                      pwrite;
+    logic [ApbDataWidth-1:0]   pwdata;
+    logic [ApbDataWidth/8-1:0] pstrb;
+  } elt_apb_req_t;
+
+  typedef struct packed {
+    logic                    pready;
+    logic [ApbDataWidth-1:0] prdata;
+    logic                    pslverr;
+  } elt_apb_rsp_t;
+
+  // AXI4 write channels
+  typedef struct packed {
+    logic [AxiIdWidth-1:0]   id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [7:0]              len;
+    logic [2:0]              size;
+    logic [1:0]              burst;
+    logic [3:0]              cache;
+    logic [2:0]              prot;
+  } elt_axi_aw_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    last;
+  } elt_axi_w_t;
+
+  typedef struct packed {
+    elt_axi_aw_t aw;
+    logic        aw_valid;
+    elt_axi_w_t  w;
+    logic        w_valid;
+    logic        b_ready;
+  } elt_axi_req_t;
+
+  typedef struct packed {
+    logic                  aw_ready;
+    logic                  w_ready;
+    logic [AxiIdWidth-1:0] b_id;
+    logic [1:0]            b_resp;
+    logic                  b_valid;
+  } elt_axi_rsp_t;
+
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespExOkay = 2'b01;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+
+  // TX tuser on the first beat of a frame
+  typedef struct packed {
+    logic                    two_step;
+    logic                    speculative;
+    logic [FrameIdWidth-1:0] frame_id;
+  } elt_tx_user_t;
+
+  // AXI4-Stream TX beat (request), tready is the response
+  typedef struct packed {
+    logic                     tvalid;
+    logic [AxisDataWidth-1:0] tdata;
+    logic [AxisKeepWidth-1:0] tkeep;
+    logic                     tlast;
+    elt_tx_user_t             tuser;
+  } elt_axis_tx_t;
+
+  // RX beat from the MAC, no tready
+  typedef struct packed {
+    logic                     tvalid;
+    logic [AxisDataWidth-1:0] tdata;
+    logic [AxisKeepWidth-1:0] tkeep;
+    logic                     tlast;
+    logic                     tuser;
+  } elt_axis_rx_t;
+
+  // RX sideband on the last beat
+  typedef struct packed {
+    logic                  valid;
+    logic                  locked;
+    logic [EpochWidth-1:0] epoch;
+    logic [SecWidth-1:0]   sec;
+    logic [NsWidth-1:0]    ns;
+    logic [SubNsWidth-1:0] subns;
+  } elt_rx_stamp_t;
+
+  typedef struct packed {
+    logic                     tvalid;
+    logic [AxisDataWidth-1:0] tdata;
+    logic [AxisKeepWidth-1:0] tkeep;
+    logic                     tlast;
+    logic                     tuser;
+    elt_rx_stamp_t            stamp;
+  } elt_axis_rx_client_t;
+
+  // Per-port quasi-static settings, crossed by a handshake register
+  typedef struct packed {
+    logic                    enable;
+    logic [LatencyWidth-1:0] egress;
+    logic [LatencyWidth-1:0] ingress;
+  } elt_port_cfg_t;
+
+  // Port time link, core half to port half (core clock domain on both ends)
+  typedef struct packed {
+    logic                        trim_load;
+    logic signed [TrimWidth-1:0] trim;
+    logic                        step_load;
+    elt_step_cmd_t               step;
+  } elt_pt_down_t;
+
+  // Port time link, port half to core half (already synchronized to the core clock)
+  typedef struct packed {
+    logic       marker;
+    logic [1:0] marker_echo;
+    logic       step_applied;
+    logic       in_reset;
+  } elt_pt_up_t;
+
+endpackage
