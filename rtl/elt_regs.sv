@@ -1,4 +1,10 @@
 // APB4 register block: map, time shadows, commands, W1C status and irq
+//
+// The slave has no wait states. The address is decoded and the read data
+// selected in the setup phase into a register that drives prdata in the
+// access phase, so the wide read multiplexer gets a whole cycle. Read side
+// effects (the time shadow latch and the two-step pop) happen in that same
+// setup cycle, and writes take effect at the end of the access phase.
 module elt_regs
   import elt_pkg::*;
 #(
@@ -6,67 +12,732 @@ module elt_regs
   parameter type apb_req_t = elt_apb_req_t,
   parameter type apb_rsp_t = elt_apb_rsp_t
 ) (
-  input  logic                                clk,
-  input  logic                                rst_n,
+  input logic clk,
+  input logic rst_n,
 
   // APB4
-  input  apb_req_t                            apb_req,
-  output apb_rsp_t                            apb_rsp,
-  output logic                                irq,
+  input  apb_req_t apb_req,
+  output apb_rsp_t apb_rsp,
+  output logic     irq,
 
   // PHC
-  input  elt_time_t                           phc_time,
-  input  logic [EpochWidth-1:0]               phc_epoch,
-  input  logic [AddendWidth-1:0]              phc_addend,
-  input  logic                                phc_step_pending,
-  input  logic                                phc_step_refused,
-  input  logic                                phc_step_done,
-  input  logic                                phc_slew_active,
-  input  logic                                phc_rate_busy,
-  output logic [AddendWidth-1:0]              addend_base,
-  output logic [FreqWidth-1:0]                freq_adj,
-  output logic                                freq_load,
-  output elt_step_t                           step_value,
-  output logic                                step_load,
-  output logic [SecWidth-1:0]                 set_sec,
-  output logic [NsWidth-1:0]                  set_ns,
-  output logic                                set_load,
-  output logic [31:0]                         slew_offset,
-  output logic [9:0]                          slew_rate,
-  output logic                                slew_load,
+  input  elt_time_t                   phc_time,
+  input  logic      [ EpochWidth-1:0] phc_epoch,
+  input  logic      [AddendWidth-1:0] phc_addend,
+  input  logic                        phc_step_pending,
+  input  logic                        phc_step_refused,
+  input  logic                        phc_step_done,
+  input  logic                        phc_slew_active,
+  input  logic                        phc_rate_busy,
+  output logic      [AddendWidth-1:0] addend_base,
+  output logic      [  FreqWidth-1:0] freq_adj,
+  output logic                        freq_load,
+  output elt_step_t                   step_value,
+  output logic                        step_load,
+  output logic      [   SecWidth-1:0] set_sec,
+  output logic      [    NsWidth-1:0] set_ns,
+  output logic                        set_load,
+  output logic      [           31:0] slew_offset,
+  output logic      [            9:0] slew_rate,
+  output logic                        slew_load,
 
   // Ports
-  output elt_port_cfg_t [Cfg.NumPorts-1:0]    port_cfg,
-  output logic [Cfg.NumPorts-1:0]             port_cfg_load,
-  output logic [31:0]                         timeout_bound,
-  input  logic [Cfg.NumPorts-1:0]             port_acquired,
-  input  logic [Cfg.NumPorts-1:0]             port_locked,
-  input  logic [Cfg.NumPorts-1:0]             port_timeout,
-  input  logic [Cfg.NumPorts-1:0]             port_included,
-  input  logic [Cfg.NumPorts-1:0][31:0]       port_phase_error,
+  output elt_port_cfg_t [Cfg.NumPorts-1:0]       port_cfg,
+  output logic          [Cfg.NumPorts-1:0]       port_cfg_load,
+  output logic          [            31:0]       timeout_bound,
+  input  logic          [Cfg.NumPorts-1:0]       port_acquired,
+  input  logic          [Cfg.NumPorts-1:0]       port_locked,
+  input  logic          [Cfg.NumPorts-1:0]       port_timeout,
+  input  logic          [Cfg.NumPorts-1:0]       port_included,
+  input  logic          [Cfg.NumPorts-1:0][31:0] port_phase_error,
 
   // Merger
-  input  logic [31:0]                         lost_count,
-  input  logic                                gap_written,
-  input  logic [2*Cfg.NumPorts-1:0]           stream_included,
-  input  elt_ts_cpl_t                         ts_cpl,
+  input logic        [              31:0] lost_count,
+  input logic                             gap_written,
+  input logic        [2*Cfg.NumPorts-1:0] stream_included,
+  input elt_ts_cpl_t                      ts_cpl,
 
   // DMA
-  output logic                                dma_enable,
-  output logic                                dma_restart,
-  output logic [AxiAddrWidth-1:0]             ring_base,
-  output logic [4:0]                          ring_log2,
-  output logic [31:0]                         ring_read_ptr,
-  output logic [AxiAddrWidth-1:0]             writeback_addr,
-  output logic [15:0]                         mod_count,
-  output logic [31:0]                         mod_timer,
-  input  logic                                dma_running,
-  input  logic                                dma_halted,
-  input  logic [1:0]                          dma_error_resp,
-  input  logic [AxiAddrWidth-1:0]             dma_fail_addr,
-  input  logic [31:0]                         ring_write_ptr,
-  input  logic                                dma_irq,
-  input  logic                                dma_error
+  output logic                    dma_enable,
+  output logic                    dma_restart,
+  output logic [AxiAddrWidth-1:0] ring_base,
+  output logic [             4:0] ring_log2,
+  output logic [            31:0] ring_read_ptr,
+  output logic [AxiAddrWidth-1:0] writeback_addr,
+  output logic [            15:0] mod_count,
+  output logic [            31:0] mod_timer,
+  input  logic                    dma_running,
+  input  logic                    dma_halted,
+  input  logic [             1:0] dma_error_resp,
+  input  logic [AxiAddrWidth-1:0] dma_fail_addr,
+  input  logic [            31:0] ring_write_ptr,
+  input  logic                    dma_irq,
+  input  logic                    dma_error
 );
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned DataWidth = ApbDataWidth;
+  localparam int unsigned StrbWidth = ApbDataWidth / 8;
+  localparam int unsigned StatusWidth = 13;
+  localparam int unsigned TsLevelWidth = 5;
+  localparam int unsigned PortWordWidth = 4;
+  localparam int unsigned LoadSpacing = 8;
+
+  // Block identifier and build word
+  localparam logic [DataWidth-1:0] IdValue = 32'h454C_5401;
+  localparam logic [DataWidth-1:0] BuildValue = {
+    21'b0, Cfg.HasRx, Cfg.HasOneStep, Cfg.HasServo, 4'b0, 4'(Cfg.NumPorts)
+  };
+
+  // Register addresses
+  localparam logic [ApbAddrWidth-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] AddrBuild = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] AddrStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] AddrIntEn = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] AddrTimeNs = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] AddrTimeSecLo = 12'h044;
+  localparam logic [ApbAddrWidth-1:0] AddrTimeSecHi = 12'h048;
+  localparam logic [ApbAddrWidth-1:0] AddrTimeFrac = 12'h04C;
+  localparam logic [ApbAddrWidth-1:0] AddrSetNs = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] AddrSetSecLo = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] AddrSetSecHi = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] AddrStepNs = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] AddrStepSecLo = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] AddrStepSecHi = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] AddrAddendFrac = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] AddrAddendInt = 12'h074;
+  localparam logic [ApbAddrWidth-1:0] AddrFreqAdj = 12'h078;
+  localparam logic [ApbAddrWidth-1:0] AddrAddendCurFrac = 12'h07C;
+  localparam logic [ApbAddrWidth-1:0] AddrAddendCurInt = 12'h080;
+  localparam logic [ApbAddrWidth-1:0] AddrSlewOffset = 12'h084;
+  localparam logic [ApbAddrWidth-1:0] AddrSlewRate = 12'h088;
+  localparam logic [ApbAddrWidth-1:0] AddrPhcStatus = 12'h08C;
+  localparam logic [ApbAddrWidth-1:0] AddrTimeoutBound = 12'h200;
+  localparam logic [ApbAddrWidth-1:0] AddrLostCount = 12'h204;
+  localparam logic [ApbAddrWidth-1:0] AddrStreamIncl = 12'h208;
+  localparam logic [ApbAddrWidth-1:0] AddrDmaCtrl = 12'h300;
+  localparam logic [ApbAddrWidth-1:0] AddrDmaStatus = 12'h304;
+  localparam logic [ApbAddrWidth-1:0] AddrRingBaseLo = 12'h308;
+  localparam logic [ApbAddrWidth-1:0] AddrRingBaseHi = 12'h30C;
+  localparam logic [ApbAddrWidth-1:0] AddrRingLog2 = 12'h310;
+  localparam logic [ApbAddrWidth-1:0] AddrRingRdPtr = 12'h314;
+  localparam logic [ApbAddrWidth-1:0] AddrRingWrPtr = 12'h318;
+  localparam logic [ApbAddrWidth-1:0] AddrWbAddrLo = 12'h31C;
+  localparam logic [ApbAddrWidth-1:0] AddrWbAddrHi = 12'h320;
+  localparam logic [ApbAddrWidth-1:0] AddrModCount = 12'h324;
+  localparam logic [ApbAddrWidth-1:0] AddrModTimer = 12'h328;
+  localparam logic [ApbAddrWidth-1:0] AddrFailAddrLo = 12'h32C;
+  localparam logic [ApbAddrWidth-1:0] AddrFailAddrHi = 12'h330;
+  localparam logic [ApbAddrWidth-1:0] AddrServoCtrl = 12'h400;
+  localparam logic [ApbAddrWidth-1:0] AddrServoKp = 12'h404;
+  localparam logic [ApbAddrWidth-1:0] AddrServoKi = 12'h408;
+  localparam logic [ApbAddrWidth-1:0] AddrServoStepTh = 12'h40C;
+  localparam logic [ApbAddrWidth-1:0] AddrServoClamp = 12'h410;
+  localparam logic [ApbAddrWidth-1:0] AddrServoOffset = 12'h414;
+  localparam logic [ApbAddrWidth-1:0] AddrServoState = 12'h418;
+  localparam logic [ApbAddrWidth-1:0] AddrServoFreq = 12'h41C;
+  localparam logic [ApbAddrWidth-1:0] AddrRefCtrl = 12'h500;
+  localparam logic [ApbAddrWidth-1:0] AddrRefPeriod = 12'h504;
+  localparam logic [ApbAddrWidth-1:0] AddrRefWindow = 12'h508;
+  localparam logic [ApbAddrWidth-1:0] AddrRefMinWidth = 12'h50C;
+  localparam logic [ApbAddrWidth-1:0] AddrRefOffset = 12'h510;
+  localparam logic [ApbAddrWidth-1:0] AddrOutStartNs = 12'h520;
+  localparam logic [ApbAddrWidth-1:0] AddrOutPeriod = 12'h524;
+  localparam logic [ApbAddrWidth-1:0] AddrOutWidth = 12'h528;
+
+  // Port blocks at 0x100 + 0x40 x p
+  localparam logic [3:0] PortBlock = 4'h1;
+  localparam logic [PortWordWidth-1:0] TsFrameIdWord = 4'd6;
+  localparam logic [PortWordWidth-1:0] TsSecHiWord = 4'd9;
+
+  // Reset values and limits
+  localparam logic [FracWidth-1:0] AddendFracReset = CoreAddendNominal[FracWidth-1:0];
+  localparam logic [9:0] SlewRateReset = 10'd100;
+  localparam logic [9:0] SlewRateMin = 10'd1;
+  localparam logic [9:0] SlewRateMax = 10'd500;
+  localparam logic [4:0] RingLog2Min = 5'd12;
+  localparam logic [4:0] RingLog2Max = 5'd30;
+  localparam logic [31:0] TimeoutBoundReset = 32'd1024;
+  localparam logic [NsWidth-1:0] NsMax = NsPerSec - 1'b1;
+
+  // STATUS bits
+  localparam int unsigned StStepRefused = 0;
+  localparam int unsigned StStepDone = 1;
+  localparam int unsigned StGap = 2;
+  localparam int unsigned StDmaIrq = 3;
+  localparam int unsigned StDmaError = 4;
+  localparam int unsigned StTsOverflow = 5;
+  localparam int unsigned StTsReady = 6;
+  localparam int unsigned StPortTimeout = 7;
+  localparam int unsigned StPortLocked = 8;
+  localparam int unsigned StPortUnlocked = 9;
+
+  // Byte merge under pstrb
+  function automatic logic [DataWidth-1:0] merge_bytes(input logic [DataWidth-1:0] old_value,
+                                                       input logic [DataWidth-1:0] new_value,
+                                                       input logic [DataWidth-1:0] mask);
+    return (old_value & ~mask) | (new_value & mask);
+  endfunction
+
+  // SET_NS saturates like STEP_NS, and SLEW_RATE and RING_LOG2 are clamped,
+  // so that the PHC and the DMA never see a value outside their range.
+  function automatic logic [NsWidth-1:0] saturate_ns(input logic [NsWidth-1:0] value);
+    return (value > NsMax) ? NsMax : value;
+  endfunction
+
+  function automatic logic [9:0] clamp_slew_rate(input logic [9:0] rate);
+    if (rate < SlewRateMin) begin
+      return SlewRateMin;
+    end
+    if (rate > SlewRateMax) begin
+      return SlewRateMax;
+    end
+    return rate;
+  endfunction
+
+  function automatic logic [4:0] clamp_ring_log2(input logic [4:0] log2);
+    if (log2 < RingLog2Min) begin
+      return RingLog2Min;
+    end
+    if (log2 > RingLog2Max) begin
+      return RingLog2Max;
+    end
+    return log2;
+  endfunction
+
+  // APB phases
+  logic [ApbAddrWidth-1:0] address;
+  logic [   DataWidth-1:0] wdata;
+  logic [   DataWidth-1:0] byte_mask;
+  logic                    aligned;
+  logic                    ready_q;
+  logic                    decode_cycle;
+  logic                    read_decode;
+  logic                    write_valid;
+
+  assign address = apb_req.paddr;
+  assign wdata   = apb_req.pwdata;
+  assign aligned = (address[1:0] == 2'b00);
+
+  for (genvar b = 0; b < StrbWidth; b++) begin : g_byte_mask
+    assign byte_mask[8*b+:8] = {8{apb_req.pstrb[b]}};
+  end
+
+  // pready is held low in reset and in the first cycle after it, so a
+  // transfer left hanging by a reset is decoded again before it completes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign decode_cycle = apb_req.psel & (~apb_req.penable | ~ready_q);
+  assign read_decode  = decode_cycle & ~apb_req.pwrite & aligned;
+  assign write_valid  = apb_req.psel & apb_req.penable & ready_q & apb_req.pwrite & aligned;
+
+  // Register storage
+  logic [StatusWidth-1:0] status_q;
+  logic [StatusWidth-1:0] int_en_q;
+  logic                   irq_q;
+  logic [   SecWidth-1:0] time_sec_shadow_q;
+  logic [ EpochWidth-1:0] time_epoch_shadow_q;
+  logic [  FracWidth-1:0] time_frac_shadow_q;
+  logic [    NsWidth-1:0] set_ns_q;
+  logic [           31:0] set_sec_lo_q;
+  logic [           15:0] set_sec_hi_q;
+  logic [    NsWidth-1:0] step_ns_q;
+  logic [           31:0] step_sec_lo_q;
+  logic [           15:0] step_sec_hi_q;
+  logic [  FracWidth-1:0] addend_frac_q;
+  logic [AddendWidth-1:0] addend_base_q;
+  logic [  FreqWidth-1:0] freq_adj_q;
+  logic [           31:0] slew_offset_q;
+  logic [            9:0] slew_rate_q;
+  logic                   freq_load_q;
+  logic                   step_load_q;
+  logic                   set_load_q;
+  logic                   slew_load_q;
+  logic [           31:0] timeout_bound_q;
+  logic                   dma_enable_q;
+  logic                   dma_restart_q;
+  logic [          31:12] ring_base_lo_q;
+  logic [           31:0] ring_base_hi_q;
+  logic [            4:0] ring_log2_q;
+  logic [           31:3] ring_read_ptr_q;
+  logic [           31:2] writeback_lo_q;
+  logic [           31:0] writeback_hi_q;
+  logic [           15:0] mod_count_q;
+  logic [           31:0] mod_timer_q;
+  logic [            1:0] ref_ctrl_q;
+  logic [           31:0] ref_period_q;
+  logic [           31:0] ref_window_q;
+  logic [           31:0] ref_min_width_q;
+  logic [           31:0] out_start_ns_q;
+  logic [           31:0] out_period_q;
+  logic [           31:0] out_width_q;
+
+  // PHC commands and values
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_ns_q <= '0;
+      set_sec_lo_q <= '0;
+      set_sec_hi_q <= '0;
+      step_ns_q <= '0;
+      step_sec_lo_q <= '0;
+      step_sec_hi_q <= '0;
+      addend_frac_q <= AddendFracReset;
+      addend_base_q <= CoreAddendNominal;
+      freq_adj_q <= '0;
+      slew_offset_q <= '0;
+      slew_rate_q <= SlewRateReset;
+    end else if (write_valid) begin
+      case (address)
+        AddrSetNs: set_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(set_ns_q), wdata, byte_mask)));
+        AddrSetSecLo: set_sec_lo_q <= merge_bytes(set_sec_lo_q, wdata, byte_mask);
+        AddrSetSecHi: set_sec_hi_q <= 16'(merge_bytes(32'(set_sec_hi_q), wdata, byte_mask));
+        AddrStepNs:
+        step_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(step_ns_q), wdata, byte_mask)));
+        AddrStepSecLo: step_sec_lo_q <= merge_bytes(step_sec_lo_q, wdata, byte_mask);
+        AddrStepSecHi: step_sec_hi_q <= 16'(merge_bytes(32'(step_sec_hi_q), wdata, byte_mask));
+        AddrAddendFrac: addend_frac_q <= merge_bytes(addend_frac_q, wdata, byte_mask);
+        AddrAddendInt: begin
+          addend_base_q <= {
+            AddendIntWidth'(merge_bytes(
+                32'(addend_base_q[AddendWidth-1:FracWidth]), wdata, byte_mask
+            )),
+            addend_frac_q
+          };
+        end
+        AddrFreqAdj: freq_adj_q <= merge_bytes(freq_adj_q, wdata, byte_mask);
+        AddrSlewOffset: slew_offset_q <= merge_bytes(slew_offset_q, wdata, byte_mask);
+        AddrSlewRate:
+        slew_rate_q <= clamp_slew_rate(10'(merge_bytes(32'(slew_rate_q), wdata, byte_mask)));
+        default: ;
+      endcase
+    end
+  end
+
+  // Command pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_load_q <= 1'b0;
+      step_load_q <= 1'b0;
+      set_load_q <= 1'b0;
+      slew_load_q <= 1'b0;
+      dma_restart_q <= 1'b0;
+    end else begin
+      freq_load_q <= write_valid && (address == AddrFreqAdj || address == AddrAddendInt);
+      step_load_q <= write_valid && address == AddrStepSecHi;
+      set_load_q <= write_valid && address == AddrSetSecHi;
+      slew_load_q <= write_valid && address == AddrSlewOffset;
+      dma_restart_q <= write_valid && address == AddrDmaCtrl && apb_req.pstrb[0] && wdata[1];
+    end
+  end
+
+  // Merger, DMA and reference settings
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_bound_q <= TimeoutBoundReset;
+      dma_enable_q <= 1'b0;
+      ring_base_lo_q <= '0;
+      ring_base_hi_q <= '0;
+      ring_log2_q <= RingLog2Min;
+      ring_read_ptr_q <= '0;
+      writeback_lo_q <= '0;
+      writeback_hi_q <= '0;
+      mod_count_q <= '0;
+      mod_timer_q <= '0;
+      ref_ctrl_q <= '0;
+      ref_period_q <= '0;
+      ref_window_q <= '0;
+      ref_min_width_q <= '0;
+      out_start_ns_q <= '0;
+      out_period_q <= '0;
+      out_width_q <= '0;
+    end else if (write_valid) begin
+      case (address)
+        AddrTimeoutBound: timeout_bound_q <= merge_bytes(timeout_bound_q, wdata, byte_mask);
+        AddrDmaCtrl: begin
+          if (apb_req.pstrb[0]) begin
+            dma_enable_q <= wdata[0];
+          end
+        end
+        AddrRingBaseLo: begin
+          ring_base_lo_q <= 20'(merge_bytes({ring_base_lo_q, 12'b0}, wdata, byte_mask) >> 12);
+        end
+        AddrRingBaseHi: ring_base_hi_q <= merge_bytes(ring_base_hi_q, wdata, byte_mask);
+        AddrRingLog2:
+        ring_log2_q <= clamp_ring_log2(5'(merge_bytes(32'(ring_log2_q), wdata, byte_mask)));
+        AddrRingRdPtr: begin
+          ring_read_ptr_q <= 29'(merge_bytes({ring_read_ptr_q, 3'b0}, wdata, byte_mask) >> 3);
+        end
+        AddrWbAddrLo: begin
+          writeback_lo_q <= 30'(merge_bytes({writeback_lo_q, 2'b0}, wdata, byte_mask) >> 2);
+        end
+        AddrWbAddrHi: writeback_hi_q <= merge_bytes(writeback_hi_q, wdata, byte_mask);
+        AddrModCount: mod_count_q <= 16'(merge_bytes(32'(mod_count_q), wdata, byte_mask));
+        AddrModTimer: mod_timer_q <= merge_bytes(mod_timer_q, wdata, byte_mask);
+        AddrRefCtrl: ref_ctrl_q <= 2'(merge_bytes(32'(ref_ctrl_q), wdata, byte_mask));
+        AddrRefPeriod: ref_period_q <= merge_bytes(ref_period_q, wdata, byte_mask);
+        AddrRefWindow: ref_window_q <= merge_bytes(ref_window_q, wdata, byte_mask);
+        AddrRefMinWidth: ref_min_width_q <= merge_bytes(ref_min_width_q, wdata, byte_mask);
+        AddrOutStartNs: out_start_ns_q <= merge_bytes(out_start_ns_q, wdata, byte_mask);
+        AddrOutPeriod: out_period_q <= merge_bytes(out_period_q, wdata, byte_mask);
+        AddrOutWidth: out_width_q <= merge_bytes(out_width_q, wdata, byte_mask);
+        default: ;
+      endcase
+    end
+  end
+
+  // Servo settings
+  logic [ 1:0] servo_ctrl;
+  logic [31:0] servo_kp;
+  logic [31:0] servo_ki;
+  logic [31:0] servo_step_th;
+  logic [31:0] servo_clamp;
+  logic [31:0] servo_offset;
+
+  if (Cfg.HasServo) begin : g_servo
+    logic [ 1:0] servo_ctrl_q;
+    logic [31:0] servo_kp_q;
+    logic [31:0] servo_ki_q;
+    logic [31:0] servo_step_th_q;
+    logic [31:0] servo_clamp_q;
+    logic [31:0] servo_offset_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        servo_ctrl_q <= '0;
+        servo_kp_q <= '0;
+        servo_ki_q <= '0;
+        servo_step_th_q <= '0;
+        servo_clamp_q <= '0;
+        servo_offset_q <= '0;
+      end else if (write_valid) begin
+        case (address)
+          AddrServoCtrl: servo_ctrl_q <= 2'(merge_bytes(32'(servo_ctrl_q), wdata, byte_mask));
+          AddrServoKp: servo_kp_q <= merge_bytes(servo_kp_q, wdata, byte_mask);
+          AddrServoKi: servo_ki_q <= merge_bytes(servo_ki_q, wdata, byte_mask);
+          AddrServoStepTh: servo_step_th_q <= merge_bytes(servo_step_th_q, wdata, byte_mask);
+          AddrServoClamp: servo_clamp_q <= merge_bytes(servo_clamp_q, wdata, byte_mask);
+          AddrServoOffset: servo_offset_q <= merge_bytes(servo_offset_q, wdata, byte_mask);
+          default: ;
+        endcase
+      end
+    end
+
+    assign servo_ctrl = servo_ctrl_q;
+    assign servo_kp = servo_kp_q;
+    assign servo_ki = servo_ki_q;
+    assign servo_step_th = servo_step_th_q;
+    assign servo_clamp = servo_clamp_q;
+    assign servo_offset = servo_offset_q;
+  end else begin : g_no_servo
+    assign servo_ctrl = '0;
+    assign servo_kp = '0;
+    assign servo_ki = '0;
+    assign servo_step_th = '0;
+    assign servo_clamp = '0;
+    assign servo_offset = '0;
+  end
+
+  // Port blocks
+  logic                                    port_write_block;
+  logic                                    port_read_block;
+  logic [              1:0]                port_select;
+  logic [PortWordWidth-1:0]                port_word;
+  logic [     MaxPorts-1:0][DataWidth-1:0] port_read_value;
+  logic [     NumPorts-1:0]                ts_accepted;
+  logic [     NumPorts-1:0]                ts_dropped;
+  logic [     NumPorts-1:0]                locked_rise;
+  logic [     NumPorts-1:0]                locked_fall;
+  logic [     NumPorts-1:0]                timeout_rise;
+
+  assign port_write_block = write_valid & (address[11:8] == PortBlock);
+  assign port_read_block = read_decode & (address[11:8] == PortBlock);
+  assign port_select = address[7:6];
+  assign port_word = address[5:2];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    localparam logic [1:0] PortIndex = 2'(p);
+
+    elt_regs_port #(
+      .Cfg        (Cfg),
+      .WordWidth  (PortWordWidth),
+      .LevelWidth (TsLevelWidth),
+      .LoadSpacing(LoadSpacing)
+    ) u_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write          (port_write_block && port_select == PortIndex),
+      .pop            (port_read_block && port_select == PortIndex && port_word == TsFrameIdWord),
+      .word           (port_word),
+      .wdata          (wdata),
+      .byte_mask      (byte_mask),
+      .read_value     (port_read_value[p]),
+      .port_cfg       (port_cfg[p]),
+      .port_cfg_load  (port_cfg_load[p]),
+      .acquired       (port_acquired[p]),
+      .locked         (port_locked[p]),
+      .timeout        (port_timeout[p]),
+      .included       (port_included[p]),
+      .stream_included(stream_included[2*p+:2]),
+      .phase_error    (port_phase_error[p]),
+      .locked_rise    (locked_rise[p]),
+      .locked_fall    (locked_fall[p]),
+      .timeout_rise   (timeout_rise[p]),
+      .ts_push        (ts_cpl.valid && ts_cpl.port == PortIndex),
+      .ts_frame_id    (ts_cpl.frame_id),
+      .ts_stamp       (ts_cpl.stamp),
+      .ts_accepted    (ts_accepted[p]),
+      .ts_dropped     (ts_dropped[p])
+    );
+  end
+
+  for (genvar p = NumPorts; p < MaxPorts; p++) begin : g_absent_port
+    assign port_read_value[p] = '0;
+  end
+
+  // STATUS and irq
+  logic [StatusWidth-1:0] status_set;
+  logic [StatusWidth-1:0] status_clear;
+
+  always_comb begin
+    status_set = '0;
+    status_set[StStepRefused] = phc_step_refused;
+    status_set[StStepDone] = phc_step_done;
+    status_set[StGap] = gap_written;
+    status_set[StDmaIrq] = dma_irq;
+    status_set[StDmaError] = dma_error;
+    status_set[StTsOverflow] = |ts_dropped;
+    status_set[StTsReady] = |ts_accepted;
+    status_set[StPortTimeout] = |timeout_rise;
+    status_set[StPortLocked] = |locked_rise;
+    status_set[StPortUnlocked] = |locked_fall;
+  end
+
+  assign status_clear = (write_valid && address == AddrStatus) ?
+      StatusWidth'(wdata & byte_mask) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+      int_en_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      status_q <= (status_q & ~status_clear) | status_set;
+      if (write_valid && address == AddrIntEn) begin
+        int_en_q <= StatusWidth'(merge_bytes(32'(int_en_q), wdata, byte_mask));
+      end
+      irq_q <= |(status_q & int_en_q);
+    end
+  end
+
+  // Time read shadow
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_sec_shadow_q   <= '0;
+      time_epoch_shadow_q <= '0;
+      time_frac_shadow_q  <= '0;
+    end else if (read_decode && address == AddrTimeNs) begin
+      time_sec_shadow_q   <= phc_time.sec;
+      time_epoch_shadow_q <= phc_epoch;
+      time_frac_shadow_q  <= phc_time.frac;
+    end
+  end
+
+  // Read multiplexer
+  logic [DataWidth-1:0] read_value;
+  logic                 read_hit;
+
+  always_comb begin
+    read_value = '0;
+    read_hit   = 1'b1;
+    if (address[11:8] == PortBlock) begin
+      read_value = port_read_value[port_select];
+      read_hit   = (port_word <= TsSecHiWord);
+    end else begin
+      case (address)
+        AddrId: read_value = IdValue;
+        AddrBuild: read_value = BuildValue;
+        AddrStatus: read_value = 32'(status_q);
+        AddrIntEn: read_value = 32'(int_en_q);
+        AddrTimeNs: read_value = 32'(phc_time.ns);
+        AddrTimeSecLo: read_value = time_sec_shadow_q[31:0];
+        AddrTimeSecHi: read_value = {12'b0, time_epoch_shadow_q, time_sec_shadow_q[47:32]};
+        AddrTimeFrac: read_value = time_frac_shadow_q;
+        AddrSetNs: read_value = 32'(set_ns_q);
+        AddrSetSecLo: read_value = set_sec_lo_q;
+        AddrSetSecHi: read_value = 32'(set_sec_hi_q);
+        AddrStepNs: read_value = 32'(step_ns_q);
+        AddrStepSecLo: read_value = step_sec_lo_q;
+        AddrStepSecHi: read_value = 32'(step_sec_hi_q);
+        AddrAddendFrac: read_value = addend_frac_q;
+        AddrAddendInt: read_value = 32'(addend_base_q[AddendWidth-1:FracWidth]);
+        AddrFreqAdj: read_value = freq_adj_q;
+        AddrAddendCurFrac: read_value = phc_addend[FracWidth-1:0];
+        AddrAddendCurInt: read_value = 32'(phc_addend[AddendWidth-1:FracWidth]);
+        AddrSlewOffset: read_value = slew_offset_q;
+        AddrSlewRate: read_value = 32'(slew_rate_q);
+        AddrPhcStatus: begin
+          read_value = {25'b0, phc_rate_busy, phc_slew_active, phc_step_pending, phc_epoch};
+        end
+        AddrTimeoutBound: read_value = timeout_bound_q;
+        AddrLostCount: read_value = lost_count;
+        AddrStreamIncl: read_value = 32'(stream_included);
+        AddrDmaCtrl: read_value = 32'(dma_enable_q);
+        AddrDmaStatus: read_value = {28'b0, dma_error_resp, dma_halted, dma_running};
+        AddrRingBaseLo: read_value = {ring_base_lo_q, 12'b0};
+        AddrRingBaseHi: read_value = ring_base_hi_q;
+        AddrRingLog2: read_value = 32'(ring_log2_q);
+        AddrRingRdPtr: read_value = {ring_read_ptr_q, 3'b0};
+        AddrRingWrPtr: read_value = ring_write_ptr;
+        AddrWbAddrLo: read_value = {writeback_lo_q, 2'b0};
+        AddrWbAddrHi: read_value = writeback_hi_q;
+        AddrModCount: read_value = 32'(mod_count_q);
+        AddrModTimer: read_value = mod_timer_q;
+        AddrFailAddrLo: read_value = dma_fail_addr[31:0];
+        AddrFailAddrHi: read_value = dma_fail_addr[63:32];
+        AddrServoCtrl: read_value = 32'(servo_ctrl);
+        AddrServoKp: read_value = servo_kp;
+        AddrServoKi: read_value = servo_ki;
+        AddrServoStepTh: read_value = servo_step_th;
+        AddrServoClamp: read_value = servo_clamp;
+        AddrServoOffset: read_value = servo_offset;
+        AddrServoState: read_value = '0;
+        AddrServoFreq: read_value = '0;
+        AddrRefCtrl: read_value = 32'(ref_ctrl_q);
+        AddrRefPeriod: read_value = ref_period_q;
+        AddrRefWindow: read_value = ref_window_q;
+        AddrRefMinWidth: read_value = ref_min_width_q;
+        AddrRefOffset: read_value = '0;
+        AddrOutStartNs: read_value = out_start_ns_q;
+        AddrOutPeriod: read_value = out_period_q;
+        AddrOutWidth: read_value = out_width_q;
+        default: read_hit = 1'b0;
+      endcase
+    end
+    if (!aligned) begin
+      read_hit = 1'b0;
+    end
+    if (!read_hit || apb_req.pwrite) begin
+      read_value = '0;
+    end
+  end
+
+  // Response register
+  logic [DataWidth-1:0] read_data_q;
+  logic                 error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data_q <= '0;
+      error_q <= 1'b0;
+    end else if (decode_cycle) begin
+      read_data_q <= read_value;
+      error_q <= ~read_hit;
+    end
+  end
+
+  assign apb_rsp.pready = ready_q;
+  assign apb_rsp.prdata = read_data_q;
+  assign apb_rsp.pslverr = error_q;
+  assign irq = irq_q;
+
+  // Outputs
+  assign addend_base = addend_base_q;
+  assign freq_adj = freq_adj_q;
+  assign freq_load = freq_load_q;
+  assign step_value = '{sec: {step_sec_hi_q, step_sec_lo_q}, ns: step_ns_q};
+  assign step_load = step_load_q;
+  assign set_sec = {set_sec_hi_q, set_sec_lo_q};
+  assign set_ns = set_ns_q;
+  assign set_load = set_load_q;
+  assign slew_offset = slew_offset_q;
+  assign slew_rate = slew_rate_q;
+  assign slew_load = slew_load_q;
+  assign timeout_bound = timeout_bound_q;
+  assign dma_enable = dma_enable_q;
+  assign dma_restart = dma_restart_q;
+  assign ring_base = {ring_base_hi_q, ring_base_lo_q, 12'b0};
+  assign ring_log2 = ring_log2_q;
+  assign ring_read_ptr = {ring_read_ptr_q, 3'b0};
+  assign writeback_addr = {writeback_hi_q, writeback_lo_q, 2'b0};
+  assign mod_count = mod_count_q;
+  assign mod_timer = mod_timer_q;
+
+`ifndef SYNTHESIS
+  // Map sanity
+  initial begin
+    assert (Cfg.NumPorts >= 1 && Cfg.NumPorts <= MaxPorts)
+    else $error("elt_regs: NumPorts %0d outside 1 to %0d", Cfg.NumPorts, MaxPorts);
+  end
+
+  // APB request known in a transfer (pprot is otherwise ignored)
+  property p_request_known;
+    @(posedge clk) disable iff (!rst_n) apb_req.psel |-> !$isunknown(
+        {apb_req.paddr, apb_req.pwrite, apb_req.penable, apb_req.pprot}
+    );
+  endproperty
+  assert property (p_request_known);
+
+  // APB response
+  property p_error_means_zero;
+    @(posedge clk) disable iff (!rst_n)
+      apb_req.psel && apb_req.penable && apb_rsp.pready && !apb_req.pwrite && apb_rsp.pslverr
+      |-> apb_rsp.prdata == '0;
+  endproperty
+  assert property (p_error_means_zero);
+
+  property p_error_write_no_change;
+    @(posedge clk) disable iff (!rst_n)
+      apb_req.psel && apb_req.penable && apb_rsp.pready && apb_rsp.pslverr
+      |=> $stable(
+        int_en_q
+    ) && $stable(
+        freq_adj_q
+    ) && !freq_load && !step_load && !set_load;
+  endproperty
+  assert property (p_error_write_no_change);
+
+  // Command pulses last one cycle
+  property p_single_pulse(logic pulse);
+    @(posedge clk) disable iff (!rst_n) pulse |=> !pulse;
+  endproperty
+  assert property (p_single_pulse(freq_load));
+  assert property (p_single_pulse(step_load));
+  assert property (p_single_pulse(set_load));
+  assert property (p_single_pulse(slew_load));
+  assert property (p_single_pulse(dma_restart));
+
+  // irq follows STATUS and INT_EN one cycle later
+  property p_irq_registered;
+    @(posedge clk) disable iff (!rst_n) ##1 irq == $past(
+        |(status_q & int_en_q)
+    );
+  endproperty
+  assert property (p_irq_registered);
+
+  // A hardware set wins over a W1C clear
+  property p_set_wins;
+    @(posedge clk) disable iff (!rst_n) |status_set |=> (status_q & $past(
+        status_set
+    )) == $past(
+        status_set
+    );
+  endproperty
+  assert property (p_set_wins);
+
+  // Saturated and clamped fields stay in range
+  property p_fields_in_range;
+    @(posedge clk) disable iff (!rst_n)
+      step_ns_q <= NsMax && set_ns_q <= NsMax &&
+      slew_rate_q >= SlewRateMin && slew_rate_q <= SlewRateMax &&
+      ring_log2_q >= RingLog2Min && ring_log2_q <= RingLog2Max;
+  endproperty
+  assert property (p_fields_in_range);
+`endif
 
 endmodule

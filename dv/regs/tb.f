@@ -1,0 +1,8 @@
+rtl/elt_pkg.sv
+rtl/elt_clock_gate.sv
+rtl/elt_regs_ts_fifo.sv
+rtl/elt_regs_port.sv
+rtl/elt_regs.sv
+dv/regs/elt_reg_model.sv
+dv/regs/regs_env.sv
+dv/regs/tb_regs.sv

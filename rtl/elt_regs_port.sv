@@ -1,0 +1,234 @@
+// Register block of one port: settings, load pacing, status and two-step completions
+module elt_regs_port
+  import elt_pkg::*;
+#(
+  parameter elt_cfg_t Cfg = DefaultCfg,
+  parameter int unsigned WordWidth = 4,
+  parameter int unsigned LevelWidth = 5,
+  parameter int unsigned LoadSpacing = 8
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Register access, already decoded to this port
+  input  logic                    write,
+  input  logic                    pop,
+  input  logic [   WordWidth-1:0] word,
+  input  logic [ApbDataWidth-1:0] wdata,
+  input  logic [ApbDataWidth-1:0] byte_mask,
+  output logic [ApbDataWidth-1:0] read_value,
+
+  // Settings to the port
+  output elt_port_cfg_t port_cfg,
+  output logic          port_cfg_load,
+
+  // Port state
+  input  logic        acquired,
+  input  logic        locked,
+  input  logic        timeout,
+  input  logic        included,
+  input  logic [ 1:0] stream_included,
+  input  logic [31:0] phase_error,
+  output logic        locked_rise,
+  output logic        locked_fall,
+  output logic        timeout_rise,
+
+  // Two-step completions
+  input  logic                          ts_push,
+  input  logic       [FrameIdWidth-1:0] ts_frame_id,
+  input  elt_stamp_t                    ts_stamp,
+  output logic                          ts_accepted,
+  output logic                          ts_dropped
+);
+
+  localparam int unsigned HoldoffWidth = $clog2(LoadSpacing);
+
+  localparam logic [WordWidth-1:0] PortCtrlWord = 4'd0;
+  localparam logic [WordWidth-1:0] EgressLatWord = 4'd1;
+  localparam logic [WordWidth-1:0] IngressLatWord = 4'd2;
+  localparam logic [WordWidth-1:0] PortStatusWord = 4'd3;
+  localparam logic [WordWidth-1:0] PhaseErrWord = 4'd4;
+  localparam logic [WordWidth-1:0] TsStatusWord = 4'd5;
+  localparam logic [WordWidth-1:0] TsFrameIdWord = 4'd6;
+  localparam logic [WordWidth-1:0] TsNsWord = 4'd7;
+  localparam logic [WordWidth-1:0] TsSecLoWord = 4'd8;
+  localparam logic [WordWidth-1:0] TsSecHiWord = 4'd9;
+
+  localparam int unsigned OverflowBit = 8;
+
+  logic                    enable_q;
+  logic [LatencyWidth-1:0] egress_q;
+  logic [LatencyWidth-1:0] ingress;
+  logic [LatencyWidth-1:0] egress_merged;
+  logic                    cfg_write;
+
+  assign egress_merged = LatencyWidth'((32'(egress_q) & ~byte_mask) | (wdata & byte_mask));
+
+  // Enable and egress latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      egress_q <= '0;
+    end else if (write) begin
+      if (word == PortCtrlWord && byte_mask[0]) begin
+        enable_q <= wdata[0];
+      end
+      if (word == EgressLatWord && !enable_q) begin
+        egress_q <= egress_merged;
+      end
+    end
+  end
+
+  // Ingress latency, RX builds only
+  if (Cfg.HasRx) begin : g_ingress
+    logic [LatencyWidth-1:0] ingress_q;
+    logic [LatencyWidth-1:0] ingress_merged;
+
+    assign ingress_merged = LatencyWidth'((32'(ingress_q) & ~byte_mask) | (wdata & byte_mask));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ingress_q <= '0;
+      end else if (write && word == IngressLatWord && !enable_q) begin
+        ingress_q <= ingress_merged;
+      end
+    end
+
+    assign ingress = ingress_q;
+  end else begin : g_no_ingress
+    assign ingress = '0;
+  end
+
+  assign cfg_write = write && (
+      (word == PortCtrlWord) ||
+      (word == EgressLatWord && !enable_q) ||
+      (word == IngressLatWord && !enable_q && Cfg.HasRx));
+
+  // Load pacing
+  //
+  // Load pulses come at most once per LoadSpacing cycles, because the
+  // handshake register behind them needs that long to cross. A write inside
+  // the hold-off leaves a pending pulse that carries the newest settings.
+  logic                    load_q;
+  logic                    load_pending_q;
+  logic [HoldoffWidth-1:0] holdoff_q;
+  logic                    load_wanted;
+  logic                    load_now;
+
+  assign load_wanted = cfg_write | load_pending_q;
+  assign load_now = load_wanted & (holdoff_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q <= 1'b0;
+      load_pending_q <= 1'b0;
+      holdoff_q <= '0;
+    end else begin
+      load_q <= load_now;
+      load_pending_q <= load_wanted & ~load_now;
+      if (load_now) begin
+        holdoff_q <= HoldoffWidth'(LoadSpacing - 1);
+      end else if (holdoff_q != '0) begin
+        holdoff_q <= holdoff_q - 1'b1;
+      end
+    end
+  end
+
+  assign port_cfg = '{enable: enable_q, egress: egress_q, ingress: ingress};
+  assign port_cfg_load = load_q;
+
+  // Lock and timeout edges
+  logic locked_q;
+  logic timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q  <= 1'b0;
+      timeout_q <= 1'b0;
+    end else begin
+      locked_q  <= locked;
+      timeout_q <= timeout;
+    end
+  end
+
+  assign locked_rise  = locked & ~locked_q;
+  assign locked_fall  = ~locked & locked_q;
+  assign timeout_rise = timeout & ~timeout_q;
+
+  // Two-step completions
+  logic                          overflow_clear;
+  logic       [FrameIdWidth-1:0] head_frame_id;
+  logic       [  LevelWidth-1:0] ts_level;
+  logic                          ts_overflow;
+  logic                          shadow_valid;
+  elt_stamp_t                    shadow_stamp;
+
+  assign overflow_clear = write & (word == TsStatusWord) & byte_mask[OverflowBit] &
+      wdata[OverflowBit];
+
+  elt_regs_ts_fifo #(
+    .Depth     (Cfg.TsFifoDepth),
+    .LevelWidth(LevelWidth)
+  ) u_ts_fifo (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .push          (ts_push),
+    .push_frame_id (ts_frame_id),
+    .push_stamp    (ts_stamp),
+    .accepted      (ts_accepted),
+    .dropped       (ts_dropped),
+    .pop           (pop),
+    .overflow_clear(overflow_clear),
+    .head_frame_id (head_frame_id),
+    .level         (ts_level),
+    .overflow      (ts_overflow),
+    .shadow_valid  (shadow_valid),
+    .shadow_stamp  (shadow_stamp)
+  );
+
+  // Read values
+  always_comb begin
+    read_value = '0;
+    case (word)
+      PortCtrlWord: read_value = 32'(enable_q);
+      EgressLatWord: read_value = 32'(egress_q);
+      IngressLatWord: read_value = 32'(ingress);
+      PortStatusWord: begin
+        read_value = {26'b0, stream_included, included, timeout, locked, acquired};
+      end
+      PhaseErrWord: read_value = phase_error;
+      TsStatusWord: read_value = {23'b0, ts_overflow, 3'b0, ts_level};
+      TsFrameIdWord: read_value = head_frame_id;
+      TsNsWord: read_value = 32'(shadow_stamp.ns);
+      TsSecLoWord: read_value = shadow_stamp.sec[31:0];
+      TsSecHiWord: begin
+        read_value = {
+          shadow_valid, 7'b0, shadow_stamp.subns, shadow_stamp.epoch, shadow_stamp.sec[47:32]
+        };
+      end
+      default: ;
+    endcase
+  end
+
+`ifndef SYNTHESIS
+  property p_load_spacing;
+    @(posedge clk) disable iff (!rst_n) load_q |=> !load_q [* (LoadSpacing - 1)];
+  endproperty
+  assert property (p_load_spacing);
+
+  property p_no_lost_load;
+    @(posedge clk) disable iff (!rst_n) cfg_write |=> load_q || load_pending_q;
+  endproperty
+  assert property (p_no_lost_load);
+
+  property p_latency_held_while_enabled;
+    @(posedge clk) disable iff (!rst_n) enable_q |=> $stable(
+        egress_q
+    ) && $stable(
+        ingress
+    );
+  endproperty
+  assert property (p_latency_held_while_enabled);
+`endif
+
+endmodule
