@@ -6,4 +6,14 @@ module elt_clock_gate (
   output logic gated_clk
 );
 
+  logic enable_latched;
+
+  always_latch begin
+    if (!clk) begin
+      enable_latched = enable | test_enable;
+    end
+  end
+
+  assign gated_clk = clk & enable_latched;
+
 endmodule

@@ -10,4 +10,27 @@ module elt_sync_bit #(
   output logic [Width-1:0] q
 );
 
+  logic [Stages-1:0][Width-1:0] stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < Stages; i++) begin
+        stage_q[i] <= ResetValue;
+      end
+    end else begin
+      stage_q[0] <= d;
+      for (int unsigned i = 1; i < Stages; i++) begin
+        stage_q[i] <= stage_q[i-1];
+      end
+    end
+  end
+
+  assign q = stage_q[Stages-1];
+
+`ifndef SYNTHESIS
+  if (Stages < 2) begin : g_bad_stages
+    $error("elt_sync_bit needs at least two stages");
+  end
+`endif
+
 endmodule

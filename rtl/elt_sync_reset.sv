@@ -8,4 +8,48 @@ module elt_sync_reset #(
   output logic rst_n_out
 );
 
+  logic [Stages-1:0] stage_q;
+
+  if (SyncAssert) begin : g_sync_assert
+    // No reset on these flops, because they generate it. The output is known
+    // once the clock has run Stages cycles with rst_n_in low.
+    always_ff @(posedge clk) begin
+      stage_q <= {stage_q[Stages-2:0], rst_n_in};
+    end
+  end else begin : g_async_assert
+    always_ff @(posedge clk or negedge rst_n_in) begin
+      if (!rst_n_in) begin
+        stage_q <= '0;
+      end else begin
+        stage_q <= {stage_q[Stages-2:0], 1'b1};
+      end
+    end
+  end
+
+  assign rst_n_out = stage_q[Stages-1];
+
+`ifndef SYNTHESIS
+  if (Stages < 2) begin : g_bad_stages
+    $error("elt_sync_reset needs at least two stages");
+  end
+
+  if (SyncAssert) begin : g_sync_assert_check
+    a_assert_follows :
+    assert property (@(posedge clk) !rst_n_in [* Stages + 1] |-> !rst_n_out)
+    else $error("reset input held low but output not asserted");
+
+    a_release_follows :
+    assert property (@(posedge clk) rst_n_in [* Stages + 1] |-> rst_n_out)
+    else $error("reset input released but output not released");
+  end else begin : g_async_assert_check
+    a_assert_async :
+    assert property (@(posedge clk) !rst_n_in |-> !rst_n_out)
+    else $error("reset output not asserted with its input");
+
+    a_release_follows :
+    assert property (@(posedge clk) rst_n_in [* Stages + 1] |-> rst_n_out)
+    else $error("reset input released but output not released");
+  end
+`endif
+
 endmodule

@@ -1,0 +1,267 @@
+// One FIFO under random traffic, swept over clock ratios and phases
+module async_fifo_harness #(
+  parameter int unsigned Depth = 16,
+  parameter int unsigned ItemsPerPhase = 400
+) (
+  output bit done,
+  output int passes,
+  output int fails
+);
+  timeunit 1ps; timeprecision 1ps;
+
+  typedef struct packed {
+    logic [15:0] seq;
+    logic [7:0]  tag;
+  } item_t;
+
+  localparam logic [7:0] PoisonTag = 8'hEE;
+  localparam int unsigned NumPhases = 8;
+
+  // Write period, read period, read phase shift (ps)
+  localparam int PhaseTable[NumPhases][3] = '{
+      '{2560, 2778, 0},
+      '{2778, 2560, 400},
+      '{2600, 2602, 0},
+      '{2600, 2600, 1300},
+      '{1000, 4700, 250},
+      '{4700, 1000, 90},
+      '{2560, 2560, 10},
+      '{3000, 2000, 777}
+  };
+
+  // Clocks
+  bit wr_clk;
+  bit rd_clk;
+  int wr_half = 1280;
+  int rd_half = 1389;
+  int rd_shift;
+
+  initial begin
+    forever begin
+      #(wr_half);
+      wr_clk = ~wr_clk;
+    end
+  end
+
+  initial begin
+    forever begin
+      if (rd_shift != 0) begin
+        #(rd_shift);
+        rd_shift = 0;
+      end
+      #(rd_half);
+      rd_clk = ~rd_clk;
+    end
+  end
+
+  // DUT
+  logic  wr_ptr_rst_n;
+  logic  wr_rst_n;
+  logic  wr_en;
+  item_t wr_data;
+  logic  wr_full;
+  logic  wr_empty;
+  logic  rd_rst_n;
+  logic  rd_en;
+  logic  rd_valid;
+  item_t rd_data;
+  logic  rd_next_valid;
+  item_t rd_next_data;
+
+  elt_async_fifo #(
+    .data_t(item_t),
+    .Depth (Depth)
+  ) u_dut (
+    .wr_clk       (wr_clk),
+    .wr_ptr_rst_n (wr_ptr_rst_n),
+    .wr_rst_n     (wr_rst_n),
+    .wr_en        (wr_en),
+    .wr_data      (wr_data),
+    .wr_full      (wr_full),
+    .wr_empty     (wr_empty),
+    .rd_clk       (rd_clk),
+    .rd_rst_n     (rd_rst_n),
+    .rd_en        (rd_en),
+    .rd_valid     (rd_valid),
+    .rd_data      (rd_data),
+    .rd_next_valid(rd_next_valid),
+    .rd_next_data (rd_next_data)
+  );
+
+  // Stimulus state
+  bit                 running;
+  bit                 port_hold;
+  bit                 want_write;
+  bit                 want_read;
+  int unsigned        write_percent = 50;
+  int unsigned        read_percent = 50;
+  int unsigned        port_reset_left;
+  logic        [15:0] next_seq;
+  item_t              scoreboard         [$];
+  int unsigned        accepted;
+  int unsigned        delivered;
+
+  // Coverage counters
+  int unsigned        full_cycles;
+  int unsigned        empty_checks;
+  int unsigned        next_checks;
+  int unsigned        poison_offers;
+  int unsigned        port_resets;
+  int unsigned        first_cycle_writes;
+
+  // Never offer a write to a full FIFO while the port is out of reset
+  assign wr_en = want_write && (!wr_full || !wr_rst_n);
+  assign rd_en = want_read && rd_valid;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passes++;
+    end else begin
+      fails++;
+      $error("depth %0d: %s", Depth, what);
+    end
+  endtask
+
+  // Writer
+  always @(posedge wr_clk) begin
+    if (wr_ptr_rst_n === 1'b1) begin
+      if (wr_empty) begin
+        check(scoreboard.size() == 0, "wr_empty with entries unread");
+        empty_checks++;
+      end
+      if (wr_full) begin
+        full_cycles++;
+      end
+      if (wr_en && wr_rst_n && !wr_full) begin
+        check(wr_data.tag != PoisonTag, "poison offered while out of reset");
+        scoreboard.push_back(wr_data);
+        accepted++;
+        next_seq = next_seq + 1'b1;
+      end
+    end
+
+    if ($urandom_range(63) == 0) begin
+      write_percent = 10 * $urandom_range(1, 10);
+    end
+
+    if (port_hold) begin
+      wr_rst_n   <= 1'b0;
+      want_write <= 1'b0;
+    end else if (!running) begin
+      wr_rst_n   <= 1'b1;
+      want_write <= 1'b0;
+      port_reset_left = 0;
+    end else if (port_reset_left > 0) begin
+      // Port reset: offers here must be ignored
+      port_reset_left = port_reset_left - 1;
+      if (port_reset_left == 0) begin
+        wr_rst_n   <= 1'b1;
+        want_write <= 1'b1;
+        wr_data    <= '{seq: next_seq, tag: 8'($urandom_range(0, 8'hED))};
+        first_cycle_writes++;
+      end else begin
+        want_write <= 1'($urandom_range(1));
+        wr_data    <= '{seq: 16'($urandom), tag: PoisonTag};
+        poison_offers++;
+      end
+    end else if (wr_rst_n && $urandom_range(299) == 0) begin
+      port_reset_left = $urandom_range(1, 20);
+      port_resets++;
+      wr_rst_n   <= 1'b0;
+      want_write <= 1'b1;
+      wr_data    <= '{seq: 16'($urandom), tag: PoisonTag};
+      poison_offers++;
+    end else begin
+      wr_rst_n   <= 1'b1;
+      want_write <= $urandom_range(99) < write_percent;
+      wr_data    <= '{seq: next_seq, tag: 8'($urandom_range(0, 8'hED))};
+    end
+  end
+
+  // Reader
+  always @(posedge rd_clk) begin
+    if (rd_rst_n === 1'b1) begin
+      if (rd_valid) begin
+        check(scoreboard.size() > 0, "head shown with nothing written");
+        if (scoreboard.size() > 0) begin
+          check(rd_data == scoreboard[0], $sformatf("head %h expected %h", rd_data, scoreboard[0]));
+        end
+      end
+      if (rd_next_valid) begin
+        next_checks++;
+        check(scoreboard.size() > 1, "successor shown with one entry written");
+        if (scoreboard.size() > 1) begin
+          check(rd_next_data == scoreboard[1], $sformatf(
+                "successor %h expected %h", rd_next_data, scoreboard[1]));
+        end
+      end
+      if (rd_en && rd_valid && scoreboard.size() > 0) begin
+        void'(scoreboard.pop_front());
+        delivered++;
+      end
+    end
+
+    if ($urandom_range(63) == 0) begin
+      read_percent = 10 * $urandom_range(1, 10);
+    end
+    want_read <= !running || ($urandom_range(99) < read_percent);
+  end
+
+  // Phases
+  initial begin
+    // Reset edges come after time zero, so that no flop misses them
+    wr_ptr_rst_n = 1'b1;
+    rd_rst_n     = 1'b1;
+    port_hold    = 1'b1;
+    next_seq     = '0;
+
+    for (int phase = 0; phase < NumPhases; phase++) begin
+      // Core reset with clocks running
+      wr_half  = PhaseTable[phase][0] / 2;
+      rd_half  = PhaseTable[phase][1] / 2;
+      rd_shift = PhaseTable[phase][2];
+      #1;
+      wr_ptr_rst_n = 1'b0;
+      rd_rst_n     = 1'b0;
+      port_hold    = 1'b1;
+      repeat (6) @(posedge wr_clk);
+      repeat (6) @(posedge rd_clk);
+      @(posedge rd_clk);
+      rd_rst_n <= 1'b1;
+      @(posedge wr_clk);
+      wr_ptr_rst_n <= 1'b1;
+      repeat (2) @(posedge wr_clk);
+      port_hold = 1'b0;
+
+      // Traffic
+      accepted  = 0;
+      delivered = 0;
+      running   = 1'b1;
+      wait (accepted >= ItemsPerPhase);
+      @(posedge wr_clk);
+      running = 1'b0;
+
+      // Drain
+      repeat (4 * Depth + 20) @(posedge rd_clk);
+      repeat (8) @(posedge wr_clk);
+      check(scoreboard.size() == 0, $sformatf(
+            "phase %0d: %0d entries lost", phase, scoreboard.size()));
+      check(delivered == accepted, $sformatf(
+            "phase %0d: %0d written, %0d read", phase, accepted, delivered));
+      check(!rd_valid && !rd_next_valid, "valid after drain");
+      check(wr_empty, "wr_empty low after drain");
+      scoreboard.delete();
+    end
+
+    check(full_cycles > 0, "FIFO never full");
+    check(empty_checks > 0, "wr_empty never seen");
+    check(next_checks > 0, "successor never checked");
+    check(poison_offers > 0, "no write offered in port reset");
+    check(port_resets > 0, "no port reset");
+    check(first_cycle_writes > 0, "no write in the first cycle after a port reset");
+    $display("depth %0d: %0d port resets, %0d poison offers, %0d full cycles", Depth, port_resets,
+             poison_offers, full_cycles);
+    done = 1'b1;
+  end
+
+endmodule
