@@ -1,4 +1,9 @@
 // One port: port half of the time unit, TX stamping, one-step and RX stamping
+//
+// Everything clocked by port_clk is grouped here, so that synthesis reports
+// the flip-flops of one port. The TX and RX streams are wires through this
+// module, so frames still pass while the port logic is in reset and are
+// simply not stamped.
 module elt_port
   import elt_pkg::*;
 #(
@@ -40,5 +45,154 @@ module elt_port
   output elt_rx_event_t       rx_event,
   output elt_capture_t        rx_frontier
 );
+
+  // Port resets
+  logic port_reset_in_n;
+  logic port_domain_rst_n;
+
+  assign port_reset_in_n = port_rst_n & rst_n;
+
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_port_reset (
+    .clk      (port_clk),
+    .rst_n_in (port_reset_in_n),
+    .rst_n_out(port_domain_rst_n)
+  );
+
+  // The event FIFO write pointer is not cleared by this reset, so it must stop
+  // the writer at a clock edge and never inside the pointer's setup window.
+  elt_sync_reset #(
+    .SyncAssert(1'b1)
+  ) u_event_reset (
+    .clk      (port_clk),
+    .rst_n_in (port_reset_in_n),
+    .rst_n_out(event_rst_n)
+  );
+
+  // Stream gate: the port's own reset alone, so the streams pass during a core reset
+  logic stream_rst_n;
+
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_stream_reset (
+    .clk      (port_clk),
+    .rst_n_in (port_rst_n),
+    .rst_n_out(stream_rst_n)
+  );
+
+  // Local time
+  elt_port_time_t                  local_time;
+  logic           [EpochWidth-1:0] local_epoch;
+  logic                            local_locked;
+
+  elt_port_time_port #(
+    .Cfg(Cfg)
+  ) u_port_time (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .port_clk    (port_clk),
+    .port_rst_n  (port_rst_n),
+    .pt_down     (pt_down),
+    .pt_up       (pt_up),
+    .locked_core (locked_core),
+    .local_time  (local_time),
+    .local_epoch (local_epoch),
+    .local_locked(local_locked)
+  );
+
+  // Settings into the port clock
+  elt_port_cfg_t port_cfg_local;
+  logic          cfg_busy;
+  logic          cfg_pending_q;
+  logic          cfg_load;
+
+  // A load that finds the handshake busy is kept and sent once it is free,
+  // with the settings current at that time.
+  assign cfg_load = (port_cfg_load || cfg_pending_q) && !cfg_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_pending_q <= 1'b0;
+    end else begin
+      cfg_pending_q <= (port_cfg_load || cfg_pending_q) && cfg_busy;
+    end
+  end
+
+  elt_sync_handshake #(
+    .data_t    (elt_port_cfg_t),
+    .ResetValue('0)
+  ) u_cfg_sync (
+    .src_clk   (clk),
+    .src_rst_n (rst_n),
+    .src_load  (cfg_load),
+    .src_data  (port_cfg),
+    .src_busy  (cfg_busy),
+    .dst_clk   (port_clk),
+    .dst_rst_n (port_domain_rst_n),
+    .dst_data  (port_cfg_local),
+    .dst_update()
+  );
+
+  // TX stream and stamps
+  always_comb begin
+    tx_mac        = tx_client;
+    tx_mac.tvalid = tx_client.tvalid && stream_rst_n;
+  end
+
+  assign tx_client_ready = tx_mac_ready && stream_rst_n;
+
+  elt_tx_stamp #(
+    .Cfg       (Cfg),
+    .axis_tx_t (axis_tx_t),
+    .decision_t(decision_t)
+  ) u_tx_stamp (
+    .port_clk       (port_clk),
+    .port_rst_n     (port_domain_rst_n),
+    .port_cfg       (port_cfg_local),
+    .local_time     (local_time),
+    .local_epoch    (local_epoch),
+    .local_locked   (local_locked),
+    .tx_mac         (tx_mac),
+    .tx_mac_ready   (tx_mac_ready),
+    .decision       (decision),
+    .tx_event       (tx_event),
+    .tx_frontier    (tx_frontier),
+    .egress_high_sec()
+  );
+
+  // RX stream, passed with a zero stamp
+  always_comb begin
+    rx_client        = '0;
+    rx_client.tvalid = rx_mac.tvalid && stream_rst_n;
+    rx_client.tdata  = rx_mac.tdata;
+    rx_client.tkeep  = rx_mac.tkeep;
+    rx_client.tlast  = rx_mac.tlast;
+    rx_client.tuser  = rx_mac.tuser;
+  end
+
+  assign rx_event = '0;
+
+  // RX frontier: local time, advancing while the stream is idle
+  always_ff @(posedge port_clk or negedge port_domain_rst_n) begin
+    if (!port_domain_rst_n) begin
+      rx_frontier <= '0;
+    end else begin
+      rx_frontier.epoch <= local_epoch;
+      rx_frontier.sec   <= local_time.sec;
+      rx_frontier.ns    <= local_time.ns;
+      rx_frontier.subns <= local_time.frac[PortFracWidth-1-:SubNsWidth];
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_event_in_reset :
+  assert property (@(posedge port_clk) !event_rst_n |-> !tx_event[0].valid && !tx_event[1].valid)
+  else $error("TX event offered while the event writer is in reset");
+
+  a_cfg_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> !cfg_busy)
+  else $error("settings loaded while the handshake is busy");
+`endif
 
 endmodule

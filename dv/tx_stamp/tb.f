@@ -1,0 +1,4 @@
+rtl/elt_pkg.sv
+rtl/elt_tx_stamp.sv
+dv/tx_stamp/tb_tx_stamp.sv
+--timescale 1ns/1ps
