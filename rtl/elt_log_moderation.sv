@@ -1,0 +1,74 @@
+// Interrupt moderation of the log DMA, by pointer advance and by timer
+module elt_log_moderation #(
+  parameter int unsigned FlushLead = 64
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic        writeback_done,
+  input logic [31:0] writeback_value,
+  input logic [15:0] mod_count,
+  input logic [31:0] mod_timer,
+
+  output logic dma_irq,
+  output logic flush_request
+);
+
+  localparam int unsigned QwordBytesLog2 = 3;
+
+  logic [31:0] done_ptr;
+  logic [31:0] signalled_ptr;
+  logic [31:0] age;
+
+  logic pending;
+  logic [31:0] advance;
+  logic count_fire;
+  logic timer_fire;
+  logic fire;
+
+  // The age runs from the first write-back not yet signalled, whatever the timer
+  // setting, so a timer enabled later still counts from that write-back.
+  assign pending = done_ptr != signalled_ptr;
+  assign advance = done_ptr - signalled_ptr;
+  assign count_fire = pending && (mod_count != '0) &&
+      (advance >= {13'b0, mod_count, QwordBytesLog2'(0)});
+  assign timer_fire = pending && (mod_timer != '0) && (age >= mod_timer);
+  assign fire = count_fire || timer_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ptr <= '0;
+      signalled_ptr <= '0;
+      age <= '0;
+      dma_irq <= 1'b0;
+      flush_request <= 1'b0;
+    end else begin
+      if (writeback_done) begin
+        done_ptr <= writeback_value;
+      end
+
+      if (fire) begin
+        signalled_ptr <= writeback_done ? writeback_value : done_ptr;
+      end
+
+      if (!pending) begin
+        age <= 32'd1;
+      end else if (age != '1) begin
+        age <= age + 1'b1;
+      end
+
+      dma_irq <= fire;
+      flush_request <= pending && !fire && (mod_timer - age == 32'(FlushLead));
+    end
+  end
+
+`ifndef SYNTHESIS
+  property p_irq_single_cycle;
+    @(posedge clk) disable iff (!rst_n) dma_irq |=> !dma_irq;
+  endproperty
+  a_irq_single_cycle :
+  assert property (p_irq_single_cycle);
+
+`endif
+
+endmodule

@@ -1,0 +1,190 @@
+// Packs log records into 256-bit words of the log buffer
+//
+// Records are 8 or 16 bytes and land back to back, in 8-byte units (qwords), in a
+// register image of the current word. A completed word is written to the RAM in the
+// following cycle from that image, and the qword of a 16-byte record that spills into
+// the next word waits one cycle in a carry register. On a flush the partial image is
+// written as it is, and the same word is written again, whole, once it fills.
+module elt_log_packer
+  import elt_pkg::*;
+#(
+  parameter int unsigned PosWidth = 29,
+  parameter int unsigned RamWords = 512,
+  parameter int unsigned IdleFlush = 64,
+  localparam int unsigned RamAddrWidth = $clog2(RamWords),
+  localparam int unsigned WordWidth = 256
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input  elt_log_rec_t log_rec,
+  output logic         log_ready,
+
+  input logic [PosWidth-1:0] ack_pos,
+  input logic                flush_request,
+
+  output logic                    ram_write,
+  output logic [RamAddrWidth-1:0] ram_write_addr,
+  output logic [   WordWidth-1:0] ram_write_data,
+
+  output logic [PosWidth-1:0] ram_pos,
+  output logic                flush_done
+);
+
+  localparam int unsigned QwordWidth = 64;
+  localparam int unsigned QwordsPerWord = WordWidth / QwordWidth;
+  localparam int unsigned SlotWidth = $clog2(QwordsPerWord);
+  localparam int unsigned IdleWidth = $clog2(IdleFlush) + 1;
+  // Word arithmetic for the space check: wide enough for the buffer plus one word
+  localparam int unsigned SpaceWidth = RamAddrWidth + 2;
+
+  logic [PosWidth-1:0] write_pos;
+  logic [QwordWidth-1:0] image[QwordsPerWord];
+  logic [QwordWidth-1:0] carry;
+  logic carry_valid;
+  logic write_pending;
+  logic flush_pending;
+  logic [IdleWidth-1:0] idle_count;
+  logic ready_q;
+
+  logic accept;
+  logic [SlotWidth-1:0] fill;
+  logic [SlotWidth:0] fill_end;
+  logic word_done;
+  logic straddle;
+  logic flush_go;
+  logic flush_finish;
+  logic idle_trigger;
+
+  // Record intake
+  assign accept = log_rec.valid && ready_q;
+  assign fill = write_pos[SlotWidth-1:0];
+  assign fill_end = {1'b0, fill} + (log_rec.long_rec ? 2 : 1);
+  assign word_done = accept && (fill_end >= (SlotWidth + 1)'(QwordsPerWord));
+  assign straddle = accept && (fill_end > (SlotWidth + 1)'(QwordsPerWord));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pos <= '0;
+      write_pending <= 1'b0;
+      carry_valid <= 1'b0;
+    end else begin
+      if (accept) begin
+        write_pos <= write_pos + (log_rec.long_rec ? 2 : 1);
+      end
+      write_pending <= word_done;
+      carry_valid   <= straddle;
+    end
+  end
+
+  // Word image
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < QwordsPerWord; slot++) begin
+      if (carry_valid && slot == 0) begin
+        image[slot] <= carry;
+      end else if (accept && fill == SlotWidth'(slot)) begin
+        image[slot] <= log_rec.data[QwordWidth-1:0];
+      end else if (accept && log_rec.long_rec && fill_end == (SlotWidth + 1)'(slot + 1)) begin
+        image[slot] <= log_rec.data[2*QwordWidth-1:QwordWidth];
+      end
+    end
+    if (straddle) begin
+      carry <= log_rec.data[2*QwordWidth-1:QwordWidth];
+    end
+  end
+
+  // Idle and flush
+  assign idle_trigger = !accept && (idle_count == IdleWidth'(IdleFlush - 1));
+  assign flush_go = flush_pending && !write_pending && (ram_pos != write_pos);
+  assign flush_finish = flush_pending && !write_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count <= '0;
+      flush_pending <= 1'b0;
+    end else begin
+      if (accept) begin
+        idle_count <= '0;
+      end else if (idle_count != IdleWidth'(IdleFlush)) begin
+        idle_count <= idle_count + 1'b1;
+      end
+
+      if (idle_trigger || flush_request) begin
+        flush_pending <= 1'b1;
+      end else if (flush_finish) begin
+        flush_pending <= 1'b0;
+      end
+    end
+  end
+
+  // RAM write
+  assign ram_write = write_pending || flush_go;
+  assign ram_write_addr = write_pending ? RamAddrWidth'(write_pos[PosWidth-1:SlotWidth] - 1'b1)
+                                        : write_pos[SlotWidth+:RamAddrWidth];
+  always_comb begin
+    for (int unsigned slot = 0; slot < QwordsPerWord; slot++) begin
+      ram_write_data[slot*QwordWidth+:QwordWidth] = image[slot];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_pos <= '0;
+      flush_done <= 1'b0;
+    end else begin
+      if (write_pending) begin
+        ram_pos <= {write_pos[PosWidth-1:SlotWidth], SlotWidth'(0)};
+      end else if (flush_go) begin
+        ram_pos <= write_pos;
+      end
+      flush_done <= flush_finish;
+    end
+  end
+
+  // Space for a 16-byte record in the next cycle
+  logic [SpaceWidth-1:0] last_word;
+  logic [SpaceWidth-1:0] ack_word;
+  logic [SpaceWidth-1:0] words_used;
+
+  assign last_word  = SpaceWidth'((write_pos + PosWidth'(3)) >> SlotWidth);
+  assign ack_word   = SpaceWidth'(ack_pos >> SlotWidth);
+  assign words_used = last_word - ack_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= words_used < SpaceWidth'(RamWords);
+    end
+  end
+
+  assign log_ready = ready_q;
+
+`ifndef SYNTHESIS
+  property p_record_only_when_ready;
+    @(posedge clk) disable iff (!rst_n) log_rec.valid |-> ready_q;
+  endproperty
+  a_record_only_when_ready :
+  assert property (p_record_only_when_ready);
+
+  property p_space_kept;
+    @(posedge clk) disable iff (!rst_n)
+      (write_pos - ack_pos) <= PosWidth'(RamWords * QwordsPerWord);
+  endproperty
+  a_space_kept :
+  assert property (p_space_kept);
+
+  property p_ram_behind_writer;
+    @(posedge clk) disable iff (!rst_n) (write_pos - ram_pos) <= PosWidth'(QwordsPerWord + 1);
+  endproperty
+  a_ram_behind_writer :
+  assert property (p_ram_behind_writer);
+
+  property p_carry_with_write;
+    @(posedge clk) disable iff (!rst_n) carry_valid |-> write_pending;
+  endproperty
+  a_carry_with_write :
+  assert property (p_carry_with_write);
+`endif
+
+endmodule
