@@ -1,50 +1,404 @@
 // PTP hardware clock: accumulator, rate unit, scheduled step, slew and epoch
+//
+// The accumulator adds the addend to {ns, frac} every cycle and keeps a
+// registered copy one cycle behind, so time_next and time_now both come from
+// flops. The ns sum is carry-selected on the fraction carry, and the second
+// rollover of the next cycle is decided from the selected ns one cycle ahead.
+// The addend runs through a short pipeline that joins the frequency-adjusted
+// addend from the rate unit and the per-cycle slew extra.
 module elt_phc
   import elt_pkg::*;
 #(
-  parameter elt_cfg_t Cfg = DefaultCfg
+    parameter elt_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Host and servo commands
-  input  logic [AddendWidth-1:0]          addend_base,
-  input  logic [FreqWidth-1:0]            freq_adj,
-  input  logic                            freq_load,
-  input  elt_step_t                       step_value,
-  input  logic                            step_load,
-  input  logic [SecWidth-1:0]             set_sec,
-  input  logic [NsWidth-1:0]              set_ns,
-  input  logic                            set_load,
-  input  elt_step_t                       servo_step,
-  input  logic                            servo_step_load,
-  input  logic [31:0]                     slew_offset,
-  input  logic [9:0]                      slew_rate,
-  input  logic                            slew_load,
+    // Host and servo commands
+    input logic      [AddendWidth-1:0] addend_base,
+    input logic      [  FreqWidth-1:0] freq_adj,
+    input logic                        freq_load,
+    input elt_step_t                   step_value,
+    input logic                        step_load,
+    input logic      [   SecWidth-1:0] set_sec,
+    input logic      [    NsWidth-1:0] set_ns,
+    input logic                        set_load,
+    input elt_step_t                   servo_step,
+    input logic                        servo_step_load,
+    input logic      [           31:0] slew_offset,
+    input logic      [            9:0] slew_rate,
+    input logic                        slew_load,
 
-  // Time
-  output elt_time_t                       time_now,
-  output elt_time_t                       time_next,
-  output logic [EpochWidth-1:0]           epoch,
-  output logic [SecWidth-1:0]             prev_sec_offset,
-  output logic [AddendWidth-1:0]          addend_current,
+    // Time
+    output elt_time_t                   time_now,
+    output elt_time_t                   time_next,
+    output logic      [ EpochWidth-1:0] epoch,
+    output logic      [   SecWidth-1:0] prev_sec_offset,
+    output logic      [AddendWidth-1:0] addend_current,
 
-  // Status
-  output logic                            step_pending,
-  output logic                            step_refused,
-  output logic                            step_done,
-  output logic                            slew_active,
-  output logic                            rate_busy,
+    // Status
+    output logic step_pending,
+    output logic step_refused,
+    output logic step_done,
+    output logic slew_active,
+    output logic rate_busy,
 
-  // Rate announcement for the port feed-forward
-  output logic signed [RateWidth-1:0]     rate_offset,
-  output logic                            rate_change,
+    // Rate announcement for the port feed-forward
+    output logic signed [RateWidth-1:0] rate_offset,
+    output logic                        rate_change,
 
-  // Step broadcast and echo
-  output elt_step_cmd_t                   step_cmd,
-  output logic                            step_cmd_valid,
-  input  logic [Cfg.NumPorts-1:0]         step_echo,
-  input  logic [Cfg.NumPorts-1:0]         port_included
+    // Step broadcast and echo
+    output elt_step_cmd_t                    step_cmd,
+    output logic                             step_cmd_valid,
+    input  logic          [Cfg.NumPorts-1:0] step_echo,
+    input  logic          [Cfg.NumPorts-1:0] port_included
 );
+
+  localparam int unsigned SlewRateWidth = 10;
+  localparam int unsigned SlewOffsetWidth = 32;
+  localparam int unsigned SlewLeftWidth = SlewOffsetWidth + FracWidth;
+  localparam int unsigned SlewExtraWidth = 31;
+  localparam int unsigned SlewWidth = SlewExtraWidth + 1;
+  localparam int unsigned AdjustWidth = 38;
+  localparam int unsigned OffsetSumWidth = AdjustWidth + 1;
+  localparam logic [SlewRateWidth-1:0] SlewRateMax = 10'd500;
+  localparam logic signed [RateWidth-1:0] RateMax = {1'b0, {(RateWidth - 1) {1'b1}}};
+  localparam logic signed [RateWidth-1:0] RateMin = {1'b1, {(RateWidth - 1) {1'b0}}};
+
+  // Rollover test: with at most 256 ns added per cycle, ns can only pass
+  // 10^9 from the last 1024-ns block, at its offset 512.
+  localparam int unsigned BlockShift = 10;
+  localparam logic [NsWidth-BlockShift-1:0] LastBlock = NsPerSec[NsWidth-1:BlockShift];
+  localparam logic [BlockShift:0] LastBlockOffset = {1'b0, NsPerSec[BlockShift-1:0]};
+
+  // Rate unit
+  logic        [    AddendWidth-1:0] freq_addend;
+  logic signed [    AdjustWidth-1:0] freq_offset;
+  logic                              slew_valid;
+  logic        [ SlewExtraWidth-1:0] slew_extra;
+  logic        [  SlewRateWidth-1:0] slew_rate_clamped;
+  logic        [  SlewRateWidth-1:0] slew_rate_q;
+  logic                              slew_start;
+
+  // Slew
+  logic                              slew_wait_q;
+  logic                              slew_run_q;
+  logic                              slew_negative_q;
+  logic        [  SlewLeftWidth-1:0] slew_left_q;
+  logic        [    SlewLeftWidth:0] slew_left_after;
+  logic                              slew_last;
+  logic        [ SlewExtraWidth-1:0] slew_amount;
+  logic        [SlewOffsetWidth-1:0] slew_magnitude;
+
+  // Addend pipeline, the rate unit and slew outputs are two stages ahead
+  logic signed [      SlewWidth-1:0] slew_ahead_q;
+  logic        [    AddendWidth-1:0] freq_next_q;
+  logic signed [      SlewWidth-1:0] slew_next_q;
+  logic        [    AddendWidth-1:0] addend_ahead;
+  logic        [    AddendWidth-1:0] addend_next_q;
+  logic signed [      RateWidth-1:0] rate_next_q;
+  logic        [    AddendWidth-1:0] freq_q;
+  logic signed [      SlewWidth-1:0] slew_q;
+  logic        [    AddendWidth-1:0] addend_q;
+  logic signed [ OffsetSumWidth-1:0] offset_sum;
+  logic signed [      RateWidth-1:0] offset_clamped;
+
+  // Accumulator
+  elt_time_t                         acc_q;
+  elt_time_t                         acc_d;
+  logic        [ AddendIntWidth-1:0] addend_int;
+  logic        [ AddendIntWidth-1:0] addend_next_int;
+  logic        [      FracWidth-1:0] frac_sum;
+  logic                              carry;
+  logic        [        NsWidth-1:0] ns_plain0;
+  logic        [        NsWidth-1:0] ns_plain1;
+  logic        [        NsWidth-1:0] ns_wrapped0;
+  logic        [        NsWidth-1:0] ns_wrapped1;
+  logic                              wrap0_q;
+  logic                              wrap1_q;
+  logic                              wrap;
+  logic                              wrap_q;
+  logic        [       SecWidth-1:0] sec_plus_one;
+  logic                              last_block;
+  logic        [       BlockShift:0] block_sum0;
+  logic        [       BlockShift:0] block_sum1;
+
+  // Step
+  logic                              swap;
+  logic                              swap_q;
+  logic        [       SecWidth-1:0] swap_sec;
+  logic        [        NsWidth-1:0] swap_ns;
+  logic        [     EpochWidth-1:0] epoch_q;
+  logic        [       SecWidth-1:0] prev_sec_offset_q;
+
+  // Slew command, rate 0 means 1 ppm and the rate is capped at 500 ppm
+  always_comb begin
+    slew_rate_clamped = slew_rate;
+    if (slew_rate == '0) begin
+      slew_rate_clamped = SlewRateWidth'(1);
+    end else if (slew_rate > SlewRateMax) begin
+      slew_rate_clamped = SlewRateMax;
+    end
+  end
+
+  assign slew_magnitude = slew_offset[SlewOffsetWidth-1] ? -slew_offset : slew_offset;
+  assign slew_start     = slew_load && (slew_offset != '0);
+
+  elt_phc_rate #(
+      .SlewRateWidth (SlewRateWidth),
+      .AdjustWidth   (AdjustWidth),
+      .SlewExtraWidth(SlewExtraWidth)
+  ) u_rate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .addend_base(addend_base),
+      .freq_adj   (freq_adj),
+      .freq_load  (freq_load),
+      .slew_rate  (slew_rate_q),
+      .slew_load  (slew_start),
+      .freq_addend(freq_addend),
+      .freq_offset(freq_offset),
+      .slew_valid (slew_valid),
+      .slew_extra (slew_extra),
+      .busy       (rate_busy)
+  );
+
+  // Slew consumption
+  assign slew_left_after = {1'b0, slew_left_q} - (SlewLeftWidth + 1)'(slew_extra);
+  assign slew_last       = slew_left_after[SlewLeftWidth] || (slew_left_after == '0);
+  assign slew_amount     = slew_last ? SlewExtraWidth'(slew_left_q) : slew_extra;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_rate_q     <= SlewRateWidth'(1);
+      slew_wait_q     <= 1'b0;
+      slew_run_q      <= 1'b0;
+      slew_negative_q <= 1'b0;
+      slew_left_q     <= '0;
+      slew_ahead_q    <= '0;
+    end else begin
+      slew_ahead_q <= '0;
+      if (slew_load) begin
+        // A new slew replaces the running one at once
+        slew_rate_q     <= slew_rate_clamped;
+        slew_wait_q     <= slew_start;
+        slew_run_q      <= 1'b0;
+        slew_negative_q <= slew_offset[SlewOffsetWidth-1];
+        slew_left_q     <= {slew_magnitude, FracWidth'(0)};
+      end else if (slew_wait_q && slew_valid) begin
+        slew_wait_q <= 1'b0;
+        slew_run_q  <= 1'b1;
+      end else if (slew_run_q) begin
+        slew_ahead_q <= slew_negative_q ? -SlewWidth'(slew_amount) : SlewWidth'(slew_amount);
+        slew_left_q  <= slew_last ? '0 : slew_left_after[SlewLeftWidth-1:0];
+        if (slew_last) begin
+          slew_run_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign slew_active  = slew_wait_q || slew_run_q;
+
+  // Addend pipeline
+  assign addend_ahead = freq_addend + AddendWidth'(slew_ahead_q);
+  assign offset_sum   = OffsetSumWidth'(freq_offset) + OffsetSumWidth'(slew_ahead_q);
+
+  always_comb begin
+    offset_clamped = RateWidth'(offset_sum);
+    if (offset_sum > OffsetSumWidth'(RateMax)) begin
+      offset_clamped = RateMax;
+    end else if (offset_sum < OffsetSumWidth'(RateMin)) begin
+      offset_clamped = RateMin;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_next_q   <= CoreAddendNominal;
+      slew_next_q   <= '0;
+      addend_next_q <= CoreAddendNominal;
+      rate_next_q   <= '0;
+      freq_q        <= CoreAddendNominal;
+      slew_q        <= '0;
+      addend_q      <= CoreAddendNominal;
+      rate_offset   <= '0;
+      rate_change   <= 1'b0;
+    end else begin
+      freq_next_q <= freq_addend;
+      slew_next_q <= slew_ahead_q;
+      addend_next_q <= addend_ahead;
+      rate_next_q <= offset_clamped;
+
+      freq_q <= freq_next_q;
+      slew_q <= slew_next_q;
+      addend_q <= addend_next_q;
+      rate_offset <= rate_next_q;
+      rate_change <= (rate_next_q != rate_offset);
+    end
+  end
+
+  assign addend_current    = freq_q;
+  assign addend_int        = addend_q[AddendWidth-1:FracWidth];
+  assign addend_next_int   = addend_next_q[AddendWidth-1:FracWidth];
+
+  // Fraction add, ns carry-selected on its carry
+  assign {carry, frac_sum} = {1'b0, acc_q.frac} + {1'b0, addend_q[FracWidth-1:0]};
+  assign ns_plain0         = acc_q.ns + NsWidth'(addend_int);
+  assign ns_plain1         = acc_q.ns + NsWidth'(addend_int) + 1'b1;
+  assign ns_wrapped0       = acc_q.ns + NsWidth'(addend_int) - NsPerSec;
+  assign ns_wrapped1       = acc_q.ns + NsWidth'(addend_int) + 1'b1 - NsPerSec;
+  assign wrap              = carry ? wrap1_q : wrap0_q;
+  assign sec_plus_one      = acc_q.sec + 1'b1;
+
+  always_comb begin
+    acc_d.frac = frac_sum;
+    acc_d.sec  = wrap ? sec_plus_one : acc_q.sec;
+    if (carry) begin
+      acc_d.ns = wrap1_q ? ns_wrapped1 : ns_plain1;
+    end else begin
+      acc_d.ns = wrap0_q ? ns_wrapped0 : ns_plain0;
+    end
+    if (swap) begin
+      acc_d.sec = swap_sec;
+      acc_d.ns  = swap_ns;
+    end
+  end
+
+  // Rollover of the next cycle, for either fraction carry
+  assign last_block = (acc_d.ns[NsWidth-1:BlockShift] == LastBlock);
+  assign block_sum0 = {1'b0, acc_d.ns[BlockShift-1:0]} + (BlockShift + 1)'(addend_next_int);
+  assign block_sum1 = block_sum0 + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q    <= '0;
+      time_now <= '0;
+      wrap0_q  <= 1'b0;
+      wrap1_q  <= 1'b0;
+      wrap_q   <= 1'b0;
+    end else begin
+      acc_q    <= acc_d;
+      time_now <= acc_q;
+      wrap0_q  <= last_block && (block_sum0 >= LastBlockOffset);
+      wrap1_q  <= last_block && (block_sum1 >= LastBlockOffset);
+      wrap_q   <= wrap;
+    end
+  end
+
+  assign time_next = acc_q;
+
+  // Step scheduler
+  elt_phc_step #(
+      .NumPorts(Cfg.NumPorts)
+  ) u_step (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .step_value     (step_value),
+      .step_load      (step_load),
+      .set_sec        (set_sec),
+      .set_ns         (set_ns),
+      .set_load       (set_load),
+      .servo_step     (servo_step),
+      .servo_step_load(servo_step_load),
+      .now_sec        (time_now.sec),
+      .now_ns         (time_now.ns),
+      .addend_int     (addend_int),
+      .addend_next_int(addend_next_int),
+      .frac_carry     (carry),
+      .epoch          (epoch_q),
+      .swap           (swap),
+      .swap_sec       (swap_sec),
+      .swap_ns        (swap_ns),
+      .step_pending   (step_pending),
+      .step_refused   (step_refused),
+      .step_done      (step_done),
+      .step_cmd       (step_cmd),
+      .step_cmd_valid (step_cmd_valid),
+      .step_echo      (step_echo),
+      .port_included  (port_included)
+  );
+
+  // Epoch and seconds offset change with time_now. The old seconds are the
+  // unstepped seconds of the swap cycle, time_now plus that cycle's rollover.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      swap_q            <= 1'b0;
+      epoch_q           <= '0;
+      prev_sec_offset_q <= '0;
+    end else begin
+      swap_q <= swap;
+      if (swap_q) begin
+        epoch_q           <= epoch_q + 1'b1;
+        prev_sec_offset_q <= acc_q.sec + ~time_now.sec + SecWidth'(!wrap_q);
+      end
+    end
+  end
+
+  assign epoch           = epoch_q;
+  assign prev_sec_offset = prev_sec_offset_q;
+
+`ifndef SYNTHESIS
+  localparam int unsigned LinearWidth = 128;
+
+  function automatic logic [LinearWidth-1:0] linear(elt_time_t value);
+    return ((LinearWidth'(value.sec) * LinearWidth'(NsPerSec)) + LinearWidth'(value.ns)) << FracWidth
+           | LinearWidth'(value.frac);
+  endfunction
+
+  logic past_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid_q <= 1'b0;
+    end else begin
+      past_valid_q <= 1'b1;
+    end
+  end
+
+  a_ns_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    time_now.ns < NsPerSec && time_next.ns < NsPerSec);
+
+  a_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && !$past(
+      swap
+  ) |-> linear(
+      acc_q
+  ) == $past(
+      linear(acc_q)
+  ) + LinearWidth'($past(
+      addend_q
+  )));
+
+  a_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && (epoch == $past(
+      epoch
+  )) |-> linear(
+      time_now
+  ) >= $past(
+      linear(time_now)
+  ));
+
+  a_addend_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) $signed(
+      {1'b0, addend_q}
+  ) == $signed(
+      {1'b0, freq_q}
+  ) + (AddendWidth + 1)'(slew_q));
+
+  a_slew_ceiling :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (64'(slew_q < 0 ? -64'(slew_q) : 64'(slew_q)) * 64'(2000)) <= 64'(addend_base));
+
+  a_step_swap_once :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> step_pending ##1 !swap);
+
+  a_rate_change :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    past_valid_q |-> rate_change == (rate_offset != $past(
+      rate_offset
+  )));
+`endif
 
 endmodule

@@ -1,0 +1,931 @@
+// PHC unit testbench with an exact integer model of time, steps and slews
+module tb_phc;
+  import elt_pkg::*;
+
+  localparam int unsigned NumPorts = DefaultCfg.NumPorts;
+  localparam int unsigned WideWidth = 128;
+
+  typedef logic signed [WideWidth-1:0] wide_t;
+
+  localparam wide_t NsPerSecWide = 1_000_000_000;
+  localparam wide_t FracScale = wide_t'(1) << FracWidth;
+  localparam wide_t SecScale = NsPerSecWide << FracWidth;
+  localparam wide_t RateDenominator = 64'd65_536_000_000;
+  localparam wide_t LeadNs = 2000;
+  localparam wide_t RateMax = 64'sd2147483647;
+  localparam wide_t AddendMax = (wide_t'(1) <<< AddendWidth) - 1;
+  localparam int unsigned RateLimitCycles = 100;
+  localparam int unsigned FreqApplyLimit = 6;
+  localparam int unsigned SlewStartLimit = 2 * RateLimitCycles + 10;
+  localparam int unsigned CmdLatencyLimit = 4;
+  localparam int unsigned DoneLatencyLimit = 3;
+  localparam int unsigned ReplaceTail = 4;
+  localparam int unsigned StartSec = 1_700_000_000;
+
+  typedef enum int {
+    ReqStep,
+    ReqSet,
+    ReqServo
+  } request_e;
+
+  typedef enum int {
+    SlewIdle,
+    SlewWait,
+    SlewRun
+  } slew_state_e;
+
+  // DUT signals
+  logic                            clk;
+  logic                            rst_n;
+  logic          [AddendWidth-1:0] addend_base;
+  logic          [  FreqWidth-1:0] freq_adj;
+  logic                            freq_load;
+  elt_step_t                       step_value;
+  logic                            step_load;
+  logic          [   SecWidth-1:0] set_sec;
+  logic          [    NsWidth-1:0] set_ns;
+  logic                            set_load;
+  elt_step_t                       servo_step;
+  logic                            servo_step_load;
+  logic          [           31:0] slew_offset;
+  logic          [            9:0] slew_rate;
+  logic                            slew_load;
+  elt_time_t                       time_now;
+  elt_time_t                       time_next;
+  logic          [ EpochWidth-1:0] epoch;
+  logic          [   SecWidth-1:0] prev_sec_offset;
+  logic          [AddendWidth-1:0] addend_current;
+  logic                            step_pending;
+  logic                            step_refused;
+  logic                            step_done;
+  logic                            slew_active;
+  logic                            rate_busy;
+  logic signed   [  RateWidth-1:0] rate_offset;
+  logic                            rate_change;
+  elt_step_cmd_t                   step_cmd;
+  logic                            step_cmd_valid;
+  logic          [   NumPorts-1:0] step_echo;
+  logic          [   NumPorts-1:0] port_included;
+
+  elt_phc #(
+      .Cfg(DefaultCfg)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .addend_base    (addend_base),
+      .freq_adj       (freq_adj),
+      .freq_load      (freq_load),
+      .step_value     (step_value),
+      .step_load      (step_load),
+      .set_sec        (set_sec),
+      .set_ns         (set_ns),
+      .set_load       (set_load),
+      .servo_step     (servo_step),
+      .servo_step_load(servo_step_load),
+      .slew_offset    (slew_offset),
+      .slew_rate      (slew_rate),
+      .slew_load      (slew_load),
+      .time_now       (time_now),
+      .time_next      (time_next),
+      .epoch          (epoch),
+      .prev_sec_offset(prev_sec_offset),
+      .addend_current (addend_current),
+      .step_pending   (step_pending),
+      .step_refused   (step_refused),
+      .step_done      (step_done),
+      .slew_active    (slew_active),
+      .rate_busy      (rate_busy),
+      .rate_offset    (rate_offset),
+      .rate_change    (rate_change),
+      .step_cmd       (step_cmd),
+      .step_cmd_valid (step_cmd_valid),
+      .step_echo      (step_echo),
+      .port_included  (port_included)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Results
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+  real worst_addend_error;
+  int unsigned addend_words;
+  int unsigned addend_saturated;
+  int unsigned rollovers;
+  int unsigned steps_applied;
+  int unsigned slews_done;
+  int unsigned refusals;
+  int unsigned steps_unstepped_rollover;
+  int unsigned steps_stepped_rollover;
+  bit rollover_phase_seen[256];
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("ERROR: cycle %0d: %s", cycle, what);
+      end
+    end
+  endtask
+
+  function automatic wide_t linear(elt_time_t value);
+    return ((wide_t'(value.sec) * NsPerSecWide) + wide_t'(value.ns)) * FracScale + wide_t'(value.frac);
+  endfunction
+
+  function automatic wide_t floor_div(wide_t num, wide_t den);
+    wide_t quotient;
+    quotient = num / den;
+    if ((num % den != 0) && ((num < 0) != (den < 0))) begin
+      quotient = quotient - 1;
+    end
+    return quotient;
+  endfunction
+
+  function automatic wide_t abs_wide(wide_t value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Model state
+  wide_t                             m_next;
+  wide_t                             m_now;
+  logic            [            3:0] m_epoch;
+  wide_t                             m_prev_offset;
+  bit                                m_epoch_bump;
+  wide_t                             m_bump_offset;
+
+  // Frequency
+  wide_t                             m_base;
+  wide_t                             m_base_applied;
+  wide_t                             m_word;
+  bit                                m_freq_wait;
+  longint unsigned                   m_freq_cycle;
+  int unsigned                       m_freq_idle;
+  logic            [AddendWidth-1:0] prev_addend;
+  logic signed     [  RateWidth-1:0] prev_rate_offset;
+
+  // Slew
+  slew_state_e                       m_slew;
+  int                                m_slew_sign;
+  wide_t                             m_slew_left;
+  wide_t                             m_slew_total;
+  wide_t                             m_slew_sum;
+  wide_t                             m_slew_step;
+  wide_t                             m_slew_rate;
+  longint unsigned                   m_slew_cycle;
+  int                                m_tail;
+  int                                m_tail_sign;
+  wide_t                             m_tail_left;
+  wide_t                             m_tail_step;
+
+  // Step
+  bit                                m_pending;
+  bit                                m_armed;
+  wide_t                             m_target;
+  wide_t                             m_step;
+  bit                                m_applied;
+  longint unsigned                   m_applied_cycle;
+  logic            [   NumPorts-1:0] m_included;
+  logic            [   NumPorts-1:0] m_echoed;
+  logic            [   NumPorts-1:0] m_dropped;
+  longint unsigned                   m_echo_cycle;
+  longint unsigned                   m_request_cycle;
+  bit                                m_cmd_seen;
+  elt_step_cmd_t                     m_cmd;
+  bit                                m_refuse_next;
+  longint unsigned                   echo_at          [NumPorts];
+  bit                                echo_armed       [NumPorts];
+
+  bit                                model_live;
+
+  // Exact addend: base + base x word / (2^16 x 10^6)
+  task automatic check_addend(input wide_t base, input wide_t word, input wide_t addend);
+    wide_t  scaled_error;
+    longint scaled_narrow;
+    real    error;
+    // Above the addend range the rate unit saturates
+    if (base * RateDenominator + base * word > AddendMax * RateDenominator) begin
+      check(addend == AddendMax, "addend not saturated");
+      addend_saturated++;
+      return;
+    end
+    scaled_error  = (addend - base) * RateDenominator - base * word;
+    scaled_narrow = longint'(scaled_error);
+    error         = real'(scaled_narrow) / 65_536_000_000.0;
+    if (error < 0.0) begin
+      error = -error;
+    end
+    if (error > worst_addend_error) begin
+      worst_addend_error = error;
+    end
+    addend_words++;
+    check(abs_wide(scaled_error) <= RateDenominator, $sformatf(
+          "addend %h off by %f LSB (base %h word %0d)", addend, error, base, word));
+  endtask
+
+  // Slew extra for one cycle, from the model schedule
+  function automatic wide_t slew_expected(input wide_t left, input wide_t step, input int sign);
+    return wide_t'(sign) * ((left < step) ? left : step);
+  endfunction
+
+  // One cycle of model update and checks, called just after the falling edge
+  task automatic monitor();
+    wide_t observed_next;
+    wide_t observed_now;
+    wide_t advance;
+    wide_t extra;
+    wide_t unstepped;
+    wide_t expected_next;
+    wide_t expected_rate;
+    wide_t old_sec;
+    wide_t new_sec;
+    bit    hit;
+
+    observed_next = linear(time_next);
+    observed_now  = linear(time_now);
+
+    check(time_now.ns < NsPerSec && time_next.ns < NsPerSec, "ns out of range");
+
+    if (model_live) begin
+
+      // Slew part, from the schedule or, at a slew start, from the DUT
+      advance = observed_next - m_next - wide_t'(prev_addend);
+      if (m_armed && (m_next + wide_t'(prev_addend) >= m_target - FracScale * 512)) begin
+        // Near a step, take the slew part from the model alone
+        advance = 0;
+      end
+      extra = 0;
+      if (m_tail > 0) begin
+        if (advance == 0) begin
+          m_tail = 0;
+        end else begin
+          extra = slew_expected(m_tail_left, m_tail_step, m_tail_sign);
+          check(advance == extra, "slew extra after replacement");
+          m_tail_left = m_tail_left - abs_wide(extra);
+          m_tail--;
+        end
+      end
+      unique case (m_slew)
+        SlewIdle: begin
+        end
+        SlewWait: begin
+          if (m_tail == 0 && advance != 0) begin
+            // First extra picks the per-cycle amount, which must lie at or one LSB below the
+            // exact base x rate
+            wide_t exact_floor;
+            exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
+            extra       = advance;
+            check((advance > 0) == (m_slew_sign > 0), "slew sign");
+            check(abs_wide(advance) == exact_floor || abs_wide(advance) == exact_floor - 1,
+                  $sformatf("slew step %0d, exact floor %0d", advance, exact_floor));
+            m_slew_step = abs_wide(advance);
+            m_slew_left = m_slew_left - m_slew_step;
+            m_slew_sum  = m_slew_sum + advance;
+            m_slew      = SlewRun;
+          end else begin
+            check(cycle - m_slew_cycle <= SlewStartLimit, "slew did not start");
+          end
+        end
+        SlewRun: begin
+          extra       = slew_expected(m_slew_left, m_slew_step, m_slew_sign);
+          m_slew_left = m_slew_left - abs_wide(extra);
+          m_slew_sum  = m_slew_sum + extra;
+        end
+        default: ;
+      endcase
+      if (m_slew == SlewRun && m_slew_left == 0) begin
+        check(m_slew_sum == m_slew_total, "slew total");
+        m_slew = SlewIdle;
+        slews_done++;
+      end
+
+      // Rate bound: the extra never exceeds base x rate
+      check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
+
+      // rate_offset of the last cycle is its whole addend minus the base
+      expected_rate = wide_t'(prev_addend) + extra - m_base_applied;
+      if (expected_rate > RateMax) begin
+        expected_rate = RateMax;
+      end else if (expected_rate < -RateMax - 1) begin
+        expected_rate = -RateMax - 1;
+      end
+      check(wide_t'(prev_rate_offset) == expected_rate, $sformatf(
+            "rate_offset %0d, expected %0d", prev_rate_offset, expected_rate));
+      check(rate_change == (rate_offset != prev_rate_offset), "rate_change");
+
+      // Time
+      unstepped     = m_next + wide_t'(prev_addend) + extra;
+      expected_next = unstepped;
+      hit           = 1'b0;
+      if (m_armed && unstepped >= m_target) begin
+        expected_next = unstepped + m_step;
+        m_armed       = 1'b0;
+        hit           = 1'b1;
+        old_sec       = unstepped / SecScale;
+        new_sec       = expected_next / SecScale;
+        m_bump_offset = new_sec - old_sec;
+        if (old_sec != m_next / SecScale) begin
+          steps_unstepped_rollover++;
+        end
+        if (new_sec != (m_target + m_step) / SecScale) begin
+          steps_stepped_rollover++;
+        end
+      end
+      m_now  = m_next;
+      m_next = expected_next;
+      if (m_epoch_bump) begin
+        m_epoch         = m_epoch + 1'b1;
+        m_prev_offset   = m_bump_offset;
+        m_applied       = 1'b1;
+        m_applied_cycle = cycle;
+        steps_applied++;
+      end
+      m_epoch_bump = hit;
+
+      // Rollover phase
+      if (!hit && !m_epoch_bump && (m_next / SecScale) == (m_now / SecScale) + 1) begin
+        wide_t to_second;
+        to_second = (NsPerSecWide - (m_now % SecScale) / FracScale);
+        rollovers++;
+        if (to_second < 256) begin
+          rollover_phase_seen[to_second] = 1'b1;
+        end
+      end
+
+      check(observed_next == m_next, $sformatf(
+            "time_next %0d.%09d.%08h, model %0d",
+            time_next.sec,
+            time_next.ns,
+            time_next.frac,
+            m_next / SecScale
+            ));
+      check(observed_now == m_now, "time_now");
+      check(epoch == m_epoch, "epoch");
+      check(prev_sec_offset == SecWidth'(m_prev_offset), "prev_sec_offset");
+      check(observed_next >= observed_now || m_epoch_bump, "time went backwards");
+
+      // Step status
+      check(step_refused == m_refuse_next, "step_refused");
+      if (m_refuse_next) begin
+        refusals++;
+      end
+      m_refuse_next = 1'b0;
+      if (step_cmd_valid) begin
+        check(m_pending && !m_cmd_seen, "unexpected step command");
+        check(step_cmd == m_cmd, "step command fields");
+        check(cycle - m_request_cycle <= CmdLatencyLimit, "late step command");
+        m_cmd_seen = 1'b1;
+        for (int p = 0; p < NumPorts; p++) begin
+          echo_armed[p] = m_included[p] || ($urandom_range(1) == 0);
+          echo_at[p]    = cycle + $urandom_range(1400, 1);
+        end
+      end
+      if (m_pending) begin
+        if (cycle > m_request_cycle + CmdLatencyLimit) begin
+          check(m_cmd_seen, "missing step command");
+        end
+        // A port that leaves the included set is no longer waited for
+        m_dropped = m_dropped | (m_included & ~port_included);
+        if (cycle > m_request_cycle) begin
+          if (!step_pending) begin
+            check(m_applied && (((m_echoed | m_dropped) & m_included) == m_included),
+                  "step completed early");
+            check(step_done, "step_done with the fall of step_pending");
+            check(cycle > m_applied_cycle && (cycle > m_echo_cycle || m_dropped != '0),
+                  "step completed too soon");
+            m_pending = 1'b0;
+          end else if (m_applied && (m_echoed & m_included) == m_included) begin
+            check(
+                cycle <= ((m_applied_cycle > m_echo_cycle) ? m_applied_cycle : m_echo_cycle)
+                  + DoneLatencyLimit,
+                "step did not complete");
+          end
+        end
+      end else begin
+        check(!step_pending && !step_done, "step_pending without a request");
+      end
+    end
+
+    // Frequency load: busy for at most the rate limit, then the new addend
+    // appears within a few cycles, or never if it did not change
+    if (m_freq_wait) begin
+      if (rate_busy) begin
+        check(cycle - m_freq_cycle <= RateLimitCycles || m_slew == SlewWait, "rate unit too slow");
+        m_freq_idle = 0;
+      end else begin
+        m_freq_idle++;
+      end
+    end
+    if (model_live && addend_current != prev_addend) begin
+      check(m_freq_wait, "addend changed without a frequency load");
+      check(cycle - m_freq_cycle <= RateLimitCycles + FreqApplyLimit, "addend applied late");
+      check_addend(m_base, m_word, wide_t'(addend_current));
+      m_base_applied = m_base;
+      m_freq_wait    = 1'b0;
+    end else if (m_freq_wait && m_freq_idle > FreqApplyLimit) begin
+      check(addend_current == prev_addend, "addend moved");
+      m_freq_wait = 1'b0;
+    end
+
+    prev_addend      = addend_current;
+    prev_rate_offset = rate_offset;
+  endtask
+
+  // Port models: echo the step at a random time around T
+  task automatic drive_echoes();
+    step_echo = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (echo_armed[p] && cycle == echo_at[p]) begin
+        step_echo[p]  = 1'b1;
+        echo_armed[p] = 1'b0;
+        if (m_pending && m_included[p]) begin
+          m_echoed[p]  = 1'b1;
+          m_echo_cycle = cycle + 1;
+        end
+      end
+    end
+  endtask
+
+  // Model and port models run once a cycle, just after the falling edge,
+  // and the stimulus thread continues after them
+  event cycle_done;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      monitor();
+      freq_load       = 1'b0;
+      step_load       = 1'b0;
+      set_load        = 1'b0;
+      servo_step_load = 1'b0;
+      slew_load       = 1'b0;
+      port_included   = 4'($urandom);
+      drive_echoes();
+      ->cycle_done;
+    end
+  end
+
+  task automatic tick();
+    @(cycle_done);
+  endtask
+
+  task automatic ticks(input int unsigned count);
+    repeat (count) tick();
+  endtask
+
+  // Stimulus
+  task automatic load_freq(input wide_t base, input wide_t word);
+    addend_base  = AddendWidth'(base);
+    freq_adj     = FreqWidth'(word);
+    freq_load    = 1'b1;
+    m_base       = base;
+    m_word       = word;
+    m_freq_wait  = 1'b1;
+    m_freq_cycle = cycle;
+    m_freq_idle  = 0;
+  endtask
+
+  task automatic settle_freq();
+    tick();
+    while (m_freq_wait) begin
+      tick();
+    end
+    ticks(4);
+  endtask
+
+  // A step request in this cycle, checked against the model
+  task automatic request(input request_e kind, input wide_t sec, input wide_t ns,
+                         input logic [NumPorts-1:0] included);
+    wide_t now_ns;
+    wide_t step_ns;
+    wide_t target_ns;
+    wide_t magnitude;
+    wide_t stepped_sec;
+
+    unique case (kind)
+      ReqStep: begin
+        step_value.sec = SecWidth'(sec);
+        step_value.ns  = NsWidth'(ns);
+        step_load      = 1'b1;
+      end
+      ReqSet: begin
+        set_sec  = SecWidth'(sec);
+        set_ns   = NsWidth'(ns);
+        set_load = 1'b1;
+      end
+      default: begin
+        servo_step.sec  = SecWidth'(sec);
+        servo_step.ns   = NsWidth'(ns);
+        servo_step_load = 1'b1;
+      end
+    endcase
+    port_included = included;
+
+    if (m_pending) begin
+      m_refuse_next = 1'b1;
+      return;
+    end
+
+    now_ns    = m_now / FracScale;
+    target_ns = now_ns + LeadNs;
+    if (kind == ReqSet) begin
+      step_ns = sec * NsPerSecWide + ns - now_ns;
+    end else begin
+      step_ns = sec * NsPerSecWide + ns;
+    end
+    magnitude       = abs_wide(step_ns);
+    stepped_sec     = (target_ns + step_ns) / NsPerSecWide;
+
+    m_pending       = 1'b1;
+    m_armed         = 1'b1;
+    m_applied       = 1'b0;
+    m_target        = target_ns * FracScale;
+    m_step          = step_ns * FracScale;
+    m_included      = included;
+    m_echoed        = '0;
+    m_dropped       = '0;
+    m_echo_cycle    = 0;
+    m_request_cycle = cycle;
+    m_cmd_seen      = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      echo_armed[p] = 1'b0;
+    end
+
+    m_cmd.apply_sec    = LowSecWidth'(target_ns / NsPerSecWide);
+    m_cmd.apply_ns     = NsWidth'(target_ns % NsPerSecWide);
+    m_cmd.delta_sec    = LowSecWidth'(magnitude / NsPerSecWide);
+    m_cmd.delta_ns     = NsWidth'(magnitude % NsPerSecWide);
+    m_cmd.negative     = (step_ns < 0);
+    m_cmd.new_epoch    = m_epoch + 1'b1;
+    m_cmd.new_high_sec = HighSecWidth'(stepped_sec >> LowSecWidth);
+  endtask
+
+  task automatic wait_step_done();
+    int unsigned guard;
+    guard = 0;
+    while (m_pending) begin
+      tick();
+      guard++;
+      if (guard > 4000) begin
+        check(1'b0, "step never completed");
+        return;
+      end
+    end
+    tick();
+  endtask
+
+  // Signed step of sec seconds and ns nanoseconds, as the step format holds it
+  function automatic wide_t step_sec_of(input wide_t total_ns);
+    return floor_div(total_ns, NsPerSecWide);
+  endfunction
+
+  function automatic wide_t step_ns_of(input wide_t total_ns);
+    return total_ns - floor_div(total_ns, NsPerSecWide) * NsPerSecWide;
+  endfunction
+
+  task automatic step_by(input request_e kind, input wide_t total_ns,
+                         input logic [NumPorts-1:0] included);
+    request(kind, step_sec_of(total_ns), step_ns_of(total_ns), included);
+    tick();
+  endtask
+
+  task automatic set_time(input wide_t sec, input wide_t ns);
+    request(ReqSet, sec, ns, '0);
+    tick();
+    wait_step_done();
+  endtask
+
+  task automatic load_slew(input wide_t offset_ns, input int unsigned rate);
+    wide_t clamped;
+    slew_offset = 32'(offset_ns);
+    slew_rate   = 10'(rate);
+    slew_load   = 1'b1;
+    clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
+    if (m_slew == SlewRun) begin
+      m_tail      = ReplaceTail;
+      m_tail_left = m_slew_left;
+      m_tail_step = m_slew_step;
+      m_tail_sign = m_slew_sign;
+    end
+    if (offset_ns == 0) begin
+      m_slew = SlewIdle;
+    end else begin
+      m_slew       = SlewWait;
+      m_slew_sign  = (offset_ns < 0) ? -1 : 1;
+      m_slew_left  = abs_wide(offset_ns) * FracScale;
+      m_slew_total = offset_ns * FracScale;
+      m_slew_sum   = 0;
+      m_slew_rate  = clamped;
+      m_slew_cycle = cycle;
+    end
+  endtask
+
+  task automatic wait_slew_done();
+    int unsigned guard;
+    guard = 0;
+    tick();
+    while (m_slew != SlewIdle || slew_active) begin
+      tick();
+      guard++;
+      if (guard > 200_000) begin
+        check(1'b0, "slew never finished");
+        return;
+      end
+    end
+    ticks(4);
+  endtask
+
+  function automatic wide_t random_word(input bit full_range);
+    if (full_range) begin
+      return wide_t'($signed(32'($urandom)));
+    end
+    return wide_t'($signed(32'($urandom_range(131_072_000)))) - 65_536_000;
+  endfunction
+
+  // Nominal base most of the time, otherwise any base that leaves room for the word
+  function automatic wide_t random_base();
+    if ($urandom_range(2) != 0) begin
+      return wide_t'(CoreAddendNominal);
+    end
+    return wide_t'({8'($urandom_range(250, 1)), 32'($urandom)});
+  endfunction
+
+  // Tests
+  task automatic test_addend_accuracy();
+    wide_t bases[7];
+    wide_t words[6];
+    bases = '{
+        40'h02_C71C71C7,
+        40'h02_8F5C28F6,
+        40'h01_00000000,
+        40'h08_00000000,
+        40'hC8_1F7CED91,
+        40'hFF_00000000,
+        40'h00_40000000
+    };
+    words = '{64'sd2147483647, -64'sd2147483648, 64'sd65536000, -64'sd65536000, 64'sd1, -64'sd1};
+    foreach (bases[b]) begin
+      foreach (words[w]) begin
+        load_freq(bases[b], words[w]);
+        settle_freq();
+      end
+      repeat (200) begin
+        load_freq(bases[b], random_word($urandom_range(4) == 0));
+        settle_freq();
+      end
+    end
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  task automatic test_rollover_phases();
+    repeat (120) begin
+      wide_t word;
+      wide_t gap;
+      word = random_word(1'b0);
+      load_freq(random_base(), word);
+      settle_freq();
+      gap = $urandom_range(600);
+      set_time(StartSec + $urandom_range(1000), NsPerSecWide - LeadNs - gap);
+      ticks(gap / 2 + 40);
+    end
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  task automatic test_steps();
+    wide_t now_ns;
+    wide_t target_ns;
+    wide_t wanted;
+
+    // Positive, negative with ns borrow, seconds going down, half-second back
+    step_by(ReqStep, 64'sd5_000_000_123, 4'b0101);
+    wait_step_done();
+    set_time(StartSec + 10, 300);
+    step_by(ReqStep, -64'sd1_000, 4'b0000);
+    wait_step_done();
+    step_by(ReqStep, -64'sd3_000_000_000, 4'b1111);
+    wait_step_done();
+    step_by(ReqStep, -64'sd500_000_000, 4'b0010);
+    wait_step_done();
+    step_by(ReqServo, 64'sd123_456, 4'b1000);
+    wait_step_done();
+    step_by(ReqServo, -64'sd7_999_999_999, 4'b0110);
+    wait_step_done();
+
+    // Stepped time landing just before a second, so the stepped time rolls over at T
+    repeat (150) begin
+      load_freq(random_base(), random_word(1'b0));
+      settle_freq();
+      now_ns    = m_now / FracScale;
+      target_ns = now_ns + LeadNs;
+      wanted    = (target_ns / NsPerSecWide + $urandom_range(20)) * NsPerSecWide;
+      wanted    = wanted - (($urandom_range(1) == 0) ? $urandom_range(3) : $urandom_range(300));
+      if ($urandom_range(1) == 0) begin
+        wanted = wanted - 64'sd5_000_000_000;
+      end
+      step_by(ReqStep, wanted - target_ns, 4'($urandom));
+      wait_step_done();
+    end
+
+    // T just before or at a second. With a 1 ns addend time takes every ns,
+    // so T lands exactly on the second and the cycle reaching T rolls over.
+    load_freq(64'sh01_0000_0000, 0);
+    settle_freq();
+    repeat (60) begin
+      wanted = NsPerSecWide - LeadNs - $urandom_range(3);
+      set_time(StartSec + 50, NsPerSecWide - 3 * LeadNs);
+      while ((m_now / FracScale) % NsPerSecWide < wanted) begin
+        tick();
+      end
+      step_by(ReqStep, wide_t'($urandom_range(2_000_000)) - 1_000_000, 4'($urandom));
+      wait_step_done();
+    end
+
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+
+    // Time writes
+    repeat (20) begin
+      set_time(StartSec + $urandom_range(100_000), $urandom_range(999_999_999));
+    end
+  endtask
+
+  task automatic test_refusal();
+    step_by(ReqStep, 64'sd1_000_000, 4'b0011);
+    ticks(10);
+    step_by(ReqStep, 64'sd7, 4'b0000);
+    ticks(3);
+    request(ReqSet, StartSec, 5, 4'b0000);
+    tick();
+    ticks(3);
+    request(ReqServo, 0, 9, 4'b0000);
+    tick();
+    wait_step_done();
+
+    // Two requests at once, the step wins
+    request(ReqStep, 0, 1_000, 4'b0000);
+    set_sec   = SecWidth'(StartSec);
+    set_ns    = '0;
+    set_load  = 1'b1;
+    m_refuse_next = 1'b1;
+    tick();
+    wait_step_done();
+  endtask
+
+  task automatic test_echo_wait();
+    // Echoes arrive at random times around T, and only included ports are waited for
+    repeat (12) begin
+      step_by(ReqStep, wide_t'($urandom_range(1000, 1)), 4'($urandom));
+      wait_step_done();
+    end
+    step_by(ReqStep, 64'sd10, 4'b0000);
+    wait_step_done();
+  endtask
+
+  task automatic test_slew();
+    load_slew(3, 500);
+    wait_slew_done();
+    load_slew(-3, 500);
+    wait_slew_done();
+    load_slew(2, 900);
+    wait_slew_done();
+    load_slew(-2, 1023);
+    wait_slew_done();
+
+    // Replacement: a 1 ppm slew is cut short by a 500 ppm one, then by a zero offset
+    load_slew(5, 0);
+    ticks(400);
+    load_slew(-1, 500);
+    ticks(300);
+    load_slew(0, 500);
+    ticks(20);
+    check(!slew_active, "zero offset did not stop the slew");
+
+    // A frequency load while the slew extra is being computed restarts it
+    // with the new base
+    load_slew(2, 500);
+    ticks(30);
+    load_freq(64'sh02_8F5C_28F6, 64'sd1000);
+    wait_slew_done();
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+
+    // Slew with a frequency change and a step in flight
+    load_freq(wide_t'(CoreAddendNominal), 64'sd6_553_600);
+    settle_freq();
+    load_slew(-2, 500);
+    ticks(300);
+    step_by(ReqStep, -64'sd2_000_000, 4'b0001);
+    wait_step_done();
+    wait_slew_done();
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned phases;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+
+    passed                   = 0;
+    failed                   = 0;
+    cycle                    = 0;
+    worst_addend_error       = 0.0;
+    addend_words             = 0;
+    addend_saturated         = 0;
+    rollovers                = 0;
+    steps_applied            = 0;
+    slews_done               = 0;
+    refusals                 = 0;
+    steps_unstepped_rollover = 0;
+    steps_stepped_rollover   = 0;
+
+    addend_base              = CoreAddendNominal;
+    freq_adj                 = '0;
+    freq_load                = 1'b0;
+    step_value               = '0;
+    step_load                = 1'b0;
+    set_sec                  = '0;
+    set_ns                   = '0;
+    set_load                 = 1'b0;
+    servo_step               = '0;
+    servo_step_load          = 1'b0;
+    slew_offset              = '0;
+    slew_rate                = '0;
+    slew_load                = 1'b0;
+    step_echo                = '0;
+    port_included            = '0;
+
+    m_next                   = 0;
+    m_now                    = 0;
+    m_epoch                  = '0;
+    m_prev_offset            = 0;
+    m_epoch_bump             = 1'b0;
+    m_base                   = wide_t'(CoreAddendNominal);
+    m_base_applied           = wide_t'(CoreAddendNominal);
+    m_word                   = 0;
+    m_freq_wait              = 1'b1;
+    m_freq_cycle             = 0;
+    m_freq_idle              = 0;
+    m_slew                   = SlewIdle;
+    m_tail                   = 0;
+    m_pending                = 1'b0;
+    m_armed                  = 1'b0;
+    m_refuse_next            = 1'b0;
+    model_live               = 1'b0;
+    prev_addend              = CoreAddendNominal;
+    prev_rate_offset         = '0;
+
+    rst_n                    = 1'b0;
+    repeat (3) @(negedge clk);
+    #1 rst_n = 1'b1;
+    model_live   = 1'b1;
+    m_freq_cycle = cycle;
+
+    // Out of reset time starts at zero with the nominal addend
+    tick();
+    check(time_now == '0, "time_now after reset");
+    settle_freq();
+    set_time(StartSec, 0);
+
+    test_addend_accuracy();
+    test_steps();
+    test_refusal();
+    test_echo_wait();
+    test_slew();
+    test_rollover_phases();
+
+    phases = 0;
+    for (int i = 0; i < 256; i++) begin
+      if (rollover_phase_seen[i]) begin
+        phases++;
+      end
+    end
+    check(addend_words >= 1000, "too few frequency words");
+    check(rollovers >= 100, "too few second rollovers");
+    check(slews_done >= 6, "too few slews");
+    check(steps_unstepped_rollover >= 3, "too few steps applied in a second rollover cycle");
+    check(steps_stepped_rollover >= 3, "too few stepped times rolling over at T");
+
+    $display("tb_phc: %0d frequency words, worst addend error %f LSB, %0d saturated", addend_words,
+             worst_addend_error, addend_saturated);
+    $display("tb_phc: %0d rollovers at %0d distinct ns phases, %0d steps, %0d slews, %0d refusals",
+             rollovers, phases, steps_applied, slews_done, refusals);
+    $display("tb_phc: %0d steps in a rollover cycle, %0d stepped times rolling over at T",
+             steps_unstepped_rollover, steps_stepped_rollover);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_phc failed");
+    end
+    $finish;
+  end
+
+endmodule

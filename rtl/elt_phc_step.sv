@@ -1,0 +1,354 @@
+// PHC step scheduler
+//
+// A step, time write or servo step is turned into a signed step and an
+// application time T = now + 2 us, and the stepped time at T is prepared in
+// the next few cycles. While the step waits we track the integer
+// distance of the accumulator from T, so the cycle that crosses T only picks
+// the prepared time plus that cycle's small advance past T.
+module elt_phc_step
+  import elt_pkg::*;
+#(
+    parameter int unsigned NumPorts = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input elt_step_t                step_value,
+    input logic                     step_load,
+    input logic      [SecWidth-1:0] set_sec,
+    input logic      [ NsWidth-1:0] set_ns,
+    input logic                     set_load,
+    input elt_step_t                servo_step,
+    input logic                     servo_step_load,
+
+    // Accumulator view
+    input logic [      SecWidth-1:0] now_sec,
+    input logic [       NsWidth-1:0] now_ns,
+    input logic [AddendIntWidth-1:0] addend_int,
+    input logic [AddendIntWidth-1:0] addend_next_int,
+    input logic                      frac_carry,
+    input logic [    EpochWidth-1:0] epoch,
+
+    // Swap into the accumulator
+    output logic                swap,
+    output logic [SecWidth-1:0] swap_sec,
+    output logic [ NsWidth-1:0] swap_ns,
+
+    output logic                         step_pending,
+    output logic                         step_refused,
+    output logic                         step_done,
+    output elt_step_cmd_t                step_cmd,
+    output logic                         step_cmd_valid,
+    input  logic          [NumPorts-1:0] step_echo,
+    input  logic          [NumPorts-1:0] port_included
+);
+
+  localparam int unsigned IncWidth = AddendIntWidth + 1;
+  localparam int unsigned DistWidth = 16;
+  localparam int unsigned NsSumWidth = NsWidth + 2;
+
+  // Request
+  logic                          any_load;
+  logic                          accept;
+  logic                          multiple;
+  logic                          pending_q;
+  elt_step_t                     request;
+  logic                          request_is_set;
+
+  // Preparation pipeline. The request and time_now are taken as they are,
+  // then turned into T and the step, then into the stepped time at T.
+  logic                          stage_time_q;
+  logic                          stage_sec_q;
+  logic                          stage_target_q;
+  logic                          is_set_q;
+  logic                          lead_wrap_q;
+  logic                          set_borrow_q;
+  logic        [   SecWidth-1:0] apply_sec_q;
+  logic        [    NsWidth-1:0] apply_ns_q;
+  elt_step_t                     delta_q;
+
+  // T = now + lead
+  logic        [    NsWidth-1:0] lead_sum;
+  logic        [      NsWidth:0] lead_wrapped;
+  logic                          lead_wrap;
+
+  // Time write as a step
+  logic        [      NsWidth:0] set_diff;
+  logic        [    NsWidth-1:0] set_diff_wrapped;
+  logic                          set_borrow;
+
+  // Stepped time at T
+  logic        [    NsWidth-1:0] target_sum;
+  logic        [      NsWidth:0] target_wrapped;
+  logic                          target_carry;
+  logic                          target_carry_q;
+  logic                          delta_negative;
+  logic                          delta_ns_zero;
+  logic        [LowSecWidth-1:0] magnitude_sec;
+  logic        [    NsWidth-1:0] magnitude_ns;
+
+  logic                          cmd_q;
+  logic                          armed_q;
+  logic        [   SecWidth-1:0] target_sec_q;
+  logic        [   SecWidth-1:0] target_sec_next;
+  logic        [    NsWidth-1:0] target_ns_q;
+  logic        [LowSecWidth-1:0] magnitude_sec_q;
+  logic        [    NsWidth-1:0] magnitude_ns_q;
+  logic                          negative_q;
+
+  // Distance tracking
+  logic        [   IncWidth-1:0] inc_last_q;
+  logic                          tracking_q;
+  logic signed [  DistWidth-1:0] dist_q;
+  logic signed [  DistWidth-1:0] dist_init;
+  logic signed [  DistWidth-1:0] dist_d;
+  logic signed [ NsSumWidth-1:0] land_q;
+  logic signed [ NsSumWidth-1:0] land_wrapped_q;
+  logic signed [ NsSumWidth-1:0] land_d;
+  logic signed [ NsSumWidth-1:0] land_wrapped_d;
+  logic                          land_wrap;
+  logic                          reach;
+  logic                          crossing;
+
+  // Completion
+  logic                          swap_q;
+  logic                          passed_q;
+  logic        [   NumPorts-1:0] included_q;
+  logic        [   NumPorts-1:0] echoed_q;
+  logic                          complete;
+
+  // Request select, step first, then time write, then servo
+  assign any_load = step_load || set_load || servo_step_load;
+  assign accept   = any_load && !pending_q;
+  assign multiple = (step_load && (set_load || servo_step_load)) || (set_load && servo_step_load);
+
+  always_comb begin
+    request_is_set = 1'b0;
+    if (step_load) begin
+      request = step_value;
+    end else if (set_load) begin
+      request        = '{sec: set_sec, ns: set_ns};
+      request_is_set = 1'b1;
+    end else begin
+      request = servo_step;
+    end
+  end
+
+  // T = now + lead
+  assign lead_sum = apply_ns_q + StepLeadNs;
+  assign lead_wrapped = {1'b0, apply_ns_q} + (NsWidth + 1)'(StepLeadNs) - (NsWidth + 1)'(NsPerSec);
+  assign lead_wrap = !lead_wrapped[NsWidth];
+
+  // Time write becomes set - now
+  assign set_diff = {1'b0, delta_q.ns} - {1'b0, apply_ns_q};
+  assign set_diff_wrapped = delta_q.ns - apply_ns_q + NsPerSec;
+  assign set_borrow = set_diff[NsWidth];
+
+  // Distance of the accumulator from T, in whole ns, plus the current
+  // addend. The accumulator sits one cycle ahead of time_now, so at the
+  // request it is two increments ahead of the time that T was taken from.
+  assign dist_init = DistWidth'(inc_last_q) + DistWidth'(addend_int) + DistWidth'(frac_carry)
+                   + DistWidth'(addend_next_int) - DistWidth'(StepLeadNs);
+  assign dist_d = dist_q + DistWidth'(frac_carry) + DistWidth'(addend_next_int);
+
+  // Landing ns for the next cycle, carry-selected on this cycle's carry
+  always_comb begin
+    if (frac_carry) begin
+      land_d = NsSumWidth'(target_ns_q) + NsSumWidth'(dist_q) + NsSumWidth'(addend_next_int) + 1'b1;
+      land_wrapped_d = NsSumWidth'(target_ns_q) - NsSumWidth'(NsPerSec) + NsSumWidth'(dist_q)
+                     + NsSumWidth'(addend_next_int) + 1'b1;
+    end else begin
+      land_d = NsSumWidth'(target_ns_q) + NsSumWidth'(dist_q) + NsSumWidth'(addend_next_int);
+      land_wrapped_d = NsSumWidth'(target_ns_q) - NsSumWidth'(NsPerSec) + NsSumWidth'(dist_q)
+                     + NsSumWidth'(addend_next_int);
+    end
+  end
+
+  // Stepped time at T
+  assign target_sum     = apply_ns_q + delta_q.ns;
+  assign target_wrapped = {1'b0, apply_ns_q} + {1'b0, delta_q.ns} - (NsWidth + 1)'(NsPerSec);
+  assign target_carry   = !target_wrapped[NsWidth];
+
+  // Step as sign and magnitude for the ports
+  assign delta_negative = delta_q.sec[SecWidth-1];
+  assign delta_ns_zero  = (delta_q.ns == '0);
+  always_comb begin
+    magnitude_sec = delta_q.sec[LowSecWidth-1:0];
+    magnitude_ns  = delta_q.ns;
+    if (delta_negative) begin
+      if (delta_ns_zero) begin
+        magnitude_sec = -delta_q.sec[LowSecWidth-1:0];
+      end else begin
+        magnitude_sec = ~delta_q.sec[LowSecWidth-1:0];
+        magnitude_ns  = NsPerSec - delta_q.ns;
+      end
+    end
+  end
+
+  // Crossing: the accumulator reaches T with this cycle's advance
+  assign reach           = (dist_q >= 0) || ((dist_q == -1) && frac_carry);
+  assign crossing        = armed_q && reach;
+  assign land_wrap       = frac_carry ? (land_wrapped_q >= -1) : (land_wrapped_q >= 0);
+  assign swap            = crossing;
+  assign target_sec_next = target_sec_q + 1'b1;
+  assign swap_sec        = land_wrap ? target_sec_next : target_sec_q;
+
+  always_comb begin
+    if (land_wrap) begin
+      swap_ns = NsWidth'(land_wrapped_q + NsSumWidth'(frac_carry));
+    end else begin
+      swap_ns = NsWidth'(land_q + NsSumWidth'(frac_carry));
+    end
+  end
+
+  // Completion
+  // A port excluded after the request (clock stopped, reset) is no longer waited for,
+  // because its reacquisition starts from the current PHC.
+  assign complete = pending_q && passed_q && (&(echoed_q | ~(included_q & port_included)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q       <= 1'b0;
+      step_refused    <= 1'b0;
+      step_done       <= 1'b0;
+      stage_time_q    <= 1'b0;
+      stage_sec_q     <= 1'b0;
+      stage_target_q  <= 1'b0;
+      is_set_q        <= 1'b0;
+      lead_wrap_q     <= 1'b0;
+      set_borrow_q    <= 1'b0;
+      target_carry_q  <= 1'b0;
+      apply_sec_q     <= '0;
+      apply_ns_q      <= '0;
+      delta_q         <= '0;
+      cmd_q           <= 1'b0;
+      armed_q         <= 1'b0;
+      target_sec_q    <= '0;
+      target_ns_q     <= '0;
+      magnitude_sec_q <= '0;
+      magnitude_ns_q  <= '0;
+      negative_q      <= 1'b0;
+      inc_last_q      <= '0;
+      tracking_q      <= 1'b0;
+      dist_q          <= '0;
+      land_q          <= '0;
+      land_wrapped_q  <= '0;
+      swap_q          <= 1'b0;
+      passed_q        <= 1'b0;
+      included_q      <= '0;
+      echoed_q        <= '0;
+    end else begin
+      step_refused   <= (any_load && pending_q) || (accept && multiple);
+      step_done      <= complete;
+      inc_last_q     <= IncWidth'(addend_int) + IncWidth'(frac_carry);
+      stage_time_q   <= accept;
+      stage_sec_q    <= stage_time_q;
+      stage_target_q <= stage_sec_q;
+      cmd_q          <= stage_target_q;
+      swap_q         <= swap;
+
+      if (accept) begin
+        pending_q   <= 1'b1;
+        apply_sec_q <= now_sec;
+        apply_ns_q  <= now_ns;
+        delta_q     <= request;
+        is_set_q    <= request_is_set;
+        included_q  <= port_included;
+        echoed_q    <= '0;
+        passed_q    <= 1'b0;
+        tracking_q  <= 1'b1;
+        dist_q      <= dist_init;
+      end else begin
+        if (complete) begin
+          pending_q <= 1'b0;
+        end
+        echoed_q <= echoed_q | step_echo;
+        if (swap_q) begin
+          passed_q <= 1'b1;
+        end
+        if (tracking_q) begin
+          dist_q <= dist_d;
+        end
+        if (swap) begin
+          tracking_q <= 1'b0;
+        end
+      end
+
+      // T and the step are formed in place over the request, ns first
+      if (stage_time_q) begin
+        apply_ns_q  <= lead_wrap ? lead_wrapped[NsWidth-1:0] : lead_sum;
+        lead_wrap_q <= lead_wrap;
+        if (is_set_q) begin
+          delta_q.ns   <= set_borrow ? set_diff_wrapped : set_diff[NsWidth-1:0];
+          set_borrow_q <= set_borrow;
+        end
+      end
+
+      // Seconds, then the ns of the stepped time
+      if (stage_sec_q) begin
+        apply_sec_q    <= apply_sec_q + SecWidth'(lead_wrap_q);
+        target_ns_q    <= target_carry ? target_wrapped[NsWidth-1:0] : target_sum;
+        target_carry_q <= target_carry;
+        if (is_set_q) begin
+          delta_q.sec <= delta_q.sec - apply_sec_q - SecWidth'(set_borrow_q);
+        end
+      end
+
+      // Seconds of the stepped time
+      if (stage_target_q) begin
+        target_sec_q    <= apply_sec_q + delta_q.sec + SecWidth'(target_carry_q);
+        magnitude_sec_q <= magnitude_sec;
+        magnitude_ns_q  <= magnitude_ns;
+        negative_q      <= delta_negative;
+      end
+
+      // Arm once the landing values come from the prepared time
+      if (cmd_q) begin
+        armed_q <= 1'b1;
+      end else if (swap) begin
+        armed_q <= 1'b0;
+      end
+
+      land_q         <= land_d;
+      land_wrapped_q <= land_wrapped_d;
+    end
+  end
+
+  assign step_pending   = pending_q;
+  assign step_cmd_valid = cmd_q;
+
+  always_comb begin
+    step_cmd              = '0;
+    step_cmd.apply_sec    = apply_sec_q[LowSecWidth-1:0];
+    step_cmd.apply_ns     = apply_ns_q;
+    step_cmd.delta_sec    = magnitude_sec_q;
+    step_cmd.delta_ns     = magnitude_ns_q;
+    step_cmd.negative     = negative_q;
+    step_cmd.new_epoch    = epoch + 1'b1;
+    step_cmd.new_high_sec = target_sec_q[SecWidth-1:LowSecWidth];
+  end
+
+`ifndef SYNTHESIS
+  a_accept_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !pending_q);
+
+  a_cmd_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) step_cmd_valid |-> step_pending);
+
+  a_swap_while_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> pending_q && !passed_q && tracking_q);
+
+  a_one_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |=> !armed_q && !swap);
+
+  a_no_early_crossing :
+  assert property (@(posedge clk) disable iff (!rst_n) tracking_q && !armed_q |-> !reach);
+
+  a_done_after_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) step_done |-> !step_pending && passed_q);
+
+  a_landing_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) swap |-> swap_ns < NsPerSec);
+`endif
+
+endmodule
