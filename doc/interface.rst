@@ -137,10 +137,17 @@ reaches T. A time write is converted to the step equal to the written time
 minus the PHC time in the cycle of the write, so the PHC reads as the written
 time plus the time elapsed since the write once the step applies.
 
+T is the PHC's seconds and nanoseconds in the cycle of the request (the
+fraction dropped) plus 2,000 ns. A time write therefore reads, once the step
+has applied, as the written time plus the time elapsed since the write.
+
 Only one step is pending at a time. A step or time write requested while one
-is pending is refused and sets ``STATUS.STEP_REFUSED``. A step completes
-(``STATUS.STEP_DONE``) when T has passed and every included port has applied
-it. Ports that are not included are not waited for.
+is pending is refused and sets ``STATUS.STEP_REFUSED``. When requests meet in
+one cycle, a step wins over a time write, which wins over a servo step, and
+the others are refused. A step completes (``STATUS.STEP_DONE``) when T has
+passed and every port that was included at the request, and still is, has
+applied it. Ports that are not included are not waited for, so a port whose
+clock stops during a step cannot hold it pending.
 
 A slew adds an extra amount to the addend every cycle until a signed offset is
 consumed. The extra is ``SLEW_RATE`` ppm of the addend base (1 to 500 ppm), so
@@ -302,6 +309,15 @@ byte count written without a gap from the start. It is written back to
 answered. A tail that is not a whole beat is sent after the log has been idle
 for 64 cycles, and the rest of that beat is written by a later burst.
 
+Every burst starts on a 16-byte boundary with ``AWSIZE`` 4 (16 bytes),
+``AWBURST`` INCR and ``AWCACHE`` 0010, so that each response comes from the
+memory itself. Strobes are set only on the 8-byte units that are new in a
+beat. The write-back uses the beat at ``WB_ADDR`` rounded down to 16 bytes
+with strobes on the four bytes at ``WB_ADDR``. While ``DMA_CTRL.enable`` is 0
+the engine finishes the bursts it has issued and then issues nothing, not
+even a write-back, so the pointer in host memory can lag ``RING_WRPTR`` until
+the channel is enabled again.
+
 An SLVERR or DECERR response halts the channel. The engine records the
 failing burst's address and response, sets ``STATUS.DMA_ERROR``, collects the
 responses of the bursts still outstanding and does not move ``RING_WRPTR``
@@ -320,7 +336,10 @@ The slave has no wait states (``pready`` is high in every access phase outside
 reset). Every unmapped or misaligned address returns ``pslverr`` with read
 data 0 and changes no state. Writes to read-only registers are ignored
 without an error. ``pstrb`` selects the bytes written, and a command register
-acts on the merged value. ``pprot`` is ignored. The registers of a unit that a
+acts on the merged value. ``pprot`` is ignored. Read data is selected, and
+the side effects of a read (the TIME_NS shadow latch and the TS_FRAME_ID pop)
+take place, in the setup phase of the transfer. A field given without a bit
+range uses all 32 bits. The registers of a unit that a
 build leaves out stay mapped, read 0 and ignore writes.
 
 Access policies: RW read and write, RO read only, W1C write one to clear, W1S
@@ -374,7 +393,8 @@ Addr    Name             Access  Reset       Vol   Fields
 0x044   TIME_SEC_LO      SH      0           yes   seconds 31:0 from the shadow
 0x048   TIME_SEC_HI      SH      0           yes   15:0 seconds 47:32, 19:16 epoch
 0x04C   TIME_FRAC        SH      0           yes   fraction from the shadow
-0x050   SET_NS           RW      0           no    29:0 ns of a time write
+0x050   SET_NS           RW      0           no    29:0 ns of a time write, saturated at
+                                                   999,999,999
 0x054   SET_SEC_LO       RW      0           no    seconds 31:0 of a time write
 0x058   SET_SEC_HI       RW      0           no    15:0 seconds 47:32. The write requests the
                                                    time write.
@@ -389,7 +409,8 @@ Addr    Name             Access  Reset       Vol   Fields
 0x07C   ADDEND_CUR_FRAC  RO      0xC71C71C7  yes   effective addend fraction
 0x080   ADDEND_CUR_INT   RO      0x2         yes   7:0 effective addend integer ns
 0x084   SLEW_OFFSET      RW      0           no    signed ns. The write starts a slew.
-0x088   SLEW_RATE        RW      100         no    9:0 ppm, 1 to 500
+0x088   SLEW_RATE        RW      100         no    9:0 ppm, written values are clamped to
+                                                   1..500
 0x08C   PHC_STATUS       RO      0           yes   3:0 epoch, 4 step pending, 5 slew
                                                    active, 6 rate unit busy
 ======  ===============  ======  ==========  ====  ==========================================
@@ -426,7 +447,7 @@ Offset  Name             Access  Reset       Vol   Fields
 
 EGRESS_LAT and INGRESS_LAT can be written only while PORT_CTRL.enable is 0.
 A write to either while the port is enabled is ignored, because a change under
-traffic would let a stream go backwards. The completion FIFO holds 8 captures.
+traffic would let a stream go backwards. The completion FIFO holds 4 captures.
 When it is full the newest capture is dropped and TS_STATUS.overflow and
 STATUS.TS_OVERFLOW are set.
 
@@ -512,7 +533,8 @@ a time read during a step                          the shadow holds the time ent
 a decision in the SOF cycle of the next frame      two events with the same stamp, the
                                                    decision first
 latency write while the port is enabled            ignored
-TS_FRAME_ID read in the cycle a capture arrives    the capture is queued behind the pop
+TS_FRAME_ID read whose setup phase meets the       the capture is queued behind the pop, and
+arrival of a capture                               is kept even if the FIFO was full before
 FREQ_ADJ write while the rate unit is busy         the newest word is applied after the current
                                                    computation
 =================================================  ============================================

@@ -23,7 +23,7 @@ package elt_pkg;
     HasRx:        1'b1,
     TxFifoDepth:  16,
     RxFifoDepth:  4,
-    TsFifoDepth:  8,
+    TsFifoDepth:  4,
     FrameIdWidth: 32,
     AxiAddrWidth: 64,
     AxiDataWidth: 128,
@@ -37,7 +37,7 @@ package elt_pkg;
     HasRx:        1'b0,
     TxFifoDepth:  16,
     RxFifoDepth:  4,
-    TsFifoDepth:  8,
+    TsFifoDepth:  4,
     FrameIdWidth: 32,
     AxiAddrWidth: 64,
     AxiDataWidth: 128,
@@ -350,20 +350,62 @@ package elt_pkg;
     logic [LatencyWidth-1:0] ingress;
   } elt_port_cfg_t;
 
-  // Port time link, core half to port half (core clock domain on both ends)
+  // Port time link. Both structs carry core-clock signals, because the
+  // crossings sit inside the port half. Words down carry a trim or one slice
+  // of a step.
+  localparam int unsigned PtTagWidth = 3;
+  localparam int unsigned PtTrimWidth = 18;
+  localparam int unsigned PtNsFracWidth = NsWidth + PortFracWidth;
+  localparam int unsigned PtErrorWidth = 32;
+
+  // Step as sent down: the delta is already a positive add modulo 1,024 s,
+  // and result_quarter is the top two bits of the seconds of T plus delta
   typedef struct packed {
-    logic                        trim_load;
-    logic signed [TrimWidth-1:0] trim;
-    logic                        step_load;
-    elt_step_cmd_t               step;
+    logic [1:0]              result_quarter;
+    logic [HighSecWidth-1:0] new_high_sec;
+    logic [EpochWidth-1:0]   new_epoch;
+    logic [LowSecWidth-1:0]  add_sec;
+    logic [NsWidth-1:0]      add_ns;
+    logic [LowSecWidth-1:0]  apply_sec;
+    logic [NsWidth-1:0]      apply_ns;
+  } elt_pt_step_t;
+
+  localparam int unsigned PtStepBits = $bits(elt_pt_step_t);
+  localparam int unsigned PtStepWords = (PtStepBits + TrimWidth - 1) / TrimWidth;
+
+  typedef enum logic [PtTagWidth-1:0] {
+    PtTagTrim0 = 3'd0,
+    PtTagTrim1 = 3'd1,
+    PtTagStep0 = 3'd2,
+    PtTagStep1 = 3'd3,
+    PtTagStep2 = 3'd4,
+    PtTagStep3 = 3'd5,
+    PtTagStep4 = 3'd6,
+    PtTagStep5 = 3'd7
+  } elt_pt_tag_e;
+
+  typedef struct packed {
+    elt_pt_tag_e          tag;
+    logic [TrimWidth-1:0] payload;
+  } elt_pt_word_t;
+
+  // Echo sent with every marker, valid for the port time at that marker
+  typedef struct packed {
+    logic first;
+    logic trim_seq;
+    logic step_seq;
+  } elt_pt_echo_t;
+
+  typedef struct packed {
+    logic         load;
+    elt_pt_word_t word;
   } elt_pt_down_t;
 
-  // Port time link, port half to core half (already synchronized to the core clock)
   typedef struct packed {
-    logic       marker;
-    logic [1:0] marker_echo;
-    logic       step_applied;
-    logic       in_reset;
+    logic         marker;
+    elt_pt_echo_t echo;
+    logic         down_busy;
+    logic         in_reset;
   } elt_pt_up_t;
 
 endpackage

@@ -1,35 +1,661 @@
 // Core halves of the port time units with one shared arithmetic datapath
+//
+// Each port sends a marker every 256 MAC cycles, and we keep a mirror of its
+// local time that advances by 256 addends, plus any step the port echoes, at
+// every marker. One pipeline serves all ports in turn and compares the mirror
+// with the PHC captured at detection, less the synchronizer delay. The error
+// drives a PI loop whose output, plus a feed-forward of the PHC rate, goes back
+// to the port as its trim, and a large error is removed by a port-only step
+// sent down the same word link.
 module elt_port_time_core
   import elt_pkg::*;
 #(
-  parameter elt_cfg_t Cfg = DefaultCfg
+    parameter elt_cfg_t Cfg = DefaultCfg
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // PHC
-  input  elt_time_t                         phc_time,
-  input  logic [EpochWidth-1:0]             phc_epoch,
-  input  logic signed [RateWidth-1:0]       rate_offset,
-  input  logic                              rate_change,
-  input  elt_step_cmd_t                     step_cmd,
-  input  logic                              step_cmd_valid,
-  input  logic                              step_pending,
-  output logic [Cfg.NumPorts-1:0]           step_echo,
+    // PHC
+    input  elt_time_t                        phc_time,
+    input  logic          [  EpochWidth-1:0] phc_epoch,
+    input  logic signed   [   RateWidth-1:0] rate_offset,
+    input  logic                             rate_change,
+    input  elt_step_cmd_t                    step_cmd,
+    input  logic                             step_cmd_valid,
+    input  logic                             step_pending,
+    output logic          [Cfg.NumPorts-1:0] step_echo,
 
-  // Settings
-  input  logic [Cfg.NumPorts-1:0]           port_enable,
-  input  logic [31:0]                       timeout_bound,
+    // Settings
+    input logic [Cfg.NumPorts-1:0] port_enable,
+    input logic [            31:0] timeout_bound,
 
-  // Links to the port halves
-  output elt_pt_down_t [Cfg.NumPorts-1:0]   pt_down,
-  input  elt_pt_up_t [Cfg.NumPorts-1:0]     pt_up,
+    // Links to the port halves
+    output elt_pt_down_t [Cfg.NumPorts-1:0] pt_down,
+    input  elt_pt_up_t   [Cfg.NumPorts-1:0] pt_up,
 
-  // Port state
-  output logic [Cfg.NumPorts-1:0]           port_acquired,
-  output logic [Cfg.NumPorts-1:0]           port_locked,
-  output logic [Cfg.NumPorts-1:0]           port_timeout,
-  output logic [Cfg.NumPorts-1:0][31:0]     port_phase_error
+    // Port state
+    output logic [Cfg.NumPorts-1:0]       port_acquired,
+    output logic [Cfg.NumPorts-1:0]       port_locked,
+    output logic [Cfg.NumPorts-1:0]       port_timeout,
+    output logic [Cfg.NumPorts-1:0][31:0] port_phase_error
 );
+
+  localparam int unsigned NumPorts = Cfg.NumPorts;
+  localparam int unsigned PortIdWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned AgeWidth = PortIdWidth + 1;
+  localparam int unsigned NsFracWidth = PtNsFracWidth;
+  localparam int unsigned ErrorWidth = PtErrorWidth;
+  localparam int unsigned FilterWidth = 24;
+  localparam int unsigned FeedWidth = RateWidth + 1;
+  localparam int unsigned TimeoutWidth = 32;
+  localparam int unsigned LockCountWidth = $clog2(32);
+  localparam int unsigned StepWordBits = (2 ** PtTagWidth) * TrimWidth;
+
+  // Loop. One trim LSB moves the port by 2^-16 ns per marker, the unit of
+  // the error, so a shift of 4 takes out one sixteenth of the error per marker.
+  localparam int unsigned PropShift = 4;
+  localparam int unsigned IntShift = 8;
+  localparam int unsigned IntFracBits = 6;
+  localparam int unsigned FilterShift = 4;
+  localparam int unsigned IntWidth = PtTrimWidth + IntFracBits + 1;
+  localparam int signed TrimLimit = 2 ** (PtTrimWidth - 1) - 1;
+  localparam logic signed [IntWidth-1:0] IntLimit = IntWidth'(TrimLimit) <<< IntFracBits;
+
+  // Marker detection lags the port edge by SyncCycles whole core cycles
+  // (the echo handshake's destination flops) plus, on average, half a cycle.
+  localparam int unsigned SyncCycles = 2;
+
+  localparam logic [FilterWidth-1:0] LockEnter = 24'd49152;
+  localparam logic [FilterWidth-1:0] LockExit = 24'd81920;
+
+  // Markers are due every 235.9 core cycles. The bound leaves room for the
+  // oscillator offsets, the synchronizer and the wait for the datapath.
+  localparam logic [TimeoutWidth-1:0] MarkerLate = 32'd256;
+
+
+  // Per-port state
+  logic [NumPorts-1:0]                           mirror_valid;
+  logic [NumPorts-1:0][         LowSecWidth-1:0] mirror_sec;
+  logic [NumPorts-1:0][         NsFracWidth-1:0] mirror_nsf;
+  logic [NumPorts-1:0][          EpochWidth-1:0] mirror_epoch;
+  logic [NumPorts-1:0]                           step_seq;
+  logic [NumPorts-1:0]                           echo_trim_seq;
+  logic [NumPorts-1:0][         PtTrimWidth-1:0] trim_force;
+  logic [NumPorts-1:0][         PtTrimWidth-1:0] trim_sent;
+  logic [NumPorts-1:0]                           sent_seq;
+  logic [NumPorts-1:0][         FilterWidth-1:0] filtered;
+  logic [NumPorts-1:0][            IntWidth-1:0] integral;
+  logic [NumPorts-1:0][      LockCountWidth-1:0] lock_count;
+  logic [NumPorts-1:0]                           acquired;
+  logic [NumPorts-1:0]                           locked;
+  logic [NumPorts-1:0]                           timed_out;
+  logic [NumPorts-1:0][        TimeoutWidth-1:0] silent;
+  logic [NumPorts-1:0]                           out_valid;
+  logic [NumPorts-1:0]                           out_phc;
+  logic [NumPorts-1:0][         LowSecWidth-1:0] out_csec;
+  logic [NumPorts-1:0][             NsWidth-1:0] out_cns;
+  logic [NumPorts-1:0][          EpochWidth-1:0] out_epoch;
+  logic [NumPorts-1:0]                           send_active;
+  logic [NumPorts-1:0]                           send_phc;
+  logic [NumPorts-1:0][          PtTagWidth-1:0] send_index;
+  logic [NumPorts-1:0]                           down_load;
+  logic [NumPorts-1:0]                           load_last;
+  logic [NumPorts-1:0][$bits(elt_pt_word_t)-1:0] down_word;
+  logic [NumPorts-1:0]                           waiting;
+  logic [NumPorts-1:0][            AgeWidth-1:0] wait_age;
+
+  logic [NumPorts-1:0]                           in_reset;
+  logic [NumPorts-1:0]                           down_busy;
+  logic [NumPorts-1:0]                           marker_in;
+
+  // Port enables only gate stamping, and the feed-forward follows the rate
+  // offset every cycle, so neither input is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          unused_inputs;
+  assign unused_inputs = rate_change ^ (^port_enable);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_link
+    assign in_reset[p]  = pt_up[p].in_reset;
+    assign down_busy[p] = pt_up[p].down_busy;
+    assign marker_in[p] = pt_up[p].marker & ~pt_up[p].in_reset;
+    assign pt_down[p]   = '{load: down_load[p], word: elt_pt_word_t'(down_word[p])};
+  end
+
+  // Feed-forward: rate offset x 0.9216 in port units. 0.9216 is taken as
+  // 1 - 2^-4 - 2^-6 - 2^-12 - 2^-15 (0.9216003), and the PHC's 2^-32 ns
+  // addend LSB is 2^-8 of the port's 2^-24 ns.
+  logic signed [FeedWidth+1:0] feed_main;
+  logic signed [FeedWidth+1:0] feed_fine;
+  logic signed [FeedWidth+1:0] feed_sum;
+  logic signed [TrimWidth+1:0] feed_forward;
+
+  always_comb begin
+    feed_sum = feed_main - feed_fine;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_main    <= '0;
+      feed_fine    <= '0;
+      feed_forward <= '0;
+    end else begin
+      feed_main <= (FeedWidth + 2)'(rate_offset) - ((FeedWidth + 2)'(rate_offset) >>> 4) -
+          ((FeedWidth + 2)'(rate_offset) >>> 6);
+      feed_fine <= ((FeedWidth + 2)'(rate_offset) >>> 12) + ((FeedWidth + 2)'(rate_offset) >>> 15);
+      feed_forward <= (TrimWidth + 2)'(feed_sum >>> 8);
+    end
+  end
+
+  // Serve one marker a cycle, lowest port first
+  logic [   NumPorts-1:0] request;
+  logic                   serve_valid;
+  logic [PortIdWidth-1:0] serve_port;
+  logic [   AgeWidth-1:0] serve_age;
+
+  always_comb begin
+    request     = marker_in | waiting;
+    serve_valid = |request;
+    serve_port  = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (request[p]) begin
+        serve_port = PortIdWidth'(p);
+      end
+    end
+    serve_age = waiting[serve_port] ? wait_age[serve_port] : '0;
+  end
+
+  // Marker error pipeline
+  logic                          cap_first;
+  logic        [PortIdWidth-1:0] cap_port;
+  logic                          diff_valid;
+  logic        [PortIdWidth-1:0] diff_port;
+  logic                          diff_first;
+  logic                          diff_applied;
+  logic                          diff_trim_seq;
+  logic                          diff_step_seq;
+  logic        [LowSecWidth-1:0] store_sec;
+  logic        [NsFracWidth-1:0] store_nsf;
+  logic        [ EpochWidth-1:0] store_epoch;
+  logic                          err_valid;
+  logic        [PortIdWidth-1:0] err_port;
+  logic                          err_epoch_ok;
+  logic                          err_small;
+  logic signed [ ErrorWidth-1:0] err_units;
+  logic        [ EpochWidth-1:0] err_cap_epoch;
+  logic                          step_negative;
+  logic        [LowSecWidth-1:0] step_mag_sec;
+  logic        [    NsWidth-1:0] step_mag_ns;
+
+  elt_port_time_error #(
+      .NumPorts   (NumPorts),
+      .PortIdWidth(PortIdWidth),
+      .AgeWidth   (AgeWidth),
+      .SyncCycles (SyncCycles)
+  ) u_error (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .serve_valid  (serve_valid),
+      .serve_port   (serve_port),
+      .serve_age    (serve_age),
+      .serve_echo   (pt_up[serve_port].echo),
+      .phc_time     (phc_time),
+      .phc_epoch    (phc_epoch),
+      .in_reset     (in_reset),
+      .mirror_valid (mirror_valid),
+      .mirror_sec   (mirror_sec),
+      .mirror_nsf   (mirror_nsf),
+      .mirror_epoch (mirror_epoch),
+      .trim_force   (trim_force),
+      .step_seq     (step_seq),
+      .out_valid    (out_valid),
+      .out_phc      (out_phc),
+      .out_csec     (out_csec),
+      .out_cns      (out_cns),
+      .out_epoch    (out_epoch),
+      .cap_first    (cap_first),
+      .cap_port     (cap_port),
+      .diff_valid   (diff_valid),
+      .diff_port    (diff_port),
+      .diff_first   (diff_first),
+      .diff_applied (diff_applied),
+      .diff_trim_seq(diff_trim_seq),
+      .diff_step_seq(diff_step_seq),
+      .store_sec    (store_sec),
+      .store_nsf    (store_nsf),
+      .store_epoch  (store_epoch),
+      .err_valid    (err_valid),
+      .err_port     (err_port),
+      .err_epoch_ok (err_epoch_ok),
+      .err_small    (err_small),
+      .err_units    (err_units),
+      .err_cap_epoch(err_cap_epoch),
+      .step_negative(step_negative),
+      .step_mag_sec (step_mag_sec),
+      .step_mag_ns  (step_mag_ns)
+  );
+
+  // Planner and step buffer state
+  logic                   plan_busy;
+  logic [PortIdWidth-1:0] plan_port;
+  logic                   plan_commit;
+  logic                   buf_busy;
+  logic                   plan_start;
+  logic                   err_good;
+  logic                   err_acquire;
+  logic                   err_drop;
+  logic                   err_loop;
+  logic [   NumPorts-1:0] port_planning;
+
+  always_comb begin
+    buf_busy = |send_active;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_planning[p] = (plan_busy && plan_port == PortIdWidth'(p)) ||
+          (send_active[p] && !send_phc[p]) || out_valid[p];
+    end
+    err_good = err_valid & err_epoch_ok & err_small;
+    err_drop = err_valid & acquired[err_port] & ~err_good;
+    err_loop = err_valid & acquired[err_port] & err_good;
+    err_acquire = err_good & ~acquired[err_port] & ~port_planning[err_port] & ~step_pending &
+        ~step_cmd_valid;
+    plan_start  = err_valid & ~err_good & ~port_planning[err_port] & ~plan_busy & ~buf_busy &
+        ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
+  end
+
+  // Stage 6: filter and integrator
+  logic                          loop_valid;
+  logic                          loop_first;
+  logic        [PortIdWidth-1:0] loop_port;
+  logic signed [ ErrorWidth-1:0] loop_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_valid <= 1'b0;
+      loop_first <= 1'b0;
+      loop_port  <= '0;
+      loop_error <= '0;
+    end else begin
+      loop_valid <= (err_loop | err_acquire) & ~in_reset[err_port];
+      loop_first <= err_acquire;
+      if (err_valid) begin
+        loop_port  <= err_port;
+        loop_error <= err_units;
+      end
+    end
+  end
+
+  // The error is under the acquisition limit here, well inside the filter width
+  logic signed [FilterWidth:0]   loop_filter_diff;
+  logic signed [FilterWidth-1:0] loop_filter;
+  logic signed [   IntWidth:0]   loop_int_sum;
+  logic signed [ IntWidth-1:0]   loop_integral;
+
+  always_comb begin
+    loop_filter_diff = (FilterWidth + 1)'(loop_error) -
+        (FilterWidth + 1)'($signed(filtered[loop_port]));
+    if (loop_first) begin
+      loop_filter = FilterWidth'(loop_error);
+    end else begin
+      loop_filter = filtered[loop_port] + FilterWidth'(loop_filter_diff >>> FilterShift);
+    end
+    loop_int_sum = (IntWidth + 1)'($signed(integral[loop_port])) +
+        (IntWidth + 1)'(loop_error >>> (IntShift - IntFracBits));
+    if (loop_int_sum > (IntWidth + 1)'(IntLimit)) begin
+      loop_integral = IntLimit;
+    end else if (loop_int_sum < -(IntWidth + 1)'(IntLimit)) begin
+      loop_integral = -IntLimit;
+    end else begin
+      loop_integral = IntWidth'(loop_int_sum);
+    end
+  end
+
+
+  // Step buffer and port-only step planner
+  elt_pt_step_t                    step_buf;
+  logic         [StepWordBits-1:0] step_buf_words;
+  logic         [ LowSecWidth-1:0] cmd_csec;
+  logic         [     NsWidth-1:0] cmd_cns;
+
+  assign step_buf_words = StepWordBits'(step_buf);
+
+  elt_port_time_planner #(
+      .NumPorts   (NumPorts),
+      .PortIdWidth(PortIdWidth)
+  ) u_planner (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .plan_start    (plan_start),
+      .start_port    (err_port),
+      .start_sec     (mirror_sec[err_port]),
+      .start_ns      (mirror_nsf[err_port][NsFracWidth-1-:NsWidth]),
+      .start_negative(step_negative),
+      .start_mag_sec (step_mag_sec),
+      .start_mag_ns  (step_mag_ns),
+      .start_epoch   (err_cap_epoch),
+      .phc_sec       (phc_time.sec),
+      .step_cmd      (step_cmd),
+      .step_cmd_valid(step_cmd_valid),
+      .in_reset      (in_reset),
+      .plan_busy     (plan_busy),
+      .plan_port     (plan_port),
+      .plan_commit   (plan_commit),
+      .step_buf      (step_buf),
+      .cmd_csec      (cmd_csec),
+      .cmd_cns       (cmd_cns)
+  );
+
+  // Stage 7: trim, lock state and the trim word
+  logic                          trim_valid;
+  logic        [PortIdWidth-1:0] trim_port;
+  logic signed [ ErrorWidth-1:0] trim_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_valid <= 1'b0;
+      trim_port  <= '0;
+      trim_error <= '0;
+    end else begin
+      trim_valid <= loop_valid & ~in_reset[loop_port];
+      if (loop_valid) begin
+        trim_port  <= loop_port;
+        trim_error <= loop_error;
+      end
+    end
+  end
+
+  logic signed [     IntWidth:0] trim_int;
+  logic signed [     IntWidth:0] trim_prop;
+  logic signed [     IntWidth:0] trim_raw;
+  logic        [FilterWidth-1:0] trim_filter_mag;
+  logic        [PtTrimWidth-1:0] send_trim;
+  logic                          send_trim_now;
+
+  always_comb begin
+    trim_int = (IntWidth + 1)'($signed(integral[trim_port]) >>> IntFracBits);
+    trim_prop = (IntWidth + 1)'(trim_error >>> PropShift);
+    trim_raw = feed_forward - trim_int - trim_prop;
+    trim_filter_mag = filtered[trim_port][FilterWidth-1] ? -filtered[trim_port] : filtered[trim_port];
+    if (trim_raw > (IntWidth + 1)'(TrimLimit)) begin
+      send_trim = PtTrimWidth'(TrimLimit);
+    end else if (trim_raw < -(IntWidth + 1)'(TrimLimit)) begin
+      send_trim = -PtTrimWidth'(TrimLimit);
+    end else begin
+      send_trim = PtTrimWidth'(trim_raw);
+    end
+    send_trim_now = trim_valid & acquired[trim_port] &
+        (sent_seq[trim_port] == echo_trim_seq[trim_port]) & ~send_active[trim_port] &
+        ~down_busy[trim_port] & ~load_last[trim_port] & ~in_reset[trim_port];
+  end
+
+  // Words down: step words first, then the trim
+  logic [NumPorts-1:0] step_go;
+  logic [NumPorts-1:0] trim_go;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      step_go[p]   = send_active[p] & ~down_busy[p] & ~load_last[p] & ~in_reset[p];
+      trim_go[p]   = send_trim_now & (trim_port == PortIdWidth'(p));
+      down_load[p] = step_go[p] | trim_go[p];
+      if (step_go[p]) begin
+        down_word[p] = {
+          elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + send_index[p]),
+          step_buf_words[send_index[p]*TrimWidth+:TrimWidth]
+        };
+      end else begin
+        down_word[p] = {sent_seq[p] ? PtTagTrim0 : PtTagTrim1, TrimWidth'($signed(send_trim))};
+      end
+    end
+  end
+
+
+  // Per-port state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mirror_valid  <= '0;
+      mirror_sec    <= '0;
+      mirror_nsf    <= '0;
+      mirror_epoch  <= '0;
+      step_seq      <= '0;
+      echo_trim_seq <= '0;
+      trim_force    <= '0;
+      trim_sent     <= '0;
+      sent_seq      <= '0;
+      filtered      <= '0;
+      integral      <= '0;
+      lock_count    <= '0;
+      acquired      <= '0;
+      locked        <= '0;
+      timed_out     <= '0;
+      silent        <= '0;
+      out_valid     <= '0;
+      out_phc       <= '0;
+      out_csec      <= '0;
+      out_cns       <= '0;
+      out_epoch     <= '0;
+      send_active   <= '0;
+      send_phc      <= '0;
+      send_index    <= '0;
+      load_last     <= '0;
+      waiting       <= '0;
+      wait_age      <= '0;
+      step_echo     <= '0;
+    end else begin
+      step_echo <= '0;
+
+      for (int p = 0; p < NumPorts; p++) begin
+        // Marker queue
+        if (request[p] && !(serve_port == PortIdWidth'(p))) begin
+          waiting[p]  <= 1'b1;
+          wait_age[p] <= waiting[p] ? wait_age[p] + AgeWidth'(1) : AgeWidth'(1);
+        end else begin
+          waiting[p]  <= 1'b0;
+          wait_age[p] <= '0;
+        end
+
+        // First marker after a port reset: start from the reset state
+        if (cap_first && cap_port == PortIdWidth'(p)) begin
+          acquired[p]    <= 1'b0;
+          locked[p]      <= 1'b0;
+          lock_count[p]  <= '0;
+          out_valid[p]   <= 1'b0;
+          send_active[p] <= 1'b0;
+          trim_sent[p]   <= '0;
+          sent_seq[p]    <= 1'b0;
+          filtered[p]    <= '0;
+          integral[p]    <= '0;
+        end
+
+        // Mirror update
+        if (diff_valid && diff_port == PortIdWidth'(p)) begin
+          mirror_valid[p]  <= 1'b1;
+          mirror_sec[p]    <= store_sec;
+          mirror_nsf[p]    <= store_nsf;
+          mirror_epoch[p]  <= store_epoch;
+          step_seq[p]      <= diff_step_seq;
+          echo_trim_seq[p] <= diff_trim_seq;
+          if (diff_first) begin
+            trim_force[p] <= '0;
+          end else if (diff_trim_seq == sent_seq[p]) begin
+            trim_force[p] <= trim_sent[p];
+          end
+          if (diff_applied) begin
+            out_valid[p] <= 1'b0;
+            step_echo[p] <= out_phc[p];
+          end
+        end
+
+        // Acquisition
+        if (err_port == PortIdWidth'(p)) begin
+          if (err_acquire) begin
+            acquired[p]   <= 1'b1;
+            timed_out[p]  <= 1'b0;
+            lock_count[p] <= '0;
+          end
+          if (err_drop) begin
+            acquired[p]   <= 1'b0;
+            locked[p]     <= 1'b0;
+            lock_count[p] <= '0;
+          end
+        end
+
+        // Loop state
+        if (loop_valid && loop_port == PortIdWidth'(p)) begin
+          filtered[p] <= loop_filter;
+          integral[p] <= loop_integral;
+        end
+
+        // Lock on the filtered error
+        if (trim_valid && trim_port == PortIdWidth'(p) && acquired[p]) begin
+          if (locked[p]) begin
+            if (trim_filter_mag > LockExit) begin
+              locked[p]     <= 1'b0;
+              lock_count[p] <= '0;
+            end
+          end else if (trim_filter_mag < LockEnter) begin
+            lock_count[p] <= lock_count[p] + LockCountWidth'(1);
+            if (lock_count[p] == '1) begin
+              locked[p] <= 1'b1;
+            end
+          end else begin
+            lock_count[p] <= '0;
+          end
+        end
+
+        // Trim word
+        load_last[p] <= down_load[p];
+        if (trim_go[p]) begin
+          trim_sent[p] <= send_trim;
+          sent_seq[p]  <= ~sent_seq[p];
+        end
+
+        // Step words have the link first
+        if (step_go[p]) begin
+          send_index[p] <= send_index[p] + PtTagWidth'(1);
+          if (send_index[p] == PtTagWidth'(PtStepWords - 1)) begin
+            send_active[p] <= 1'b0;
+            if (!send_phc[p]) begin
+              out_valid[p] <= 1'b1;
+              out_phc[p]   <= 1'b0;
+              out_csec[p]  <= step_buf.add_sec;
+              out_cns[p]   <= step_buf.add_ns;
+              out_epoch[p] <= step_buf.new_epoch;
+            end
+          end
+        end
+
+        if (plan_commit && plan_port == PortIdWidth'(p)) begin
+          send_active[p] <= 1'b1;
+          send_phc[p]    <= 1'b0;
+          send_index[p]  <= '0;
+        end
+
+        // PHC step: forwarded to every acquired port. A port-only step still
+        // being sent is dropped, and its port plans again after the step.
+        if (step_cmd_valid) begin
+          if (send_active[p] && !send_phc[p]) begin
+            send_active[p] <= 1'b0;
+          end
+          if (acquired[p] && !out_valid[p] && !in_reset[p]) begin
+            out_valid[p]   <= 1'b1;
+            out_phc[p]     <= 1'b1;
+            out_csec[p]    <= cmd_csec;
+            out_cns[p]     <= cmd_cns;
+            out_epoch[p]   <= step_cmd.new_epoch;
+            send_active[p] <= 1'b1;
+            send_phc[p]    <= 1'b1;
+            send_index[p]  <= '0;
+          end else if (acquired[p]) begin
+            acquired[p] <= 1'b0;
+            locked[p]   <= 1'b0;
+          end
+        end
+
+        // Marker timeout
+        if (marker_in[p]) begin
+          silent[p] <= '0;
+        end else if (silent[p] != '1) begin
+          silent[p] <= silent[p] + 1'b1;
+        end
+        // A late marker means the port clock has paused, and the port's time
+        // can no longer be trusted, whatever the timeout bound
+        if (silent[p] >= MarkerLate) begin
+          acquired[p]   <= 1'b0;
+          locked[p]     <= 1'b0;
+          lock_count[p] <= '0;
+        end
+        if (timeout_bound != '0 && silent[p] >= timeout_bound) begin
+          timed_out[p]  <= 1'b1;
+          acquired[p]   <= 1'b0;
+          locked[p]     <= 1'b0;
+          lock_count[p] <= '0;
+        end
+
+        // Port in reset
+        if (in_reset[p]) begin
+          mirror_valid[p]  <= 1'b0;
+          mirror_epoch[p]  <= '0;
+          step_seq[p]      <= 1'b0;
+          echo_trim_seq[p] <= 1'b0;
+          trim_force[p]    <= '0;
+          trim_sent[p]     <= '0;
+          sent_seq[p]      <= 1'b0;
+          filtered[p]      <= '0;
+          integral[p]      <= '0;
+          lock_count[p]    <= '0;
+          acquired[p]      <= 1'b0;
+          locked[p]        <= 1'b0;
+          out_valid[p]     <= 1'b0;
+          send_active[p]   <= 1'b0;
+          load_last[p]     <= 1'b0;
+          waiting[p]       <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign port_acquired = acquired;
+  assign port_locked   = locked;
+  assign port_timeout  = timed_out;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_error
+    assign port_phase_error[p] = 32'($signed(filtered[p]));
+  end
+
+`ifndef SYNTHESIS
+  // A port is never made acquired while a step is pending
+  for (genvar p = 0; p < NumPorts; p++) begin : g_assert
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        acquired[p]
+    ) |-> !$past(
+        step_pending
+    ))
+    else $error("port %0d acquired while a step was pending", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) locked[p] |-> acquired[p])
+    else $error("port %0d locked without being acquired", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) down_load[p] |-> !load_last[p])
+    else $error("port %0d loaded two words back to back", p);
+
+    // A step echo only comes from a port that had the step
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     diff_valid && diff_port == PortIdWidth'(p) && diff_applied |-> out_valid[p])
+    else $error("port %0d applied a step it was not sent", p);
+  end
+
+  // A port-only step moves time within an epoch, so its port is never
+  // acquired while one is planned or outstanding
+  for (genvar p = 0; p < NumPorts; p++) begin : g_assert_step
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     out_valid[p] && !out_phc[p] |-> !acquired[p])
+    else $error("port %0d acquired with a port-only step outstanding", p);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) plan_commit |-> !acquired[plan_port])
+  else $error("port-only step planned for an acquired port");
+
+  assert property (@(posedge clk) disable iff (!rst_n) plan_commit |-> !buf_busy)
+  else $error("port-only step planned over a step being sent");
+`endif
 
 endmodule

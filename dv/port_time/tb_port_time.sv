@@ -1,0 +1,674 @@
+// Port time unit testbench: core half, four port halves, PHC and oscillator models
+module tb_port_time;
+  timeunit 1ns; timeprecision 1fs;
+
+  import elt_pkg::*;
+
+  localparam elt_cfg_t Cfg = DefaultCfg;
+  localparam int NumPorts = Cfg.NumPorts;
+
+  localparam real CorePeriod = 1000.0 / 360.0;
+  localparam real PortPeriod = 2.56;
+  localparam real Budget = 1.5;
+  localparam longint unsigned FracPerNs = 64'd1 << 32;
+  localparam longint unsigned NsfPerSec = 64'd1_000_000_000 << 32;
+  localparam longint NominalAddend = longint'(CoreAddendNominal);
+  localparam int TimeoutCycles = 1024;
+
+  // Clocks and resets
+  logic                                            clk;
+  logic                                            rst_n;
+  logic           [  NumPorts-1:0]                 port_clk;
+  logic           [  NumPorts-1:0]                 port_rst_n;
+  logic           [  NumPorts-1:0]                 port_run;
+
+  // PHC interface
+  elt_time_t                                       phc_time;
+  logic           [EpochWidth-1:0]                 phc_epoch;
+  logic signed    [ RateWidth-1:0]                 rate_offset;
+  logic                                            rate_change;
+  elt_step_cmd_t                                   step_cmd;
+  logic                                            step_cmd_valid;
+  logic                                            step_pending;
+  logic           [  NumPorts-1:0]                 step_echo;
+  logic           [  NumPorts-1:0]                 port_enable;
+  logic           [          31:0]                 timeout_bound;
+  elt_pt_down_t   [  NumPorts-1:0]                 pt_down;
+  elt_pt_up_t     [  NumPorts-1:0]                 pt_up;
+  logic           [  NumPorts-1:0]                 port_acquired;
+  logic           [  NumPorts-1:0]                 port_locked;
+  logic           [  NumPorts-1:0]                 port_timeout;
+  logic           [  NumPorts-1:0][          31:0] port_phase_error;
+  elt_port_time_t [  NumPorts-1:0]                 local_time;
+  logic           [  NumPorts-1:0][EpochWidth-1:0] local_epoch;
+  logic           [  NumPorts-1:0]                 local_locked;
+
+  elt_port_time_core #(
+      .Cfg(Cfg)
+  ) u_core (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .phc_time        (phc_time),
+      .phc_epoch       (phc_epoch),
+      .rate_offset     (rate_offset),
+      .rate_change     (rate_change),
+      .step_cmd        (step_cmd),
+      .step_cmd_valid  (step_cmd_valid),
+      .step_pending    (step_pending),
+      .step_echo       (step_echo),
+      .port_enable     (port_enable),
+      .timeout_bound   (timeout_bound),
+      .pt_down         (pt_down),
+      .pt_up           (pt_up),
+      .port_acquired   (port_acquired),
+      .port_locked     (port_locked),
+      .port_timeout    (port_timeout),
+      .port_phase_error(port_phase_error)
+  );
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    elt_port_time_port #(
+        .Cfg(Cfg)
+    ) u_port (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .port_clk    (port_clk[p]),
+        .port_rst_n  (port_rst_n[p]),
+        .pt_down     (pt_down[p]),
+        .pt_up       (pt_up[p]),
+        .locked_core (port_locked[p]),
+        .local_time  (local_time[p]),
+        .local_epoch (local_epoch[p]),
+        .local_locked(local_locked[p])
+    );
+  end
+
+  // Results
+  int passed;
+  int failed;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  // Core clock, no jitter
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #(CorePeriod / 2.0);
+      clk = ~clk;
+    end
+  end
+
+  // Port oscillators: +100 ppm, -100 ppm, and two drifting between them over
+  // 1.5 ms, far faster than a real crystal drifts
+  real drift_period_us = 1500.0;
+
+  function automatic real port_ppm(input int p, input real now_ns);
+    real phase;
+    phase = 2.0 * 3.14159265358979 * now_ns / (drift_period_us * 1000.0);
+    case (p)
+      0: return 100.0;
+      1: return -100.0;
+      2: return 100.0 * $sin(phase);
+      default: return 100.0 * $cos(1.3 * phase);
+    endcase
+  endfunction
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_osc
+    initial begin
+      real period;
+      port_clk[p] = 1'b0;
+      #(0.37 * (p + 1));
+      forever begin
+        period = PortPeriod / (1.0 + port_ppm(p, $realtime) * 1.0e-6);
+        #(period / 2.0);
+        if (port_run[p]) port_clk[p] = 1'b1;
+        #(period / 2.0);
+        port_clk[p] = 1'b0;
+      end
+    end
+  end
+
+  // PHC model: the register value at each core edge, with the addend that
+  // carries it to the next edge, and the last two steps for epoch offsets
+  longint unsigned                phc_sec;
+  longint unsigned                phc_nsf;
+  longint                         addend;
+  int unsigned                    epoch_model;
+  realtime                        edge_time      [       2];
+  longint unsigned                edge_sec       [       2];
+  longint unsigned                edge_nsf       [       2];
+  longint                         edge_addend    [       2];
+  int unsigned                    edge_epoch     [       2];
+  longint                         edge_last_delta[       2];
+  bit                             edge_next_valid[       2];
+  longint                         edge_next_delta[       2];
+
+  bit                             step_scheduled;
+  longint unsigned                step_t_sec;
+  longint unsigned                step_t_nsf;
+  longint                         step_delta_ns;
+  longint                         last_delta_ns;
+  bit              [NumPorts-1:0] step_waiting;
+  int                             echo_count     [NumPorts];
+
+  function automatic void time_add(inout longint unsigned sec, inout longint unsigned nsf,
+                                   input longint delta_ns);
+    longint s;
+    longint n;
+    s = delta_ns / 1_000_000_000;
+    n = delta_ns % 1_000_000_000;
+    if (n < 0) begin
+      n += 1_000_000_000;
+      s -= 1;
+    end
+    nsf += longint'(n) * FracPerNs;
+    if (nsf >= NsfPerSec) begin
+      nsf -= NsfPerSec;
+      s += 1;
+    end
+    sec = longint'(sec) + s;
+  endfunction
+
+  function automatic bit time_ge(input longint unsigned a_sec, input longint unsigned a_nsf,
+                                 input longint unsigned b_sec, input longint unsigned b_nsf);
+    return (a_sec > b_sec) || (a_sec == b_sec && a_nsf >= b_nsf);
+  endfunction
+
+  always @(posedge clk) begin
+    edge_time[1]       = edge_time[0];
+    edge_sec[1]        = edge_sec[0];
+    edge_nsf[1]        = edge_nsf[0];
+    edge_addend[1]     = edge_addend[0];
+    edge_epoch[1]      = edge_epoch[0];
+    edge_last_delta[1] = edge_last_delta[0];
+    edge_next_valid[1] = edge_next_valid[0];
+    edge_next_delta[1] = edge_next_delta[0];
+
+    phc_nsf += longint'(addend);
+    if (phc_nsf >= NsfPerSec) begin
+      phc_nsf -= NsfPerSec;
+      phc_sec += 1;
+    end
+    if (step_scheduled && time_ge(phc_sec, phc_nsf, step_t_sec, step_t_nsf)) begin
+      time_add(phc_sec, phc_nsf, step_delta_ns);
+      epoch_model    = (epoch_model + 1) % 16;
+      last_delta_ns  = step_delta_ns;
+      step_scheduled = 1'b0;
+    end
+
+    edge_time[0]       = $realtime;
+    edge_sec[0]        = phc_sec;
+    edge_nsf[0]        = phc_nsf;
+    edge_addend[0]     = addend;
+    edge_epoch[0]      = epoch_model;
+    edge_last_delta[0] = last_delta_ns;
+    edge_next_valid[0] = step_scheduled;
+    edge_next_delta[0] = step_delta_ns;
+
+    phc_time.sec  <= SecWidth'(phc_sec);
+    phc_time.ns   <= NsWidth'(phc_nsf >> 32);
+    phc_time.frac <= FracWidth'(phc_nsf);
+    phc_epoch     <= EpochWidth'(epoch_model);
+    rate_offset   <= RateWidth'(addend - NominalAddend);
+  end
+
+  // Step completion: T passed and every port that had the step has echoed
+  // or dropped out
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      if (step_echo[p]) begin
+        echo_count[p]++;
+        step_waiting[p] = 1'b0;
+      end
+      if (!port_acquired[p]) step_waiting[p] = 1'b0;
+    end
+    if (step_pending && !step_scheduled && step_waiting == '0 && !step_cmd_valid) begin
+      step_pending <= 1'b0;
+    end
+  end
+
+  task automatic request_step(input longint delta_ns);
+    longint unsigned t_sec;
+    longint unsigned t_nsf;
+    longint unsigned r_sec;
+    longint unsigned r_nsf;
+    longint magnitude;
+    @(posedge clk);
+    t_sec = phc_sec;
+    t_nsf = phc_nsf;
+    time_add(t_sec, t_nsf, longint'(StepLeadNs));
+    t_nsf = (t_nsf >> 32) << 32;
+    r_sec = t_sec;
+    r_nsf = t_nsf;
+    time_add(r_sec, r_nsf, delta_ns);
+    magnitude = delta_ns < 0 ? -delta_ns : delta_ns;
+    step_cmd.apply_sec    <= LowSecWidth'(t_sec);
+    step_cmd.apply_ns     <= NsWidth'(t_nsf >> 32);
+    step_cmd.delta_sec    <= LowSecWidth'(magnitude / 1_000_000_000);
+    step_cmd.delta_ns     <= NsWidth'(magnitude % 1_000_000_000);
+    step_cmd.negative     <= delta_ns < 0;
+    step_cmd.new_epoch    <= EpochWidth'(epoch_model + 1);
+    step_cmd.new_high_sec <= HighSecWidth'(r_sec >> LowSecWidth);
+    step_cmd_valid        <= 1'b1;
+    step_pending          <= 1'b1;
+    step_scheduled = 1'b1;
+    step_t_sec     = t_sec;
+    step_t_nsf     = t_nsf;
+    step_delta_ns  = delta_ns;
+    step_waiting   = port_acquired;
+    @(posedge clk);
+    step_cmd_valid <= 1'b0;
+  endtask
+
+  task automatic set_rate(input longint offset);
+    @(posedge clk);
+    addend = NominalAddend + offset;
+    rate_change <= 1'b1;
+    @(posedge clk);
+    rate_change <= 1'b0;
+  endtask
+
+  // True error of a port: its local time against the PHC at the same instant,
+  // in the port's own epoch
+  real worst_locked[NumPorts];
+  real worst_phase;
+  real mean_sum[NumPorts];
+  longint mean_count[NumPorts];
+  int bad_epoch[NumPorts];
+  bit measuring;
+
+  function automatic real true_error(input realtime at, input elt_port_time_t t,
+                                     input int unsigned t_epoch, output bit epoch_ok);
+    int              h;
+    longint unsigned ref_sec;
+    longint unsigned ref_nsf;
+    real             ref_ns;
+    real             port_ns;
+    h = (edge_time[0] <= at) ? 0 : 1;
+    ref_sec = edge_sec[h];
+    ref_nsf = edge_nsf[h];
+    epoch_ok = 1'b1;
+    if (t_epoch == edge_epoch[h]) begin
+      epoch_ok = 1'b1;
+    end else if (t_epoch == (edge_epoch[h] + 15) % 16) begin
+      time_add(ref_sec, ref_nsf, -edge_last_delta[h]);
+    end else if (edge_next_valid[h] && t_epoch == (edge_epoch[h] + 1) % 16) begin
+      time_add(ref_sec, ref_nsf, edge_next_delta[h]);
+    end else begin
+      epoch_ok = 1'b0;
+    end
+    ref_ns = real'(ref_nsf) / real'(FracPerNs) +
+        real'(edge_addend[h]) / real'(FracPerNs) * ((at - edge_time[h]) / CorePeriod);
+    port_ns = real'(t.ns) + real'(t.frac) / 16777216.0;
+    return (real'(longint'({t.high_sec, t.sec}) - longint'(ref_sec))) * 1.0e9 + port_ns - ref_ns;
+  endfunction
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_probe
+    always @(posedge port_clk[p]) begin
+      realtime at;
+      real     err;
+      bit      epoch_ok;
+      at = $realtime;
+      #0.001;
+      if (measuring && local_locked[p] && port_locked[p] && rst_n) begin
+        err = true_error(at, local_time[p], local_epoch[p], epoch_ok);
+        if (!epoch_ok) begin
+          bad_epoch[p]++;
+        end else begin
+          if ((err < 0 ? -err : err) > worst_locked[p]) worst_locked[p] = err < 0 ? -err : err;
+          if ((err < 0 ? -err : err) > worst_phase) worst_phase = err < 0 ? -err : err;
+          mean_sum[p] += err;
+          mean_count[p]++;
+        end
+      end
+    end
+  end
+
+  // Helpers
+  task automatic wait_core(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic wait_us(input real us);
+    #(us * 1000.0);
+  endtask
+
+  function automatic bit all_locked();
+    return &port_locked;
+  endfunction
+
+  task automatic wait_locked(input logic [NumPorts-1:0] which, input real limit_us, output bit ok,
+                             output real took_us);
+    realtime start;
+    start = $realtime;
+    ok = 1'b0;
+    while ($realtime - start < limit_us * 1000.0) begin
+      @(posedge clk);
+      if ((port_locked & which) == which) begin
+        ok = 1'b1;
+        break;
+      end
+    end
+    took_us = ($realtime - start) / 1000.0;
+  endtask
+
+  task automatic clear_worst();
+    worst_phase = 0.0;
+    for (int p = 0; p < NumPorts; p++) begin
+      worst_locked[p] = 0.0;
+      mean_sum[p] = 0.0;
+      mean_count[p] = 0;
+    end
+  endtask
+
+  task automatic report_phase(input string label);
+    string name;
+    name = label;
+    while (name.len() < 26) name = {name, " "};
+    $display("%s worst %5.3f ns  ports %5.3f %5.3f %5.3f %5.3f  mean %6.3f %6.3f %6.3f %6.3f",
+             name, worst_phase, worst_locked[0], worst_locked[1], worst_locked[2], worst_locked[3],
+             mean_count[0] ? mean_sum[0] / mean_count[0] : 0.0,
+             mean_count[1] ? mean_sum[1] / mean_count[1] : 0.0,
+             mean_count[2] ? mean_sum[2] / mean_count[2] : 0.0,
+             mean_count[3] ? mean_sum[3] / mean_count[3] : 0.0);
+    check(worst_phase < Budget, $sformatf(
+          "%s: worst error %0.3f ns within %0.1f ns", label, worst_phase, Budget));
+  endtask
+
+  // Every locked sample is inside the budget, whatever the phase
+  real worst_overall;
+  always @(posedge clk) begin
+    if (worst_phase > worst_overall) worst_overall = worst_phase;
+  end
+
+  // Stimulus
+  bit              ok;
+  real             took;
+  int              echo_before  [NumPorts];
+  longint          steps        [       $];
+  bit              saw_timeout;
+  bit              saw_in_reset;
+  bit              saw_drop;
+  longint unsigned wrap_target;
+  bit              lost_lock;
+
+  initial begin
+    passed        = 0;
+    failed        = 0;
+    measuring     = 1'b0;
+    worst_overall = 0.0;
+
+    // Resets fall after time zero so that every asynchronous reset sees an edge
+    rst_n         = 1'b1;
+    port_rst_n    = '1;
+    #0.1;
+    rst_n          = 1'b0;
+    port_rst_n     = '0;
+    port_run       = '1;
+    port_enable    = '1;
+    timeout_bound  = 32'(TimeoutCycles);
+    step_cmd       = '0;
+    step_cmd_valid = 1'b0;
+    step_pending   = 1'b0;
+    rate_change    = 1'b0;
+    step_scheduled = 1'b0;
+    step_waiting   = '0;
+    last_delta_ns  = 0;
+    epoch_model    = 3;
+    step_delta_ns  = 0;
+    addend         = NominalAddend;
+
+    // PHC starts 1.2 ms short of a 1,024 s wrap of the low seconds
+    phc_sec        = 64'd1_700_000_000 - (64'd1_700_000_000 % 1024) + 1023;
+    phc_nsf        = 64'd998_800_000 * FracPerNs + 64'd12345;
+    for (int h = 0; h < 2; h++) begin
+      edge_time[h]       = 0.0;
+      edge_sec[h]        = phc_sec;
+      edge_nsf[h]        = phc_nsf;
+      edge_addend[h]     = addend;
+      edge_epoch[h]      = epoch_model;
+      edge_last_delta[h] = 0;
+      edge_next_valid[h] = 1'b0;
+      edge_next_delta[h] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      echo_count[p] = 0;
+      bad_epoch[p]  = 0;
+    end
+    clear_worst();
+
+    wait_core(10);
+    rst_n = 1'b1;
+    wait_core(5);
+    port_rst_n = '1;
+
+    // Acquisition from reset
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "all ports lock from reset");
+    check(port_acquired == '1 && port_timeout == '0, "acquired and no timeout after lock");
+    $display("acquisition from reset: locked after %0.1f us", took);
+    for (int p = 0; p < NumPorts; p++) begin
+      check(local_epoch[p] == EpochWidth'(epoch_model), $sformatf("port %0d in the PHC epoch", p));
+    end
+
+    // Tracking, across the 1,024 s wrap of the low seconds
+    clear_worst();
+    measuring = 1'b1;
+    wait_us(1500.0);
+    report_phase("tracking");
+    check(all_locked(), "still locked after tracking");
+    for (int p = 0; p < NumPorts; p++) begin
+      check(local_time[p].high_sec == HighSecWidth'(phc_sec >> LowSecWidth), $sformatf(
+            "port %0d high seconds follow the PHC past the wrap", p));
+    end
+
+    // Servo-sized frequency steps
+    clear_worst();
+    set_rate(longint'(0.00002 * NominalAddend));
+    wait_us(150.0);
+    set_rate(-longint'(0.00003 * NominalAddend));
+    wait_us(150.0);
+    set_rate(longint'(0.00001 * NominalAddend));
+    wait_us(150.0);
+    report_phase("servo frequency steps");
+    check(all_locked(), "still locked after frequency steps");
+
+    // Slew at its ceiling
+    clear_worst();
+    set_rate(longint'(0.00001 * NominalAddend) + longint'(0.0005 * NominalAddend));
+    wait_us(300.0);
+    set_rate(longint'(0.00001 * NominalAddend));
+    wait_us(300.0);
+    set_rate(-longint'(0.0005 * NominalAddend));
+    wait_us(300.0);
+    set_rate(0);
+    wait_us(200.0);
+    report_phase("slew at 500 ppm");
+    check(all_locked(), "still locked after slews");
+
+    // PHC steps against every marker phase
+    clear_worst();
+    steps = {
+      64'sd1_000,
+      -64'sd1_000,
+      64'sd3_000_000_017,
+      -64'sd1_500_000_003,
+      64'sd77,
+      -64'sd999_999_999,
+      64'sd250_000_000_000,
+      -64'sd250_000_000_123,
+      64'sd12_345,
+      -64'sd2_000_000_000,
+      64'sd1,
+      -64'sd40_000
+    };
+    foreach (steps[i]) begin
+      for (int p = 0; p < NumPorts; p++) echo_before[p] = echo_count[p];
+      // Offset each request by a twelfth of a marker period
+      wait_us(20.0 + 0.05461 * i);
+      request_step(steps[i]);
+      wait (!step_pending);
+      wait_us(3.0);
+      for (int p = 0; p < NumPorts; p++) begin
+        check(echo_count[p] == echo_before[p] + 1, $sformatf("step %0d: port %0d echoed once", i, p
+              ));
+        check(local_epoch[p] == EpochWidth'(epoch_model), $sformatf(
+              "step %0d: port %0d in the new epoch", i, p));
+      end
+    end
+    wait_us(20.0);
+    report_phase("PHC steps");
+    check(all_locked(), "still locked after steps");
+    for (int p = 0; p < NumPorts; p++) begin
+      check(bad_epoch[p] == 0, $sformatf("port %0d never left the PHC's epochs", p));
+    end
+
+    // Port clock stop and restart
+    clear_worst();
+    port_run[1] = 1'b0;
+    wait_us(50.0);
+    saw_timeout = port_timeout[1];
+    check(saw_timeout && !port_acquired[1] && !port_locked[1], "stopped port timed out");
+    check(port_locked[0] && port_locked[2] && port_locked[3], "other ports stay locked");
+    port_run[1] = 1'b1;
+    wait_locked('1, 300.0, ok, took);
+    check(ok && !port_timeout[1], "stopped port relocks");
+    $display("clock stop: relocked %0.1f us after restart", took);
+    wait_us(50.0);
+    report_phase("clock stop and restart");
+
+    // Clock pause under the timeout bound: the error passes the acquisition
+    // limit, the port drops out and is stepped back
+    clear_worst();
+    timeout_bound = 32'd100_000;
+    port_run[0]   = 1'b0;
+    wait_us(3.0);
+    port_run[0] = 1'b1;
+    saw_drop = 1'b0;
+    fork
+      begin
+        wait_us(20.0);
+      end
+      begin
+        wait (!port_acquired[0]);
+        saw_drop = 1'b1;
+      end
+    join_any
+    disable fork;
+    check(saw_drop && !port_timeout[0], "paused port drops out without a timeout");
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "paused port relocks");
+    $display("clock pause: relocked %0.1f us after restart", took);
+    timeout_bound = 32'(TimeoutCycles);
+    wait_us(50.0);
+    report_phase("clock pause");
+
+    // Port reset alone
+    clear_worst();
+    saw_in_reset  = 1'b0;
+    port_rst_n[2] = 1'b0;
+    wait_us(1.0);
+    saw_in_reset  = pt_up[2].in_reset;
+    port_rst_n[2] = 1'b1;
+    wait_core(3);
+    check(saw_in_reset && !port_acquired[2], "port in reset seen by the core half");
+    check(port_locked[0] && port_locked[1] && port_locked[3], "other ports stay locked");
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "reset port relocks");
+    $display("port reset: relocked %0.1f us after release", took);
+    wait_us(50.0);
+    report_phase("port reset alone");
+
+    // A step while one port is still acquiring
+    clear_worst();
+    port_rst_n[3] = 1'b0;
+    wait_us(0.5);
+    port_rst_n[3] = 1'b1;
+    wait (u_core.plan_busy || u_core.send_active[3]);
+    for (int p = 0; p < NumPorts; p++) echo_before[p] = echo_count[p];
+    request_step(-64'sd7_000_000_321);
+    check(!port_acquired[3], "acquiring port is not given the step");
+    wait (!step_pending);
+    wait_us(3.0);
+    check(echo_count[3] == echo_before[3], "acquiring port is not waited for");
+    check(echo_count[0] == echo_before[0] + 1, "acquired port echoed");
+    wait_locked('1, 300.0, ok, took);
+    check(ok && local_epoch[3] == EpochWidth'(epoch_model),
+          "acquiring port restarts in the new epoch");
+    wait_us(50.0);
+    report_phase("step during acquisition");
+
+    // Ports reacquiring across a 1,024 s wrap of the low seconds: step the PHC
+    // to 20 us before a wrap, then release port resets at staggered times
+    // so that planned steps straddle it
+    clear_worst();
+    begin
+      longint unsigned target_nsf;
+      wrap_target = ((phc_sec >> LowSecWidth) + 1) << LowSecWidth;
+      if (wrap_target - phc_sec > 500) wrap_target -= 1024;
+      request_step(
+          (longint'(wrap_target) - longint'(phc_sec) - 1) * 1_000_000_000 +
+                   (1_000_000_000 - 20_000) - longint'(phc_nsf / FracPerNs) -
+                   longint'(StepLeadNs));
+      wait (!step_pending);
+      for (int p = 1; p < NumPorts; p++) begin
+        target_nsf = (64'd1_000_000_000 - 64'd3_400 + 64'(p - 1) * 64'd800) * FracPerNs;
+        while (phc_nsf < target_nsf) @(posedge clk);
+        port_rst_n[p] = 1'b0;
+        wait_us(0.3);
+        port_rst_n[p] = 1'b1;
+      end
+    end
+    wait_locked('1, 300.0, ok, took);
+    check(phc_sec >= wrap_target, "PHC passed the wrap");
+    check(ok, "ports relock after acquiring across the wrap");
+    for (int p = 0; p < NumPorts; p++) begin
+      check(local_time[p].high_sec == HighSecWidth'(phc_sec >> LowSecWidth), $sformatf(
+            "port %0d high seconds right after acquiring across the wrap", p));
+      check(local_epoch[p] == EpochWidth'(epoch_model), $sformatf(
+            "port %0d in the PHC epoch after the wrap", p));
+    end
+    wait_us(50.0);
+    report_phase("acquisition at a wrap");
+
+    // Core reset alone: every port half returns to its reset state and the
+    // unit acquires again from scratch
+    clear_worst();
+    rst_n = 1'b0;
+    wait_us(1.0);
+    check(port_acquired == '0 && local_locked == '0, "core reset clears both halves");
+    for (int p = 0; p < NumPorts; p++) begin
+      check(local_time[p] == '0 && local_epoch[p] == '0, $sformatf(
+            "port %0d time held at zero in core reset", p));
+    end
+    @(posedge clk);
+    rst_n = 1'b1;
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "all ports relock after a core reset");
+    $display("core reset: relocked %0.1f us after release", took);
+    wait_us(50.0);
+    report_phase("core reset alone");
+
+    measuring = 1'b0;
+    $display("worst tracking error while locked: %0.3f ns (budget %0.1f ns)", worst_overall,
+             Budget);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "port time test failed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #20ms;
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,196 @@
+// Step buffer and planner of port-only steps for the port time core
+//
+// A PHC step is copied into the buffer with its delta turned into a positive
+// add modulo 1,024 s. A port-only step is planned over five cycles from the
+// marker's mirror time and the error, with T the marker time plus the step
+// lead and the high seconds those of the PHC at T.
+module elt_port_time_planner
+  import elt_pkg::*;
+#(
+    parameter int unsigned NumPorts    = 4,
+    parameter int unsigned PortIdWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Port-only step request
+    input logic                   plan_start,
+    input logic [PortIdWidth-1:0] start_port,
+    input logic [LowSecWidth-1:0] start_sec,
+    input logic [    NsWidth-1:0] start_ns,
+    input logic                   start_negative,
+    input logic [LowSecWidth-1:0] start_mag_sec,
+    input logic [    NsWidth-1:0] start_mag_ns,
+    input logic [ EpochWidth-1:0] start_epoch,
+
+    // PHC seconds and steps. Only the high seconds and the top two bits of
+    // the low seconds are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic          [SecWidth-1:0] phc_sec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input elt_step_cmd_t                step_cmd,
+    input logic                         step_cmd_valid,
+    input logic          [NumPorts-1:0] in_reset,
+
+    // Planner state and the buffer
+    output logic                           plan_busy,
+    output logic         [PortIdWidth-1:0] plan_port,
+    output logic                           plan_commit,
+    output elt_pt_step_t                   step_buf,
+    output logic         [LowSecWidth-1:0] cmd_csec,
+    output logic         [    NsWidth-1:0] cmd_cns
+);
+
+  localparam logic [NsWidth:0] LeadNs = (NsWidth + 1)'(StepLeadNs);
+
+  logic                   buf_quarter_due;
+  logic [      NsWidth:0] buf_result_ns;
+  // Only the top two bits of the result's seconds are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [LowSecWidth-1:0] buf_result_sec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [            4:0] plan_stage;
+
+  assign buf_result_ns = (NsWidth + 1)'(step_buf.apply_ns) + (NsWidth + 1)'(step_buf.add_ns);
+  assign buf_result_sec = step_buf.apply_sec + step_buf.add_sec +
+      LowSecWidth'(buf_result_ns >= (NsWidth + 1)'(NsPerSec));
+
+  always_comb begin
+    if (!step_cmd.negative) begin
+      cmd_csec = step_cmd.delta_sec;
+      cmd_cns  = step_cmd.delta_ns;
+    end else if (step_cmd.delta_ns == '0) begin
+      cmd_csec = -step_cmd.delta_sec;
+      cmd_cns  = '0;
+    end else begin
+      cmd_csec = -step_cmd.delta_sec - LowSecWidth'(1);
+      cmd_cns  = NsPerSec - step_cmd.delta_ns;
+    end
+  end
+
+  // Planner for port-only steps: T is the marker's local time plus the step
+  // lead, and the high seconds are those of the PHC at T
+  logic [ LowSecWidth-1:0] plan_t_sec;
+  logic [       NsWidth:0] plan_t_ns;
+  logic                    plan_negative;
+  logic [ LowSecWidth-1:0] plan_mag_sec;
+  logic [     NsWidth-1:0] plan_mag_ns;
+  logic [ LowSecWidth-1:0] plan_csec;
+  logic [     NsWidth-1:0] plan_cns;
+  logic [  EpochWidth-1:0] plan_epoch;
+  logic [HighSecWidth-1:0] plan_high;
+  logic [             1:0] plan_cap_quarter;
+  logic [       NsWidth:0] plan_result_ns;
+  logic [             1:0] plan_result_quarter;
+
+  // Only the top two bits of the result's seconds are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ LowSecWidth-1:0] plan_result_sec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign plan_result_sec = plan_t_sec + plan_csec +
+      LowSecWidth'(plan_result_ns >= (NsWidth + 1)'(NsPerSec));
+
+  assign plan_commit = plan_stage[4] & plan_busy & ~step_cmd_valid & ~in_reset[plan_port];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_busy           <= 1'b0;
+      plan_port           <= '0;
+      plan_stage          <= '0;
+      plan_t_sec          <= '0;
+      plan_t_ns           <= '0;
+      plan_negative       <= 1'b0;
+      plan_mag_sec        <= '0;
+      plan_mag_ns         <= '0;
+      plan_csec           <= '0;
+      plan_cns            <= '0;
+      plan_epoch          <= '0;
+      plan_high           <= '0;
+      plan_cap_quarter    <= '0;
+      plan_result_ns      <= '0;
+      plan_result_quarter <= '0;
+    end else begin
+      plan_stage <= step_cmd_valid ? '0 : {plan_stage[3:0], plan_start};
+
+      if (plan_start) begin
+        plan_busy        <= 1'b1;
+        plan_port        <= start_port;
+        plan_t_sec       <= start_sec;
+        plan_t_ns        <= (NsWidth + 1)'(start_ns) + LeadNs;
+        plan_negative    <= start_negative;
+        plan_mag_sec     <= start_mag_sec;
+        plan_mag_ns      <= start_mag_ns;
+        plan_epoch       <= start_epoch;
+        plan_high        <= phc_sec[SecWidth-1-:HighSecWidth];
+        plan_cap_quarter <= phc_sec[LowSecWidth-1-:2];
+      end
+
+      // T into range, delta to a positive add
+      if (plan_stage[0]) begin
+        if (plan_t_ns >= (NsWidth + 1)'(NsPerSec)) begin
+          plan_t_ns  <= plan_t_ns - (NsWidth + 1)'(NsPerSec);
+          plan_t_sec <= plan_t_sec + LowSecWidth'(1);
+        end
+        if (!plan_negative) begin
+          plan_csec <= plan_mag_sec;
+          plan_cns  <= plan_mag_ns;
+        end else if (plan_mag_ns == '0) begin
+          plan_csec <= -plan_mag_sec;
+          plan_cns  <= '0;
+        end else begin
+          plan_csec <= -plan_mag_sec - LowSecWidth'(1);
+          plan_cns  <= NsPerSec - plan_mag_ns;
+        end
+      end
+
+      // Seconds of T plus delta
+      if (plan_stage[1]) begin
+        plan_result_ns <= plan_t_ns + (NsWidth + 1)'(plan_cns);
+      end
+      if (plan_stage[2]) begin
+        plan_result_quarter <= plan_result_sec[LowSecWidth-1-:2];
+      end
+      if (plan_stage[3]) begin
+        if (plan_cap_quarter == 2'b11 && plan_result_quarter == 2'b00) begin
+          plan_high <= plan_high + HighSecWidth'(1);
+        end else if (plan_cap_quarter == 2'b00 && plan_result_quarter == 2'b11) begin
+          plan_high <= plan_high - HighSecWidth'(1);
+        end
+      end
+
+      if (plan_stage[4] || step_cmd_valid) begin
+        plan_busy <= 1'b0;
+      end
+    end
+  end
+
+  // The quarter of a PHC step's result is filled in a cycle later, long
+  // before the last word goes down
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_buf        <= '0;
+      buf_quarter_due <= 1'b0;
+    end else begin
+      buf_quarter_due <= step_cmd_valid;
+      if (step_cmd_valid) begin
+        step_buf.apply_sec    <= step_cmd.apply_sec;
+        step_buf.apply_ns     <= step_cmd.apply_ns;
+        step_buf.add_sec      <= cmd_csec;
+        step_buf.add_ns       <= cmd_cns;
+        step_buf.new_epoch    <= step_cmd.new_epoch;
+        step_buf.new_high_sec <= step_cmd.new_high_sec;
+      end else if (plan_commit) begin
+        step_buf.apply_sec      <= plan_t_sec;
+        step_buf.apply_ns       <= plan_t_ns[NsWidth-1:0];
+        step_buf.add_sec        <= plan_csec;
+        step_buf.add_ns         <= plan_cns;
+        step_buf.new_epoch      <= plan_epoch;
+        step_buf.new_high_sec   <= plan_high;
+        step_buf.result_quarter <= plan_result_quarter;
+      end else if (buf_quarter_due) begin
+        step_buf.result_quarter <= buf_result_sec[LowSecWidth-1-:2];
+      end
+    end
+  end
+endmodule
