@@ -2,51 +2,55 @@
 //
 // Each port sends a marker every 256 MAC cycles, and we keep a mirror of its
 // local time that advances by 256 addends, plus any step the port echoes, at
-// every marker. One pipeline serves all ports in turn and compares the mirror
-// with the PHC captured at detection, less the synchronizer delay. The error
-// drives a PI loop whose output, plus a feed-forward of the PHC rate, goes back
-// to the port as its trim, and a large error is removed by a port-only step
-// sent down the same word link.
+// every marker. One sequencer serves the markers in turn, a few tens of cycles
+// each, and compares the mirror with the PHC captured at detection, less the
+// synchronizer delay and the marker's wait. The error drives a PI loop whose
+// output, plus a feed-forward of the PHC rate, goes back to the port as its
+// trim, and a large error is removed by a port-only step sent down the same
+// word link.
 module elt_port_time_core
   import elt_pkg::*;
 #(
-    parameter elt_cfg_t Cfg = DefaultCfg
+  parameter elt_cfg_t Cfg = DefaultCfg
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // PHC
-    input  elt_time_t                        phc_time,
-    input  logic          [  EpochWidth-1:0] phc_epoch,
-    input  logic signed   [   RateWidth-1:0] rate_offset,
-    input  logic                             rate_change,
-    input  elt_step_cmd_t                    step_cmd,
-    input  logic                             step_cmd_valid,
-    input  logic                             step_pending,
-    output logic          [Cfg.NumPorts-1:0] step_echo,
+  // PHC
+  input  elt_time_t                        phc_time,
+  input  logic          [  EpochWidth-1:0] phc_epoch,
+  input  logic signed   [   RateWidth-1:0] rate_offset,
+  input  logic                             rate_change,
+  input  elt_step_cmd_t                    step_cmd,
+  input  logic                             step_cmd_valid,
+  input  logic                             step_pending,
+  output logic          [Cfg.NumPorts-1:0] step_echo,
 
-    // Settings
-    input logic [Cfg.NumPorts-1:0] port_enable,
-    input logic [            31:0] timeout_bound,
+  // Settings
+  input logic [Cfg.NumPorts-1:0] port_enable,
+  input logic [            31:0] timeout_bound,
 
-    // Links to the port halves
-    output elt_pt_down_t [Cfg.NumPorts-1:0] pt_down,
-    input  elt_pt_up_t   [Cfg.NumPorts-1:0] pt_up,
+  // Links to the port halves
+  output elt_pt_down_t [Cfg.NumPorts-1:0] pt_down,
+  input  elt_pt_up_t   [Cfg.NumPorts-1:0] pt_up,
 
-    // Port state
-    output logic [Cfg.NumPorts-1:0]       port_acquired,
-    output logic [Cfg.NumPorts-1:0]       port_locked,
-    output logic [Cfg.NumPorts-1:0]       port_timeout,
-    output logic [Cfg.NumPorts-1:0][31:0] port_phase_error
+  // Port state
+  output logic [Cfg.NumPorts-1:0]       port_acquired,
+  output logic [Cfg.NumPorts-1:0]       port_locked,
+  output logic [Cfg.NumPorts-1:0]       port_timeout,
+  output logic [Cfg.NumPorts-1:0][31:0] port_phase_error
 );
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned PortIdWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned AgeWidth = PortIdWidth + 1;
-  localparam int unsigned NsFracWidth = PtNsFracWidth;
-  localparam int unsigned ErrorWidth = PtErrorWidth;
+  localparam int unsigned AgeWidth = 6;
   localparam int unsigned FilterWidth = 24;
-  localparam int unsigned FeedWidth = RateWidth + 1;
+  localparam int unsigned ErrorWidth = FilterWidth;
+  localparam int unsigned FeedWidth = TrimWidth + 2;
+
+  // The mirror's low 8 fraction bits never change, because it only moves by
+  // 256 port addends and whole nanoseconds, so we keep 2^-16 ns
+  localparam int unsigned NsFracWidth = PtNsFracWidth - $clog2(MarkerPeriod);
   localparam int unsigned TimeoutWidth = 32;
   localparam int unsigned LockCountWidth = $clog2(32);
   localparam int unsigned StepWordBits = (2 ** PtTagWidth) * TrimWidth;
@@ -69,7 +73,7 @@ module elt_port_time_core
   localparam logic [FilterWidth-1:0] LockExit = 24'd81920;
 
   // Markers are due every 235.9 core cycles. The bound leaves room for the
-  // oscillator offsets, the synchronizer and the wait for the datapath.
+  // oscillator offsets and the synchronizer.
   localparam logic [TimeoutWidth-1:0] MarkerLate = 32'd256;
 
 
@@ -108,8 +112,8 @@ module elt_port_time_core
   logic [NumPorts-1:0]                           down_busy;
   logic [NumPorts-1:0]                           marker_in;
 
-  // Port enables only gate stamping, and the feed-forward follows the rate
-  // offset every cycle, so neither input is used here
+  // Port enables only gate stamping, and the feed-forward is refreshed with
+  // every marker, so neither input is used here
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                          unused_inputs;
   assign unused_inputs = rate_change ^ (^port_enable);
@@ -122,40 +126,16 @@ module elt_port_time_core
     assign pt_down[p]   = '{load: down_load[p], word: elt_pt_word_t'(down_word[p])};
   end
 
-  // Feed-forward: rate offset x 0.9216 in port units. 0.9216 is taken as
-  // 1 - 2^-4 - 2^-6 - 2^-12 - 2^-15 (0.9216003), and the PHC's 2^-32 ns
-  // addend LSB is 2^-8 of the port's 2^-24 ns.
-  logic signed [FeedWidth+1:0] feed_main;
-  logic signed [FeedWidth+1:0] feed_fine;
-  logic signed [FeedWidth+1:0] feed_sum;
-  logic signed [TrimWidth+1:0] feed_forward;
-
-  always_comb begin
-    feed_sum = feed_main - feed_fine;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_main    <= '0;
-      feed_fine    <= '0;
-      feed_forward <= '0;
-    end else begin
-      feed_main <= (FeedWidth + 2)'(rate_offset) - ((FeedWidth + 2)'(rate_offset) >>> 4) -
-          ((FeedWidth + 2)'(rate_offset) >>> 6);
-      feed_fine <= ((FeedWidth + 2)'(rate_offset) >>> 12) + ((FeedWidth + 2)'(rate_offset) >>> 15);
-      feed_forward <= (TrimWidth + 2)'(feed_sum >>> 8);
-    end
-  end
-
-  // Serve one marker a cycle, lowest port first
+  // Serve one marker at a time, lowest port first
   logic [   NumPorts-1:0] request;
+  logic                   serve_ready;
   logic                   serve_valid;
   logic [PortIdWidth-1:0] serve_port;
   logic [   AgeWidth-1:0] serve_age;
 
   always_comb begin
     request     = marker_in | waiting;
-    serve_valid = |request;
+    serve_valid = |request & serve_ready;
     serve_port  = '0;
     for (int p = NumPorts - 1; p >= 0; p--) begin
       if (request[p]) begin
@@ -165,7 +145,8 @@ module elt_port_time_core
     serve_age = waiting[serve_port] ? wait_age[serve_port] : '0;
   end
 
-  // Marker error pipeline
+  // Marker error sequencer
+  logic signed [  FeedWidth-1:0] feed_forward;
   logic                          cap_first;
   logic        [PortIdWidth-1:0] cap_port;
   logic                          diff_valid;
@@ -183,56 +164,60 @@ module elt_port_time_core
   logic                          err_small;
   logic signed [ ErrorWidth-1:0] err_units;
   logic        [ EpochWidth-1:0] err_cap_epoch;
-  logic                          step_negative;
-  logic        [LowSecWidth-1:0] step_mag_sec;
-  logic        [    NsWidth-1:0] step_mag_ns;
+  logic        [LowSecWidth-1:0] step_add_sec;
+  logic        [    NsWidth-1:0] step_add_ns;
 
   elt_port_time_error #(
-      .NumPorts   (NumPorts),
-      .PortIdWidth(PortIdWidth),
-      .AgeWidth   (AgeWidth),
-      .SyncCycles (SyncCycles)
+    .NumPorts      (NumPorts),
+    .PortIdWidth   (PortIdWidth),
+    .AgeWidth      (AgeWidth),
+    .NsFracWidth   (NsFracWidth),
+    .LoopErrorWidth(ErrorWidth),
+    .FeedWidth     (FeedWidth),
+    .SyncCycles    (SyncCycles)
   ) u_error (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .serve_valid  (serve_valid),
-      .serve_port   (serve_port),
-      .serve_age    (serve_age),
-      .serve_echo   (pt_up[serve_port].echo),
-      .phc_time     (phc_time),
-      .phc_epoch    (phc_epoch),
-      .in_reset     (in_reset),
-      .mirror_valid (mirror_valid),
-      .mirror_sec   (mirror_sec),
-      .mirror_nsf   (mirror_nsf),
-      .mirror_epoch (mirror_epoch),
-      .trim_force   (trim_force),
-      .step_seq     (step_seq),
-      .out_valid    (out_valid),
-      .out_phc      (out_phc),
-      .out_csec     (out_csec),
-      .out_cns      (out_cns),
-      .out_epoch    (out_epoch),
-      .cap_first    (cap_first),
-      .cap_port     (cap_port),
-      .diff_valid   (diff_valid),
-      .diff_port    (diff_port),
-      .diff_first   (diff_first),
-      .diff_applied (diff_applied),
-      .diff_trim_seq(diff_trim_seq),
-      .diff_step_seq(diff_step_seq),
-      .store_sec    (store_sec),
-      .store_nsf    (store_nsf),
-      .store_epoch  (store_epoch),
-      .err_valid    (err_valid),
-      .err_port     (err_port),
-      .err_epoch_ok (err_epoch_ok),
-      .err_small    (err_small),
-      .err_units    (err_units),
-      .err_cap_epoch(err_cap_epoch),
-      .step_negative(step_negative),
-      .step_mag_sec (step_mag_sec),
-      .step_mag_ns  (step_mag_ns)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .serve_ready  (serve_ready),
+    .serve_valid  (serve_valid),
+    .serve_port   (serve_port),
+    .serve_age    (serve_age),
+    .serve_echo   (pt_up[serve_port].echo),
+    .phc_time     (phc_time),
+    .phc_epoch    (phc_epoch),
+    .rate_offset  (rate_offset),
+    .in_reset     (in_reset),
+    .mirror_valid (mirror_valid),
+    .mirror_sec   (mirror_sec),
+    .mirror_nsf   (mirror_nsf),
+    .mirror_epoch (mirror_epoch),
+    .trim_force   (trim_force),
+    .step_seq     (step_seq),
+    .out_valid    (out_valid),
+    .out_phc      (out_phc),
+    .out_csec     (out_csec),
+    .out_cns      (out_cns),
+    .out_epoch    (out_epoch),
+    .feed_forward (feed_forward),
+    .cap_first    (cap_first),
+    .cap_port     (cap_port),
+    .diff_valid   (diff_valid),
+    .diff_port    (diff_port),
+    .diff_first   (diff_first),
+    .diff_applied (diff_applied),
+    .diff_trim_seq(diff_trim_seq),
+    .diff_step_seq(diff_step_seq),
+    .store_sec    (store_sec),
+    .store_nsf    (store_nsf),
+    .store_epoch  (store_epoch),
+    .err_valid    (err_valid),
+    .err_port     (err_port),
+    .err_epoch_ok (err_epoch_ok),
+    .err_small    (err_small),
+    .err_units    (err_units),
+    .err_cap_epoch(err_cap_epoch),
+    .step_add_sec (step_add_sec),
+    .step_add_ns  (step_add_ns)
   );
 
   // Planner and step buffer state
@@ -262,7 +247,7 @@ module elt_port_time_core
         ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
   end
 
-  // Stage 6: filter and integrator
+  // Filter and integrator
   logic                          loop_valid;
   logic                          loop_first;
   logic        [PortIdWidth-1:0] loop_port;
@@ -294,7 +279,7 @@ module elt_port_time_core
     loop_filter_diff = (FilterWidth + 1)'(loop_error) -
         (FilterWidth + 1)'($signed(filtered[loop_port]));
     if (loop_first) begin
-      loop_filter = FilterWidth'(loop_error);
+      loop_filter = loop_error;
     end else begin
       loop_filter = filtered[loop_port] + FilterWidth'(loop_filter_diff >>> FilterShift);
     end
@@ -319,32 +304,31 @@ module elt_port_time_core
   assign step_buf_words = StepWordBits'(step_buf);
 
   elt_port_time_planner #(
-      .NumPorts   (NumPorts),
-      .PortIdWidth(PortIdWidth)
+    .NumPorts   (NumPorts),
+    .PortIdWidth(PortIdWidth)
   ) u_planner (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .plan_start    (plan_start),
-      .start_port    (err_port),
-      .start_sec     (mirror_sec[err_port]),
-      .start_ns      (mirror_nsf[err_port][NsFracWidth-1-:NsWidth]),
-      .start_negative(step_negative),
-      .start_mag_sec (step_mag_sec),
-      .start_mag_ns  (step_mag_ns),
-      .start_epoch   (err_cap_epoch),
-      .phc_sec       (phc_time.sec),
-      .step_cmd      (step_cmd),
-      .step_cmd_valid(step_cmd_valid),
-      .in_reset      (in_reset),
-      .plan_busy     (plan_busy),
-      .plan_port     (plan_port),
-      .plan_commit   (plan_commit),
-      .step_buf      (step_buf),
-      .cmd_csec      (cmd_csec),
-      .cmd_cns       (cmd_cns)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .plan_start    (plan_start),
+    .start_port    (err_port),
+    .start_sec     (mirror_sec[err_port]),
+    .start_ns      (mirror_nsf[err_port][NsFracWidth-1-:NsWidth]),
+    .start_add_sec (step_add_sec),
+    .start_add_ns  (step_add_ns),
+    .start_epoch   (err_cap_epoch),
+    .phc_sec       (phc_time.sec),
+    .step_cmd      (step_cmd),
+    .step_cmd_valid(step_cmd_valid),
+    .in_reset      (in_reset),
+    .plan_busy     (plan_busy),
+    .plan_port     (plan_port),
+    .plan_commit   (plan_commit),
+    .step_buf      (step_buf),
+    .cmd_csec      (cmd_csec),
+    .cmd_cns       (cmd_cns)
   );
 
-  // Stage 7: trim, lock state and the trim word
+  // Trim, lock state and the trim word
   logic                          trim_valid;
   logic        [PortIdWidth-1:0] trim_port;
   logic signed [ ErrorWidth-1:0] trim_error;
@@ -444,9 +428,13 @@ module elt_port_time_core
 
       for (int p = 0; p < NumPorts; p++) begin
         // Marker queue
-        if (request[p] && !(serve_port == PortIdWidth'(p))) begin
-          waiting[p]  <= 1'b1;
-          wait_age[p] <= waiting[p] ? wait_age[p] + AgeWidth'(1) : AgeWidth'(1);
+        if (request[p] && !(serve_valid && serve_port == PortIdWidth'(p))) begin
+          waiting[p] <= 1'b1;
+          if (!waiting[p]) begin
+            wait_age[p] <= AgeWidth'(1);
+          end else if (wait_age[p] != '1) begin
+            wait_age[p] <= wait_age[p] + AgeWidth'(1);
+          end
         end else begin
           waiting[p]  <= 1'b0;
           wait_age[p] <= '0;

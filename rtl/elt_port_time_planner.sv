@@ -2,43 +2,42 @@
 //
 // A PHC step is copied into the buffer with its delta turned into a positive
 // add modulo 1,024 s. A port-only step is planned over five cycles from the
-// marker's mirror time and the error, with T the marker time plus the step
-// lead and the high seconds those of the PHC at T.
+// marker's mirror time and the add that takes its error out, with T the marker
+// time plus the step lead and the high seconds those of the PHC at T.
 module elt_port_time_planner
   import elt_pkg::*;
 #(
-    parameter int unsigned NumPorts    = 4,
-    parameter int unsigned PortIdWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1
+  parameter int unsigned NumPorts    = 4,
+  parameter int unsigned PortIdWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Port-only step request
-    input logic                   plan_start,
-    input logic [PortIdWidth-1:0] start_port,
-    input logic [LowSecWidth-1:0] start_sec,
-    input logic [    NsWidth-1:0] start_ns,
-    input logic                   start_negative,
-    input logic [LowSecWidth-1:0] start_mag_sec,
-    input logic [    NsWidth-1:0] start_mag_ns,
-    input logic [ EpochWidth-1:0] start_epoch,
+  // Port-only step request
+  input logic                   plan_start,
+  input logic [PortIdWidth-1:0] start_port,
+  input logic [LowSecWidth-1:0] start_sec,
+  input logic [    NsWidth-1:0] start_ns,
+  input logic [LowSecWidth-1:0] start_add_sec,
+  input logic [    NsWidth-1:0] start_add_ns,
+  input logic [ EpochWidth-1:0] start_epoch,
 
-    // PHC seconds and steps. Only the high seconds and the top two bits of
-    // the low seconds are used.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic          [SecWidth-1:0] phc_sec,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input elt_step_cmd_t                step_cmd,
-    input logic                         step_cmd_valid,
-    input logic          [NumPorts-1:0] in_reset,
+  // PHC seconds and steps. Only the high seconds and the top two bits of
+  // the low seconds are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic          [SecWidth-1:0] phc_sec,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input elt_step_cmd_t                step_cmd,
+  input logic                         step_cmd_valid,
+  input logic          [NumPorts-1:0] in_reset,
 
-    // Planner state and the buffer
-    output logic                           plan_busy,
-    output logic         [PortIdWidth-1:0] plan_port,
-    output logic                           plan_commit,
-    output elt_pt_step_t                   step_buf,
-    output logic         [LowSecWidth-1:0] cmd_csec,
-    output logic         [    NsWidth-1:0] cmd_cns
+  // Planner state and the buffer
+  output logic                           plan_busy,
+  output logic         [PortIdWidth-1:0] plan_port,
+  output logic                           plan_commit,
+  output elt_pt_step_t                   step_buf,
+  output logic         [LowSecWidth-1:0] cmd_csec,
+  output logic         [    NsWidth-1:0] cmd_cns
 );
 
   localparam logic [NsWidth:0] LeadNs = (NsWidth + 1)'(StepLeadNs);
@@ -72,9 +71,6 @@ module elt_port_time_planner
   // lead, and the high seconds are those of the PHC at T
   logic [ LowSecWidth-1:0] plan_t_sec;
   logic [       NsWidth:0] plan_t_ns;
-  logic                    plan_negative;
-  logic [ LowSecWidth-1:0] plan_mag_sec;
-  logic [     NsWidth-1:0] plan_mag_ns;
   logic [ LowSecWidth-1:0] plan_csec;
   logic [     NsWidth-1:0] plan_cns;
   logic [  EpochWidth-1:0] plan_epoch;
@@ -100,9 +96,6 @@ module elt_port_time_planner
       plan_stage          <= '0;
       plan_t_sec          <= '0;
       plan_t_ns           <= '0;
-      plan_negative       <= 1'b0;
-      plan_mag_sec        <= '0;
-      plan_mag_ns         <= '0;
       plan_csec           <= '0;
       plan_cns            <= '0;
       plan_epoch          <= '0;
@@ -118,29 +111,18 @@ module elt_port_time_planner
         plan_port        <= start_port;
         plan_t_sec       <= start_sec;
         plan_t_ns        <= (NsWidth + 1)'(start_ns) + LeadNs;
-        plan_negative    <= start_negative;
-        plan_mag_sec     <= start_mag_sec;
-        plan_mag_ns      <= start_mag_ns;
+        plan_csec        <= start_add_sec;
+        plan_cns         <= start_add_ns;
         plan_epoch       <= start_epoch;
         plan_high        <= phc_sec[SecWidth-1-:HighSecWidth];
         plan_cap_quarter <= phc_sec[LowSecWidth-1-:2];
       end
 
-      // T into range, delta to a positive add
+      // T into range
       if (plan_stage[0]) begin
         if (plan_t_ns >= (NsWidth + 1)'(NsPerSec)) begin
           plan_t_ns  <= plan_t_ns - (NsWidth + 1)'(NsPerSec);
           plan_t_sec <= plan_t_sec + LowSecWidth'(1);
-        end
-        if (!plan_negative) begin
-          plan_csec <= plan_mag_sec;
-          plan_cns  <= plan_mag_ns;
-        end else if (plan_mag_ns == '0) begin
-          plan_csec <= -plan_mag_sec;
-          plan_cns  <= '0;
-        end else begin
-          plan_csec <= -plan_mag_sec - LowSecWidth'(1);
-          plan_cns  <= NsPerSec - plan_mag_ns;
         end
       end
 
