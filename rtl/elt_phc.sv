@@ -9,49 +9,49 @@
 module elt_phc
   import elt_pkg::*;
 #(
-    parameter elt_cfg_t Cfg = DefaultCfg
+  parameter elt_cfg_t Cfg = DefaultCfg
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Host and servo commands
-    input logic      [AddendWidth-1:0] addend_base,
-    input logic      [  FreqWidth-1:0] freq_adj,
-    input logic                        freq_load,
-    input elt_step_t                   step_value,
-    input logic                        step_load,
-    input logic      [   SecWidth-1:0] set_sec,
-    input logic      [    NsWidth-1:0] set_ns,
-    input logic                        set_load,
-    input elt_step_t                   servo_step,
-    input logic                        servo_step_load,
-    input logic      [           31:0] slew_offset,
-    input logic      [            9:0] slew_rate,
-    input logic                        slew_load,
+  // Host and servo commands
+  input logic      [AddendWidth-1:0] addend_base,
+  input logic      [  FreqWidth-1:0] freq_adj,
+  input logic                        freq_load,
+  input elt_step_t                   step_value,
+  input logic                        step_load,
+  input logic      [   SecWidth-1:0] set_sec,
+  input logic      [    NsWidth-1:0] set_ns,
+  input logic                        set_load,
+  input elt_step_t                   servo_step,
+  input logic                        servo_step_load,
+  input logic      [           31:0] slew_offset,
+  input logic      [            9:0] slew_rate,
+  input logic                        slew_load,
 
-    // Time
-    output elt_time_t                   time_now,
-    output elt_time_t                   time_next,
-    output logic      [ EpochWidth-1:0] epoch,
-    output logic      [   SecWidth-1:0] prev_sec_offset,
-    output logic      [AddendWidth-1:0] addend_current,
+  // Time
+  output elt_time_t                   time_now,
+  output elt_time_t                   time_next,
+  output logic      [ EpochWidth-1:0] epoch,
+  output logic      [   SecWidth-1:0] prev_sec_offset,
+  output logic      [AddendWidth-1:0] addend_current,
 
-    // Status
-    output logic step_pending,
-    output logic step_refused,
-    output logic step_done,
-    output logic slew_active,
-    output logic rate_busy,
+  // Status
+  output logic step_pending,
+  output logic step_refused,
+  output logic step_done,
+  output logic slew_active,
+  output logic rate_busy,
 
-    // Rate announcement for the port feed-forward
-    output logic signed [RateWidth-1:0] rate_offset,
-    output logic                        rate_change,
+  // Rate announcement for the port feed-forward
+  output logic signed [RateWidth-1:0] rate_offset,
+  output logic                        rate_change,
 
-    // Step broadcast and echo
-    output elt_step_cmd_t                    step_cmd,
-    output logic                             step_cmd_valid,
-    input  logic          [Cfg.NumPorts-1:0] step_echo,
-    input  logic          [Cfg.NumPorts-1:0] port_included
+  // Step broadcast and echo
+  output elt_step_cmd_t                    step_cmd,
+  output logic                             step_cmd_valid,
+  input  logic          [Cfg.NumPorts-1:0] step_echo,
+  input  logic          [Cfg.NumPorts-1:0] port_included
 );
 
   localparam int unsigned SlewRateWidth = 10;
@@ -85,27 +85,28 @@ module elt_phc
   logic                              slew_run_q;
   logic                              slew_negative_q;
   logic        [  SlewLeftWidth-1:0] slew_left_q;
-  logic        [    SlewLeftWidth:0] slew_left_after;
-  logic                              slew_last;
-  logic        [ SlewExtraWidth-1:0] slew_amount;
+  logic        [  SlewLeftWidth-1:0] slew_left_after;
+  logic                              slew_last_next;
   logic        [SlewOffsetWidth-1:0] slew_magnitude;
 
-  // Addend pipeline, the rate unit and slew outputs are two stages ahead
-  logic signed [      SlewWidth-1:0] slew_ahead_q;
-  logic        [    AddendWidth-1:0] freq_next_q;
-  logic signed [      SlewWidth-1:0] slew_next_q;
-  logic        [    AddendWidth-1:0] addend_ahead;
+  // Addend pipeline, the rate unit and slew outputs are three stages ahead
+  logic                              slew_last_q;
+  logic        [ SlewExtraWidth-1:0] slew_ahead_q;
+  logic                              slew_ahead_negative;
+  logic        [    AddendWidth-1:0] slew_ahead_addend;
+  logic        [ OffsetSumWidth-1:0] slew_ahead_offset;
+  logic        [    AddendWidth-1:0] addend_ahead_q;
   logic        [    AddendWidth-1:0] addend_next_q;
-  logic signed [      RateWidth-1:0] rate_next_q;
-  logic        [    AddendWidth-1:0] freq_q;
-  logic signed [      SlewWidth-1:0] slew_q;
   logic        [    AddendWidth-1:0] addend_q;
+  logic signed [      RateWidth-1:0] rate_next_q;
+  logic                              freq_valid;
+  logic                              freq_valid_q;
+  logic        [    AddendWidth-1:0] freq_q;
   logic signed [ OffsetSumWidth-1:0] offset_sum;
   logic signed [      RateWidth-1:0] offset_clamped;
 
-  // Accumulator
-  elt_time_t                         acc_q;
-  elt_time_t                         acc_d;
+  // Accumulator, time_now is the state and time_next its sum
+  elt_time_t                         next_d;
   logic        [ AddendIntWidth-1:0] addend_int;
   logic        [ AddendIntWidth-1:0] addend_next_int;
   logic        [      FracWidth-1:0] frac_sum;
@@ -117,17 +118,29 @@ module elt_phc
   logic                              wrap0_q;
   logic                              wrap1_q;
   logic                              wrap;
-  logic                              wrap_q;
   logic        [       SecWidth-1:0] sec_plus_one;
-  logic                              last_block;
-  logic        [       BlockShift:0] block_sum0;
-  logic        [       BlockShift:0] block_sum1;
+
+  // Rollover lookahead
+  logic                              now_last_block;
+  logic        [       BlockShift:0] now_block_sum;
+  logic                              plain_wrap0;
+  logic                              plain_wrap1;
+  logic                              swap_last_block0;
+  logic                              swap_last_block1;
+  logic        [       BlockShift:0] swap_block_sum0;
+  logic        [       BlockShift:0] swap_block_sum1;
+  logic                              swap_wrap0;
+  logic                              swap_wrap1;
 
   // Step
   logic                              swap;
-  logic                              swap_q;
   logic        [       SecWidth-1:0] swap_sec;
   logic        [        NsWidth-1:0] swap_ns;
+  logic        [        NsWidth-1:0] swap_ns_carry0;
+  logic        [        NsWidth-1:0] swap_ns_carry1;
+  logic        [       SecWidth-1:0] step_sec;
+  logic                              step_sec_carry;
+  logic                              sec_offset_carry;
   logic        [     EpochWidth-1:0] epoch_q;
   logic        [       SecWidth-1:0] prev_sec_offset_q;
 
@@ -145,34 +158,38 @@ module elt_phc
   assign slew_start     = slew_load && (slew_offset != '0);
 
   elt_phc_rate #(
-      .SlewRateWidth (SlewRateWidth),
-      .AdjustWidth   (AdjustWidth),
-      .SlewExtraWidth(SlewExtraWidth)
+    .SlewRateWidth (SlewRateWidth),
+    .AdjustWidth   (AdjustWidth),
+    .SlewExtraWidth(SlewExtraWidth)
   ) u_rate (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .addend_base(addend_base),
-      .freq_adj   (freq_adj),
-      .freq_load  (freq_load),
-      .slew_rate  (slew_rate_q),
-      .slew_load  (slew_start),
-      .freq_addend(freq_addend),
-      .freq_offset(freq_offset),
-      .slew_valid (slew_valid),
-      .slew_extra (slew_extra),
-      .busy       (rate_busy)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .addend_base(addend_base),
+    .freq_adj   (freq_adj),
+    .freq_load  (freq_load),
+    .slew_rate  (slew_rate_q),
+    .slew_load  (slew_start),
+    .freq_addend(freq_addend),
+    .freq_offset(freq_offset),
+    .freq_valid (freq_valid),
+    .slew_valid (slew_valid),
+    .slew_extra (slew_extra),
+    .busy       (rate_busy)
   );
 
-  // Slew consumption
-  assign slew_left_after = {1'b0, slew_left_q} - (SlewLeftWidth + 1)'(slew_extra);
-  assign slew_last       = slew_left_after[SlewLeftWidth] || (slew_left_after == '0);
-  assign slew_amount     = slew_last ? SlewExtraWidth'(slew_left_q) : slew_extra;
+  // Slew consumption. The last-cycle test runs one cycle ahead, because the
+  // remainder after this cycle's extra is at most one extra exactly when the
+  // remainder before it is at most two.
+  assign slew_left_after = slew_left_q - SlewLeftWidth'(slew_extra);
+  assign slew_last_next  = (slew_left_q[SlewLeftWidth-1:FracWidth] == '0)
+                        && (slew_left_q[FracWidth-1:0] <= {slew_extra, 1'b0});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_rate_q     <= SlewRateWidth'(1);
       slew_wait_q     <= 1'b0;
       slew_run_q      <= 1'b0;
+      slew_last_q     <= 1'b0;
       slew_negative_q <= 1'b0;
       slew_left_q     <= '0;
       slew_ahead_q    <= '0;
@@ -186,23 +203,31 @@ module elt_phc
         slew_negative_q <= slew_offset[SlewOffsetWidth-1];
         slew_left_q     <= {slew_magnitude, FracWidth'(0)};
       end else if (slew_wait_q && slew_valid) begin
+        // The offset is at least 1 ns and the extra below 1 ns, so the first
+        // cycle is never the last
         slew_wait_q <= 1'b0;
         slew_run_q  <= 1'b1;
+        slew_last_q <= 1'b0;
       end else if (slew_run_q) begin
-        slew_ahead_q <= slew_negative_q ? -SlewWidth'(slew_amount) : SlewWidth'(slew_amount);
-        slew_left_q  <= slew_last ? '0 : slew_left_after[SlewLeftWidth-1:0];
-        if (slew_last) begin
+        slew_ahead_q <= slew_last_q ? SlewExtraWidth'(slew_left_q) : slew_extra;
+        slew_left_q  <= slew_last_q ? '0 : slew_left_after;
+        slew_last_q  <= slew_last_next;
+        if (slew_last_q) begin
           slew_run_q <= 1'b0;
         end
       end
     end
   end
 
-  assign slew_active  = slew_wait_q || slew_run_q;
+  assign slew_active = slew_wait_q || slew_run_q;
 
-  // Addend pipeline
-  assign addend_ahead = freq_addend + AddendWidth'(slew_ahead_q);
-  assign offset_sum   = OffsetSumWidth'(freq_offset) + OffsetSumWidth'(slew_ahead_q);
+  // Addend pipeline. The slew sign is applied in the adders. A new slew
+  // changes slew_negative_q only in a cycle that leaves slew_ahead_q zero.
+  assign slew_ahead_negative = slew_negative_q;
+  assign slew_ahead_addend = AddendWidth'(slew_ahead_q) ^ {AddendWidth{slew_ahead_negative}};
+  assign slew_ahead_offset = OffsetSumWidth'(slew_ahead_q) ^ {OffsetSumWidth{slew_ahead_negative}};
+  assign offset_sum = OffsetSumWidth'(freq_offset) + slew_ahead_offset
+                    + OffsetSumWidth'(slew_ahead_negative);
 
   always_comb begin
     offset_clamped = RateWidth'(offset_sum);
@@ -213,26 +238,26 @@ module elt_phc
     end
   end
 
+  // addend_q resets to zero so that time_next reads zero in the first cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freq_next_q   <= CoreAddendNominal;
-      slew_next_q   <= '0;
-      addend_next_q <= CoreAddendNominal;
-      rate_next_q   <= '0;
-      freq_q        <= CoreAddendNominal;
-      slew_q        <= '0;
-      addend_q      <= CoreAddendNominal;
-      rate_offset   <= '0;
-      rate_change   <= 1'b0;
+      addend_ahead_q <= CoreAddendNominal;
+      addend_next_q  <= CoreAddendNominal;
+      addend_q       <= '0;
+      freq_valid_q   <= 1'b0;
+      freq_q         <= CoreAddendNominal;
+      rate_next_q    <= '0;
+      rate_offset    <= '0;
+      rate_change    <= 1'b0;
     end else begin
-      freq_next_q <= freq_addend;
-      slew_next_q <= slew_ahead_q;
-      addend_next_q <= addend_ahead;
+      addend_ahead_q <= freq_addend + slew_ahead_addend + AddendWidth'(slew_ahead_negative);
+      addend_next_q  <= addend_ahead_q;
+      addend_q       <= addend_next_q;
+      freq_valid_q   <= freq_valid;
+      if (freq_valid_q) begin
+        freq_q <= freq_addend;
+      end
       rate_next_q <= offset_clamped;
-
-      freq_q <= freq_next_q;
-      slew_q <= slew_next_q;
-      addend_q <= addend_next_q;
       rate_offset <= rate_next_q;
       rate_change <= (rate_next_q != rate_offset);
     end
@@ -243,95 +268,107 @@ module elt_phc
   assign addend_next_int   = addend_next_q[AddendWidth-1:FracWidth];
 
   // Fraction add, ns carry-selected on its carry
-  assign {carry, frac_sum} = {1'b0, acc_q.frac} + {1'b0, addend_q[FracWidth-1:0]};
-  assign ns_plain0         = acc_q.ns + NsWidth'(addend_int);
-  assign ns_plain1         = acc_q.ns + NsWidth'(addend_int) + 1'b1;
-  assign ns_wrapped0       = acc_q.ns + NsWidth'(addend_int) - NsPerSec;
-  assign ns_wrapped1       = acc_q.ns + NsWidth'(addend_int) + 1'b1 - NsPerSec;
+  assign {carry, frac_sum} = {1'b0, time_now.frac} + {1'b0, addend_q[FracWidth-1:0]};
+  assign ns_plain0         = time_now.ns + NsWidth'(addend_int);
+  assign ns_plain1         = time_now.ns + NsWidth'(addend_int) + 1'b1;
+  assign ns_wrapped0       = time_now.ns + NsWidth'(addend_int) - NsPerSec;
+  assign ns_wrapped1       = time_now.ns + NsWidth'(addend_int) + 1'b1 - NsPerSec;
   assign wrap              = carry ? wrap1_q : wrap0_q;
-  assign sec_plus_one      = acc_q.sec + 1'b1;
+  assign sec_plus_one      = time_now.sec + 1'b1;
 
   always_comb begin
-    acc_d.frac = frac_sum;
-    acc_d.sec  = wrap ? sec_plus_one : acc_q.sec;
+    next_d.frac = frac_sum;
+    next_d.sec  = wrap ? sec_plus_one : time_now.sec;
     if (carry) begin
-      acc_d.ns = wrap1_q ? ns_wrapped1 : ns_plain1;
+      next_d.ns = wrap1_q ? ns_wrapped1 : ns_plain1;
     end else begin
-      acc_d.ns = wrap0_q ? ns_wrapped0 : ns_plain0;
+      next_d.ns = wrap0_q ? ns_wrapped0 : ns_plain0;
     end
     if (swap) begin
-      acc_d.sec = swap_sec;
-      acc_d.ns  = swap_ns;
+      next_d.sec = swap_sec;
+      next_d.ns  = swap_ns;
     end
   end
 
-  // Rollover of the next cycle, for either fraction carry
-  assign last_block = (acc_d.ns[NsWidth-1:BlockShift] == LastBlock);
-  assign block_sum0 = {1'b0, acc_d.ns[BlockShift-1:0]} + (BlockShift + 1)'(addend_next_int);
-  assign block_sum1 = block_sum0 + 1'b1;
+  assign time_next = next_d;
+
+  // Rollover of the next cycle, for either carry of either cycle. Without a
+  // swap or a rollover now, next cycle's ns is time_now plus both addends and
+  // carries, which stays within 512 ns of time_now.
+  assign now_last_block = (time_now.ns[NsWidth-1:BlockShift] == LastBlock);
+  assign now_block_sum = {1'b0, time_now.ns[BlockShift-1:0]} + (BlockShift + 1)'(addend_int)
+                       + (BlockShift + 1)'(addend_next_int);
+  assign plain_wrap0 = now_last_block && !wrap
+                     && (now_block_sum + (BlockShift + 1)'(carry) >= LastBlockOffset);
+  assign plain_wrap1 = now_last_block && !wrap
+                     && (now_block_sum + (BlockShift + 1)'(carry) + 1'b1 >= LastBlockOffset);
+
+  assign swap_last_block0 = (swap_ns_carry0[NsWidth-1:BlockShift] == LastBlock);
+  assign swap_last_block1 = (swap_ns_carry1[NsWidth-1:BlockShift] == LastBlock);
+  assign swap_block_sum0 = {1'b0, swap_ns_carry0[BlockShift-1:0]} + (BlockShift + 1)'(addend_next_int);
+  assign swap_block_sum1 = {1'b0, swap_ns_carry1[BlockShift-1:0]} + (BlockShift + 1)'(addend_next_int);
+  assign swap_wrap0 = carry ? swap_last_block1 && (swap_block_sum1 >= LastBlockOffset)
+                            : swap_last_block0 && (swap_block_sum0 >= LastBlockOffset);
+  assign swap_wrap1 = carry ? swap_last_block1 && (swap_block_sum1 + 1'b1 >= LastBlockOffset)
+                            : swap_last_block0 && (swap_block_sum0 + 1'b1 >= LastBlockOffset);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q    <= '0;
       time_now <= '0;
       wrap0_q  <= 1'b0;
       wrap1_q  <= 1'b0;
-      wrap_q   <= 1'b0;
     end else begin
-      acc_q    <= acc_d;
-      time_now <= acc_q;
-      wrap0_q  <= last_block && (block_sum0 >= LastBlockOffset);
-      wrap1_q  <= last_block && (block_sum1 >= LastBlockOffset);
-      wrap_q   <= wrap;
+      time_now <= next_d;
+      wrap0_q  <= swap ? swap_wrap0 : plain_wrap0;
+      wrap1_q  <= swap ? swap_wrap1 : plain_wrap1;
     end
   end
 
-  assign time_next = acc_q;
-
   // Step scheduler
   elt_phc_step #(
-      .NumPorts(Cfg.NumPorts)
+    .NumPorts(Cfg.NumPorts)
   ) u_step (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .step_value     (step_value),
-      .step_load      (step_load),
-      .set_sec        (set_sec),
-      .set_ns         (set_ns),
-      .set_load       (set_load),
-      .servo_step     (servo_step),
-      .servo_step_load(servo_step_load),
-      .now_sec        (time_now.sec),
-      .now_ns         (time_now.ns),
-      .addend_int     (addend_int),
-      .addend_next_int(addend_next_int),
-      .frac_carry     (carry),
-      .epoch          (epoch_q),
-      .swap           (swap),
-      .swap_sec       (swap_sec),
-      .swap_ns        (swap_ns),
-      .step_pending   (step_pending),
-      .step_refused   (step_refused),
-      .step_done      (step_done),
-      .step_cmd       (step_cmd),
-      .step_cmd_valid (step_cmd_valid),
-      .step_echo      (step_echo),
-      .port_included  (port_included)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .step_value     (step_value),
+    .step_load      (step_load),
+    .set_sec        (set_sec),
+    .set_ns         (set_ns),
+    .set_load       (set_load),
+    .servo_step     (servo_step),
+    .servo_step_load(servo_step_load),
+    .now_sec        (time_now.sec),
+    .now_ns         (time_now.ns),
+    .addend_int     (addend_int),
+    .addend_next_int(addend_next_int),
+    .frac_carry     (carry),
+    .epoch          (epoch_q),
+    .swap           (swap),
+    .swap_sec       (swap_sec),
+    .swap_ns        (swap_ns),
+    .swap_ns_carry0 (swap_ns_carry0),
+    .swap_ns_carry1 (swap_ns_carry1),
+    .step_sec       (step_sec),
+    .step_sec_carry (step_sec_carry),
+    .step_pending   (step_pending),
+    .step_refused   (step_refused),
+    .step_done      (step_done),
+    .step_cmd       (step_cmd),
+    .step_cmd_valid (step_cmd_valid),
+    .step_echo      (step_echo),
+    .port_included  (port_included)
   );
 
-  // Epoch and seconds offset change with time_now. The old seconds are the
-  // unstepped seconds of the swap cycle, time_now plus that cycle's rollover.
+  // Epoch and seconds offset change with time_now, a cycle after the swap
+  assign sec_offset_carry = step_sec_carry ^ time_now.sec[0] ^ wrap;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      swap_q            <= 1'b0;
       epoch_q           <= '0;
       prev_sec_offset_q <= '0;
-    end else begin
-      swap_q <= swap;
-      if (swap_q) begin
-        epoch_q           <= epoch_q + 1'b1;
-        prev_sec_offset_q <= acc_q.sec + ~time_now.sec + SecWidth'(!wrap_q);
-      end
+    end else if (swap) begin
+      epoch_q           <= epoch_q + 1'b1;
+      prev_sec_offset_q <= sec_offset_carry ? step_sec + 1'b1 : step_sec;
     end
   end
 
@@ -346,13 +383,19 @@ module elt_phc
            | LinearWidth'(value.frac);
   endfunction
 
-  logic past_valid_q;
+  logic                        past_valid_q;
+  logic signed [SlewWidth-1:0] slew_next_q;
+  logic signed [SlewWidth-1:0] slew_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       past_valid_q <= 1'b0;
+      slew_next_q  <= '0;
+      slew_q       <= '0;
     end else begin
       past_valid_q <= 1'b1;
+      slew_next_q  <= slew_negative_q ? -SlewWidth'(slew_ahead_q) : SlewWidth'(slew_ahead_q);
+      slew_q       <= slew_next_q;
     end
   end
 
@@ -361,15 +404,11 @@ module elt_phc
     time_now.ns < NsPerSec && time_next.ns < NsPerSec);
 
   a_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && !$past(
-      swap
-  ) |-> linear(
-      acc_q
-  ) == $past(
-      linear(acc_q)
-  ) + LinearWidth'($past(
-      addend_q
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) !swap |-> linear(
+      time_next
+  ) == linear(
+      time_now
+  ) + LinearWidth'(addend_q));
 
   a_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && (epoch == $past(
@@ -382,7 +421,7 @@ module elt_phc
 
   a_addend_sum :
   assert property (@(posedge clk) disable iff (!rst_n) $signed(
-      {1'b0, addend_q}
+      {1'b0, addend_next_q}
   ) == $signed(
       {1'b0, freq_q}
   ) + (AddendWidth + 1)'(slew_q));

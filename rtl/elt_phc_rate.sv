@@ -8,24 +8,25 @@
 module elt_phc_rate
   import elt_pkg::*;
 #(
-    parameter int unsigned SlewRateWidth  = 10,
-    parameter int unsigned AdjustWidth    = 38,
-    parameter int unsigned SlewExtraWidth = 31
+  parameter int unsigned SlewRateWidth  = 10,
+  parameter int unsigned AdjustWidth    = 38,
+  parameter int unsigned SlewExtraWidth = 31
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic [  AddendWidth-1:0] addend_base,
-    input logic [    FreqWidth-1:0] freq_adj,
-    input logic                     freq_load,
-    input logic [SlewRateWidth-1:0] slew_rate,
-    input logic                     slew_load,
+  input logic [  AddendWidth-1:0] addend_base,
+  input logic [    FreqWidth-1:0] freq_adj,
+  input logic                     freq_load,
+  input logic [SlewRateWidth-1:0] slew_rate,
+  input logic                     slew_load,
 
-    output logic        [   AddendWidth-1:0] freq_addend,
-    output logic signed [   AdjustWidth-1:0] freq_offset,
-    output logic                             slew_valid,
-    output logic        [SlewExtraWidth-1:0] slew_extra,
-    output logic                             busy
+  output logic        [   AddendWidth-1:0] freq_addend,
+  output logic signed [   AdjustWidth-1:0] freq_offset,
+  output logic                             freq_valid,
+  output logic                             slew_valid,
+  output logic        [SlewExtraWidth-1:0] slew_extra,
+  output logic                             busy
 );
 
   // floor(2^76 / (2^16 x 10^6))
@@ -115,9 +116,11 @@ module elt_phc_rate
       mult_q      <= '0;
       freq_addend <= CoreAddendNominal;
       freq_offset <= '0;
+      freq_valid  <= 1'b0;
       slew_valid  <= 1'b0;
       slew_extra  <= '0;
     end else begin
+      freq_valid <= 1'b0;
       slew_valid <= 1'b0;
 
       // Requests
@@ -192,6 +195,7 @@ module elt_phc_rate
               // A zero extra would never finish the slew, so take one LSB
               slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
             end else begin
+              freq_valid <= 1'b1;
               // The adjustment is below 3.3% of the base, so only the top can overflow
               if (acc_q[AddendWidth]) begin
                 freq_addend <= '1;

@@ -8,42 +8,45 @@
 module elt_phc_step
   import elt_pkg::*;
 #(
-    parameter int unsigned NumPorts = 4
+  parameter int unsigned NumPorts = 4
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input elt_step_t                step_value,
-    input logic                     step_load,
-    input logic      [SecWidth-1:0] set_sec,
-    input logic      [ NsWidth-1:0] set_ns,
-    input logic                     set_load,
-    input elt_step_t                servo_step,
-    input logic                     servo_step_load,
+  input elt_step_t                step_value,
+  input logic                     step_load,
+  input logic      [SecWidth-1:0] set_sec,
+  input logic      [ NsWidth-1:0] set_ns,
+  input logic                     set_load,
+  input elt_step_t                servo_step,
+  input logic                     servo_step_load,
 
-    // Accumulator view
-    input logic [      SecWidth-1:0] now_sec,
-    input logic [       NsWidth-1:0] now_ns,
-    input logic [AddendIntWidth-1:0] addend_int,
-    input logic [AddendIntWidth-1:0] addend_next_int,
-    input logic                      frac_carry,
-    input logic [    EpochWidth-1:0] epoch,
+  // Accumulator view
+  input logic [      SecWidth-1:0] now_sec,
+  input logic [       NsWidth-1:0] now_ns,
+  input logic [AddendIntWidth-1:0] addend_int,
+  input logic [AddendIntWidth-1:0] addend_next_int,
+  input logic                      frac_carry,
+  input logic [    EpochWidth-1:0] epoch,
 
-    // Swap into the accumulator
-    output logic                swap,
-    output logic [SecWidth-1:0] swap_sec,
-    output logic [ NsWidth-1:0] swap_ns,
+  // Swap into the accumulator
+  output logic                swap,
+  output logic [SecWidth-1:0] swap_sec,
+  output logic [ NsWidth-1:0] swap_ns,
+  output logic [ NsWidth-1:0] swap_ns_carry0,
+  output logic [ NsWidth-1:0] swap_ns_carry1,
+  output logic [SecWidth-1:0] step_sec,
+  output logic                step_sec_carry,
 
-    output logic                         step_pending,
-    output logic                         step_refused,
-    output logic                         step_done,
-    output elt_step_cmd_t                step_cmd,
-    output logic                         step_cmd_valid,
-    input  logic          [NumPorts-1:0] step_echo,
-    input  logic          [NumPorts-1:0] port_included
+  output logic                         step_pending,
+  output logic                         step_refused,
+  output logic                         step_done,
+  output elt_step_cmd_t                step_cmd,
+  output logic                         step_cmd_valid,
+  input  logic          [NumPorts-1:0] step_echo,
+  input  logic          [NumPorts-1:0] port_included
 );
 
-  localparam int unsigned IncWidth = AddendIntWidth + 1;
   localparam int unsigned DistWidth = 16;
   localparam int unsigned NsSumWidth = NsWidth + 2;
 
@@ -97,7 +100,6 @@ module elt_phc_step
   logic                          negative_q;
 
   // Distance tracking
-  logic        [   IncWidth-1:0] inc_last_q;
   logic                          tracking_q;
   logic signed [  DistWidth-1:0] dist_q;
   logic signed [  DistWidth-1:0] dist_init;
@@ -107,11 +109,12 @@ module elt_phc_step
   logic signed [ NsSumWidth-1:0] land_d;
   logic signed [ NsSumWidth-1:0] land_wrapped_d;
   logic                          land_wrap;
+  logic                          land_wrap0;
+  logic                          land_wrap1;
   logic                          reach;
   logic                          crossing;
 
   // Completion
-  logic                          swap_q;
   logic                          passed_q;
   logic        [   NumPorts-1:0] included_q;
   logic        [   NumPorts-1:0] echoed_q;
@@ -144,11 +147,9 @@ module elt_phc_step
   assign set_diff_wrapped = delta_q.ns - apply_ns_q + NsPerSec;
   assign set_borrow = set_diff[NsWidth];
 
-  // Distance of the accumulator from T, in whole ns, plus the current
-  // addend. The accumulator sits one cycle ahead of time_now, so at the
-  // request it is two increments ahead of the time that T was taken from.
-  assign dist_init = DistWidth'(inc_last_q) + DistWidth'(addend_int) + DistWidth'(frac_carry)
-                   + DistWidth'(addend_next_int) - DistWidth'(StepLeadNs);
+  // Distance of time_now from T, in whole ns, plus the addend of this cycle
+  assign dist_init = DistWidth'(addend_int) + DistWidth'(frac_carry) + DistWidth'(addend_next_int)
+                   - DistWidth'(StepLeadNs);
   assign dist_d = dist_q + DistWidth'(frac_carry) + DistWidth'(addend_next_int);
 
   // Landing ns for the next cycle, carry-selected on this cycle's carry
@@ -185,26 +186,31 @@ module elt_phc_step
     end
   end
 
-  // Crossing: the accumulator reaches T with this cycle's advance
+  // Crossing: time_next reaches T with this cycle's advance. The landing ns
+  // is given for both fraction carries, so the rollover lookahead need not
+  // wait for the carry.
   assign reach           = (dist_q >= 0) || ((dist_q == -1) && frac_carry);
   assign crossing        = armed_q && reach;
-  assign land_wrap       = frac_carry ? (land_wrapped_q >= -1) : (land_wrapped_q >= 0);
+  assign land_wrap0      = (land_wrapped_q >= 0);
+  assign land_wrap1      = (land_wrapped_q >= -1);
+  assign swap_ns_carry0  = land_wrap0 ? NsWidth'(land_wrapped_q) : NsWidth'(land_q);
+  assign swap_ns_carry1  = land_wrap1 ? NsWidth'(land_wrapped_q + 1'b1) : NsWidth'(land_q + 1'b1);
+  assign land_wrap       = frac_carry ? land_wrap1 : land_wrap0;
   assign swap            = crossing;
   assign target_sec_next = target_sec_q + 1'b1;
   assign swap_sec        = land_wrap ? target_sec_next : target_sec_q;
+  assign swap_ns         = frac_carry ? swap_ns_carry1 : swap_ns_carry0;
 
-  always_comb begin
-    if (land_wrap) begin
-      swap_ns = NsWidth'(land_wrapped_q + NsSumWidth'(frac_carry));
-    end else begin
-      swap_ns = NsWidth'(land_q + NsSumWidth'(frac_carry));
-    end
-  end
+  // The stepped seconds minus the unstepped ones is the step's seconds or one
+  // more. The parity of T's seconds, the two carries and the unstepped
+  // seconds tells which, so no wide subtract is needed at the swap.
+  assign step_sec        = delta_q.sec;
+  assign step_sec_carry  = target_carry_q ^ land_wrap ^ apply_sec_q[0];
 
   // Completion
   // A port excluded after the request (clock stopped, reset) is no longer waited for,
   // because its reacquisition starts from the current PHC.
-  assign complete = pending_q && passed_q && (&(echoed_q | ~(included_q & port_included)));
+  assign complete        = pending_q && passed_q && (&(echoed_q | ~(included_q & port_included)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,24 +234,20 @@ module elt_phc_step
       magnitude_sec_q <= '0;
       magnitude_ns_q  <= '0;
       negative_q      <= 1'b0;
-      inc_last_q      <= '0;
       tracking_q      <= 1'b0;
       dist_q          <= '0;
       land_q          <= '0;
       land_wrapped_q  <= '0;
-      swap_q          <= 1'b0;
       passed_q        <= 1'b0;
       included_q      <= '0;
       echoed_q        <= '0;
     end else begin
       step_refused   <= (any_load && pending_q) || (accept && multiple);
       step_done      <= complete;
-      inc_last_q     <= IncWidth'(addend_int) + IncWidth'(frac_carry);
       stage_time_q   <= accept;
       stage_sec_q    <= stage_time_q;
       stage_target_q <= stage_sec_q;
       cmd_q          <= stage_target_q;
-      swap_q         <= swap;
 
       if (accept) begin
         pending_q   <= 1'b1;
@@ -263,7 +265,7 @@ module elt_phc_step
           pending_q <= 1'b0;
         end
         echoed_q <= echoed_q | step_echo;
-        if (swap_q) begin
+        if (swap) begin
           passed_q <= 1'b1;
         end
         if (tracking_q) begin
@@ -280,6 +282,7 @@ module elt_phc_step
         lead_wrap_q <= lead_wrap;
         if (is_set_q) begin
           delta_q.ns   <= set_borrow ? set_diff_wrapped : set_diff[NsWidth-1:0];
+          delta_q.sec  <= delta_q.sec - apply_sec_q;
           set_borrow_q <= set_borrow;
         end
       end
@@ -289,8 +292,10 @@ module elt_phc_step
         apply_sec_q    <= apply_sec_q + SecWidth'(lead_wrap_q);
         target_ns_q    <= target_carry ? target_wrapped[NsWidth-1:0] : target_sum;
         target_carry_q <= target_carry;
-        if (is_set_q) begin
-          delta_q.sec <= delta_q.sec - apply_sec_q - SecWidth'(set_borrow_q);
+        // The seconds of a time write are split over two stages to keep the
+        // borrow off the wide subtract
+        if (is_set_q && set_borrow_q) begin
+          delta_q.sec <= delta_q.sec - 1'b1;
         end
       end
 
