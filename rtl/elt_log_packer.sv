@@ -77,20 +77,49 @@ module elt_log_packer
     end
   end
 
-  // Word image
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < QwordsPerWord; slot++) begin
-      if (carry_valid && slot == 0) begin
-        image[slot] <= carry;
-      end else if (accept && fill == SlotWidth'(slot)) begin
-        image[slot] <= log_rec.data[QwordWidth-1:0];
-      end else if (accept && log_rec.long_rec && fill_end == (SlotWidth + 1)'(slot + 1)) begin
-        image[slot] <= log_rec.data[2*QwordWidth-1:QwordWidth];
+  // Word image, one clock gate per qword slot and one for the carry
+  logic carry_clk;
+
+  for (genvar slot = 0; slot < QwordsPerWord; slot++) begin : g_slot
+    logic from_carry;
+    logic from_low;
+    logic from_high;
+    logic slot_clk;
+    logic [QwordWidth-1:0] slot_q;
+
+    assign from_carry = carry_valid && slot == 0;
+    assign from_low   = accept && fill == SlotWidth'(slot);
+    assign from_high  = accept && log_rec.long_rec && fill_end == (SlotWidth + 1)'(slot + 1);
+
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (from_carry || from_low || from_high),
+      .test_enable(1'b0),
+      .gated_clk  (slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
+      if (from_carry) begin
+        slot_q <= carry;
+      end else if (from_low) begin
+        slot_q <= log_rec.data[QwordWidth-1:0];
+      end else begin
+        slot_q <= log_rec.data[2*QwordWidth-1:QwordWidth];
       end
     end
-    if (straddle) begin
-      carry <= log_rec.data[2*QwordWidth-1:QwordWidth];
-    end
+
+    assign image[slot] = slot_q;
+  end
+
+  elt_clock_gate u_carry_gate (
+    .clk        (clk),
+    .enable     (straddle),
+    .test_enable(1'b0),
+    .gated_clk  (carry_clk)
+  );
+
+  always_ff @(posedge carry_clk) begin
+    carry <= log_rec.data[2*QwordWidth-1:QwordWidth];
   end
 
   // Idle and flush

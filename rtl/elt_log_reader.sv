@@ -2,8 +2,10 @@
 //
 // The reader walks the burst queue in issue order and reads each RAM word that a burst
 // touches once, so a word shared by two bursts is read again for the second and picks up
-// whatever the packer has added since. Words wait in a two-entry buffer with their
-// 4-byte lane mask, and the W channel sends one or both 16-byte halves of each.
+// whatever the packer has added since. A word waits in the word buffer with its 4-byte
+// lane mask, and the W channel sends one or both 16-byte halves of it. When the next word
+// lands while one half is still unsent, that half moves to a one-beat buffer, which also
+// holds the write-back beat.
 module elt_log_reader
   import elt_pkg::*;
 #(
@@ -45,7 +47,7 @@ module elt_log_reader
   localparam int unsigned LanesPerWord = 8;
   localparam int unsigned LanesPerBeat = LanesPerWord / 2;
   localparam int unsigned LaneBytes = 4;
-  localparam int unsigned BufferDepth = 2;
+  localparam int unsigned HalfCountWidth = 3;
 
   // Read cursor
   logic [PosWidth-1:0] read_pos;
@@ -58,15 +60,20 @@ module elt_log_reader
   logic [LanesPerWord-1:0] fetch_lanes;
   logic fetch_last;
 
-  // Word buffer
-  logic [WordWidth-1:0] buffer_data[BufferDepth];
-  logic [LanesPerWord-1:0] buffer_lanes[BufferDepth];
-  logic buffer_last[BufferDepth];
-  logic buffer_head;
-  logic buffer_tail;
-  logic [1:0] buffer_count;
-  logic beat_high;
+  // Word and beat buffers
+  logic [WordWidth-1:0] word_data;
+  logic [LanesPerWord-1:0] word_lanes;
+  logic word_last;
+  logic word_low;
+  logic word_high;
+  logic [AxiDataWidth-1:0] beat_data;
+  logic [LanesPerBeat-1:0] beat_lanes;
+  logic beat_last;
+  logic beat_valid;
 
+  logic w_fire;
+  logic [HalfCountWidth-1:0] queued_halves;
+  logic writeback_credit;
   logic credit;
   logic start_writeback;
   logic start_burst;
@@ -77,8 +84,15 @@ module elt_log_reader
   logic [LanesPerWord-1:0] lane_mask;
   logic take_last;
 
-  assign credit = (buffer_count + 2'(fetch_valid)) < 2'(BufferDepth);
-  assign start_writeback = !read_active && burst_pending && burst_writeback && credit;
+  // Buffer space in halves. A word is read only if at most one half is left once this
+  // cycle's beat has gone, so it always lands. This uses w_ready in the same cycle, which
+  // keeps the W channel at one beat per cycle with a single word buffer.
+  assign w_fire = w_valid && w_ready;
+  assign queued_halves = HalfCountWidth'(beat_valid) + HalfCountWidth'(word_low) +
+      HalfCountWidth'(word_high) + (fetch_valid ? HalfCountWidth'(2) : '0);
+  assign credit = queued_halves <= HalfCountWidth'(1) + HalfCountWidth'(w_fire);
+  assign writeback_credit = queued_halves == HalfCountWidth'(w_fire);
+  assign start_writeback = !read_active && burst_pending && burst_writeback && writeback_credit;
   assign start_burst = !read_active && burst_pending && !burst_writeback;
   assign read_go = read_active && credit && !ram_busy;
   assign burst_take = start_writeback || start_burst;
@@ -138,82 +152,138 @@ module elt_log_reader
     end
   end
 
-  // Word buffer
-  logic head_low;
-  logic head_high;
+  // Buffer fill
+  logic send_beat;
+  logic send_low;
   logic send_high;
-  logic final_beat;
-  logic w_fire;
-  logic pop;
-  logic [LanesPerWord-1:0] head_lanes;
-  logic [LanesPerBeat-1:0] beat_lanes;
+  logic word_fill;
+  logic word_spill;
+  logic beat_fill;
+  logic word_clk;
+  logic beat_clk;
+  logic [LanesPerBeat-1:0] send_lanes;
 
-  assign head_lanes = buffer_lanes[buffer_head];
-  assign head_low = |head_lanes[LanesPerBeat-1:0];
-  assign head_high = |head_lanes[LanesPerWord-1:LanesPerBeat];
-  assign send_high = beat_high || !head_low;
-  assign final_beat = send_high || !head_high;
-  assign w_fire = w_valid && w_ready;
-  assign pop = w_fire && final_beat;
+  assign send_beat  = beat_valid;
+  assign send_low   = !beat_valid && word_low;
+  assign send_high  = !beat_valid && !word_low && word_high;
+  assign word_fill  = fetch_valid && !fetch_writeback;
+  assign word_spill = word_fill && (word_low || word_high) && !w_fire;
+  assign beat_fill  = (fetch_valid && fetch_writeback) || word_spill;
 
-  always_ff @(posedge clk) begin
-    if (fetch_valid) begin
-      buffer_data[buffer_tail] <= fetch_writeback ? {(WordWidth / 32) {writeback_value}} : ram_rdata;
-      buffer_lanes[buffer_tail] <= fetch_lanes;
-      buffer_last[buffer_tail] <= fetch_last;
+  elt_clock_gate u_word_gate (
+    .clk        (clk),
+    .enable     (word_fill),
+    .test_enable(1'b0),
+    .gated_clk  (word_clk)
+  );
+
+  elt_clock_gate u_beat_gate (
+    .clk        (clk),
+    .enable     (beat_fill),
+    .test_enable(1'b0),
+    .gated_clk  (beat_clk)
+  );
+
+  always_ff @(posedge word_clk) begin
+    word_data <= ram_rdata;
+  end
+
+  always_ff @(posedge beat_clk) begin
+    if (fetch_writeback) begin
+      beat_data <= {(AxiDataWidth / 32) {writeback_value}};
+    end else begin
+      beat_data <= word_low ? word_data[AxiDataWidth-1:0] : word_data[WordWidth-1:AxiDataWidth];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buffer_head <= 1'b0;
-      buffer_tail <= 1'b0;
-      buffer_count <= '0;
-      beat_high <= 1'b0;
+      word_lanes <= '0;
+      word_last  <= 1'b0;
+      word_low   <= 1'b0;
+      word_high  <= 1'b0;
+      beat_lanes <= '0;
+      beat_last  <= 1'b0;
+      beat_valid <= 1'b0;
     end else begin
-      if (fetch_valid) begin
-        buffer_tail <= !buffer_tail;
+      if (word_fill) begin
+        word_lanes <= fetch_lanes;
+        word_last  <= fetch_last;
+        word_low   <= |fetch_lanes[LanesPerBeat-1:0];
+        word_high  <= |fetch_lanes[LanesPerWord-1:LanesPerBeat];
+      end else begin
+        if (w_fire && send_low) begin
+          word_low <= 1'b0;
+        end
+        if (w_fire && send_high) begin
+          word_high <= 1'b0;
+        end
       end
-      if (pop) begin
-        buffer_head <= !buffer_head;
-      end
-      buffer_count <= buffer_count + 2'(fetch_valid) - 2'(pop);
-      if (pop) begin
-        beat_high <= 1'b0;
-      end else if (w_fire) begin
-        beat_high <= 1'b1;
+
+      if (beat_fill) begin
+        beat_valid <= 1'b1;
+        if (fetch_writeback) begin
+          beat_lanes <= fetch_lanes[LanesPerBeat-1:0];
+          beat_last  <= 1'b1;
+        end else begin
+          beat_lanes <= word_low ? word_lanes[LanesPerBeat-1:0]
+                                 : word_lanes[LanesPerWord-1:LanesPerBeat];
+          beat_last <= word_last;
+        end
+      end else if (w_fire && send_beat) begin
+        beat_valid <= 1'b0;
       end
     end
   end
 
   // Write data channel
-  assign w_valid = buffer_count != '0;
-  assign beat_lanes = send_high ? head_lanes[LanesPerWord-1:LanesPerBeat] : head_lanes[LanesPerBeat-1:0];
-  assign w_data = send_high ? buffer_data[buffer_head][WordWidth-1:AxiDataWidth]
-                            : buffer_data[buffer_head][AxiDataWidth-1:0];
-  assign w_last = buffer_last[buffer_head] && final_beat;
+  assign w_valid = beat_valid || word_low || word_high;
+
+  always_comb begin
+    if (send_beat) begin
+      w_data = beat_data;
+      send_lanes = beat_lanes;
+      w_last = beat_last;
+    end else if (send_low) begin
+      w_data = word_data[AxiDataWidth-1:0];
+      send_lanes = word_lanes[LanesPerBeat-1:0];
+      w_last = word_last && !word_high;
+    end else begin
+      w_data = word_data[WordWidth-1:AxiDataWidth];
+      send_lanes = word_lanes[LanesPerWord-1:LanesPerBeat];
+      w_last = word_last;
+    end
+  end
 
   always_comb begin
     for (int unsigned lane = 0; lane < LanesPerBeat; lane++) begin
-      w_strb[lane*LaneBytes+:LaneBytes] = {LaneBytes{beat_lanes[lane]}};
+      w_strb[lane*LaneBytes+:LaneBytes] = {LaneBytes{send_lanes[lane]}};
     end
   end
 
 `ifndef SYNTHESIS
   property p_buffer_no_overflow;
-    @(posedge clk) disable iff (!rst_n) fetch_valid |-> (buffer_count < 2'(BufferDepth)) || pop;
+    @(posedge clk) disable iff (!rst_n)
+      fetch_valid |-> (HalfCountWidth'(beat_valid) + HalfCountWidth'(word_low) +
+                       HalfCountWidth'(word_high)) <= HalfCountWidth'(1);
   endproperty
   a_buffer_no_overflow :
   assert property (p_buffer_no_overflow);
 
+  property p_beat_free_on_fill;
+    @(posedge clk) disable iff (!rst_n) beat_fill |-> !beat_valid;
+  endproperty
+  a_beat_free_on_fill :
+  assert property (p_beat_free_on_fill);
+
   property p_buffer_count_bound;
-    @(posedge clk) disable iff (!rst_n) buffer_count <= 2'(BufferDepth);
+    @(posedge clk) disable iff (!rst_n) queued_halves <= HalfCountWidth'(3);
   endproperty
   a_buffer_count_bound :
   assert property (p_buffer_count_bound);
 
   property p_entry_has_lanes;
-    @(posedge clk) disable iff (!rst_n) w_valid |-> head_lanes != '0;
+    @(posedge clk) disable iff (!rst_n) w_valid |-> send_lanes != '0;
   endproperty
   a_entry_has_lanes :
   assert property (p_entry_has_lanes);

@@ -278,44 +278,235 @@ module elt_regs
   logic [           31:0] out_period_q;
   logic [           31:0] out_width_q;
 
-  // PHC commands and values
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Plain RW fields
+  //
+  // Each byte lane of a field has its own clock gate, enabled by the address
+  // match and its pstrb bit, so the flip-flops need no hold multiplexer.
+  typedef struct packed {
+    logic [ApbAddrWidth-1:0] addr;
+    int unsigned             width;
+    int unsigned             offset;
+    logic [DataWidth-1:0]    reset;
+  } field_t;
+
+  localparam int unsigned FieldIntEn = 0;
+  localparam int unsigned FieldSetSecLo = 1;
+  localparam int unsigned FieldSetSecHi = 2;
+  localparam int unsigned FieldStepSecLo = 3;
+  localparam int unsigned FieldStepSecHi = 4;
+  localparam int unsigned FieldAddendFrac = 5;
+  localparam int unsigned FieldAddendInt = 6;
+  localparam int unsigned FieldFreqAdj = 7;
+  localparam int unsigned FieldSlewOffset = 8;
+  localparam int unsigned FieldTimeoutBound = 9;
+  localparam int unsigned FieldRingBaseLo = 10;
+  localparam int unsigned FieldRingBaseHi = 11;
+  localparam int unsigned FieldRingRdPtr = 12;
+  localparam int unsigned FieldWbAddrLo = 13;
+  localparam int unsigned FieldWbAddrHi = 14;
+  localparam int unsigned FieldModCount = 15;
+  localparam int unsigned FieldModTimer = 16;
+  localparam int unsigned FieldRefCtrl = 17;
+  localparam int unsigned FieldRefPeriod = 18;
+  localparam int unsigned FieldRefWindow = 19;
+  localparam int unsigned FieldRefMinWidth = 20;
+  localparam int unsigned FieldOutStartNs = 21;
+  localparam int unsigned FieldOutPeriod = 22;
+  localparam int unsigned FieldOutWidth = 23;
+  localparam int unsigned FieldServoCtrl = 24;
+  localparam int unsigned FieldServoKp = 25;
+  localparam int unsigned FieldServoKi = 26;
+  localparam int unsigned FieldServoStepTh = 27;
+  localparam int unsigned FieldServoClamp = 28;
+  localparam int unsigned FieldServoOffset = 29;
+  localparam int unsigned NumFields = 30;
+  localparam int unsigned NumBaseFields = Cfg.HasServo ? NumFields : FieldServoCtrl;
+
+  localparam field_t Fields[NumFields] = '{
+      '{AddrIntEn, StatusWidth, 0, 0},
+      '{AddrSetSecLo, 32, 0, 0},
+      '{AddrSetSecHi, 16, 0, 0},
+      '{AddrStepSecLo, 32, 0, 0},
+      '{AddrStepSecHi, 16, 0, 0},
+      '{AddrAddendFrac, FracWidth, 0, AddendFracReset},
+      '{AddrAddendInt, AddendIntWidth, 0, 32'(CoreAddendNominal[AddendWidth-1:FracWidth])},
+      '{AddrFreqAdj, FreqWidth, 0, 0},
+      '{AddrSlewOffset, 32, 0, 0},
+      '{AddrTimeoutBound, 32, 0, TimeoutBoundReset},
+      '{AddrRingBaseLo, 20, 12, 0},
+      '{AddrRingBaseHi, 32, 0, 0},
+      '{AddrRingRdPtr, 29, 3, 0},
+      '{AddrWbAddrLo, 30, 2, 0},
+      '{AddrWbAddrHi, 32, 0, 0},
+      '{AddrModCount, 16, 0, 0},
+      '{AddrModTimer, 32, 0, 0},
+      '{AddrRefCtrl, 2, 0, 0},
+      '{AddrRefPeriod, 32, 0, 0},
+      '{AddrRefWindow, 32, 0, 0},
+      '{AddrRefMinWidth, 32, 0, 0},
+      '{AddrOutStartNs, 32, 0, 0},
+      '{AddrOutPeriod, 32, 0, 0},
+      '{AddrOutWidth, 32, 0, 0},
+      '{AddrServoCtrl, 2, 0, 0},
+      '{AddrServoKp, 32, 0, 0},
+      '{AddrServoKi, 32, 0, 0},
+      '{AddrServoStepTh, 32, 0, 0},
+      '{AddrServoClamp, 32, 0, 0},
+      '{AddrServoOffset, 32, 0, 0}
+  };
+
+  logic [StrbWidth-1:0] write_lanes;
+  logic [DataWidth-1:0] field_value [NumFields];
+
+  assign write_lanes = write_valid ? apb_req.pstrb : '0;
+
+  for (genvar f = 0; f < NumBaseFields; f++) begin : g_field
+    elt_regs_field #(
+      .Width    (Fields[f].width),
+      .Offset   (Fields[f].offset),
+      .ResetWord(Fields[f].reset)
+    ) u_field (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(write_lanes & {StrbWidth{address == Fields[f].addr}}),
+      .data (wdata),
+      .value(field_value[f])
+    );
+  end
+
+  // Servo settings read 0 without the servo
+  for (genvar f = NumBaseFields; f < NumFields; f++) begin : g_absent_field
+    assign field_value[f] = '0;
+  end
+
+  assign int_en_q = StatusWidth'(field_value[FieldIntEn]);
+  assign set_sec_lo_q = field_value[FieldSetSecLo];
+  assign set_sec_hi_q = 16'(field_value[FieldSetSecHi]);
+  assign step_sec_lo_q = field_value[FieldStepSecLo];
+  assign step_sec_hi_q = 16'(field_value[FieldStepSecHi]);
+  assign addend_frac_q = field_value[FieldAddendFrac];
+  assign addend_base_q[AddendWidth-1:FracWidth] = AddendIntWidth'(field_value[FieldAddendInt]);
+  assign freq_adj_q = field_value[FieldFreqAdj];
+  assign slew_offset_q = field_value[FieldSlewOffset];
+  assign timeout_bound_q = field_value[FieldTimeoutBound];
+  assign ring_base_lo_q = field_value[FieldRingBaseLo][31:12];
+  assign ring_base_hi_q = field_value[FieldRingBaseHi];
+  assign ring_read_ptr_q = field_value[FieldRingRdPtr][31:3];
+  assign writeback_lo_q = field_value[FieldWbAddrLo][31:2];
+  assign writeback_hi_q = field_value[FieldWbAddrHi];
+  assign mod_count_q = 16'(field_value[FieldModCount]);
+  assign mod_timer_q = field_value[FieldModTimer];
+  assign ref_ctrl_q = 2'(field_value[FieldRefCtrl]);
+  assign ref_period_q = field_value[FieldRefPeriod];
+  assign ref_window_q = field_value[FieldRefWindow];
+  assign ref_min_width_q = field_value[FieldRefMinWidth];
+  assign out_start_ns_q = field_value[FieldOutStartNs];
+  assign out_period_q = field_value[FieldOutPeriod];
+  assign out_width_q = field_value[FieldOutWidth];
+
+  // Addend base fraction
+  //
+  // The base takes ADDEND_FRAC only when ADDEND_INT is written, whatever the
+  // strobes, so its fraction half has a gate of its own.
+  logic addend_load;
+  logic addend_clk;
+
+  assign addend_load = write_valid && address == AddrAddendInt;
+
+  elt_clock_gate u_addend_gate (
+    .clk        (clk),
+    .enable     (addend_load),
+    .test_enable(1'b0),
+    .gated_clk  (addend_clk)
+  );
+
+  logic [FracWidth-1:0] addend_base_frac_q;
+
+  always_ff @(posedge addend_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addend_base_frac_q <= AddendFracReset;
+    end else begin
+      addend_base_frac_q <= addend_frac_q;
+    end
+  end
+
+  assign addend_base_q[FracWidth-1:0] = addend_base_frac_q;
+
+  // Saturated and clamped fields
+  //
+  // These act on the merged word, so they keep the old value in the merge and
+  // are gated by the address match alone.
+  logic set_ns_write;
+  logic step_ns_write;
+  logic slew_rate_write;
+  logic ring_log2_write;
+  logic set_ns_clk;
+  logic step_ns_clk;
+  logic slew_rate_clk;
+  logic ring_log2_clk;
+
+  assign set_ns_write = write_valid && address == AddrSetNs;
+  assign step_ns_write = write_valid && address == AddrStepNs;
+  assign slew_rate_write = write_valid && address == AddrSlewRate;
+  assign ring_log2_write = write_valid && address == AddrRingLog2;
+
+  elt_clock_gate u_set_ns_gate (
+    .clk        (clk),
+    .enable     (set_ns_write),
+    .test_enable(1'b0),
+    .gated_clk  (set_ns_clk)
+  );
+
+  elt_clock_gate u_step_ns_gate (
+    .clk        (clk),
+    .enable     (step_ns_write),
+    .test_enable(1'b0),
+    .gated_clk  (step_ns_clk)
+  );
+
+  elt_clock_gate u_slew_rate_gate (
+    .clk        (clk),
+    .enable     (slew_rate_write),
+    .test_enable(1'b0),
+    .gated_clk  (slew_rate_clk)
+  );
+
+  elt_clock_gate u_ring_log2_gate (
+    .clk        (clk),
+    .enable     (ring_log2_write),
+    .test_enable(1'b0),
+    .gated_clk  (ring_log2_clk)
+  );
+
+  always_ff @(posedge set_ns_clk or negedge rst_n) begin
     if (!rst_n) begin
       set_ns_q <= '0;
-      set_sec_lo_q <= '0;
-      set_sec_hi_q <= '0;
+    end else begin
+      set_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(set_ns_q), wdata, byte_mask)));
+    end
+  end
+
+  always_ff @(posedge step_ns_clk or negedge rst_n) begin
+    if (!rst_n) begin
       step_ns_q <= '0;
-      step_sec_lo_q <= '0;
-      step_sec_hi_q <= '0;
-      addend_frac_q <= AddendFracReset;
-      addend_base_q <= CoreAddendNominal;
-      freq_adj_q <= '0;
-      slew_offset_q <= '0;
+    end else begin
+      step_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(step_ns_q), wdata, byte_mask)));
+    end
+  end
+
+  always_ff @(posedge slew_rate_clk or negedge rst_n) begin
+    if (!rst_n) begin
       slew_rate_q <= SlewRateReset;
-    end else if (write_valid) begin
-      case (address)
-        AddrSetNs: set_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(set_ns_q), wdata, byte_mask)));
-        AddrSetSecLo: set_sec_lo_q <= merge_bytes(set_sec_lo_q, wdata, byte_mask);
-        AddrSetSecHi: set_sec_hi_q <= 16'(merge_bytes(32'(set_sec_hi_q), wdata, byte_mask));
-        AddrStepNs:
-        step_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(step_ns_q), wdata, byte_mask)));
-        AddrStepSecLo: step_sec_lo_q <= merge_bytes(step_sec_lo_q, wdata, byte_mask);
-        AddrStepSecHi: step_sec_hi_q <= 16'(merge_bytes(32'(step_sec_hi_q), wdata, byte_mask));
-        AddrAddendFrac: addend_frac_q <= merge_bytes(addend_frac_q, wdata, byte_mask);
-        AddrAddendInt: begin
-          addend_base_q <= {
-            AddendIntWidth'(merge_bytes(
-                32'(addend_base_q[AddendWidth-1:FracWidth]), wdata, byte_mask
-            )),
-            addend_frac_q
-          };
-        end
-        AddrFreqAdj: freq_adj_q <= merge_bytes(freq_adj_q, wdata, byte_mask);
-        AddrSlewOffset: slew_offset_q <= merge_bytes(slew_offset_q, wdata, byte_mask);
-        AddrSlewRate:
-        slew_rate_q <= clamp_slew_rate(10'(merge_bytes(32'(slew_rate_q), wdata, byte_mask)));
-        default: ;
-      endcase
+    end else begin
+      slew_rate_q <= clamp_slew_rate(10'(merge_bytes(32'(slew_rate_q), wdata, byte_mask)));
+    end
+  end
+
+  always_ff @(posedge ring_log2_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_log2_q <= RingLog2Min;
+    end else begin
+      ring_log2_q <= clamp_ring_log2(5'(merge_bytes(32'(ring_log2_q), wdata, byte_mask)));
     end
   end
 
@@ -336,58 +527,12 @@ module elt_regs
     end
   end
 
-  // Merger, DMA and reference settings
+  // DMA enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timeout_bound_q <= TimeoutBoundReset;
       dma_enable_q <= 1'b0;
-      ring_base_lo_q <= '0;
-      ring_base_hi_q <= '0;
-      ring_log2_q <= RingLog2Min;
-      ring_read_ptr_q <= '0;
-      writeback_lo_q <= '0;
-      writeback_hi_q <= '0;
-      mod_count_q <= '0;
-      mod_timer_q <= '0;
-      ref_ctrl_q <= '0;
-      ref_period_q <= '0;
-      ref_window_q <= '0;
-      ref_min_width_q <= '0;
-      out_start_ns_q <= '0;
-      out_period_q <= '0;
-      out_width_q <= '0;
-    end else if (write_valid) begin
-      case (address)
-        AddrTimeoutBound: timeout_bound_q <= merge_bytes(timeout_bound_q, wdata, byte_mask);
-        AddrDmaCtrl: begin
-          if (apb_req.pstrb[0]) begin
-            dma_enable_q <= wdata[0];
-          end
-        end
-        AddrRingBaseLo: begin
-          ring_base_lo_q <= 20'(merge_bytes({ring_base_lo_q, 12'b0}, wdata, byte_mask) >> 12);
-        end
-        AddrRingBaseHi: ring_base_hi_q <= merge_bytes(ring_base_hi_q, wdata, byte_mask);
-        AddrRingLog2:
-        ring_log2_q <= clamp_ring_log2(5'(merge_bytes(32'(ring_log2_q), wdata, byte_mask)));
-        AddrRingRdPtr: begin
-          ring_read_ptr_q <= 29'(merge_bytes({ring_read_ptr_q, 3'b0}, wdata, byte_mask) >> 3);
-        end
-        AddrWbAddrLo: begin
-          writeback_lo_q <= 30'(merge_bytes({writeback_lo_q, 2'b0}, wdata, byte_mask) >> 2);
-        end
-        AddrWbAddrHi: writeback_hi_q <= merge_bytes(writeback_hi_q, wdata, byte_mask);
-        AddrModCount: mod_count_q <= 16'(merge_bytes(32'(mod_count_q), wdata, byte_mask));
-        AddrModTimer: mod_timer_q <= merge_bytes(mod_timer_q, wdata, byte_mask);
-        AddrRefCtrl: ref_ctrl_q <= 2'(merge_bytes(32'(ref_ctrl_q), wdata, byte_mask));
-        AddrRefPeriod: ref_period_q <= merge_bytes(ref_period_q, wdata, byte_mask);
-        AddrRefWindow: ref_window_q <= merge_bytes(ref_window_q, wdata, byte_mask);
-        AddrRefMinWidth: ref_min_width_q <= merge_bytes(ref_min_width_q, wdata, byte_mask);
-        AddrOutStartNs: out_start_ns_q <= merge_bytes(out_start_ns_q, wdata, byte_mask);
-        AddrOutPeriod: out_period_q <= merge_bytes(out_period_q, wdata, byte_mask);
-        AddrOutWidth: out_width_q <= merge_bytes(out_width_q, wdata, byte_mask);
-        default: ;
-      endcase
+    end else if (write_valid && address == AddrDmaCtrl && apb_req.pstrb[0]) begin
+      dma_enable_q <= wdata[0];
     end
   end
 
@@ -399,49 +544,12 @@ module elt_regs
   logic [31:0] servo_clamp;
   logic [31:0] servo_offset;
 
-  if (Cfg.HasServo) begin : g_servo
-    logic [ 1:0] servo_ctrl_q;
-    logic [31:0] servo_kp_q;
-    logic [31:0] servo_ki_q;
-    logic [31:0] servo_step_th_q;
-    logic [31:0] servo_clamp_q;
-    logic [31:0] servo_offset_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        servo_ctrl_q <= '0;
-        servo_kp_q <= '0;
-        servo_ki_q <= '0;
-        servo_step_th_q <= '0;
-        servo_clamp_q <= '0;
-        servo_offset_q <= '0;
-      end else if (write_valid) begin
-        case (address)
-          AddrServoCtrl: servo_ctrl_q <= 2'(merge_bytes(32'(servo_ctrl_q), wdata, byte_mask));
-          AddrServoKp: servo_kp_q <= merge_bytes(servo_kp_q, wdata, byte_mask);
-          AddrServoKi: servo_ki_q <= merge_bytes(servo_ki_q, wdata, byte_mask);
-          AddrServoStepTh: servo_step_th_q <= merge_bytes(servo_step_th_q, wdata, byte_mask);
-          AddrServoClamp: servo_clamp_q <= merge_bytes(servo_clamp_q, wdata, byte_mask);
-          AddrServoOffset: servo_offset_q <= merge_bytes(servo_offset_q, wdata, byte_mask);
-          default: ;
-        endcase
-      end
-    end
-
-    assign servo_ctrl = servo_ctrl_q;
-    assign servo_kp = servo_kp_q;
-    assign servo_ki = servo_ki_q;
-    assign servo_step_th = servo_step_th_q;
-    assign servo_clamp = servo_clamp_q;
-    assign servo_offset = servo_offset_q;
-  end else begin : g_no_servo
-    assign servo_ctrl = '0;
-    assign servo_kp = '0;
-    assign servo_ki = '0;
-    assign servo_step_th = '0;
-    assign servo_clamp = '0;
-    assign servo_offset = '0;
-  end
+  assign servo_ctrl = 2'(field_value[FieldServoCtrl]);
+  assign servo_kp = field_value[FieldServoKp];
+  assign servo_ki = field_value[FieldServoKi];
+  assign servo_step_th = field_value[FieldServoStepTh];
+  assign servo_clamp = field_value[FieldServoClamp];
+  assign servo_offset = field_value[FieldServoOffset];
 
   // Port blocks
   logic                                    port_write_block;
@@ -524,24 +632,32 @@ module elt_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= '0;
-      int_en_q <= '0;
       irq_q <= 1'b0;
     end else begin
       status_q <= (status_q & ~status_clear) | status_set;
-      if (write_valid && address == AddrIntEn) begin
-        int_en_q <= StatusWidth'(merge_bytes(32'(int_en_q), wdata, byte_mask));
-      end
       irq_q <= |(status_q & int_en_q);
     end
   end
 
   // Time read shadow
-  always_ff @(posedge clk or negedge rst_n) begin
+  logic time_latch;
+  logic time_clk;
+
+  assign time_latch = read_decode && address == AddrTimeNs;
+
+  elt_clock_gate u_time_gate (
+    .clk        (clk),
+    .enable     (time_latch),
+    .test_enable(1'b0),
+    .gated_clk  (time_clk)
+  );
+
+  always_ff @(posedge time_clk or negedge rst_n) begin
     if (!rst_n) begin
       time_sec_shadow_q   <= '0;
       time_epoch_shadow_q <= '0;
       time_frac_shadow_q  <= '0;
-    end else if (read_decode && address == AddrTimeNs) begin
+    end else begin
       time_sec_shadow_q   <= phc_time.sec;
       time_epoch_shadow_q <= phc_epoch;
       time_frac_shadow_q  <= phc_time.frac;
@@ -630,12 +746,20 @@ module elt_regs
   // Response register
   logic [DataWidth-1:0] read_data_q;
   logic                 error_q;
+  logic                 response_clk;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  elt_clock_gate u_response_gate (
+    .clk        (clk),
+    .enable     (decode_cycle),
+    .test_enable(1'b0),
+    .gated_clk  (response_clk)
+  );
+
+  always_ff @(posedge response_clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_q <= '0;
       error_q <= 1'b0;
-    end else if (decode_cycle) begin
+    end else begin
       read_data_q <= read_value;
       error_q <= ~read_hit;
     end

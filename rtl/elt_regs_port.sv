@@ -42,6 +42,7 @@ module elt_regs_port
 );
 
   localparam int unsigned HoldoffWidth = $clog2(LoadSpacing);
+  localparam int unsigned Lanes = ApbDataWidth / 8;
 
   localparam logic [WordWidth-1:0] PortCtrlWord = 4'd0;
   localparam logic [WordWidth-1:0] EgressLatWord = 4'd1;
@@ -59,42 +60,60 @@ module elt_regs_port
   logic                    enable_q;
   logic [LatencyWidth-1:0] egress_q;
   logic [LatencyWidth-1:0] ingress;
-  logic [LatencyWidth-1:0] egress_merged;
+  logic                    latency_open;
+  logic [ApbDataWidth-1:0] egress_word;
+  logic [       Lanes-1:0] write_lanes;
   logic                    cfg_write;
 
-  assign egress_merged = LatencyWidth'((32'(egress_q) & ~byte_mask) | (wdata & byte_mask));
+  // Byte lanes of this write, from the byte mask
+  for (genvar b = 0; b < Lanes; b++) begin : g_lane
+    assign write_lanes[b] = write & byte_mask[8*b];
+  end
 
-  // Enable and egress latency
+  assign latency_open = !enable_q;
+
+  // Enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q <= 1'b0;
-      egress_q <= '0;
-    end else if (write) begin
-      if (word == PortCtrlWord && byte_mask[0]) begin
-        enable_q <= wdata[0];
-      end
-      if (word == EgressLatWord && !enable_q) begin
-        egress_q <= egress_merged;
-      end
+    end else if (write && word == PortCtrlWord && byte_mask[0]) begin
+      enable_q <= wdata[0];
     end
   end
 
-  // Ingress latency, RX builds only
+  // Latencies, writable only while the port is disabled
+  elt_regs_field #(
+    .Width(LatencyWidth)
+  ) u_egress (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .write(write_lanes & {Lanes{word == EgressLatWord && latency_open}}),
+    .data (wdata),
+    .value(egress_word)
+  );
+
+  assign egress_q = egress_word[LatencyWidth-1:0];
+
+  logic unused_egress_high;
+  assign unused_egress_high = ^egress_word[ApbDataWidth-1:LatencyWidth];
+
   if (Cfg.HasRx) begin : g_ingress
-    logic [LatencyWidth-1:0] ingress_q;
-    logic [LatencyWidth-1:0] ingress_merged;
+    logic [ApbDataWidth-1:0] ingress_word;
 
-    assign ingress_merged = LatencyWidth'((32'(ingress_q) & ~byte_mask) | (wdata & byte_mask));
+    elt_regs_field #(
+      .Width(LatencyWidth)
+    ) u_ingress (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(write_lanes & {Lanes{word == IngressLatWord && latency_open}}),
+      .data (wdata),
+      .value(ingress_word)
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        ingress_q <= '0;
-      end else if (write && word == IngressLatWord && !enable_q) begin
-        ingress_q <= ingress_merged;
-      end
-    end
+    assign ingress = ingress_word[LatencyWidth-1:0];
 
-    assign ingress = ingress_q;
+    logic unused_ingress_high;
+    assign unused_ingress_high = ^ingress_word[ApbDataWidth-1:LatencyWidth];
   end else begin : g_no_ingress
     assign ingress = '0;
   end

@@ -99,12 +99,21 @@ module elt_regs_ts_fifo
     assign stamp_mem[i] = stamp_q;
   end
 
-  // Read shadow
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Read shadow, loaded by every pop
+  logic shadow_clk;
+
+  elt_clock_gate u_shadow_gate (
+    .clk        (clk),
+    .enable     (pop),
+    .test_enable(1'b0),
+    .gated_clk  (shadow_clk)
+  );
+
+  always_ff @(posedge shadow_clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_valid_q <= 1'b0;
       shadow_stamp_q <= '0;
-    end else if (pop) begin
+    end else begin
       shadow_valid_q <= ~empty;
       shadow_stamp_q <= empty ? '0 : stamp_mem[read_ptr_q];
     end

@@ -1,5 +1,6 @@
 rtl/elt_pkg.sv
 rtl/elt_ram_sp.sv
+rtl/elt_clock_gate.sv
 rtl/elt_log_packer.sv
 rtl/elt_log_engine.sv
 rtl/elt_log_reader.sv
