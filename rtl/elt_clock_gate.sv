@@ -1,4 +1,4 @@
-// Clock gate wrapper (latch-based integrated clock gate)
+// Clock gate wrapper (integrated clock gate)
 module elt_clock_gate (
   input  logic clk,
   input  logic enable,
@@ -6,6 +6,14 @@ module elt_clock_gate (
   output logic gated_clk
 );
 
+`ifdef ELT_ASAP7_MACROS
+  ICGx1_ASAP7_75t_R u_icg (
+    .CLK (clk),
+    .ENA (enable),
+    .SE  (test_enable),
+    .GCLK(gated_clk)
+  );
+`else
   logic enable_latched;
 
   always_latch begin
@@ -15,5 +23,6 @@ module elt_clock_gate (
   end
 
   assign gated_clk = clk & enable_latched;
+`endif
 
 endmodule
