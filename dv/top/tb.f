@@ -1,0 +1,11 @@
+--timescale 1ns/1fs
+-f rtl/elt_tsu.f
+dv/common/elt_tb_pkg.sv
+dv/common/elt_osc.sv
+dv/common/elt_ref_source.sv
+dv/common/elt_apb_master.sv
+dv/common/elt_order_engine.sv
+dv/common/elt_mac_tx_sink.sv
+dv/common/elt_mac_rx_source.sv
+dv/common/elt_axi_mem.sv
+dv/top/tb_top.sv
