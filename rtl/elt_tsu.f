@@ -4,10 +4,10 @@ rtl/elt_sync_bit.sv
 rtl/elt_sync_handshake.sv
 rtl/elt_sync_reset.sv
 rtl/elt_clock_gate.sv
-rtl/elt_regs_field.sv
 rtl/elt_ram_sp.sv
 rtl/elt_async_fifo.sv
 rtl/elt_regs_ts_fifo.sv
+rtl/elt_regs_field.sv
 rtl/elt_regs_port.sv
 rtl/elt_regs.sv
 rtl/elt_phc_rate.sv

@@ -1,0 +1,35 @@
+# Layout of elt_tsu on ASAP7 with OpenROAD-flow-scripts
+
+export DESIGN_NAME = elt_tsu
+export DESIGN_NICKNAME = elt_tsu
+export PLATFORM = asap7
+
+SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+REPO_DIR := $(abspath $(SYN_DIR)..)
+
+export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/elt_tsu.f))
+export VERILOG_DEFINES = -DELT_ASAP7_MACROS
+export SDC_FILE = $(REPO_DIR)/syn/elt_tsu.sdc
+
+# The netlist comes from make synth
+export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/synth/default/elt_tsu.v
+
+# Log buffer macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+export GDS_ALLOW_EMPTY = fakeram.*
+export MACRO_PLACE_HALO = 2 2
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The clock gate wrapper maps to the integrated clock gate, which the
+# platform lists as don't-use
+export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 20
