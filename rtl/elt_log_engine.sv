@@ -199,7 +199,7 @@ module elt_log_engine
   end
 
   assign plan_ok  = (plan_count != '0) && ((buffered_limit >= cap) || drain_limit);
-  assign plan_len = 8'((CountWidth'(issue_pos[0]) + plan_count - 1'b1) >> 1);
+  assign plan_len = (CountWidth'(issue_pos[0]) + plan_count - 1'b1) >> 1;
 
   // Address issue
   logic can_load;
@@ -399,7 +399,7 @@ module elt_log_engine
   assert property (p_outstanding_bound);
 
   property p_reader_inside_queue;
-    @(posedge clk) disable iff (!rst_n) QueuePtrWidth'(read_ptr - response_ptr) <= outstanding;
+    @(posedge clk) disable iff (!rst_n) (read_ptr - response_ptr) <= outstanding;
   endproperty
   a_reader_inside_queue :
   assert property (p_reader_inside_queue);

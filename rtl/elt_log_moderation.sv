@@ -58,7 +58,7 @@ module elt_log_moderation #(
       end
 
       dma_irq <= fire;
-      flush_request <= pending && !fire && (mod_timer - age == 32'(FlushLead));
+      flush_request <= pending && !fire && (mod_timer - age == FlushLead);
     end
   end
 

@@ -201,7 +201,7 @@ module elt_phc
         slew_wait_q     <= slew_start;
         slew_run_q      <= 1'b0;
         slew_negative_q <= slew_offset[SlewOffsetWidth-1];
-        slew_left_q     <= {slew_magnitude, FracWidth'(0)};
+        slew_left_q     <= {slew_magnitude, {FracWidth{1'b0}}};
       end else if (slew_wait_q && slew_valid) begin
         // The offset is at least 1 ns and the extra below 1 ns, so the first
         // cycle is never the last
@@ -428,7 +428,7 @@ module elt_phc
 
   a_slew_ceiling :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (64'(slew_q < 0 ? -64'(slew_q) : 64'(slew_q)) * 64'(2000)) <= 64'(addend_base));
+    ((slew_q < 0 ? -64'(slew_q) : 64'(slew_q)) * 64'(2000)) <= 64'(addend_base));
 
   a_step_swap_once :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> step_pending ##1 !swap);

@@ -138,7 +138,7 @@ module elt_phc_rate
       if (abort) begin
         state_q <= StIdle;
       end else begin
-        unique case (state_q)
+        case (state_q)
           StIdle: begin
             if (start) begin
               state_q    <= StScale;

@@ -342,4 +342,8 @@ module elt_tsu
   // Periodic output, held low until the reference unit is built
   assign pps_out = 1'b0;
 
+  // The reference input and the next-cycle time wait for the reference unit
+  logic unused_reference;
+  assign unused_reference = ^{ref_in, phc_time_next};
+
 endmodule
