@@ -1,0 +1,13 @@
+rtl/elt_pkg.sv
+rtl/elt_merger_pkg.sv
+rtl/elt_clock_gate.sv
+rtl/elt_sync_bit.sv
+rtl/elt_sync_reset.sv
+rtl/elt_async_fifo.sv
+rtl/elt_merger_writer.sv
+rtl/elt_merger_reader.sv
+rtl/elt_merger_matrix.sv
+rtl/elt_merger_output.sv
+rtl/elt_merger.sv
+dv/merger/tb_merger_pkg.sv
+dv/merger/tb_merger.sv

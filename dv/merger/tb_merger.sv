@@ -1,0 +1,613 @@
+// Merger unit testbench: default and minimal builds side by side on one stimulus
+`timescale 1ps / 1fs
+
+module tb_merger;
+
+  import elt_pkg::*;
+  import tb_merger_pkg::*;
+
+  localparam int unsigned NumPorts = 4;
+  localparam real CoreHalfPs = 1388.8889;
+  localparam real PortHalfPs = 1280.0;
+  localparam longint NsFine = 16;
+  localparam longint UsPs = 1_000_000;
+
+  // Clocks and resets
+  logic                clk = 1'b0;
+  logic                rst_n = 1'b1;
+  logic [NumPorts-1:0] port_clk = '0;
+  logic [NumPorts-1:0] port_stopped = '0;
+  logic [NumPorts-1:0] event_rst_n = '1;
+  real                 port_ppm          [NumPorts] = '{80.0, -60.0, 100.0, -100.0};
+
+  always #(CoreHalfPs) clk = ~clk;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_clock
+    initial begin
+      forever begin
+        #(PortHalfPs * (1.0 - port_ppm[p] * 1.0e-6));
+        if (!port_stopped[p]) port_clk[p] = ~port_clk[p];
+      end
+    end
+  end
+
+  // Time model: PHC time relative to BaseSec, in 1/16 ns, with a list of steps
+  localparam longint StartSec = 64'h0000_1234_5400 + 1023;
+  localparam longint BaseSec = StartSec - 8;
+  localparam longint StartNs = 999_960_000;
+  localparam int unsigned FirstEpoch = 14;
+
+  longint      step_at_ps     [$];
+  longint      step_offset    [$];
+  longint      phc_offset0;
+  int unsigned step_count = 0;
+
+  function automatic longint now_fine();
+    return longint'($realtime * 0.016);
+  endfunction
+
+  function automatic int unsigned steps_at(longint at_ps);
+    int unsigned n = 0;
+    foreach (step_at_ps[i]) begin
+      if (at_ps >= step_at_ps[i]) n++;
+    end
+    return n;
+  endfunction
+
+  function automatic longint phc_rel(longint at_ps, int unsigned steps);
+    longint rel = longint'(real'(at_ps) * 0.016) + phc_offset0;
+    for (int i = 0; i < steps; i++) rel += step_offset[i];
+    return rel;
+  endfunction
+
+  function automatic stamp_t stamp_of(longint rel, int unsigned steps);
+    stamp_t s;
+    s.epoch = (FirstEpoch + steps) & 4'hf;
+    s.sec   = BaseSec + rel / FinePerSecond;
+    s.fine  = rel % FinePerSecond;
+    return s;
+  endfunction
+
+  function automatic elt_capture_t capture_of(stamp_t s);
+    elt_capture_t c;
+    c.epoch = s.epoch[3:0];
+    c.sec   = s.sec[9:0];
+    c.ns    = 30'(s.fine / 16);
+    c.subns = 4'(s.fine % 16);
+    return c;
+  endfunction
+
+  // DUT inputs
+  elt_tx_event_t [  NumPorts-1:0][1:0] tx_event;
+  elt_capture_t  [  NumPorts-1:0]      tx_frontier;
+  elt_rx_event_t [  NumPorts-1:0]      rx_event;
+  elt_capture_t  [  NumPorts-1:0]      rx_frontier;
+  logic          [  NumPorts-1:0]      port_acquired = '0;
+  logic          [  NumPorts-1:0]      port_timeout = '0;
+  logic          [  NumPorts-1:0]      port_in_reset = '0;
+  logic          [  NumPorts-1:0]      port_enable = '0;
+  logic          [EpochWidth-1:0]      phc_epoch;
+  logic          [  SecWidth-1:0]      phc_sec;
+  logic          [  SecWidth-1:0]      prev_sec_offset = '0;
+  logic                                step_pending = 1'b0;
+  logic                                log_ready = 1'b1;
+
+  // DUT outputs
+  elt_log_rec_t                        full_log;
+  elt_log_rec_t                        min_log;
+  elt_ts_cpl_t                         full_cpl;
+  elt_ts_cpl_t                         min_cpl;
+  logic          [  NumPorts-1:0]      full_port_included;
+  logic          [  NumPorts-1:0]      min_port_included;
+  logic          [2*NumPorts-1:0]      full_stream_included;
+  logic          [2*NumPorts-1:0]      min_stream_included;
+  logic          [          31:0]      full_lost;
+  logic          [          31:0]      min_lost;
+  logic                                full_gap;
+  logic                                min_gap;
+
+  elt_merger #(
+      .Cfg(DefaultCfg)
+  ) u_full (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_clk       (port_clk),
+      .event_rst_n    (event_rst_n),
+      .tx_event       (tx_event),
+      .tx_frontier    (tx_frontier),
+      .rx_event       (rx_event),
+      .rx_frontier    (rx_frontier),
+      .port_acquired  (port_acquired),
+      .port_timeout   (port_timeout),
+      .port_in_reset  (port_in_reset),
+      .port_enable    (port_enable),
+      .phc_epoch      (phc_epoch),
+      .phc_sec        (phc_sec),
+      .prev_sec_offset(prev_sec_offset),
+      .step_pending   (step_pending),
+      .log_rec        (full_log),
+      .log_ready      (log_ready),
+      .ts_cpl         (full_cpl),
+      .port_included  (full_port_included),
+      .stream_included(full_stream_included),
+      .lost_count     (full_lost),
+      .gap_written    (full_gap)
+  );
+
+  elt_merger #(
+      .Cfg(MinimalCfg)
+  ) u_min (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_clk       (port_clk),
+      .event_rst_n    (event_rst_n),
+      .tx_event       (tx_event),
+      .tx_frontier    (tx_frontier),
+      .rx_event       (rx_event),
+      .rx_frontier    (rx_frontier),
+      .port_acquired  (port_acquired),
+      .port_timeout   (port_timeout),
+      .port_in_reset  (port_in_reset),
+      .port_enable    (port_enable),
+      .phc_epoch      (phc_epoch),
+      .phc_sec        (phc_sec),
+      .prev_sec_offset(prev_sec_offset),
+      .step_pending   (step_pending),
+      .log_rec        (min_log),
+      .log_ready      (log_ready),
+      .ts_cpl         (min_cpl),
+      .port_included  (min_port_included),
+      .stream_included(min_stream_included),
+      .lost_count     (min_lost),
+      .gap_written    (min_gap)
+  );
+
+  merger_scoreboard sb_full;
+  merger_scoreboard sb_min;
+
+  // PHC as seen by the core
+  always @(posedge clk) begin
+    longint      at_ps;
+    int unsigned steps;
+    stamp_t      now;
+    at_ps = longint'($realtime);
+    steps = steps_at(at_ps);
+    now   = stamp_of(phc_rel(at_ps, steps), steps);
+    phc_epoch <= 4'(now.epoch);
+    phc_sec   <= 48'(now.sec);
+  end
+
+  // Scoreboards watch the outputs
+  int unsigned gap_pulses_full = 0;
+  int unsigned gap_records_seen_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sb_full != null) begin
+      if (!log_ready) begin
+        sb_full.log_full();
+        sb_min.log_full();
+      end
+      if (full_log.valid) sb_full.record(full_log.long_rec, full_log.data);
+      if (min_log.valid) sb_min.record(min_log.long_rec, min_log.data);
+      if (full_cpl.valid) sb_full.completion(full_cpl);
+      if (min_cpl.valid) sb_min.completion(min_cpl);
+      if (full_gap) gap_pulses_full++;
+      if (full_log.valid && full_log.long_rec && full_log.data[2:0] == KindGap) begin
+        gap_records_seen_full++;
+      end
+    end
+  end
+
+  // Traffic control
+  typedef enum int {
+    ModeIdle,
+    ModeRate,
+    ModeRandom
+  } mode_e;
+
+  mode_e                mode = ModeIdle;
+  logic  [NumPorts-1:0] burst = '0;
+  logic  [NumPorts-1:0] single = '0;
+  logic  [NumPorts-1:0] garbage = '0;
+  logic  [NumPorts-1:0] may_lose = '0;
+  logic                 global_may_lose = 1'b0;
+  logic                 coarse = 1'b0;
+  localparam longint CoarseFine = 64'd160;
+  longint                ok_since        [NumPorts];
+  logic   [NumPorts-1:0] port_ok_tb = '0;
+  longint                garbage_since   [NumPorts];
+  longint                egress          [NumPorts];
+  longint                ingress         [NumPorts];
+
+  function automatic bit must_log(int p);
+    longint at_ps = longint'($realtime);
+    return port_ok_tb[p] && at_ps - ok_since[p] >= 3 * UsPs && !may_lose[p] &&
+           !global_may_lose && !garbage[p];
+  endfunction
+
+  // Port stimulus
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    int unsigned        frame_count = 0;
+    int unsigned        rx_count = 0;
+    int unsigned        cycle = 0;
+    int unsigned        next_sof = 0;
+    int unsigned        frame_index = 0;
+    int unsigned        decision_at = 0;
+    int unsigned        rx_at = 0;
+    logic        [31:0] pending                                 [$];
+    bit                 single_done = 1'b0;
+    stamp_t             tx_last = '{epoch: 99, sec: 0, fine: 0};
+    stamp_t             rx_last = '{epoch: 99, sec: 0, fine: 0};
+
+    function automatic stamp_t local_stamp(longint offset);
+      longint      at_ps = longint'($realtime);
+      int unsigned steps = steps_at(at_ps);
+      stamp_t      s;
+      if (garbage[p]) begin
+        longint rel = longint'(real'(at_ps - garbage_since[p]) * 0.016) + offset + 64'd2_000_000;
+        s.epoch = 0;
+        s.sec   = rel / FinePerSecond;
+        s.fine  = rel % FinePerSecond;
+        return s;
+      end
+      if (coarse) begin
+        longint rel = phc_rel(at_ps, steps) + offset;
+        return stamp_of(rel + CoarseFine - rel % CoarseFine, steps);
+      end
+      return stamp_of(phc_rel(at_ps, steps) + offset, steps);
+    endfunction
+
+    // A stream never goes back within an epoch, also when the grid is left
+    function automatic stamp_t hold_order(stamp_t s, ref stamp_t last);
+      if (s.epoch == last.epoch && stamp_diff(s, last) < 0) begin
+        s = last;
+      end
+      last = s;
+      return s;
+    endfunction
+
+    function automatic elt_tx_event_t make_tx(elt_kind_e kind, logic [31:0] frame_id, stamp_t s,
+                                              bit two_step);
+      elt_tx_event_t ev;
+      expected_t     item;
+      ev.valid         = 1'b1;
+      ev.kind          = kind;
+      ev.stamp         = capture_of(s);
+      ev.locked        = ($urandom % 16) != 0;
+      ev.speculative   = $urandom % 2;
+      ev.two_step      = two_step;
+      ev.frame_id      = frame_id;
+      item.stamp       = s;
+      item.kind        = kind;
+      item.port        = p;
+      item.rx          = 1'b0;
+      item.speculative = ev.speculative;
+      item.unlocked    = !ev.locked;
+      item.two_step    = two_step;
+      item.must_log    = must_log(p);
+      item.seen        = 0;
+      item.created_ps  = longint'($realtime);
+      sb_full.add(item, frame_id);
+      sb_min.add(item, frame_id);
+      return ev;
+    endfunction
+
+    function automatic elt_rx_event_t make_rx(stamp_t s);
+      elt_rx_event_t ev;
+      expected_t     item;
+      ev.valid           = 1'b1;
+      ev.stamp           = capture_of(s);
+      ev.locked          = ($urandom % 16) != 0;
+      ev.ptp.msg_type    = 4'($urandom % 4);
+      ev.ptp.reserved    = '0;
+      ev.ptp.domain      = 8'(rx_count >> 16);
+      ev.ptp.sequence_id = 16'(rx_count);
+      rx_count++;
+      item.stamp       = s;
+      item.kind        = KindRxPtp;
+      item.port        = p;
+      item.rx          = 1'b1;
+      item.speculative = 1'b0;
+      item.unlocked    = !ev.locked;
+      item.two_step    = 1'b0;
+      item.must_log    = must_log(p);
+      item.seen        = 0;
+      item.created_ps  = longint'($realtime);
+      sb_full.add(item, ev.ptp);
+      sb_min.add(item, ev.ptp);
+      return ev;
+    endfunction
+
+    always @(posedge port_clk[p]) begin
+      elt_tx_event_t [ 1:0] tx_next;
+      elt_rx_event_t        rx_next;
+      stamp_t               tx_time;
+      stamp_t               rx_time;
+      bit                   sof;
+      bit                   decision;
+      bit                   rx;
+      bit                   two_step;
+      logic          [31:0] frame_id;
+
+      tx_next  = '0;
+      rx_next  = '0;
+      sof      = 1'b0;
+      decision = 1'b0;
+      rx       = 1'b0;
+      tx_time  = hold_order(local_stamp(egress[p]), tx_last);
+      rx_time  = hold_order(local_stamp(-ingress[p]), rx_last);
+      cycle++;
+
+      if (event_rst_n[p]) begin
+        if (burst[p]) begin
+          sof      = 1'b1;
+          decision = pending.size() != 0;
+        end else if (single[p]) begin
+          sof         = !single_done;
+          single_done = 1'b1;
+        end else if (mode == ModeRate) begin
+          // Minimum-size frames: 84 bytes every 10.5 port cycles
+          if (cycle >= next_sof) begin
+            sof = 1'b1;
+            frame_index++;
+            next_sof    = cycle + ((frame_index % 2) ? 10 : 11);
+            decision_at = cycle + ($urandom % 10);
+            if (frame_index % 4 == 0) rx_at = cycle + ($urandom % 10);
+          end
+          decision = cycle == decision_at && pending.size() != 0;
+          rx       = cycle == rx_at;
+        end else if (mode == ModeRandom) begin
+          // Line rate at most: frames and decisions each at least 11 cycles apart
+          sof      = cycle >= next_sof && ($urandom % 4) == 0;
+          decision = cycle >= decision_at && ($urandom % 4) == 0 && pending.size() != 0;
+          rx       = ($urandom % 60) == 0;
+          if (sof) next_sof = cycle + 11;
+          if (decision) decision_at = cycle + 11;
+        end
+      end
+
+      if (decision) begin
+        frame_id   = pending.pop_front();
+        tx_next[0] = make_tx(($urandom % 2) ? KindCommit : KindAbort, frame_id, tx_time, 1'b0);
+      end
+      if (sof) begin
+        frame_id = {2'(p), 30'(frame_count)};
+        two_step = mode == ModeRandom && ($urandom % 8) == 0;
+        frame_count++;
+        tx_next[1] = make_tx(KindTxSof, frame_id, tx_time, two_step);
+        pending.push_back(frame_id);
+      end
+      if (rx) begin
+        rx_next = make_rx(rx_time);
+      end
+
+      if (!single[p]) single_done = 1'b0;
+      tx_event[p]    <= tx_next;
+      rx_event[p]    <= rx_next;
+      tx_frontier[p] <= capture_of(tx_time);
+      rx_frontier[p] <= capture_of(rx_time);
+    end
+  end
+
+  // Port state helpers (core clock)
+  task automatic set_port_ok(int p, bit ok);
+    @(posedge clk);
+    port_acquired[p] <= ok;
+    port_ok_tb[p] = ok;
+    if (ok) ok_since[p] = longint'($realtime);
+  endtask
+
+  task automatic wait_ns(longint ns);
+    #(ns * 1000);
+  endtask
+
+  // Scheduled step: pending for 2 us, then the PHC and every port change epoch together
+  task automatic do_step(longint offset_fine);
+    longint sec_part;
+    @(posedge clk);
+    step_pending <= 1'b1;
+    wait_ns(2000);
+    @(posedge clk);
+    sec_part = offset_fine / FinePerSecond;
+    if (offset_fine < 0 && offset_fine % FinePerSecond != 0) sec_part--;
+    step_offset.push_back(offset_fine);
+    step_at_ps.push_back(longint'($realtime) + 100);
+    prev_sec_offset <= 48'(sec_part);
+    step_count++;
+    wait_ns(300);
+    @(posedge clk);
+    step_pending <= 1'b0;
+  endtask
+
+  // Main sequence
+  int unsigned failures;
+  int unsigned passes;
+
+  initial begin
+    sb_full = new("default", 1'b1);
+    sb_min = new("minimal", 1'b0);
+    phc_offset0 = (StartSec - BaseSec) * FinePerSecond + StartNs * NsFine;
+    for (int p = 0; p < NumPorts; p++) begin
+      egress[p]        = 100 * NsFine;
+      ingress[p]       = 60 * NsFine;
+      ok_since[p]      = 0;
+      garbage_since[p] = 0;
+    end
+    tx_event    = '0;
+    rx_event    = '0;
+    tx_frontier = '0;
+    rx_frontier = '0;
+
+    // Reset with an edge, then acquire every port
+    #1;
+    rst_n = 1'b0;
+    event_rst_n = '0;
+    wait_ns(100);
+    rst_n = 1'b1;
+    event_rst_n = '1;
+    port_enable = '1;
+    wait_ns(500);
+    for (int p = 0; p < NumPorts; p++) set_port_ok(p, 1'b1);
+    wait_ns(500);
+
+    // Sustained rate: four ports of minimum-size frames, egress 100 ns, ingress 60 ns
+    mode = ModeRate;
+    wait_ns(24000);
+    if (full_lost != 0 || min_lost != 0) begin
+      sb_full.fail($sformatf(
+                   "losses at the sustained rate: %0d default, %0d minimal", full_lost, min_lost));
+    end else begin
+      sb_full.passed++;
+    end
+    if (full_stream_included != 8'hff || min_stream_included != 8'h0f) begin
+      sb_full.fail($sformatf(
+                   "streams not included: %b %b", full_stream_included, min_stream_included));
+    end
+
+    // Random traffic, first with stamps on a 10 ns grid, so that streams often tie
+    mode   = ModeRandom;
+    coarse = 1'b1;
+    wait_ns(3000);
+    coarse = 1'b0;
+    wait_ns(1000);
+
+    // Log buffer full for a while
+    global_may_lose = 1'b1;
+    wait_ns(1000);
+    @(posedge clk);
+    log_ready <= 1'b0;
+    wait_ns(3000);
+    for (int i = 0; i < 200; i++) begin
+      @(posedge clk);
+      log_ready <= $urandom % 2;
+    end
+    @(posedge clk);
+    log_ready <= 1'b1;
+    wait_ns(500);
+    global_may_lose = 1'b0;
+    wait_ns(2000);
+
+    // Burst beyond the envelope on port 1, faster than release, so every port may lose
+    global_may_lose = 1'b1;
+    wait_ns(300);
+    burst[1] = 1'b1;
+    wait_ns(700);
+    burst[1] = 1'b0;
+    wait_ns(1500);
+    global_may_lose = 1'b0;
+    wait_ns(1000);
+
+    // Positive step with records in flight
+    do_step(64'd24_000_000_000 + 64'd123_456);
+    wait_ns(3000);
+
+    // Port 2 clock stops with records queued, then returns with new latencies. Until the
+    // timeout excludes it, its frozen frontier holds back every stream, so any port may
+    // lose events in that window.
+    may_lose[2] = 1'b1;
+    global_may_lose = 1'b1;
+    wait_ns(30);
+    port_stopped[2] = 1'b1;
+    wait_ns(1000);
+    @(posedge clk);
+    port_timeout[2] <= 1'b1;
+    set_port_ok(2, 1'b0);
+    wait_ns(1000);
+    global_may_lose = 1'b0;
+    wait_ns(2000);
+    egress[2] = longint'($urandom_range(0, 1600));
+    ingress[2] = longint'($urandom_range(0, 960));
+    port_stopped[2] = 1'b0;
+    wait_ns(500);
+    @(posedge clk);
+    port_timeout[2] <= 1'b0;
+    wait_ns(1000);
+
+    // Acquired for a few cycles only, while the streams are joining
+    set_port_ok(2, 1'b1);
+    wait_ns(8);
+    set_port_ok(2, 1'b0);
+    wait_ns(200);
+    set_port_ok(2, 1'b1);
+    may_lose[2] = 1'b0;
+    wait_ns(4000);
+
+    // Negative step of 0.7 s
+    do_step(-64'd11_200_000_000);
+    wait_ns(3000);
+
+    // Port 3 reset in mid-traffic; its counter restarts and is acquired later
+    may_lose[3] = 1'b1;
+    wait_ns(50);
+    @(posedge port_clk[3]);
+    event_rst_n[3] <= 1'b0;
+    @(posedge clk);
+    port_in_reset[3] <= 1'b1;
+    set_port_ok(3, 1'b0);
+    wait_ns(1000);
+    @(posedge port_clk[3]);
+    garbage_since[3] = longint'($realtime);
+    garbage[3] = 1'b1;
+    egress[3] = longint'($urandom_range(0, 1600));
+    event_rst_n[3] <= 1'b1;
+    wait_ns(200);
+    @(posedge clk);
+    port_in_reset[3] <= 1'b0;
+    wait_ns(2000);
+    garbage[3] = 1'b0;
+    wait_ns(300);
+    set_port_ok(3, 1'b1);
+    may_lose[3] = 1'b0;
+    wait_ns(4000);
+
+    // Quiet end, with single frames 0.6 ms apart (8 bytes) and 1.1 ms apart (16 bytes)
+    mode = ModeIdle;
+    wait_ns(6000);
+    for (int i = 0; i < 3; i++) begin
+      single[0] = 1'b1;
+      wait_ns(20);
+      single[0] = 1'b0;
+      if (i == 0) wait_ns(600_000);
+      if (i == 1) wait_ns(1_100_000);
+    end
+    wait_ns(2000);
+
+    sb_full.finish(full_lost, 0);
+    sb_min.finish(min_lost, 0);
+    if (gap_pulses_full != gap_records_seen_full) begin
+      sb_full.fail(
+          $sformatf(
+          "gap_written pulsed %0d times for %0d gap records", gap_pulses_full, gap_records_seen_full
+          ));
+    end
+    if (sb_full.excl_count.size() == 0 || sb_full.incl_count.size() == 0) begin
+      sb_full.fail("no exclusion or inclusion records");
+    end
+    if (!sb_full.excl_count.exists("p2tx r1") || !sb_full.excl_count.exists("p2rx r1")) begin
+      sb_full.fail("no timeout exclusion of port 2");
+    end
+    if (!sb_full.excl_count.exists("p3tx r2") || !sb_min.excl_count.exists("p3tx r2")) begin
+      sb_full.fail("no port reset exclusion of port 3");
+    end
+    if (sb_full.gap_records == 0 || sb_full.short_records == 0) begin
+      sb_full.fail("no gap or no 8-byte records");
+    end
+    if (sb_full.completions == 0) sb_full.fail("no two-step completions");
+    if (full_port_included != 4'hf || min_port_included != 4'hf) begin
+      sb_full.fail("ports not included at the end");
+    end
+
+    passes   = sb_full.passed + sb_min.passed;
+    failures = sb_full.failed + sb_min.failed;
+    $display("%0d passed, %0d failed", passes, failures);
+    if (failures != 0) $fatal(1, "tb_merger failed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(5000 * UsPs);
+    $fatal(1, "tb_merger timed out");
+  end
+
+endmodule

@@ -1,0 +1,254 @@
+// Release matrix over the stream heads
+//
+// Each stream has one head register here and one successor slot in its reader. A
+// registered precedence bit for every pair of heads names the earlier one, so the smallest
+// head is found by an AND over its row. When a head is released or an empty head is
+// filled, the new value comes from a successor slot whose comparisons with every head and
+// every other successor were computed from registers, so the loop is a row AND and a mux.
+// A head is released only when it is not above the smallest frontier of the gating streams.
+module elt_merger_matrix
+  import elt_pkg::*;
+  import elt_merger_pkg::*;
+#(
+    parameter int unsigned Streams = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Successor slots
+    input  logic            [Streams-1:0] succ_valid,
+    input  elt_merger_rec_t [Streams-1:0] succ,
+    output logic            [Streams-1:0] succ_take,
+
+    // Frontiers
+    input logic         [Streams-1:0] frontier_valid,
+    input elt_capture_t [Streams-1:0] frontier,
+    input logic         [Streams-1:0] gating,
+
+    // Heads and the released record
+    output logic            [Streams-1:0] head_valid,
+    input  logic                          release_enable,
+    output logic                          pop_valid,
+    output elt_merger_rec_t               pop_rec
+);
+
+  localparam int unsigned Levels = $clog2(Streams);
+  localparam int unsigned Leaves = 1 << Levels;
+
+  elt_merger_rec_t [Streams-1:0]              head_q;
+  logic            [Streams-1:0][Streams-1:0] before_q;
+  logic            [Streams-1:0]              eligible_q;
+
+  // Smallest frontier of the gating streams, one tree level per cycle
+  logic            [   Levels:0][ Leaves-1:0] tree_valid_q;
+  elt_capture_t    [   Levels:0][ Leaves-1:0] tree_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_valid_q <= '0;
+      tree_q       <= '0;
+    end else begin
+      for (int leaf = 0; leaf < Leaves; leaf++) begin
+        if (leaf < Streams) begin
+          tree_valid_q[0][leaf] <= gating[leaf] && frontier_valid[leaf];
+          tree_q[0][leaf]       <= frontier[leaf];
+        end else begin
+          tree_valid_q[0][leaf] <= 1'b0;
+          tree_q[0][leaf]       <= '0;
+        end
+      end
+      for (int level = 1; level <= Levels; level++) begin
+        for (int node = 0; node < (Leaves >> level); node++) begin
+          logic         left_valid;
+          logic         right_valid;
+          elt_capture_t left;
+          elt_capture_t right;
+          left_valid  = tree_valid_q[level-1][2*node];
+          right_valid = tree_valid_q[level-1][2*node+1];
+          left        = tree_q[level-1][2*node];
+          right       = tree_q[level-1][2*node+1];
+          tree_valid_q[level][node] <= left_valid || right_valid;
+          if (!right_valid || (left_valid && !capture_before(right, left))) begin
+            tree_q[level][node] <= left;
+          end else begin
+            tree_q[level][node] <= right;
+          end
+        end
+      end
+    end
+  end
+
+  logic         min_valid;
+  elt_capture_t min_frontier;
+
+  assign min_valid    = tree_valid_q[Levels][0];
+  assign min_frontier = tree_q[Levels][0];
+
+  // Comparisons from registers: successor against head and against other successors
+  logic [Streams-1:0][Streams-1:0] succ_before_head;
+  logic [Streams-1:0][Streams-1:0] succ_before_succ;
+  logic [Streams-1:0]              head_eligible;
+  logic [Streams-1:0]              succ_eligible;
+
+  // Equal keys go to the lower stream index
+  always_comb begin
+    for (int i = 0; i < Streams; i++) begin
+      for (int j = 0; j < Streams; j++) begin
+        if (i < j) begin
+          succ_before_head[i][j] = !capture_before(head_q[j].key, succ[i].key);
+          succ_before_succ[i][j] = !capture_before(succ[j].key, succ[i].key);
+        end else if (i > j) begin
+          succ_before_head[i][j] = capture_before(succ[i].key, head_q[j].key);
+          succ_before_succ[i][j] = capture_before(succ[i].key, succ[j].key);
+        end else begin
+          succ_before_head[i][j] = 1'b0;
+          succ_before_succ[i][j] = 1'b0;
+        end
+      end
+      head_eligible[i] = !min_valid || !capture_before(min_frontier, head_q[i].key);
+      succ_eligible[i] = !min_valid || !capture_before(min_frontier, succ[i].key);
+    end
+  end
+
+  // A stream that starts to gate holds release at once, until its frontier has passed
+  // through the tree into the eligibility bits
+  localparam int unsigned HoldCycles = Levels + 1;
+  localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
+
+  logic [  Streams-1:0] gating_q;
+  logic [HoldWidth-1:0] hold_q;
+  logic                 gate_start;
+  logic                 hold;
+
+  assign gate_start = (gating & ~gating_q) != '0;
+  assign hold       = gate_start || hold_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gating_q <= '0;
+      hold_q   <= '0;
+    end else begin
+      gating_q <= gating;
+      if (gate_start) begin
+        hold_q <= HoldWidth'(HoldCycles);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+    end
+  end
+
+  // Winner and pop
+  logic [Streams-1:0] winner;
+  logic [Streams-1:0] pop;
+  logic [Streams-1:0] change;
+
+  always_comb begin
+    for (int i = 0; i < Streams; i++) begin
+      winner[i] = head_valid[i];
+      for (int j = 0; j < Streams; j++) begin
+        if (j != i && head_valid[j] && !before_q[i][j]) begin
+          winner[i] = 1'b0;
+        end
+      end
+      pop[i]    = winner[i] && eligible_q[i] && release_enable && !hold;
+      change[i] = pop[i] || (!head_valid[i] && succ_valid[i]);
+    end
+  end
+
+  assign succ_take = change & succ_valid;
+
+  // Matrix update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= '0;
+      head_q     <= '0;
+      before_q   <= '0;
+      eligible_q <= '0;
+    end else begin
+      for (int i = 0; i < Streams; i++) begin
+        if (change[i]) begin
+          head_valid[i] <= succ_valid[i];
+          head_q[i]     <= succ[i];
+          eligible_q[i] <= succ_eligible[i];
+        end else begin
+          eligible_q[i] <= head_eligible[i];
+        end
+        for (int j = 0; j < Streams; j++) begin
+          if (i != j) begin
+            if (change[i] && change[j]) begin
+              before_q[i][j] <= succ_before_succ[i][j];
+            end else if (change[i]) begin
+              before_q[i][j] <= succ_before_head[i][j];
+            end else if (change[j]) begin
+              before_q[i][j] <= !succ_before_head[j][i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Released record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_valid <= 1'b0;
+      pop_rec   <= '0;
+    end else begin
+      pop_valid <= pop != '0;
+      pop_rec   <= '0;
+      for (int i = 0; i < Streams; i++) begin
+        if (pop[i]) begin
+          pop_rec <= head_q[i];
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Release checks
+  logic         past_min_valid;
+  elt_capture_t past_min_frontier;
+
+  always_ff @(posedge clk) begin
+    past_min_valid    <= min_valid;
+    past_min_frontier <= min_frontier;
+  end
+
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
+
+  a_pop_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
+
+  for (genvar i = 0; i < Streams; i++) begin : g_check
+    for (genvar j = 0; j < Streams; j++) begin : g_pair
+      if (i != j) begin : g_order
+        a_antisymmetric :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[i] && head_valid[j] |-> before_q[i][j] != before_q[j][i]);
+
+        a_pop_not_above_head :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          pop[i] && head_valid[j] |-> !capture_before(
+            head_q[j].key, head_q[i].key
+        ));
+      end
+
+      // No release above the live frontier of any gating stream
+      a_pop_not_above_included_frontier :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        pop[i] && gating[j] && frontier_valid[j] |->
+          !capture_before(
+          frontier[j], head_q[i].key
+      ));
+    end
+
+    a_pop_not_above_frontier :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pop[i] && past_min_valid |-> !capture_before(
+        past_min_frontier, head_q[i].key
+    ));
+  end
+`endif
+
+endmodule

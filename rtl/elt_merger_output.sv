@@ -1,0 +1,458 @@
+// Record output: order check, extension, gap records and compaction
+//
+// Released records are checked against the last released key, queued, extended to 48-bit
+// seconds and written to the log buffer, 8 bytes where the delta from the previous written
+// record fits and 16 bytes otherwise. Losses from every source are summed into one pending
+// count, which is written as a gap record before the next record once the log has room.
+module elt_merger_output
+  import elt_pkg::*;
+  import elt_merger_pkg::*;
+#(
+    parameter int unsigned Streams = 8,
+    parameter int unsigned QueueDepth = 6,
+    parameter int unsigned GapFlushCycles = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Released record from the matrix
+    input  logic            pop_valid,
+    input  elt_merger_rec_t pop_rec,
+    output logic            release_enable,
+
+    // Last released key, for the readers
+    output logic         last_valid,
+    output elt_capture_t last_key,
+
+    // Losses reported by the readers
+    input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
+
+    // PHC
+    input logic [EpochWidth-1:0] phc_epoch,
+    input logic [  SecWidth-1:0] phc_sec,
+    input logic [  SecWidth-1:0] prev_sec_offset,
+
+    // Log buffer and completions
+    output elt_log_rec_t        log_rec,
+    input  logic                log_ready,
+    output elt_ts_cpl_t         ts_cpl,
+    output logic         [31:0] lost_count,
+    output logic                gap_written
+);
+
+  localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned FlushWidth = $clog2(GapFlushCycles + 1);
+  localparam int unsigned StreamSumWidth = EntryLossWidth + 1 + $clog2(Streams);
+  localparam logic [FineWidth+1:0] CompactLimit = 1 << DeltaWidth;
+
+  // Order check against the last released key
+  logic            check_valid_q;
+  elt_merger_rec_t check_q;
+  logic            check_below;
+  logic            check_drop;
+  elt_merger_rec_t check_rec;
+
+  always_comb begin
+    check_below = last_valid && capture_before(check_q.key, last_key);
+    check_rec   = check_q;
+    check_drop  = 1'b0;
+    if (check_q.kind == KindIncl) begin
+      if (last_valid) begin
+        check_rec.key = last_key;
+      end
+    end else if (check_q.kind == KindExcl) begin
+      if (check_below) begin
+        check_rec.key = last_key;
+      end
+    end else if (check_below) begin
+      check_drop = 1'b1;
+    end
+  end
+
+  logic check_push;
+  assign check_push = check_valid_q && !check_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      check_q       <= '0;
+      last_valid    <= 1'b0;
+      last_key      <= '0;
+    end else begin
+      check_valid_q <= pop_valid;
+      check_q       <= pop_rec;
+      if (check_push && !check_rec.two_step) begin
+        last_valid <= 1'b1;
+        last_key   <= check_rec.key;
+      end
+    end
+  end
+
+  // Record queue
+  elt_merger_rec_t [     QueueDepth-1:0] queue_q;
+  logic            [QueueIndexWidth-1:0] queue_head_q;
+  logic            [QueueIndexWidth-1:0] queue_tail_q;
+  logic            [QueueCountWidth-1:0] queue_count_q;
+  logic                                  queue_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_q       <= '0;
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (check_push) begin
+        queue_q[queue_tail_q] <= check_rec;
+        queue_tail_q <= (queue_tail_q == QueueIndexWidth'(QueueDepth - 1)) ? '0 :
+                        queue_tail_q + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_head_q <= (queue_head_q == QueueIndexWidth'(QueueDepth - 1)) ? '0 :
+                        queue_head_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + QueueCountWidth'(check_push) - QueueCountWidth'(queue_pop);
+    end
+  end
+
+  // Release credit. The pop of this cycle is assumed, which keeps the late pop decision
+  // out of this path at the cost of one queue entry.
+  logic [QueueCountWidth:0] in_flight;
+
+  assign in_flight = (QueueCountWidth + 1)'(queue_count_q) +
+                     (QueueCountWidth + 1)'(pop_valid) +
+                     (QueueCountWidth + 1)'(check_valid_q) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_enable <= 1'b0;
+    end else begin
+      release_enable <= in_flight < (QueueCountWidth + 1)'(QueueDepth);
+    end
+  end
+
+  // Extension: nearest 48-bit seconds in the epoch of the capture
+  logic [EpochWidth-1:0] cur_epoch_q;
+  logic [  SecWidth-1:0] cur_sec_q;
+  logic [  SecWidth-1:0] prev_sec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_epoch_q <= '0;
+      cur_sec_q   <= '0;
+      prev_sec_q  <= '0;
+    end else begin
+      cur_epoch_q <= phc_epoch;
+      cur_sec_q   <= phc_sec;
+      prev_sec_q  <= phc_sec - prev_sec_offset;
+    end
+  end
+
+  logic                              ext_valid_q;
+  elt_merger_out_t                   ext_q;
+  logic                              ext_take;
+  logic                              ext_free;
+
+  elt_merger_rec_t                   queue_head;
+  logic                              queue_valid;
+  logic                              head_current;
+  logic                              head_previous;
+  logic                              head_stale;
+  logic            [   SecWidth-1:0] ref_sec;
+  logic            [LowSecWidth-1:0] sec_step;
+  elt_merger_out_t                   extended;
+
+  assign queue_head    = queue_q[queue_head_q];
+  assign queue_valid   = queue_count_q != '0;
+  assign head_current  = queue_head.key.epoch == cur_epoch_q;
+  assign head_previous = queue_head.key.epoch == cur_epoch_q - 1'b1;
+  assign head_stale    = !head_current && !head_previous;
+  assign ref_sec       = head_current ? cur_sec_q : prev_sec_q;
+  assign sec_step      = queue_head.key.sec - ref_sec[LowSecWidth-1:0];
+  assign ext_free      = !ext_valid_q || ext_take;
+  assign queue_pop     = queue_valid && ext_free;
+
+  always_comb begin
+    extended = '0;
+    extended.kind = queue_head.kind;
+    extended.port = queue_head.port;
+    extended.speculative = queue_head.speculative;
+    extended.unlocked = queue_head.unlocked;
+    extended.stamp.epoch = queue_head.key.epoch;
+    extended.stamp.sec = ref_sec + {{(SecWidth - LowSecWidth) {sec_step[LowSecWidth-1]}}, sec_step};
+    extended.stamp.ns = queue_head.key.ns;
+    extended.stamp.subns = queue_head.key.subns;
+    extended.payload = queue_head.payload;
+  end
+
+  logic ext_load;
+  logic stale_drop;
+  logic cpl_load;
+
+  assign stale_drop = queue_pop && head_stale;
+  assign cpl_load   = queue_pop && !head_stale && !queue_head.rx && queue_head.two_step &&
+                      queue_head.kind == KindTxSof;
+  assign ext_load = queue_pop && !head_stale && !cpl_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_valid_q <= 1'b0;
+      ext_q       <= '0;
+      ts_cpl      <= '0;
+    end else begin
+      if (ext_load) begin
+        ext_valid_q <= 1'b1;
+        ext_q       <= extended;
+      end else if (ext_take) begin
+        ext_valid_q <= 1'b0;
+      end
+      ts_cpl.valid    <= cpl_load;
+      ts_cpl.port     <= queue_head.port;
+      ts_cpl.frame_id <= queue_head.payload;
+      ts_cpl.stamp    <= extended.stamp;
+    end
+  end
+
+  // Output register: what is offered to the log buffer this cycle
+  logic               out_valid_q;
+  logic               out_gap_q;
+  logic               out_long_q;
+  logic       [127:0] out_data_q;
+  elt_stamp_t         out_stamp_q;
+  logic       [ 31:0] out_count_q;
+
+  logic               written;
+  logic               record_lost;
+
+  assign written          = out_valid_q && log_ready;
+  assign record_lost      = out_valid_q && !out_gap_q && !log_ready;
+
+  assign log_rec.valid    = written;
+  assign log_rec.long_rec = out_long_q;
+  assign log_rec.data     = out_data_q;
+  assign gap_written      = written && out_gap_q;
+
+  // Previous written record and the last record offered
+  logic       prev_valid_q;
+  elt_stamp_t prev_q;
+  logic       seen_valid_q;
+  elt_stamp_t seen_q;
+  logic       prev_valid;
+  elt_stamp_t prev;
+  logic       seen_valid;
+  elt_stamp_t seen;
+
+  always_comb begin
+    prev_valid = prev_valid_q;
+    prev       = prev_q;
+    if (written) begin
+      prev_valid = 1'b1;
+      prev       = out_stamp_q;
+    end
+    seen_valid = seen_valid_q;
+    seen       = seen_q;
+    if (out_valid_q && !out_gap_q) begin
+      seen_valid = 1'b1;
+      seen       = out_stamp_q;
+    end
+  end
+
+  // Loss accounting
+  logic [StreamSumWidth-1:0] stream_sum;
+  logic [StreamSumWidth-1:0] stream_sum_q;
+  logic [               1:0] local_lost;
+  logic [              31:0] pending_q;
+  logic [              32:0] pending_add;
+  logic [              31:0] pending_next;
+  logic [              32:0] total_add;
+
+  always_comb begin
+    stream_sum = '0;
+    for (int s = 0; s < Streams; s++) begin
+      stream_sum = stream_sum + StreamSumWidth'(stream_lost[s]);
+    end
+  end
+
+  assign local_lost = 2'(check_valid_q && check_drop) + 2'(stale_drop) + 2'(record_lost);
+
+  always_comb begin
+    pending_add  = {1'b0, (written && out_gap_q) ? pending_q - out_count_q : pending_q} +
+                   33'(stream_sum_q) + 33'(local_lost);
+    pending_next = pending_add[32] ? '1 : pending_add[31:0];
+    total_add = {1'b0, lost_count} + 33'(stream_sum_q) + 33'(local_lost);
+  end
+
+  // Next item: a gap when losses are pending and the log has room, else the next record
+  logic       [FlushWidth-1:0] flush_q;
+  logic                        losses_known;
+  logic                        gap_due;
+  logic                        gap_time_valid;
+  elt_stamp_t                  gap_time;
+  logic                        next_gap;
+  logic                        next_record;
+
+  assign gap_time_valid = seen_valid || ext_valid_q;
+  assign gap_time = seen_valid ? seen : ext_q.stamp;
+  // Stale drops of this cycle are left out of the decision, to keep the queue pop out of it
+  assign losses_known   = pending_q != '0 || stream_sum_q != '0 || record_lost ||
+                          (check_valid_q && check_drop);
+  assign gap_due        = losses_known && log_ready && !(out_valid_q && out_gap_q) &&
+                          gap_time_valid &&
+                          (ext_valid_q || flush_q == GapFlushCycles[FlushWidth-1:0]);
+  assign next_gap = gap_due;
+  assign next_record = !gap_due && ext_valid_q;
+  assign ext_take = next_record;
+
+  // Compaction against the previous written record. Both candidates are checked, the
+  // record offered now and the one before it, and log_ready only picks the result.
+  function automatic logic [DeltaWidth:0] compact_delta(elt_stamp_t stamp, elt_stamp_t base);
+    logic                 same_sec;
+    logic                 next_sec;
+    logic [FineWidth+1:0] difference;
+    same_sec = stamp.sec == base.sec;
+    next_sec = stamp.sec == base.sec + 1'b1;
+    if (next_sec) begin
+      difference = {2'b00, stamp.ns, stamp.subns} + {2'b00, FinePerSec} - {2'b00, base.ns, base.subns};
+    end else begin
+      difference = {2'b00, stamp.ns, stamp.subns} - {2'b00, base.ns, base.subns};
+    end
+    return {
+      stamp.epoch == base.epoch && (same_sec || next_sec) && !difference[FineWidth+1] &&
+            difference < CompactLimit,
+      difference[DeltaWidth-1:0]
+    };
+  endfunction
+
+  logic                  event_record;
+  logic [  DeltaWidth:0] after_offered;
+  logic [  DeltaWidth:0] after_previous;
+  logic                  compact;
+  logic [DeltaWidth-1:0] delta;
+
+  always_comb begin
+    event_record   = ext_q.kind == KindTxSof || ext_q.kind == KindCommit ||
+                     ext_q.kind == KindAbort || ext_q.kind == KindRxPtp;
+    after_offered = compact_delta(ext_q.stamp, out_stamp_q);
+    after_previous = compact_delta(ext_q.stamp, prev_q);
+    if (written) begin
+      compact = event_record && after_offered[DeltaWidth];
+      delta   = after_offered[DeltaWidth-1:0];
+    end else begin
+      compact = event_record && prev_valid_q && after_previous[DeltaWidth];
+      delta   = after_previous[DeltaWidth-1:0];
+    end
+  end
+
+  elt_rec16_t long_form;
+  elt_rec8_t  short_form;
+
+  always_comb begin
+    long_form  = '0;
+    short_form = '0;
+    if (next_gap) begin
+      long_form.kind     = KindGap;
+      long_form.size     = 1'b1;
+      long_form.epoch    = gap_time.epoch;
+      long_form.subns    = gap_time.subns;
+      long_form.ns       = gap_time.ns;
+      long_form.sec_high = gap_time.sec[SecWidth-1:32];
+      long_form.sec_low  = gap_time.sec[31:0];
+      long_form.payload  = pending_next;
+    end else begin
+      long_form.kind        = ext_q.kind;
+      long_form.size        = 1'b1;
+      long_form.port        = ext_q.port;
+      long_form.speculative = ext_q.speculative;
+      long_form.unlocked    = ext_q.unlocked;
+      long_form.epoch       = ext_q.stamp.epoch;
+      long_form.subns       = ext_q.stamp.subns;
+      long_form.ns          = ext_q.stamp.ns;
+      long_form.sec_high    = ext_q.stamp.sec[SecWidth-1:32];
+      long_form.sec_low     = ext_q.stamp.sec[31:0];
+      long_form.payload     = ext_q.payload;
+    end
+    short_form.kind        = ext_q.kind;
+    short_form.size        = 1'b0;
+    short_form.port        = ext_q.port;
+    short_form.speculative = ext_q.speculative;
+    short_form.unlocked    = ext_q.unlocked;
+    short_form.delta       = delta;
+    short_form.payload     = ext_q.payload;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_gap_q    <= 1'b0;
+      out_long_q   <= 1'b0;
+      out_data_q   <= '0;
+      out_stamp_q  <= '0;
+      out_count_q  <= '0;
+      prev_valid_q <= 1'b0;
+      prev_q       <= '0;
+      seen_valid_q <= 1'b0;
+      seen_q       <= '0;
+      pending_q    <= '0;
+      stream_sum_q <= '0;
+      lost_count   <= '0;
+      flush_q      <= '0;
+    end else begin
+      out_valid_q <= next_gap || next_record;
+      out_gap_q   <= next_gap;
+      out_count_q <= pending_next;
+      if (next_gap) begin
+        out_long_q  <= 1'b1;
+        out_data_q  <= long_form;
+        out_stamp_q <= gap_time;
+      end else begin
+        out_long_q  <= !compact;
+        out_data_q  <= compact ? {64'd0, short_form} : long_form;
+        out_stamp_q <= ext_q.stamp;
+      end
+
+      prev_valid_q <= prev_valid;
+      prev_q       <= prev;
+      seen_valid_q <= seen_valid;
+      seen_q       <= seen;
+
+      stream_sum_q <= stream_sum;
+      pending_q    <= pending_next;
+      lost_count   <= total_add[32] ? '1 : total_add[31:0];
+
+      if (pending_next == '0 || next_gap) begin
+        flush_q <= '0;
+      end else if (flush_q != GapFlushCycles[FlushWidth-1:0]) begin
+        flush_q <= flush_q + 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Queue and handshake checks
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_push |-> queue_count_q < QueueCountWidth'(QueueDepth) || queue_pop);
+
+  a_queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_q != '0);
+
+  // Log order: released keys never go back
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_push && !check_rec.two_step && last_valid |-> !capture_before(
+      check_rec.key, last_key
+  ));
+
+  // Gap records carry a nonzero count and never come twice in a row
+  a_gap_count :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> out_count_q != '0);
+
+  a_one_gap_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_written |=> !gap_written);
+
+  a_log_valid_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) log_rec.valid |-> log_ready);
+`endif
+
+endmodule

@@ -1,0 +1,87 @@
+// Merger-private entry formats, record types and the capture order
+package elt_merger_pkg;
+
+  import elt_pkg::*;
+
+  // Event FIFO entries: a 2-bit tag above a body. A restart is the first mark after a
+  // writer reset, so the read side can tell entries of a new port life from old ones.
+  localparam int unsigned EntryTagWidth = 2;
+  localparam int unsigned EntryDeltaWidth = 15;
+  localparam int unsigned EntryLossWidth = 16;
+  localparam int unsigned CaptureWidth = $bits(elt_capture_t);
+
+  typedef enum logic [EntryTagWidth-1:0] {
+    TagEvent   = 2'd0,
+    TagMark    = 2'd1,
+    TagLoss    = 2'd2,
+    TagRestart = 2'd3
+  } elt_entry_tag_e;
+
+  // Event payloads as carried in the FIFO
+  typedef struct packed {
+    logic [1:0]              kind;
+    logic                    locked;
+    logic                    speculative;
+    logic                    two_step;
+    logic [FrameIdWidth-1:0] frame_id;
+  } elt_tx_payload_t;
+
+  typedef struct packed {
+    logic        locked;
+    elt_rx_ptp_t ptp;
+  } elt_rx_payload_t;
+
+  localparam int unsigned TxPayloadWidth = $bits(elt_tx_payload_t);
+  localparam int unsigned RxPayloadWidth = $bits(elt_rx_payload_t);
+
+  function automatic int unsigned entry_body_width(int unsigned payload_width);
+    int unsigned event_width = payload_width + EntryDeltaWidth;
+    return (event_width > CaptureWidth) ? event_width : CaptureWidth;
+  endfunction
+
+  localparam int unsigned TxEntryWidth = EntryTagWidth + entry_body_width(TxPayloadWidth);
+  localparam int unsigned RxEntryWidth = EntryTagWidth + entry_body_width(RxPayloadWidth);
+
+  // Record on the read side, before extension
+  typedef struct packed {
+    elt_kind_e               kind;
+    logic [1:0]              port;
+    logic                    rx;
+    logic                    speculative;
+    logic                    unlocked;
+    logic                    two_step;
+    elt_capture_t            key;
+    logic [PayloadWidth-1:0] payload;
+  } elt_merger_rec_t;
+
+  // Record after extension
+  typedef struct packed {
+    elt_kind_e               kind;
+    logic [1:0]              port;
+    logic                    speculative;
+    logic                    unlocked;
+    elt_stamp_t              stamp;
+    logic [PayloadWidth-1:0] payload;
+  } elt_merger_out_t;
+
+  // Time in 1/16 ns within a second
+  localparam int unsigned FineWidth = NsWidth + SubNsWidth;
+  localparam logic [FineWidth-1:0] FinePerSec = {NsPerSec, {SubNsWidth{1'b0}}};
+
+  // Capture order: epoch first, then seconds, both wrap-safe, then the fine time.
+  // Valid while the two captures are less than 8 epochs and 512 s apart.
+  function automatic logic capture_before(elt_capture_t a, elt_capture_t b);
+    logic [ EpochWidth-1:0] epoch_diff;
+    logic [LowSecWidth-1:0] sec_diff;
+    epoch_diff = a.epoch - b.epoch;
+    sec_diff   = a.sec - b.sec;
+    if (epoch_diff != '0) begin
+      return epoch_diff[EpochWidth-1];
+    end
+    if (sec_diff != '0) begin
+      return sec_diff[LowSecWidth-1];
+    end
+    return {a.ns, a.subns} < {b.ns, b.subns};
+  endfunction
+
+endpackage
