@@ -101,6 +101,7 @@ module elt_tsu
   logic [NumPorts-1:0][31:0]         port_phase_error;
   logic [NumPorts-1:0]               port_included;
   logic [2*NumPorts-1:0]             stream_included;
+  logic [2*NumPorts-1:0]             merger_streams;
   logic [31:0]                       lost_count;
   logic                              gap_written;
   elt_ts_cpl_t                       ts_cpl;
@@ -305,10 +306,16 @@ module elt_tsu
     .log_ready      (log_ready),
     .ts_cpl         (ts_cpl),
     .port_included  (port_included),
-    .stream_included(stream_included),
+    .stream_included(merger_streams),
     .lost_count     (lost_count),
     .gap_written    (gap_written)
   );
+
+  // The merger numbers TX streams first, then RX; the register map pairs them per port
+  for (genvar p = 0; p < NumPorts; p++) begin : g_streams
+    assign stream_included[2*p]   = merger_streams[p];
+    assign stream_included[2*p+1] = merger_streams[NumPorts+p];
+  end
 
   // Log buffer and DMA
   elt_log_dma #(
