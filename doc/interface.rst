@@ -24,32 +24,33 @@ All clocks are asynchronous to each other. Every reset is active low, is
 asserted asynchronously and is released synchronously in its own domain. The
 core reset also resets every port's stamping logic.
 
-=====================  ==============================================================
-Reset                  Effect
-=====================  ==============================================================
-``rst_n`` alone        Registers, PHC, merger, log buffer and DMA return to their
-                       reset values. No APB transfer completes (``pready`` is low)
-                       and no AXI request is made while it is asserted. Each port's
-                       stamping logic is held in reset, so TX and RX traffic passes
-                       unchanged and nothing is recorded until the core leaves reset
-                       and the ports reacquire.
-``port_rst_n[p]``      Port p's local time, TX stamping and event writers return to
-alone                  reset. ``tx_client_ready[p]`` is low, ``tx_mac[p].tvalid`` is
-                       low and ``rx_client[p].tvalid`` is low while it is asserted.
-                       Events port p wrote before the reset are still delivered. The
-                       port's streams are excluded (exclusion record) and included
-                       again after the port reacquires (inclusion record). The rest
-                       of the block runs on.
-=====================  ==============================================================
++-------------------+---------------------------------------------------------------+
+| Reset             | Effect                                                        |
++===================+===============================================================+
+| ``rst_n`` alone   | Registers, PHC, merger, log buffer and DMA return to their    |
+|                   | reset values. No APB transfer completes (``pready`` is low)   |
+|                   | and no AXI request is made while it is asserted. Each port's  |
+|                   | stamping logic is held in reset, so TX and RX traffic passes  |
+|                   | unchanged and nothing is recorded until the core leaves reset |
+|                   | and the ports reacquire.                                      |
++-------------------+---------------------------------------------------------------+
+| ``port_rst_n[p]`` | Port p's local time, TX stamping and event writers return to  |
+| alone             | reset. ``tx_client_ready[p]`` is low, ``tx_mac[p].tvalid`` is |
+|                   | low and ``rx_client[p].tvalid`` is low while it is asserted.  |
+|                   | Events port p wrote before the reset are still delivered. The |
+|                   | port's streams are excluded (exclusion record) and included   |
+|                   | again after the port reacquires (inclusion record). The rest  |
+|                   | of the block runs on.                                         |
++-------------------+---------------------------------------------------------------+
 
 Top-level ports
 ---------------
 
 The structs are defined in ``elt_pkg`` and are type parameters of ``elt_tsu``.
 
-=====================  ====  ==========================  ===================================
+====================== ====  ==========================  ===================================
 Port                   Dir   Type                        Description
-=====================  ====  ==========================  ===================================
+====================== ====  ==========================  ===================================
 ``clk``                in    logic                       core clock
 ``rst_n``              in    logic                       core reset
 ``apb_req``            in    ``elt_apb_req_t``           APB4 request (12-bit address)
@@ -68,7 +69,7 @@ Port                   Dir   Type                        Description
 ``decision[p]``        in    ``elt_decision_t``          commit or abort, no ready
 ``rx_mac[p]``          in    ``elt_axis_rx_t``           RX stream from the MAC, no ready
 ``rx_client[p]``       out   ``elt_axis_rx_client_t``    RX stream with stamp sideband
-=====================  ====  ==========================  ===================================
+====================== ====  ==========================  ===================================
 
 TX stream
 ~~~~~~~~~
@@ -169,6 +170,14 @@ stamp accuracy target     1.5 ns from the true line time, after lock
 A port is not made acquired while a step is pending, and an acquisition that
 is under way when a step applies is restarted from the new PHC time and epoch.
 
+A port that has sent no marker for 256 core cycles is no longer acquired or
+locked. One that has sent none for ``TIMEOUT_BOUND`` core cycles is also
+reported as timed out (``PORT_STATUS``, ``STATUS.PORT_TIMEOUT``) until it is
+acquired again. ``TIMEOUT_BOUND`` = 0 turns the timeout off. A large error is
+removed by a port-only step applied 2,000 ns after the marker that measured
+it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit value in units
+of 2^-16 ns, sign-extended to 32 bits.
+
 Audit log
 ---------
 
@@ -186,6 +195,34 @@ and its FIFO is empty as seen by the writer.
 Two-step TX SOF events (``tuser.two_step``) do not enter the log. They go to
 the port's two-step completion FIFO, read over APB.
 
+Event FIFO entries
+~~~~~~~~~~~~~~~~~~
+
+The entries are not visible at the ports, but their format sets the FIFO
+depths and the loss behaviour. A TX entry is 54 bits and an RX entry 50
+bits, with a 2-bit tag on top.
+
+===  ========  ===============================================================
+Tag  Entry     Body
+===  ========  ===============================================================
+0    event     payload in bits 51:15 (TX: kind, locked, speculative, two-step,
+               frame ID) or 47:15 (RX: locked, PTP fields), and the time in
+               bits 14:0 as a delta in 1/16 ns from the stream's previous
+               entry (up to 2,047.9375 ns)
+1    mark      the full 48-bit capture (epoch, 10-bit seconds, ns, sub-ns),
+               written as a watermark and as the base for later deltas
+2    loss      number of events dropped at the writer, 16 bits, saturating
+3    restart   a mark that is the first entry after a writer reset
+===  ========  ===============================================================
+
+A mark is written first after a reset, on an epoch change, whenever a delta
+does not fit, and as a watermark. The writer writes a watermark when 4 port
+cycles have passed since its last write with no event, its skid is empty,
+the FIFO is empty as it sees it, and its frontier is past the last written
+time. The TX writer holds up to 3 events in a skid in front of its FIFO and
+the RX writer up to 2. Events still in the skid at a port reset are added to
+the loss count.
+
 Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -198,6 +235,34 @@ release at once, and an inclusion record is written when its watermark passes
 the last released record. Events of an excluded stream, of an epoch that is
 neither the current nor the previous one, and any event below the last
 released time are counted as lost.
+
+Ordering rules
+~~~~~~~~~~~~~~
+
+The rules below settle the cases where streams, steps and exclusions meet.
+They were checked on the Murphi models of the log (``make model``).
+
+- Records with equal (epoch, time) leave in stream order, TX of port 0
+  first, then RX of port 0, then TX of port 1, and so on.
+- An exclusion record carries the stream's last watermark time, or the last
+  released record's time if the stream never had one. It is released in
+  order, and the stream holds back release until it has left.
+- An inclusion record carries the epoch and time of the last released
+  record. A stream holds back release from the cycle its port is acquired,
+  before its first entry arrives.
+- A stream whose port is lost again before its inclusion record is written
+  goes back to excluded with no record, and its waiting event is counted as
+  lost.
+- Entries that a stream writes after its port restarts and before it is
+  acquired again are counted as lost and do not move its watermark.
+- A port reset keeps the writer's loss count, like the FIFO pointers. Only
+  the core reset clears it.
+- The merger accepts a scheduled step's epoch from the cycle the step is
+  scheduled, because an acquired port can reach T up to 100 ns before the
+  PHC does.
+- A step is sent to, and waited for by, every acquired port, including one
+  whose inclusion record is still to come.
+- After a core reset the last released record is taken as epoch 0, time 0.
 
 Gap records
 ~~~~~~~~~~~
@@ -287,8 +352,11 @@ Kind   Record          Payload
 6      inclusion       bit 0 stream (0 TX, 1 RX), bits 3:1 reason
 =====  ==============  ======================================================
 
-Exclusion reasons are 1 (marker timeout) and 2 (port reset). The inclusion
-reason is 3 (acquired).
+Exclusion reasons are 1 (marker timeout), 2 (port reset) and 3 (the port
+is no longer acquired or has been disabled). The inclusion reason is 3
+(acquired). A port whose clock stops is normally excluded with reason 3,
+because it loses acquisition after 256 core cycles without a marker, before
+``TIMEOUT_BOUND`` runs out.
 
 Host ring
 ---------
@@ -297,7 +365,10 @@ The host gives the ring base (4 KB aligned), its size as 2^``RING_LOG2``
 bytes (4 KB to 1 GB) and its read pointer. Pointers are free-running 32-bit
 byte counts, and a pointer's place in the ring is its value modulo the size.
 The ring is full when the producer has issued exactly the ring size beyond
-the read pointer. A full ring stalls the engine. The log buffer then fills,
+the read pointer. At most one producer-pointer write-back is outstanding. A
+failed write-back halts the channel like a failed data burst and is sent
+again after the restart. No buffer space is freed while the channel is
+halted. A full ring stalls the engine. The log buffer then fills,
 and further records are counted into a gap record.
 
 The engine writes INCR bursts of 16-byte beats, at most 64 beats, never
@@ -522,19 +593,25 @@ Addr    Name             Access  Reset       Vol   Fields
 Requests that meet
 ------------------
 
-=================================================  ============================================
-Case                                               Outcome
-=================================================  ============================================
-W1C write and a hardware set of one STATUS bit     the bit stays set
-in the same cycle
-a step or time write while a step is pending       refused, STATUS.STEP_REFUSED, no change
-a time read during a step                          the shadow holds the time entirely before or
-                                                   entirely after the step
-a decision in the SOF cycle of the next frame      two events with the same stamp, the
-                                                   decision first
-latency write while the port is enabled            ignored
-TS_FRAME_ID read whose setup phase meets the       the capture is queued behind the pop, and
-arrival of a capture                               is kept even if the FIFO was full before
-FREQ_ADJ write while the rate unit is busy         the newest word is applied after the current
-                                                   computation
-=================================================  ============================================
++------------------------------------------------+----------------------------------------------+
+| Case                                           | Outcome                                      |
++================================================+==============================================+
+| W1C write and a hardware set of one STATUS bit | the bit stays set                            |
+| in the same cycle                              |                                              |
++------------------------------------------------+----------------------------------------------+
+| a step or time write while a step is pending   | refused, STATUS.STEP_REFUSED, no change      |
++------------------------------------------------+----------------------------------------------+
+| a time read during a step                      | the shadow holds the time entirely before or |
+|                                                | entirely after the step                      |
++------------------------------------------------+----------------------------------------------+
+| a decision in the SOF cycle of the next frame  | two events with the same stamp, the          |
+|                                                | decision first                               |
++------------------------------------------------+----------------------------------------------+
+| latency write while the port is enabled        | ignored                                      |
++------------------------------------------------+----------------------------------------------+
+| TS_FRAME_ID read whose setup phase meets the   | the capture is queued behind the pop, and    |
+| arrival of a capture                           | is kept even if the FIFO was full before     |
++------------------------------------------------+----------------------------------------------+
+| FREQ_ADJ write while the rate unit is busy     | the newest word is applied after the current |
+|                                                | computation                                  |
++------------------------------------------------+----------------------------------------------+

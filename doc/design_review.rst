@@ -1,0 +1,166 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked only from the requirements and the plan. They walked concrete cases
+through it and reported the faults they could show. A second reading of the
+fixed plan found six more cases (rows 16 to 21). Every row below held for the
+plan it was found in, and the plan was changed. The last column names the
+test or run that covers the row. A row that names a test that does not pass
+yet is listed in the README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - \#
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - ``irq`` was STATUS OR INT_EN, so with every enable off a refused time
+       write raised ``irq``.
+     - high
+     - ``irq`` is the registered OR over (STATUS AND INT_EN).
+     - regs unit test (irq checked every cycle, enables off then one at a
+       time), top test ``registers``
+   * - 2
+     - A slew start at 500 ppm grows the port error 0.33 ns per marker, and no
+       power-of-two gain pair held 1.5 ns.
+     - high
+     - The trim feeds forward the PHC rate offset scaled by 0.9216, and the
+       loop only tracks the port oscillator.
+     - port time unit test (slew at the ceiling, frequency steps)
+   * - 3
+     - A step applied at each port's own marker spread the epoch change over
+       700 ns and overflowed the early port's FIFO.
+     - high
+     - Steps are scheduled at PHC time T = now + 2 us and applied by every
+       time base at T. Exclusion is judged by marker timeout.
+     - PHC unit test, port time unit test (steps at every marker phase), top
+       test ``negative_step``
+   * - 4
+     - High seconds and epoch reached the port ahead of the step, so a
+       one-step Sync or RX sideband could mix old and new seconds.
+     - medium
+     - High seconds and epoch travel with the step and switch at T.
+     - port time unit test (steps); one-step and RX sideband checks follow
+       with those units
+   * - 5
+     - The UDP checksum was to be cleared only for one-step Syncs, but the
+       flag arrives a beat after the checksum.
+     - medium
+     - Every UDP Sync has its checksum cleared.
+     - specification rule; the one-step engine is not built yet
+   * - 6
+     - A gap record timed at the first lost record went backwards when the
+       lost event was late.
+     - high
+     - Superseded by row 16.
+     - merger unit test, top test ``clock_stop``
+   * - 7
+     - A port reset alone cleared one FIFO pointer and the read side released
+       stale entries.
+     - high
+     - Both FIFO pointers are reset by the core reset only, and the writer
+       is held off.
+     - async FIFO unit test (port reset in mid-traffic), top test
+       ``port_reset``
+   * - 8
+     - With one port link-down, a step waited for it forever and every later
+       step was refused.
+     - high
+     - A step waits only for included ports.
+     - PHC unit test (echoes of included ports only), port time unit test
+   * - 9
+     - The reference window applied before acquisition, so a reference 37 us
+       off never locked.
+     - high
+     - Window checks only in locked and holdover.
+     - reference unit not built yet
+   * - 10
+     - A marker that crossed a step was compared with the stepped PHC and the
+       unstepped mirror, so the port looked 2 us off.
+     - medium
+     - The core half compares each marker in its own epoch.
+     - port time unit test (steps at every marker phase)
+   * - 11
+     - The merger storage with its multiplexers took the total past 35,000
+       cells.
+     - high
+     - Delta-coded entries through per-entry clock gates, one shared datapath
+       for the port time core halves.
+     - ``make synth``
+   * - 12
+     - A tournament cannot close the pop-to-select loop at 360 MHz, and two
+       cycles per record is below the load.
+     - high
+     - Registered precedence matrix, successor read a cycle ahead.
+     - merger unit test (sustained rate), ``make synth`` timing
+   * - 13
+     - The 1.5 to 2 ns band was flagged as locked, and 16 markers did not
+       sweep the detection phase.
+     - high
+     - Lock below 0.75 ns for 32 markers, loss above 1.25 ns, average over
+       at least 21 markers.
+     - port time unit test (worst error while locked), top test
+       ``accuracy``
+   * - 14
+     - The release overhead was 70 ns, and the latency fields allowed twice
+       what a 16-entry FIFO covers.
+     - medium
+     - The specification states the lossless envelope and its calculation.
+     - merger unit test (sustained rate), top test ``audit_target``
+   * - 15
+     - Line-rate RX PTP traffic needs 1.24 records per cycle.
+     - medium
+     - The lossless capacity assumes at most one RX frame in four is a PTP
+       event.
+     - specification rule; RX stamping is not built yet
+   * - 16
+     - A gap record for an excluded port's event took that event's future
+       time (10,100 ns while 9,935 ns was waiting), so log time either went
+       back or healthy events were dropped. After a port reset the lost
+       event could even extend into the wrong 1,024 s window.
+     - high
+     - A gap record takes the epoch and time of the last released record.
+     - merger unit test, top test ``clock_stop``
+   * - 17
+     - A port included while a +1 s step was pending never received the
+       step, stayed in epoch 0, held back every epoch 1 record and never
+       echoed, so all later steps were refused.
+     - high
+     - No port is made acquired while a step is pending, and an acquisition
+       interrupted by a step restarts from the new PHC time.
+     - port time unit test (port not acquired during a step)
+   * - 18
+     - Idle watermarks every 4 cycles, queued behind waiting events, took
+       about 30 FIFO entries at the target load where 16 exist.
+     - high
+     - A watermark is written only when the writer sees its FIFO empty.
+     - merger unit test (sustained rate), top test ``audit_target``
+   * - 19
+     - The port counted 10-bit seconds and took high seconds only with a
+       step, so 1,024 s after the last step one-step and RX times were
+       1,024 s wrong.
+     - medium
+     - The port increments its high seconds when its 10-bit seconds wrap.
+     - port time unit test (seconds wrap)
+   * - 20
+     - An asynchronous port reset a few picoseconds before a clock edge could
+       leave the FIFO write pointer, which that reset does not clear, half
+       updated.
+     - high
+     - The reset of the FIFO writer is asserted and released in step with
+       the port clock.
+     - by construction (reset synchronizer with synchronous assertion);
+       zero-delay simulation cannot show it
+   * - 21
+     - A restarted port with 20 ns egress latency, against 100 ns on the
+       others, stayed 80 ns behind the last released record under continuous
+       traffic and was never included.
+     - high
+     - An acquired port's frontier holds back release at once, and the
+       inclusion record follows when it passes the last released record.
+     - merger unit test (return with a lower latency)
