@@ -3,41 +3,42 @@
 // Released records are checked against the last released key, queued, extended to 48-bit
 // seconds and written to the log buffer, 8 bytes where the delta from the previous written
 // record fits and 16 bytes otherwise. Losses from every source are summed into one pending
-// count, which is written as a gap record before the next record once the log has room.
+// count, which is written as a gap record before the next record once the log has room. The
+// gap takes the time of the last record actually written, so it never moves log time.
 module elt_merger_output
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-    parameter int unsigned Streams = 8,
-    parameter int unsigned QueueDepth = 6,
-    parameter int unsigned GapFlushCycles = 16
+  parameter int unsigned Streams = 8,
+  parameter int unsigned QueueDepth = 6,
+  parameter int unsigned GapFlushCycles = 16
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Released record from the matrix
-    input  logic            pop_valid,
-    input  elt_merger_rec_t pop_rec,
-    output logic            release_enable,
+  // Released record from the matrix
+  input  logic            pop_valid,
+  input  elt_merger_rec_t pop_rec,
+  output logic            release_enable,
 
-    // Last released key, for the readers
-    output logic         last_valid,
-    output elt_capture_t last_key,
+  // Last released key, for the readers
+  output logic         last_valid,
+  output elt_capture_t last_key,
 
-    // Losses reported by the readers
-    input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
+  // Losses reported by the readers
+  input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
 
-    // PHC
-    input logic [EpochWidth-1:0] phc_epoch,
-    input logic [  SecWidth-1:0] phc_sec,
-    input logic [  SecWidth-1:0] prev_sec_offset,
+  // PHC
+  input logic [EpochWidth-1:0] phc_epoch,
+  input logic [  SecWidth-1:0] phc_sec,
+  input logic [  SecWidth-1:0] prev_sec_offset,
 
-    // Log buffer and completions
-    output elt_log_rec_t        log_rec,
-    input  logic                log_ready,
-    output elt_ts_cpl_t         ts_cpl,
-    output logic         [31:0] lost_count,
-    output logic                gap_written
+  // Log buffer and completions
+  output elt_log_rec_t        log_rec,
+  input  logic                log_ready,
+  output elt_ts_cpl_t         ts_cpl,
+  output logic         [31:0] lost_count,
+  output logic                gap_written
 );
 
   localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
@@ -233,15 +234,11 @@ module elt_merger_output
   assign log_rec.data     = out_data_q;
   assign gap_written      = written && out_gap_q;
 
-  // Previous written record and the last record offered
+  // Previous written record. After a core reset it reads as epoch 0, time 0.
   logic       prev_valid_q;
   elt_stamp_t prev_q;
-  logic       seen_valid_q;
-  elt_stamp_t seen_q;
   logic       prev_valid;
   elt_stamp_t prev;
-  logic       seen_valid;
-  elt_stamp_t seen;
 
   always_comb begin
     prev_valid = prev_valid_q;
@@ -249,12 +246,6 @@ module elt_merger_output
     if (written) begin
       prev_valid = 1'b1;
       prev       = out_stamp_q;
-    end
-    seen_valid = seen_valid_q;
-    seen       = seen_q;
-    if (out_valid_q && !out_gap_q) begin
-      seen_valid = 1'b1;
-      seen       = out_stamp_q;
     end
   end
 
@@ -287,18 +278,17 @@ module elt_merger_output
   logic       [FlushWidth-1:0] flush_q;
   logic                        losses_known;
   logic                        gap_due;
-  logic                        gap_time_valid;
   elt_stamp_t                  gap_time;
   logic                        next_gap;
   logic                        next_record;
 
-  assign gap_time_valid = seen_valid || ext_valid_q;
-  assign gap_time = seen_valid ? seen : ext_q.stamp;
+  // A record offered while the log was full is lost, not released, so the gap does not
+  // take its time
+  assign gap_time = prev;
   // Stale drops of this cycle are left out of the decision, to keep the queue pop out of it
   assign losses_known   = pending_q != '0 || stream_sum_q != '0 || record_lost ||
                           (check_valid_q && check_drop);
   assign gap_due        = losses_known && log_ready && !(out_valid_q && out_gap_q) &&
-                          gap_time_valid &&
                           (ext_valid_q || flush_q == GapFlushCycles[FlushWidth-1:0]);
   assign next_gap = gap_due;
   assign next_record = !gap_due && ext_valid_q;
@@ -391,8 +381,6 @@ module elt_merger_output
       out_count_q  <= '0;
       prev_valid_q <= 1'b0;
       prev_q       <= '0;
-      seen_valid_q <= 1'b0;
-      seen_q       <= '0;
       pending_q    <= '0;
       stream_sum_q <= '0;
       lost_count   <= '0;
@@ -413,8 +401,6 @@ module elt_merger_output
 
       prev_valid_q <= prev_valid;
       prev_q       <= prev;
-      seen_valid_q <= seen_valid;
-      seen_q       <= seen;
 
       stream_sum_q <= stream_sum;
       pending_q    <= pending_next;
@@ -447,6 +433,9 @@ module elt_merger_output
   // Gap records carry a nonzero count and never come twice in a row
   a_gap_count :
   assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> out_count_q != '0);
+
+  a_gap_at_last_written :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> out_stamp_q == prev_q);
 
   a_one_gap_per_burst :
   assert property (@(posedge clk) disable iff (!rst_n) gap_written |=> !gap_written);

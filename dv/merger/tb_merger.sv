@@ -422,6 +422,8 @@ module tb_merger;
   // Main sequence
   int unsigned failures;
   int unsigned passes;
+  logic [31:0] full_lost_before;
+  logic [31:0] min_lost_before;
 
   initial begin
     sb_full = new("default", 1'b1);
@@ -446,16 +448,29 @@ module tb_merger;
     rst_n = 1'b1;
     event_rst_n = '1;
     port_enable = '1;
-    wait_ns(500);
+    wait_ns(300);
+
+    // A frame before any port is acquired is lost before the first record, so its gap
+    // record carries the reset time
+    single[0] = 1'b1;
+    wait_ns(20);
+    single[0] = 1'b0;
+    wait_ns(180);
+    if (sb_full.reset_gaps != 1 || sb_min.reset_gaps != 1) begin
+      sb_full.fail($sformatf("gap records at the reset time: %0d default, %0d minimal",
+                             sb_full.reset_gaps, sb_min.reset_gaps));
+    end
     for (int p = 0; p < NumPorts; p++) set_port_ok(p, 1'b1);
     wait_ns(500);
 
     // Sustained rate: four ports of minimum-size frames, egress 100 ns, ingress 60 ns
+    full_lost_before = full_lost;
+    min_lost_before = min_lost;
     mode = ModeRate;
     wait_ns(24000);
-    if (full_lost != 0 || min_lost != 0) begin
-      sb_full.fail($sformatf(
-                   "losses at the sustained rate: %0d default, %0d minimal", full_lost, min_lost));
+    if (full_lost != full_lost_before || min_lost != min_lost_before) begin
+      sb_full.fail($sformatf("losses at the sustained rate: %0d default, %0d minimal",
+                             full_lost - full_lost_before, min_lost - min_lost_before));
     end else begin
       sb_full.passed++;
     end

@@ -67,7 +67,9 @@ package tb_merger_pkg;
     int unsigned     incl_count[string];
     bit              prev_valid;
     stamp_t          prev;
+    bit              prev_is_reset;
     bit              ready_since_prev;
+    int unsigned     reset_gaps;
 
     function new(string name, bit has_rx);
       this.name   = name;
@@ -94,7 +96,7 @@ package tb_merger_pkg;
       generated++;
     endfunction
 
-    // A record dropped while the log was full may be the one a gap record is timed at
+    // A record dropped while the log was full may be the one an inclusion record is timed at
     function void log_full();
       ready_since_prev = 1'b0;
     endfunction
@@ -149,8 +151,9 @@ package tb_merger_pkg;
 
       event_kind = kind <= KindRxPtp;
 
-      // Order and compaction against the previous written record
-      if (prev_valid) begin
+      // Order and compaction against the previous written record. A gap written before any
+      // record carries the reset value, epoch 0 and time 0, and sets no order for the next.
+      if (prev_valid && !prev_is_reset) begin
         if (stamp.epoch == prev.epoch) begin
           if (stamp_diff(stamp, prev) < 0) begin
             fail($sformatf("time went back: %s after %s", stamp_text(stamp), stamp_text(prev)));
@@ -169,7 +172,8 @@ package tb_merger_pkg;
         fail("first record is 8 bytes");
       end
       if (!long_rec && !event_kind) fail($sformatf("kind %0d written as 8 bytes", kind));
-      if ((kind == KindGap || kind == KindIncl) && prev_valid && ready_since_prev) begin
+      if ((kind == KindGap || (kind == KindIncl && ready_since_prev && !prev_is_reset)) &&
+          prev_valid) begin
         if (!stamp_equal(stamp, prev)) begin
           fail($sformatf(
                "kind %0d at %s, last record at %s", kind, stamp_text(stamp), stamp_text(prev)));
@@ -177,6 +181,15 @@ package tb_merger_pkg;
           passed++;
         end
       end
+      if (kind == KindGap && !prev_valid) begin
+        if (stamp.epoch != 0 || stamp.sec != 0 || stamp.fine != 0) begin
+          fail($sformatf("gap before any record at %s, not at time zero", stamp_text(stamp)));
+        end else begin
+          passed++;
+        end
+        reset_gaps++;
+      end
+      prev_is_reset    = kind == KindGap && !prev_valid;
       prev_valid       = 1'b1;
       prev             = stamp;
       ready_since_prev = 1'b1;
