@@ -24,13 +24,19 @@ def read_table(path):
 def apply(row, source, target):
     """Writes the mutated copy; returns False if the line is gone."""
     path = target / pathlib.Path(row["file"]).relative_to("rtl")
-    lines = (source / pathlib.Path(row["file"]).relative_to("rtl")).read_text().splitlines(True)
+    original = source / pathlib.Path(row["file"]).relative_to("rtl")
+    if not original.exists():
+        return False
+    lines = original.read_text().splitlines(True)
     number = int(row["line"]) - 1
     if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
-        found = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(found) != 1:
+        # The file has changed since the draw: take the copy of the old text
+        # nearest the drawn line, and call the line gone if two are as near
+        found = sorted((abs(i - number), i) for i, line in enumerate(lines)
+                       if line.strip() == row["old"])
+        if not found or (len(found) > 1 and found[0][0] == found[1][0]):
             return False
-        number = found[0]
+        number = found[0][1]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))

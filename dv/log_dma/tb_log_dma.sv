@@ -88,6 +88,7 @@ module tb_log_dma;
 
   // Cycle count, advanced by the monitor at every rising edge
   longint unsigned cycle = 0;
+  localparam longint unsigned CycleBudget = 600_000;
 
   // Reference stream: every qword accepted by the DUT, in order
   longint unsigned expected_q[$];
@@ -651,9 +652,18 @@ module tb_log_dma;
     check(mismatches == 0, $sformatf("%0d ring mismatches", mismatches));
     $display("%0d records, %0d qwords checked, %0d write-backs, %0d interrupts", sequence_number,
              consumed_qwords, writeback_count, irq_count);
+    $display("%0d cycles of a budget of %0d", cycle, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_log_dma failed");
     $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > CycleBudget) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_log_dma still running after %0d cycles", CycleBudget);
+    end
   end
 
   initial begin

@@ -921,11 +921,23 @@ module tb_phc;
              rollovers, phases, steps_applied, slews_done, refusals);
     $display("tb_phc: %0d steps in a rollover cycle, %0d stepped times rolling over at T",
              steps_unstepped_rollover, steps_stepped_rollover);
+    $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "tb_phc failed");
     end
     $finish;
+  end
+
+  // Cycle watchdog
+  localparam longint unsigned CycleBudget = 3_000_000;
+  longint unsigned clock_cycles = 0;
+
+  always @(posedge clk) begin
+    clock_cycles++;
+    if (clock_cycles > CycleBudget) begin
+      $fatal(1, "tb_phc: still running after %0d cycles", CycleBudget);
+    end
   end
 
 endmodule

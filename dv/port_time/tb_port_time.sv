@@ -331,6 +331,42 @@ module tb_port_time;
     end
   end
 
+  // Out of a port reset the local time runs on the nominal addend alone, so
+  // every step of the first cycles is 2.56 ns rounded to the fraction. The
+  // first trim cannot arrive before a marker has made the round trip, which
+  // takes far longer.
+  localparam longint unsigned NominalStep = longint'($rtoi(PortPeriod * real'(1 << 24) + 0.5));
+  localparam int FreshCycles = 64;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_fresh
+    int              fresh = 0;
+    longint unsigned previous = 0;
+
+    always @(posedge port_clk[p]) begin
+      longint unsigned now_nsf;
+      #0.001;
+      now_nsf = (longint'(local_time[p].ns) << 24) + longint'(local_time[p].frac);
+      if (local_time[p] === '0) begin
+        fresh = FreshCycles;
+      end else if (fresh > 0) begin
+        if (now_nsf != previous + NominalStep || local_time[p].sec != '0) begin
+          check(1'b0, $sformatf(
+                "port %0d: step of %0d units %0d cycles after reset, not the nominal %0d",
+                p,
+                now_nsf - previous,
+                FreshCycles - fresh + 1,
+                NominalStep
+                ));
+          fresh = 0;
+        end else begin
+          fresh--;
+          if (fresh == 0) check(1'b1, "nominal addend after a port reset");
+        end
+      end
+      previous = now_nsf;
+    end
+  end
+
   // Helpers
   task automatic wait_core(input int cycles);
     repeat (cycles) @(posedge clk);
@@ -659,6 +695,7 @@ module tb_port_time;
     measuring = 1'b0;
     $display("worst tracking error while locked: %0.3f ns (budget %0.1f ns)", worst_overall,
              Budget);
+    $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "port time test failed");
     $finish;
@@ -669,6 +706,17 @@ module tb_port_time;
     #20ms;
     $display("%0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "timeout");
+  end
+
+  // Cycle watchdog
+  localparam longint unsigned CycleBudget = 6_000_000;
+  longint unsigned clock_cycles = 0;
+
+  always @(posedge clk) begin
+    clock_cycles++;
+    if (clock_cycles > CycleBudget) begin
+      $fatal(1, "tb_port_time: still running after %0d cycles", CycleBudget);
+    end
   end
 
 endmodule

@@ -15,6 +15,7 @@ module regs_env
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned Depth = Cfg.TsFifoDepth;
   localparam int unsigned MaxMessages = 40;
+  localparam longint CycleBudget = 250_000;
 
   // STATUS bits
   localparam int unsigned StStepRefused = 0;
@@ -1213,6 +1214,13 @@ module regs_env
     wait_cycles(4);
   endtask
 
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > CycleBudget) begin
+      $fatal(1, "[%s] test still running after %0d cycles", Name, CycleBudget);
+    end
+  end
+
   initial begin
     done = 1'b0;
     passed = 0;
@@ -1283,6 +1291,7 @@ module regs_env
         Name, model.reads_checked, model.writes_predicted, model.mismatches);
     $display("[%s] completions: %0d accepted, %0d dropped; irq high in %0d cycles", Name,
              ts_pushes_accepted, ts_pushes_dropped, irq_high_cycles);
+    $display("[%s] %0d cycles of a budget of %0d", Name, cycle, CycleBudget);
     done = 1'b1;
   end
 

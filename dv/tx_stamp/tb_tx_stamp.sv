@@ -459,11 +459,23 @@ module tb_tx_stamp;
         "%0d SOF, %0d decisions, %0d shared cycles, %0d rollovers, %0d wraps, %0d exact, %0d resets",
         sof_events, decision_events, double_cycles, rollover_events, wrap_events, exact_hits,
         reset_pulses);
+    $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) begin
       $fatal(1, "TX stamp test failed");
     end
     $finish;
+  end
+
+  // Cycle watchdog
+  localparam longint unsigned CycleBudget = 150_000;
+  longint unsigned clock_cycles = 0;
+
+  always @(posedge clk) begin
+    clock_cycles++;
+    if (clock_cycles > CycleBudget) begin
+      $fatal(1, "tb_tx_stamp: still running after %0d cycles", CycleBudget);
+    end
   end
 
 endmodule
