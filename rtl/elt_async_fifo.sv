@@ -168,14 +168,16 @@ module elt_async_fifo #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_next_valid |-> rd_valid)
   else $error("successor valid without a head");
 
+  // Each attempt spans two edges with the pointer out of reset throughout, so
+  // the first edge and a reset between two edges are never compared.
   a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) $countones(
+  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) 1'b1 |=> $countones(
       wr_gray_q ^ $past(wr_gray_q)
   ) <= 1)
   else $error("write Gray pointer changed more than one bit");
 
   a_rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $countones(
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) 1'b1 |=> $countones(
       rd_gray_q ^ $past(rd_gray_q)
   ) <= 1)
   else $error("read Gray pointer changed more than one bit");

@@ -186,8 +186,10 @@ module elt_port
   end
 
 `ifndef SYNTHESIS
+  // Skips the first edge, where the event registers may still hold their start state
   a_no_event_in_reset :
-  assert property (@(posedge port_clk) !event_rst_n |-> !tx_event[0].valid && !tx_event[1].valid)
+  assert property (@(posedge port_clk)
+    1'b1 ##1 !event_rst_n |-> !tx_event[0].valid && !tx_event[1].valid)
   else $error("TX event offered while the event writer is in reset");
 
   a_cfg_load_free :

@@ -8,25 +8,25 @@
 module elt_port_time_port
   import elt_pkg::*;
 #(
-    // Kept for a uniform port list, nothing here depends on the build
-    /* verilator lint_off UNUSEDPARAM */
-    parameter elt_cfg_t Cfg = DefaultCfg
-    /* verilator lint_on UNUSEDPARAM */
+  // Kept for a uniform port list, nothing here depends on the build
+  /* verilator lint_off UNUSEDPARAM */
+  parameter elt_cfg_t Cfg = DefaultCfg
+  /* verilator lint_on UNUSEDPARAM */
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic port_clk,
-    input logic port_rst_n,
+  input logic clk,
+  input logic rst_n,
+  input logic port_clk,
+  input logic port_rst_n,
 
-    // Link to the core half (core clock)
-    input  elt_pt_down_t pt_down,
-    output elt_pt_up_t   pt_up,
-    input  logic         locked_core,
+  // Link to the core half (core clock)
+  input  elt_pt_down_t pt_down,
+  output elt_pt_up_t   pt_up,
+  input  logic         locked_core,
 
-    // Local time (port clock)
-    output elt_port_time_t                  local_time,
-    output logic           [EpochWidth-1:0] local_epoch,
-    output logic                            local_locked
+  // Local time (port clock)
+  output elt_port_time_t                  local_time,
+  output logic           [EpochWidth-1:0] local_epoch,
+  output logic                            local_locked
 );
 
   localparam int unsigned NsFracWidth = NsWidth + PortFracWidth;
@@ -49,38 +49,38 @@ module elt_port_time_port
   logic in_reset;
 
   elt_sync_reset u_local_reset (
-      .clk      (port_clk),
-      .rst_n_in (port_rst_n & rst_n),
-      .rst_n_out(local_rst_n)
+    .clk      (port_clk),
+    .rst_n_in (port_rst_n & rst_n),
+    .rst_n_out(local_rst_n)
   );
 
   // The core-side halves of both handshakes are reset with the port, so that
   // a word or marker in flight at a port reset is dropped, not delivered
   // stale after it.
   elt_sync_reset u_link_reset (
-      .clk      (clk),
-      .rst_n_in (port_rst_n & rst_n),
-      .rst_n_out(link_rst_n)
+    .clk      (clk),
+    .rst_n_in (port_rst_n & rst_n),
+    .rst_n_out(link_rst_n)
   );
 
   elt_sync_bit #(
-      .Width     (1),
-      .ResetValue(1'b1)
+    .Width     (1),
+    .ResetValue(1'b1)
   ) u_in_reset (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d    (~local_rst_n),
-      .q    (in_reset)
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d    (~local_rst_n),
+    .q    (in_reset)
   );
 
   elt_sync_bit #(
-      .Width     (1),
-      .ResetValue(1'b0)
+    .Width     (1),
+    .ResetValue(1'b0)
   ) u_locked (
-      .clk  (port_clk),
-      .rst_n(local_rst_n),
-      .d    (locked_core),
-      .q    (local_locked)
+    .clk  (port_clk),
+    .rst_n(local_rst_n),
+    .d    (locked_core),
+    .q    (local_locked)
   );
 
   // Words from the core half
@@ -89,18 +89,18 @@ module elt_port_time_port
   logic         down_busy;
 
   elt_sync_handshake #(
-      .data_t    (elt_pt_word_t),
-      .ResetValue('0)
+    .data_t    (elt_pt_word_t),
+    .ResetValue('0)
   ) u_down (
-      .src_clk   (clk),
-      .src_rst_n (link_rst_n),
-      .src_load  (pt_down.load),
-      .src_data  (pt_down.word),
-      .src_busy  (down_busy),
-      .dst_clk   (port_clk),
-      .dst_rst_n (local_rst_n),
-      .dst_data  (word),
-      .dst_update(word_valid)
+    .src_clk   (clk),
+    .src_rst_n (link_rst_n),
+    .src_load  (pt_down.load),
+    .src_data  (pt_down.word),
+    .src_busy  (down_busy),
+    .dst_clk   (port_clk),
+    .dst_rst_n (local_rst_n),
+    .dst_data  (word),
+    .dst_update(word_valid)
   );
 
   // Marker and echo to the core half
@@ -111,18 +111,18 @@ module elt_port_time_port
   logic         up_marker;
 
   elt_sync_handshake #(
-      .data_t    (elt_pt_echo_t),
-      .ResetValue('0)
+    .data_t    (elt_pt_echo_t),
+    .ResetValue('0)
   ) u_up (
-      .src_clk   (port_clk),
-      .src_rst_n (local_rst_n),
-      .src_load  (marker_load),
-      .src_data  (marker_echo),
-      .src_busy  (up_busy),
-      .dst_clk   (clk),
-      .dst_rst_n (link_rst_n),
-      .dst_data  (up_echo),
-      .dst_update(up_marker)
+    .src_clk   (port_clk),
+    .src_rst_n (local_rst_n),
+    .src_load  (marker_load),
+    .src_data  (marker_echo),
+    .src_busy  (up_busy),
+    .dst_clk   (clk),
+    .dst_rst_n (link_rst_n),
+    .dst_data  (up_echo),
+    .dst_update(up_marker)
   );
 
   always_comb begin
@@ -406,16 +406,18 @@ module elt_port_time_port
   assert property (@(posedge clk) disable iff (!link_rst_n) pt_down.load |-> !down_busy)
   else $error("word loaded while the link is busy");
 
-  // One step at a time
+  // One step at a time, from the second edge
   assert property (@(posedge port_clk) disable iff (!local_rst_n)
-                   word_valid && word.tag >= PtTagStep0 |-> !step_armed)
+                   1'b1 ##1 word_valid && word.tag >= PtTagStep0 |-> !step_armed)
   else $error("step word while a step is armed");
 
-  // Time stays inside one second
-  assert property (@(posedge port_clk) disable iff (!local_rst_n) time_nsf < SecondUnits)
+  // Time stays inside one second. These two start at the second edge, because
+  // the state is unknown until the first edge in reset has cleared it.
+  assert property (@(posedge port_clk) disable iff (!local_rst_n) 1'b1 |=> time_nsf < SecondUnits)
   else $error("local nanoseconds out of range");
 
-  assert property (@(posedge port_clk) disable iff (!local_rst_n) shadow_valid |-> step_armed)
+  assert property (@(posedge port_clk) disable iff (!local_rst_n)
+                   1'b1 ##1 shadow_valid |-> step_armed)
   else $error("shadow valid without a step");
 `endif
 

@@ -408,6 +408,9 @@ module elt_regs
   //
   // The base takes ADDEND_FRAC only when ADDEND_INT is written, whatever the
   // strobes, so its fraction half has a gate of its own.
+  //
+  // Every gate in front of a reset register is also open while rst_n is low,
+  // so the register resets even when rst_n never falls after power-up.
   logic addend_load;
   logic addend_clk;
 
@@ -415,7 +418,7 @@ module elt_regs
 
   elt_clock_gate u_addend_gate (
     .clk        (clk),
-    .enable     (addend_load),
+    .enable     (addend_load | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (addend_clk)
   );
@@ -452,28 +455,28 @@ module elt_regs
 
   elt_clock_gate u_set_ns_gate (
     .clk        (clk),
-    .enable     (set_ns_write),
+    .enable     (set_ns_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (set_ns_clk)
   );
 
   elt_clock_gate u_step_ns_gate (
     .clk        (clk),
-    .enable     (step_ns_write),
+    .enable     (step_ns_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (step_ns_clk)
   );
 
   elt_clock_gate u_slew_rate_gate (
     .clk        (clk),
-    .enable     (slew_rate_write),
+    .enable     (slew_rate_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (slew_rate_clk)
   );
 
   elt_clock_gate u_ring_log2_gate (
     .clk        (clk),
-    .enable     (ring_log2_write),
+    .enable     (ring_log2_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (ring_log2_clk)
   );
@@ -647,7 +650,7 @@ module elt_regs
 
   elt_clock_gate u_time_gate (
     .clk        (clk),
-    .enable     (time_latch),
+    .enable     (time_latch | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (time_clk)
   );
@@ -750,7 +753,7 @@ module elt_regs
 
   elt_clock_gate u_response_gate (
     .clk        (clk),
-    .enable     (decode_cycle),
+    .enable     (decode_cycle | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (response_clk)
   );

@@ -32,9 +32,11 @@ module elt_regs_field
       logic            lane_clk;
       logic [High:Low] lane_q;
 
+      // The gate is held open in reset, so the lane takes its reset value
+      // even when rst_n is already low at the first clock and never falls.
       elt_clock_gate u_gate (
         .clk        (clk),
-        .enable     (write[lane]),
+        .enable     (write[lane] | ~rst_n),
         .test_enable(1'b0),
         .gated_clk  (lane_clk)
       );

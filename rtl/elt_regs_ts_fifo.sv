@@ -99,12 +99,12 @@ module elt_regs_ts_fifo
     assign stamp_mem[i] = stamp_q;
   end
 
-  // Read shadow, loaded by every pop
+  // Read shadow, loaded by every pop and clocked in reset
   logic shadow_clk;
 
   elt_clock_gate u_shadow_gate (
     .clk        (clk),
-    .enable     (pop),
+    .enable     (pop | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (shadow_clk)
   );

@@ -93,7 +93,7 @@ module elt_sync_handshake #(
   else $error("src_load given while the previous transfer is in flight");
 
   a_data_with_update :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !$stable(
+  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) 1'b1 ##1 !$stable(
       dst_data
   ) |-> dst_update || !$past(
       dst_primed_q

@@ -42,8 +42,11 @@ module elt_sync_reset #(
     assert property (@(posedge clk) rst_n_in [* Stages + 1] |-> rst_n_out)
     else $error("reset input released but output not released");
   end else begin : g_async_assert_check
+    // Checked from the second edge on. From an unknown start with rst_n_in
+    // already low there is no falling edge, and the first clock edge clears
+    // the flops.
     a_assert_async :
-    assert property (@(posedge clk) !rst_n_in |-> !rst_n_out)
+    assert property (@(posedge clk) 1'b1 ##1 !rst_n_in |-> !rst_n_out)
     else $error("reset output not asserted with its input");
 
     a_release_follows :

@@ -530,7 +530,7 @@ package elt_tb_pkg;
       period = edge_time - prev_edge_time;
       if (period <= 0.0) period = 2.7778;
       fraction = (t - edge_time) / period;
-      result   = tb_add_nf(now, longint'($rtoi(real'(last_increment) * fraction)));
+      result   = tb_add_nf(now, longint'(real'(last_increment) * fraction));
       return anchored;
     endfunction
 
@@ -702,7 +702,7 @@ package elt_tb_pkg;
       ev.speculative = speculative;
       ev.t           = t;
       ev.time_valid  = phc.ideal_at(t, ideal);
-      ev.true_time   = tb_add_nf(ideal, longint'($rtoi(egress_ns(port) * NfPerNsReal)));
+      ev.true_time   = tb_add_nf(ideal, longint'(egress_ns(port) * NfPerNsReal));
       ev.epoch       = phc.epoch;
       ev.near_step   = phc.near_step(t);
       ev.pair        = -1;
@@ -1017,7 +1017,7 @@ package elt_tb_pkg;
     entry.frame_id = frame_id;
     entry.time_valid = phc.ideal_at(t, ideal);
     entry.epoch = phc.epoch;
-    entry.true_time = tb_add_nf(ideal, longint'($rtoi(sb.egress_ns(port) * NfPerNsReal)));
+    entry.true_time = tb_add_nf(ideal, longint'(sb.egress_ns(port) * NfPerNsReal));
     entry.locked = port_locked[port];
     two_step_queue[port].push_back(entry);
   endfunction
