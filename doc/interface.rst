@@ -135,12 +135,14 @@ picks the application time T = now + 2,000 ns. The PHC applies the step in the
 first cycle its time reaches T, and the epoch increments (modulo 16) in that
 cycle. Each included port applies the same step when its own local time
 reaches T. A time write is converted to the step equal to the written time
-minus the PHC time in the cycle of the write, so the PHC reads as the written
-time plus the time elapsed since the write once the step applies.
+minus the PHC time when the request takes effect, so the PHC reads as the
+written time plus the time elapsed since then once the step applies.
 
-T is the PHC's seconds and nanoseconds in the cycle of the request (the
-fraction dropped) plus 2,000 ns. A time write therefore reads, once the step
-has applied, as the written time plus the time elapsed since the write.
+The request takes effect two core cycles after the access phase of the
+write to STEP_SEC_HI or SET_SEC_HI. T is the PHC's seconds and nanoseconds in
+that cycle (the fraction dropped) plus 2,000 ns, and a time write subtracts
+the PHC time of that same cycle. A time write therefore reads, once the step
+has applied, as the written time plus the time elapsed since that cycle.
 
 Only one step is pending at a time. A step or time write requested while one
 is pending is refused and sets ``STATUS.STEP_REFUSED``. When requests meet in

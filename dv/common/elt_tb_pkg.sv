@@ -468,6 +468,10 @@ package elt_tb_pkg;
       end
     endfunction
 
+    // The PHC takes a step or time write two core cycles after the access
+    // phase that requests it, and T and the time-write reference count from there
+    localparam int unsigned RequestCycles = 2;
+
     // APB writes that act on the PHC, in the cycle the access completes
     function void apb_write(int unsigned addr);
       case (addr)
@@ -486,7 +490,7 @@ package elt_tb_pkg;
                 ) & 32'h3FFF_FFFF,
                 0
             );
-            step_elapsed = 0;
+            step_elapsed = -longint'(RequestCycles) * last_increment;
           end
         end
         RegStepSecHi: begin
@@ -500,7 +504,7 @@ package elt_tb_pkg;
             step_pending = 1;
             step_is_write = 0;
             step_value = tb_make(sec, regs.mirror_of(RegStepNs) & 32'h3FFF_FFFF, 0);
-            step_elapsed = 0;
+            step_elapsed = -longint'(RequestCycles) * last_increment;
           end
         end
         RegAddendInt: begin
