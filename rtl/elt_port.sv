@@ -70,15 +70,41 @@ module elt_port
     .rst_n_out(event_rst_n)
   );
 
-  // Stream gate: the port's own reset alone, so the streams pass during a core reset
+  // Stream gate: the port's own reset alone, so the streams pass during a core
+  // reset. It closes at once, before the event writer stops, so the stamps still
+  // in the TX pipeline reach the writer, and it opens one cycle after the
+  // writer, so the first frame after a reset is recorded.
   logic stream_rst_n;
 
   elt_sync_reset #(
+    .Stages    (3),
     .SyncAssert(1'b0)
   ) u_stream_reset (
     .clk      (port_clk),
     .rst_n_in (port_rst_n),
     .rst_n_out(stream_rst_n)
+  );
+
+  // RX gate, released as soon as the port's reset ends
+  logic rx_gate_rst_n;
+
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_rx_gate_reset (
+    .clk      (port_clk),
+    .rst_n_in (port_rst_n),
+    .rst_n_out(rx_gate_rst_n)
+  );
+
+  // Settings survive a port reset, so they are cleared by the core reset only
+  logic settings_rst_n;
+
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_settings_reset (
+    .clk      (port_clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(settings_rst_n)
   );
 
   // Local time
@@ -129,7 +155,7 @@ module elt_port
     .src_data  (port_cfg),
     .src_busy  (cfg_busy),
     .dst_clk   (port_clk),
-    .dst_rst_n (port_domain_rst_n),
+    .dst_rst_n (settings_rst_n),
     .dst_data  (port_cfg_local),
     .dst_update()
   );
@@ -142,20 +168,28 @@ module elt_port
 
   assign tx_client_ready = tx_mac_ready && stream_rst_n;
 
+  // Decisions have no ready, so one offered while the port is in reset is ignored
+  decision_t decision_gated;
+
+  always_comb begin
+    decision_gated       = decision;
+    decision_gated.valid = decision.valid && stream_rst_n;
+  end
+
   elt_tx_stamp #(
     .Cfg       (Cfg),
     .axis_tx_t (axis_tx_t),
     .decision_t(decision_t)
   ) u_tx_stamp (
     .port_clk       (port_clk),
-    .port_rst_n     (port_domain_rst_n),
+    .port_rst_n     (event_rst_n),
     .port_cfg       (port_cfg_local),
     .local_time     (local_time),
     .local_epoch    (local_epoch),
     .local_locked   (local_locked),
     .tx_mac         (tx_mac),
     .tx_mac_ready   (tx_mac_ready),
-    .decision       (decision),
+    .decision       (decision_gated),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
     .egress_high_sec()
@@ -164,7 +198,7 @@ module elt_port
   // RX stream, passed with a zero stamp
   always_comb begin
     rx_client        = '0;
-    rx_client.tvalid = rx_mac.tvalid && stream_rst_n;
+    rx_client.tvalid = rx_mac.tvalid && rx_gate_rst_n;
     rx_client.tdata  = rx_mac.tdata;
     rx_client.tkeep  = rx_mac.tkeep;
     rx_client.tlast  = rx_mac.tlast;
