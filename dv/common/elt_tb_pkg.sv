@@ -840,7 +840,7 @@ package elt_tb_pkg;
           if (trace_stamps) $display("EXCL port %0d payload %h", rec.port, rec.payload);
           excl_records[rec.port]++;
           excl_reason[rec.port] |= 1 << rec.payload[3:1];
-          check(rec.payload[3:1] inside {ReasonTimeout, ReasonPortReset}, $sformatf(
+          check(rec.payload[3:1] inside {ReasonTimeout, ReasonPortReset, ReasonAcquired}, $sformatf(
                 "exclusion record with reason %0d", rec.payload[3:1]));
           check(rec.payload[0] == 0 || has_rx, "exclusion of an RX stream in a build without RX");
         end

@@ -879,8 +879,11 @@ module tb_top;
     check(value[2] && !value[3], $sformatf("port 1 status %08h with its clock stopped", value));
     read_reg(RegStreamIncl, value);
     check(value[3:2] == 0, $sformatf("STREAM_INCL %02h with port 1 stopped", value[7:0]));
-    check(sb.excl_records[1] > 0 && sb.excl_reason[1][ReasonTimeout],
-          "no exclusion record with reason timeout for the stopped port");
+    // A stopped clock loses acquisition after 256 core cycles, normally before
+    // the timeout bound, so either reason is correct here
+    check(sb.excl_records[1] > 0 &&
+          (sb.excl_reason[1][ReasonTimeout] || sb.excl_reason[1][ReasonAcquired]),
+          "no exclusion record with reason timeout or acquisition lost for the stopped port");
     run_port_clock(1, 1);
     wait_locked(4'b0010, 300.0);
     wait_ns(5000.0);
