@@ -24,7 +24,7 @@ yet is listed in the README's known issues.
      - high
      - ``irq`` is the registered OR over (STATUS AND INT_EN).
      - regs unit test (irq checked every cycle, enables off then one at a
-       time), top test ``registers``
+       time), top test ``regs``
    * - 2
      - A slew start at 500 ppm grows the port error 0.33 ns per marker, and no
        power-of-two gain pair held 1.5 ns.
@@ -39,7 +39,7 @@ yet is listed in the README's known issues.
      - Steps are scheduled at PHC time T = now + 2 us and applied by every
        time base at T. Exclusion is judged by marker timeout.
      - PHC unit test, port time unit test (steps at every marker phase), top
-       test ``negative_step``
+       test ``neg_step``
    * - 4
      - High seconds and epoch reached the port ahead of the step, so a
        one-step Sync or RX sideband could mix old and new seconds.
@@ -66,7 +66,7 @@ yet is listed in the README's known issues.
      - Both FIFO pointers are reset by the core reset only, and the writer
        is held off.
      - async FIFO unit test (port reset in mid-traffic), top test
-       ``port_reset``
+       ``resets``
    * - 8
      - With one port link-down, a step waited for it forever and every later
        step was refused.
@@ -111,7 +111,7 @@ yet is listed in the README's known issues.
        what a 16-entry FIFO covers.
      - medium
      - The specification states the lossless envelope and its calculation.
-     - merger unit test (sustained rate), top test ``audit_target``
+     - merger unit test (sustained rate), top test ``audit``
    * - 15
      - Line-rate RX PTP traffic needs 1.24 records per cycle.
      - medium
@@ -139,7 +139,7 @@ yet is listed in the README's known issues.
        about 30 FIFO entries at the target load where 16 exist.
      - high
      - A watermark is written only when the writer sees its FIFO empty.
-     - merger unit test (sustained rate), top test ``audit_target``
+     - merger unit test (sustained rate), top test ``audit``
    * - 19
      - The port counted 10-bit seconds and took high seconds only with a
        step, so 1,024 s after the last step one-step and RX times were
@@ -154,8 +154,9 @@ yet is listed in the README's known issues.
      - high
      - The reset of the FIFO writer is asserted and released in step with
        the port clock.
-     - by construction (reset synchronizer with synchronous assertion);
-       zero-delay simulation cannot show it
+     - assertion ``a_assert_follows`` in the reset synchronizer, and the
+       recovery and removal checks of ``make synth`` on the now synchronous
+       reset. Zero-delay simulation cannot show the original fault.
    * - 21
      - A restarted port with 20 ns egress latency, against 100 ns on the
        others, stayed 80 ns behind the last released record under continuous

@@ -43,6 +43,14 @@ core reset also resets every port's stamping logic.
 |                   | of the block runs on.                                         |
 +-------------------+---------------------------------------------------------------+
 
+The TX stream closes as soon as ``port_rst_n[p]`` falls, and the event writer
+stops two port cycles later, so the stamps of frames that the MAC took just
+before the reset are still recorded. The writer starts again one port cycle
+before the TX stream opens, so the first frame after a reset is recorded (as
+lost while the port is not yet acquired). A decision offered while the port is
+in reset is ignored. The port's settings (enable and latencies) are kept
+through a port reset and cleared only by the core reset.
+
 Top-level ports
 ---------------
 
