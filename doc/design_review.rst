@@ -154,9 +154,10 @@ yet is listed in the README's known issues.
      - high
      - The reset of the FIFO writer is asserted and released in step with
        the port clock.
-     - assertion ``a_assert_follows`` in the reset synchronizer, and the
-       recovery and removal checks of ``make synth`` on the now synchronous
-       reset. Zero-delay simulation cannot show the original fault.
+     - assertion ``a_assert_follows`` in the reset synchronizer. The
+       timing of the now synchronous reset is a sign-off check of the
+       layout run, which has not been run. Zero-delay simulation cannot
+       show the original fault.
    * - 21
      - A restarted port with 20 ns egress latency, against 100 ns on the
        others, stayed 80 ns behind the last released record under continuous
