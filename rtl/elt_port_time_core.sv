@@ -231,20 +231,26 @@ module elt_port_time_core
   logic                   err_drop;
   logic                   err_loop;
   logic [   NumPorts-1:0] port_planning;
+  logic                   err_current;
 
+  // A marker captured before a PHC step and judged after it is stale. It may
+  // show a small error against the old epoch, from a port-only step that was
+  // already armed when the PHC step was scheduled, so we neither acquire nor
+  // plan on it and wait for a marker captured in the current epoch.
   always_comb begin
     buf_busy = |send_active;
     for (int p = 0; p < NumPorts; p++) begin
       port_planning[p] = (plan_busy && plan_port == PortIdWidth'(p)) ||
           (send_active[p] && !send_phc[p]) || out_valid[p];
     end
+    err_current = err_cap_epoch == phc_epoch;
     err_good = err_valid & err_epoch_ok & err_small;
     err_drop = err_valid & acquired[err_port] & ~err_good;
     err_loop = err_valid & acquired[err_port] & err_good;
-    err_acquire = err_good & ~acquired[err_port] & ~port_planning[err_port] & ~step_pending &
-        ~step_cmd_valid;
-    plan_start  = err_valid & ~err_good & ~port_planning[err_port] & ~plan_busy & ~buf_busy &
-        ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
+    err_acquire = err_good & err_current & ~acquired[err_port] & ~port_planning[err_port] &
+        ~step_pending & ~step_cmd_valid;
+    plan_start = err_valid & ~err_good & err_current & ~port_planning[err_port] & ~plan_busy &
+        ~buf_busy & ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
   end
 
   // Filter and integrator
@@ -618,6 +624,14 @@ module elt_port_time_core
         step_pending
     ))
     else $error("port %0d acquired while a step was pending", p);
+
+    // Acquired only from a marker in the PHC's current epoch
+    assert property (@(posedge clk) disable iff (!rst_n) $rose(
+        acquired[p]
+    ) |-> $past(
+        mirror_epoch[p] == phc_epoch
+    ))
+    else $error("port %0d acquired outside the PHC epoch", p);
 
     assert property (@(posedge clk) disable iff (!rst_n) locked[p] |-> acquired[p])
     else $error("port %0d locked without being acquired", p);

@@ -418,11 +418,92 @@ module tb_port_time;
           "%s: worst error %0.3f ns within %0.1f ns", label, worst_phase, Budget));
   endtask
 
+  // An acquired port is in the PHC's epoch whenever no step is pending. A port
+  // reset clears its epoch at once but its acquired flag only once the core
+  // half has seen the reset, so the reset is skipped.
+  int epoch_mismatch[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_epoch_watch
+    always @(posedge clk) begin
+      if (rst_n && port_rst_n[p] && !pt_up[p].in_reset && port_acquired[p] && !step_pending &&
+          local_epoch[p] != phc_epoch) begin
+        if (epoch_mismatch[p] == 0) begin
+          $display("port %0d acquired in epoch %0d with the PHC in epoch %0d at %0t", p,
+                   local_epoch[p], phc_epoch, $realtime);
+        end
+        epoch_mismatch[p]++;
+      end
+    end
+  end
+
+  // Marker arrivals at the core, for aiming a step just past one
+  realtime marker_seen[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_marker_watch
+    always @(posedge clk) begin
+      if (pt_up[p].marker) marker_seen[p] = $realtime;
+    end
+  end
+
   // Every locked sample is inside the budget, whatever the phase
   real worst_overall;
   always @(posedge clk) begin
     if (worst_phase > worst_overall) worst_overall = worst_phase;
   end
+
+  // Step against a port-only step in flight
+  localparam real MarkerNs = PortPeriod * MarkerPeriod;
+  localparam int TracePort = 2;
+
+  int send_offsets[] = '{0, 3, 9, 20};
+  real armed_offsets[] = '{
+    -20.0, -4.0, 3.0, 8.0, 14.0, 20.0, 30.0, 45.0, 55.0, 65.0, 75.0, 90.0, 400.0
+  };
+
+  task automatic step_during_port_step(input bit armed, input real offset, input int index);
+    string   label;
+    realtime aim;
+    bit      outstanding;
+    bit      acquired;
+
+    label = $sformatf("%s step %0.0f", armed ? "armed" : "sending", offset);
+    port_rst_n = '0;
+    wait_us(0.5);
+    port_rst_n = '1;
+    wait (u_core.send_active[TracePort] && !u_core.send_phc[TracePort]);
+    if (armed) begin
+      aim = marker_seen[TracePort] + 4.0 * MarkerNs - real'(StepLeadNs) + offset;
+      if (aim > $realtime) #(aim - $realtime);
+    end else begin
+      wait_core(int'(offset));
+    end
+
+    outstanding = (u_core.send_active[TracePort] && !u_core.send_phc[TracePort]) ||
+        (u_core.out_valid[TracePort] && !u_core.out_phc[TracePort]);
+    check(outstanding && !port_acquired[TracePort], $sformatf(
+          "%s: port-only step outstanding at the request", label));
+    request_step((index % 2 == 0) ? 64'sd5_000_000_123 : -64'sd3_000_000_077);
+    wait (!step_pending);
+
+    acquired = 1'b0;
+    fork
+      begin
+        wait_us(100.0);
+      end
+      begin
+        wait (port_acquired == '1);
+        acquired = 1'b1;
+      end
+    join_any
+    disable fork;
+    check(acquired, $sformatf("%s: ports acquire again", label));
+    for (int p = 0; p < NumPorts; p++) begin
+      check(local_epoch[p] == EpochWidth'(epoch_model), $sformatf(
+            "%s: port %0d acquired in the new epoch", label, p));
+      check(local_time[p].high_sec == HighSecWidth'(phc_sec >> LowSecWidth), $sformatf(
+            "%s: port %0d high seconds follow the PHC", label, p));
+    end
+  endtask
 
   // Stimulus
   bit              ok;
@@ -477,6 +558,7 @@ module tb_port_time;
     for (int p = 0; p < NumPorts; p++) begin
       echo_count[p] = 0;
       bad_epoch[p]  = 0;
+      epoch_mismatch[p] = 0;
     end
     clear_worst();
 
@@ -691,6 +773,18 @@ module tb_port_time;
     $display("core reset: relocked %0.1f us after release", took);
     wait_us(50.0);
     report_phase("core reset alone");
+
+    // Steps scheduled while port 2 has a port-only step going down or armed.
+    // Every port is reset first, so that no port holds the step pending and
+    // it completes right after T, as after a core reset. An armed case aims T
+    // a few nanoseconds past the marker that follows the port's own step, so
+    // that the marker is captured before T and judged after it.
+    foreach (send_offsets[i]) step_during_port_step(1'b0, send_offsets[i], i);
+    foreach (armed_offsets[i]) step_during_port_step(1'b1, armed_offsets[i], i);
+    for (int p = 0; p < NumPorts; p++) begin
+      check(epoch_mismatch[p] == 0, $sformatf(
+            "port %0d never acquired outside the PHC's epoch", p));
+    end
 
     measuring = 1'b0;
     $display("worst tracking error while locked: %0.3f ns (budget %0.1f ns)", worst_overall,
