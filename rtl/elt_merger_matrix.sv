@@ -10,26 +10,26 @@ module elt_merger_matrix
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-    parameter int unsigned Streams = 8
+  parameter int unsigned Streams = 8
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Successor slots
-    input  logic            [Streams-1:0] succ_valid,
-    input  elt_merger_rec_t [Streams-1:0] succ,
-    output logic            [Streams-1:0] succ_take,
+  // Successor slots
+  input  logic            [Streams-1:0] succ_valid,
+  input  elt_merger_rec_t [Streams-1:0] succ,
+  output logic            [Streams-1:0] succ_take,
 
-    // Frontiers
-    input logic         [Streams-1:0] frontier_valid,
-    input elt_capture_t [Streams-1:0] frontier,
-    input logic         [Streams-1:0] gating,
+  // Frontiers
+  input logic         [Streams-1:0] frontier_valid,
+  input elt_capture_t [Streams-1:0] frontier,
+  input logic         [Streams-1:0] gating,
 
-    // Heads and the released record
-    output logic            [Streams-1:0] head_valid,
-    input  logic                          release_enable,
-    output logic                          pop_valid,
-    output elt_merger_rec_t               pop_rec
+  // Heads and the released record
+  output logic            [Streams-1:0] head_valid,
+  input  logic                          release_enable,
+  output logic                          pop_valid,
+  output elt_merger_rec_t               pop_rec
 );
 
   localparam int unsigned Levels = $clog2(Streams);
@@ -157,18 +157,40 @@ module elt_merger_matrix
 
   assign succ_take = change & succ_valid;
 
+  // Heads behind clock gates. Each gate is also open in reset, so the head resets even
+  // when rst_n never falls after power-up.
+  for (genvar i = 0; i < Streams; i++) begin : g_head
+    logic            head_clk;
+    elt_merger_rec_t head_entry_q;
+
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (change[i] || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (head_clk)
+    );
+
+    always_ff @(posedge head_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_entry_q <= '0;
+      end else begin
+        head_entry_q <= succ[i];
+      end
+    end
+
+    assign head_q[i] = head_entry_q;
+  end
+
   // Matrix update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid <= '0;
-      head_q     <= '0;
       before_q   <= '0;
       eligible_q <= '0;
     end else begin
       for (int i = 0; i < Streams; i++) begin
         if (change[i]) begin
           head_valid[i] <= succ_valid[i];
-          head_q[i]     <= succ[i];
           eligible_q[i] <= succ_eligible[i];
         end else begin
           eligible_q[i] <= head_eligible[i];

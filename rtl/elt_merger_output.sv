@@ -72,21 +72,41 @@ module elt_merger_output
   end
 
   logic check_push;
+  logic last_load;
+
   assign check_push = check_valid_q && !check_drop;
+  assign last_load  = check_push && !check_rec.two_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_valid_q <= 1'b0;
       check_q       <= '0;
       last_valid    <= 1'b0;
-      last_key      <= '0;
     end else begin
       check_valid_q <= pop_valid;
       check_q       <= pop_rec;
-      if (check_push && !check_rec.two_step) begin
+      if (last_load) begin
         last_valid <= 1'b1;
-        last_key   <= check_rec.key;
       end
+    end
+  end
+
+  // The gated registers below keep their gate open in reset, so they reset even when
+  // rst_n never falls after power-up.
+  logic last_clk;
+
+  elt_clock_gate u_last_gate (
+    .clk        (clk),
+    .enable     (last_load || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (last_clk)
+  );
+
+  always_ff @(posedge last_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_key <= '0;
+    end else begin
+      last_key <= check_rec.key;
     end
   end
 
@@ -97,15 +117,35 @@ module elt_merger_output
   logic            [QueueCountWidth-1:0] queue_count_q;
   logic                                  queue_pop;
 
+  for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_queue
+    logic            entry_clk;
+    elt_merger_rec_t entry_q;
+
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     ((check_push && queue_tail_q == QueueIndexWidth'(entry)) || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_q <= '0;
+      end else begin
+        entry_q <= check_rec;
+      end
+    end
+
+    assign queue_q[entry] = entry_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_q       <= '0;
       queue_head_q  <= '0;
       queue_tail_q  <= '0;
       queue_count_q <= '0;
     end else begin
       if (check_push) begin
-        queue_q[queue_tail_q] <= check_rec;
         queue_tail_q <= (queue_tail_q == QueueIndexWidth'(QueueDepth - 1)) ? '0 :
                         queue_tail_q + 1'b1;
       end
@@ -192,19 +232,34 @@ module elt_merger_output
   logic cpl_load;
 
   assign stale_drop = queue_pop && head_stale;
-  assign cpl_load   = queue_pop && !head_stale && !queue_head.rx && queue_head.two_step &&
-                      queue_head.kind == KindTxSof;
+  // Only TX events set two_step, so no stream check is needed.
+  assign cpl_load = queue_pop && !head_stale && queue_head.two_step && queue_head.kind == KindTxSof;
   assign ext_load = queue_pop && !head_stale && !cpl_load;
+
+  logic ext_clk;
+
+  elt_clock_gate u_ext_gate (
+    .clk        (clk),
+    .enable     (ext_load || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (ext_clk)
+  );
+
+  always_ff @(posedge ext_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_q <= '0;
+    end else begin
+      ext_q <= extended;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ext_valid_q <= 1'b0;
-      ext_q       <= '0;
       ts_cpl      <= '0;
     end else begin
       if (ext_load) begin
         ext_valid_q <= 1'b1;
-        ext_q       <= extended;
       end else if (ext_take) begin
         ext_valid_q <= 1'b0;
       end
@@ -371,6 +426,23 @@ module elt_merger_output
     short_form.payload     = ext_q.payload;
   end
 
+  logic prev_clk;
+
+  elt_clock_gate u_prev_gate (
+    .clk        (clk),
+    .enable     (written || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (prev_clk)
+  );
+
+  always_ff @(posedge prev_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_q <= '0;
+    end else begin
+      prev_q <= out_stamp_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
@@ -380,7 +452,6 @@ module elt_merger_output
       out_stamp_q  <= '0;
       out_count_q  <= '0;
       prev_valid_q <= 1'b0;
-      prev_q       <= '0;
       pending_q    <= '0;
       stream_sum_q <= '0;
       lost_count   <= '0;
@@ -400,7 +471,6 @@ module elt_merger_output
       end
 
       prev_valid_q <= prev_valid;
-      prev_q       <= prev;
 
       stream_sum_q <= stream_sum;
       pending_q    <= pending_next;

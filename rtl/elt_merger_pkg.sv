@@ -46,7 +46,6 @@ package elt_merger_pkg;
   typedef struct packed {
     elt_kind_e               kind;
     logic [1:0]              port;
-    logic                    rx;
     logic                    speculative;
     logic                    unlocked;
     logic                    two_step;

@@ -8,41 +8,41 @@ module elt_merger_reader
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-    parameter int unsigned EventPayloadWidth = TxPayloadWidth,
-    parameter bit IsRx = 1'b0,
-    parameter logic [1:0] Port = 2'd0,
-    parameter int unsigned SettleCycles = 8,
-    parameter int unsigned DrainCycles = 256,
-    localparam int unsigned EntryWidth = EntryTagWidth + entry_body_width(EventPayloadWidth)
+  parameter int unsigned EventPayloadWidth = TxPayloadWidth,
+  parameter bit IsRx = 1'b0,
+  parameter logic [1:0] Port = 2'd0,
+  parameter int unsigned SettleCycles = 8,
+  parameter int unsigned DrainCycles = 256,
+  localparam int unsigned EntryWidth = EntryTagWidth + entry_body_width(EventPayloadWidth)
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // Event FIFO
-    input  logic                  rd_valid,
-    input  logic [EntryWidth-1:0] rd_data,
-    output logic                  rd_en,
+  // Event FIFO
+  input  logic                  rd_valid,
+  input  logic [EntryWidth-1:0] rd_data,
+  output logic                  rd_en,
 
-    // Port state, registered
-    input logic        port_ok,
-    input elt_reason_e exclude_reason,
-    input logic        step_pending,
+  // Port state, registered
+  input logic        port_ok,
+  input elt_reason_e exclude_reason,
+  input logic        step_pending,
 
-    // Last released record
-    input logic         last_valid,
-    input elt_capture_t last_key,
+  // Last released record
+  input logic         last_valid,
+  input elt_capture_t last_key,
 
-    // Successor slot and the head held by the matrix
-    output logic            succ_valid,
-    output elt_merger_rec_t succ,
-    input  logic            succ_take,
-    input  logic            head_valid,
+  // Successor slot and the head held by the matrix
+  output logic            succ_valid,
+  output elt_merger_rec_t succ,
+  input  logic            succ_take,
+  input  logic            head_valid,
 
-    // Frontier and state
-    output logic                            frontier_valid,
-    output elt_capture_t                    frontier,
-    output logic                            gating,
-    output logic         [EntryLossWidth:0] lost_inc
+  // Frontier and state
+  output logic                            frontier_valid,
+  output elt_capture_t                    frontier,
+  output logic                            gating,
+  output logic         [EntryLossWidth:0] lost_inc
 );
 
   localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
@@ -107,7 +107,6 @@ module elt_merger_reader
       event_rec          = '0;
       event_rec.kind     = KindRxPtp;
       event_rec.port     = Port;
-      event_rec.rx       = 1'b1;
       event_rec.unlocked = !rx_payload.locked;
       event_rec.key      = rebuilt;
       event_rec.payload  = rx_payload.ptp;
@@ -135,7 +134,8 @@ module elt_merger_reader
 
   logic            succ_free;
   logic            block_reads;
-  logic            held_below;
+  elt_capture_t    next_key;
+  logic            next_below;
   logic            held_drop;
   logic            held_move;
   logic            held_free;
@@ -150,9 +150,14 @@ module elt_merger_reader
   assign block_reads  = restart_seen ||
                         (state_q == StateDraining && (drain_q == DrainCycles[DrainWidth-1:0] ||
                                                       excl_sent_q));
-  assign held_below = last_valid && capture_before(held_q.key, last_key);
+
+  // The stream's next time is the held event when there is one, else the frontier. One
+  // comparison with the last released key serves both the drop and the inclusion check.
+  assign next_key = held_valid_q ? held_q.key : frontier;
+  assign next_below = last_valid && capture_before(next_key, last_key);
+
   assign held_drop   = held_valid_q && (state_q == StateExcluded ||
-                                        (state_q == StateJoining && held_below));
+                                        (state_q == StateJoining && next_below));
   assign held_move   = held_valid_q && succ_free && !block_reads &&
                        (state_q == StateIncluded || state_q == StateDraining);
   assign held_free = !held_valid_q || held_drop || held_move;
@@ -163,20 +168,16 @@ module elt_merger_reader
   assign rd_en = take_entry;
 
   // Inclusion and exclusion records
-  logic            incl_not_below;
   logic            join_ready;
   logic            drained;
   logic            insert_incl;
   logic            insert_excl;
-  elt_capture_t    incl_key;
   elt_merger_rec_t marker_rec;
 
   // The inclusion record takes the time of the last released record once the stream's
   // own next time has passed it
-  assign incl_key = held_valid_q ? held_q.key : frontier;
-  assign incl_not_below = !last_valid || !capture_before(incl_key, last_key);
   assign join_ready = state_q == StateJoining && settle_q == SettleCycles[SettleWidth-1:0] &&
-                      !held_drop && incl_not_below;
+                      !held_drop && !next_below;
   assign insert_incl = join_ready && port_ok && !succ_valid && !head_valid;
   assign drained     = drain_q == DrainCycles[DrainWidth-1:0] ||
                        ((!rd_valid || restart_seen) && !held_valid_q);
@@ -186,10 +187,9 @@ module elt_merger_reader
   always_comb begin
     marker_rec      = '0;
     marker_rec.port = Port;
-    marker_rec.rx   = IsRx;
     if (insert_incl) begin
       marker_rec.kind    = KindIncl;
-      marker_rec.key     = last_valid ? last_key : incl_key;
+      marker_rec.key     = last_valid ? last_key : next_key;
       marker_rec.payload = {28'd0, ReasonAcquired, IsRx};
     end else begin
       marker_rec.kind    = KindExcl;
@@ -198,27 +198,80 @@ module elt_merger_reader
     end
   end
 
-  // Reference, frontier and held event
+  // Frontier and held event
+  logic take_mark;
+
+  assign take_mark = take_entry && (tag == TagMark || tag == TagRestart);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frontier       <= '0;
       frontier_valid <= 1'b0;
       held_valid_q   <= 1'b0;
-      held_q         <= '0;
     end else begin
-      if (take_entry && (tag == TagMark || tag == TagRestart)) begin
-        frontier       <= mark_capture;
+      if (take_mark) begin
         frontier_valid <= 1'b1;
-      end else if (take_event) begin
-        frontier <= rebuilt;
       end
 
       if (take_event) begin
         held_valid_q <= 1'b1;
-        held_q       <= event_rec;
       end else if (held_drop || held_move) begin
         held_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // Record registers behind clock gates. Each gate is also open in reset, so the
+  // registers reset even when rst_n never falls after power-up.
+  logic frontier_clk;
+  logic held_clk;
+  logic succ_clk;
+
+  elt_clock_gate u_frontier_gate (
+    .clk        (clk),
+    .enable     (take_mark || take_event || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (frontier_clk)
+  );
+
+  elt_clock_gate u_held_gate (
+    .clk        (clk),
+    .enable     (take_event || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (held_clk)
+  );
+
+  elt_clock_gate u_succ_gate (
+    .clk        (clk),
+    .enable     (insert_incl || insert_excl || held_move || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (succ_clk)
+  );
+
+  always_ff @(posedge frontier_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frontier <= '0;
+    end else if (take_mark) begin
+      frontier <= mark_capture;
+    end else begin
+      frontier <= rebuilt;
+    end
+  end
+
+  always_ff @(posedge held_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      held_q <= event_rec;
+    end
+  end
+
+  always_ff @(posedge succ_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      succ <= '0;
+    end else if (insert_incl || insert_excl) begin
+      succ <= marker_rec;
+    end else begin
+      succ <= held_q;
     end
   end
 
@@ -226,13 +279,8 @@ module elt_merger_reader
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       succ_valid <= 1'b0;
-      succ       <= '0;
-    end else if (insert_incl || insert_excl) begin
+    end else if (insert_incl || insert_excl || held_move) begin
       succ_valid <= 1'b1;
-      succ       <= marker_rec;
-    end else if (held_move) begin
-      succ_valid <= 1'b1;
-      succ       <= held_q;
     end else if (succ_take) begin
       succ_valid <= 1'b0;
     end
