@@ -4,7 +4,9 @@
 // cycle, and every 256 cycles it sends a marker with an echo of the trim and
 // step in force. Trims change only on a marker boundary. A step is prepared in
 // a shadow counter that runs beside the local one and is copied over in the
-// cycle local time reaches the step time.
+// cycle local time reaches the step time. Both counters add the fraction one
+// cycle ahead and feed its registered carry into the ns add of the next cycle,
+// so {ns, frac} always leaves from flops of the same cycle.
 module elt_port_time_port
   import elt_pkg::*;
 #(
@@ -31,13 +33,16 @@ module elt_port_time_port
 
   localparam int unsigned NsFracWidth = NsWidth + PortFracWidth;
   localparam int unsigned SumWidth = NsFracWidth + 1;
+  localparam int unsigned ShadowNsWidth = NsWidth + 1;
+  localparam int unsigned EightAddendWidth = AddendIntWidth + PortFracWidth + 3;
   localparam int unsigned PortAddendWidth = AddendIntWidth + PortFracWidth;
   localparam int unsigned CountWidth = $clog2(MarkerPeriod);
   localparam int unsigned InitStages = 7;
 
   localparam logic [NsFracWidth-1:0] SecondUnits = NsFracWidth'(NsPerSec) << PortFracWidth;
-  localparam logic [SumWidth-1:0] TwoSecondUnits = SumWidth'(SecondUnits) << 1;
   localparam logic [NsFracWidth-1:0] NominalWide = NsFracWidth'(PortAddendNominal);
+  localparam logic [NsWidth-1:0] NominalNs = NsWidth'(PortAddendNominal >> PortFracWidth);
+  localparam logic [ShadowNsWidth-1:0] TwoSecondNs = ShadowNsWidth'(NsPerSec) << 1;
 
   localparam logic [CountWidth-1:0] MarkerCount = CountWidth'(MarkerPeriod - 1);
   localparam logic [CountWidth-1:0] AdoptCount = CountWidth'(MarkerPeriod - 3);
@@ -136,6 +141,10 @@ module elt_port_time_port
   // Local time state
   logic         [   HighSecWidth-1:0] time_high;
   logic         [    LowSecWidth-1:0] time_sec;
+  logic         [        NsWidth-1:0] time_ns;
+  logic         [  PortFracWidth-1:0] time_frac;
+  logic         [  PortFracWidth-1:0] time_frac_ahead;
+  logic                               time_carry;
   logic         [    NsFracWidth-1:0] time_nsf;
   logic                               time_roll;
   logic         [     EpochWidth-1:0] epoch;
@@ -143,11 +152,12 @@ module elt_port_time_port
 
   // Addend pipeline, two cycles ahead of its use
   logic         [PortAddendWidth-1:0] addend_now;
+  logic         [PortAddendWidth-1:0] addend_ahead;
   logic signed  [    PtTrimWidth-1:0] trim_next;
   logic signed  [    PtTrimWidth-1:0] trim_after;
   logic                               seq_next;
   logic                               seq_after;
-  logic         [    NsFracWidth-1:0] wrap_addend;
+  logic         [        NsWidth-1:0] wrap_ns;
   logic         [    NsFracWidth-1:0] roll_threshold;
 
   // Trim waiting for the marker boundary
@@ -163,9 +173,15 @@ module elt_port_time_port
   logic                               step_apply;
   logic                               step_seq;
   logic                               first_marker;
+  logic         [   HighSecWidth-1:0] step_high_up;
+  logic         [   HighSecWidth-1:0] step_high_down;
 
   logic         [    LowSecWidth-1:0] shadow_sec;
-  logic         [       SumWidth-1:0] shadow_nsf;
+  logic         [        NsWidth-1:0] shadow_ns;
+  logic         [  PortFracWidth-1:0] shadow_frac;
+  logic         [  PortFracWidth-1:0] shadow_frac_ahead;
+  logic                               shadow_carry;
+  logic         [    NsFracWidth-1:0] shadow_nsf;
   logic                               shadow_roll;
   logic                               shadow_valid;
 
@@ -173,23 +189,42 @@ module elt_port_time_port
   logic                               init_start;
   logic                               init_over_one;
   logic                               init_over_two;
+  logic         [  ShadowNsWidth-1:0] init_ns;
+  logic         [  PortFracWidth-1:0] init_frac;
+  logic                               init_carry;
 
   assign step = elt_pt_step_t'(step_bits);
+  assign time_nsf = {time_ns, time_frac};
+  assign shadow_nsf = {shadow_ns, shadow_frac};
 
   // Counter next values
-  logic [NsFracWidth-1:0] time_sum;
-  logic                   time_roll_next;
-  logic [LowSecWidth-1:0] time_sec_next;
-  logic [NsFracWidth-1:0] shadow_sum;
-  logic                   shadow_roll_next;
-  logic [LowSecWidth-1:0] shadow_sec_next;
+  logic [         NsWidth-1:0] addend_ns;
+  logic [   PortFracWidth-1:0] addend_ahead_frac;
+  logic [         NsWidth-1:0] time_ns_sum;
+  logic [   PortFracWidth-1:0] time_frac_sum;
+  logic                        time_carry_next;
+  logic                        time_roll_next;
+  logic [     LowSecWidth-1:0] time_sec_next;
+  logic [         NsWidth-1:0] shadow_ns_sum;
+  logic [   PortFracWidth-1:0] shadow_frac_sum;
+  logic                        shadow_carry_next;
+  logic                        shadow_roll_next;
+  logic [     LowSecWidth-1:0] shadow_sec_next;
+  logic [EightAddendWidth-1:0] eight_addend;
 
   always_comb begin
-    time_sum = time_nsf + (time_roll ? wrap_addend : NsFracWidth'(addend_now));
+    addend_ns = NsWidth'(addend_now[PortAddendWidth-1:PortFracWidth]);
+    addend_ahead_frac = addend_ahead[PortFracWidth-1:0];
+    eight_addend = {addend_now, 3'b000};
+
+    time_ns_sum = time_ns + (time_roll ? wrap_ns : addend_ns) + NsWidth'(time_carry);
+    {time_carry_next, time_frac_sum} = {1'b0, time_frac_ahead} + {1'b0, addend_ahead_frac};
     time_roll_next = ~time_roll & (time_nsf >= roll_threshold);
     time_sec_next = time_sec + LowSecWidth'(time_roll);
-    shadow_sum       = shadow_nsf[NsFracWidth-1:0] + (shadow_roll ? wrap_addend : NsFracWidth'(addend_now));
-    shadow_roll_next = ~shadow_roll & (shadow_nsf[NsFracWidth-1:0] >= roll_threshold);
+
+    shadow_ns_sum = shadow_ns + (shadow_roll ? wrap_ns : addend_ns) + NsWidth'(shadow_carry);
+    {shadow_carry_next, shadow_frac_sum} = {1'b0, shadow_frac_ahead} + {1'b0, addend_ahead_frac};
+    shadow_roll_next = ~shadow_roll & (shadow_nsf >= roll_threshold);
     shadow_sec_next = shadow_sec + LowSecWidth'(shadow_roll);
   end
 
@@ -200,7 +235,7 @@ module elt_port_time_port
   always_comb begin
     reach_sec_diff = time_sec - step.apply_sec;
     if (reach_sec_diff == '0) begin
-      reached = time_nsf[NsFracWidth-1-:NsWidth] >= step.apply_ns;
+      reached = time_ns >= step.apply_ns;
     end else begin
       reached = ~reach_sec_diff[LowSecWidth-1];
     end
@@ -210,7 +245,9 @@ module elt_port_time_port
 
   // High seconds after the step. The step's own result is compared with the
   // shadow so that a result a few nanoseconds either side of a 1,024 s wrap
-  // still gets the right high seconds.
+  // still gets the right high seconds. The neighbours of the new high seconds
+  // are registered while the step is armed, which is many cycles before it
+  // can apply.
   logic [             1:0] result_top;
   logic [             1:0] shadow_top;
   logic [HighSecWidth-1:0] high_after_step;
@@ -219,9 +256,9 @@ module elt_port_time_port
     result_top = step.result_quarter;
     shadow_top = shadow_sec_next[LowSecWidth-1-:2];
     if (result_top == 2'b11 && shadow_top == 2'b00) begin
-      high_after_step = step.new_high_sec + HighSecWidth'(1);
+      high_after_step = step_high_up;
     end else if (result_top == 2'b00 && shadow_top == 2'b11) begin
-      high_after_step = step.new_high_sec - HighSecWidth'(1);
+      high_after_step = step_high_down;
     end else begin
       high_after_step = step.new_high_sec;
     end
@@ -231,25 +268,34 @@ module elt_port_time_port
   always_ff @(posedge port_clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       time_high <= '0;
-      time_sec  <= '0;
-      time_nsf  <= '0;
+      time_sec <= '0;
+      time_ns <= '0;
+      time_frac <= '0;
+      time_frac_ahead <= PortAddendNominal[PortFracWidth-1:0];
+      time_carry <= 1'b0;
       time_roll <= 1'b0;
-      epoch     <= '0;
-      count     <= '0;
+      epoch <= '0;
+      count <= '0;
     end else begin
       count <= count + CountWidth'(1);
       if (step_apply) begin
         time_high <= high_after_step;
-        time_sec  <= shadow_sec_next;
-        time_nsf  <= shadow_sum;
+        time_sec <= shadow_sec_next;
+        time_ns <= shadow_ns_sum;
+        time_frac <= shadow_frac_ahead;
+        time_frac_ahead <= shadow_frac_sum;
+        time_carry <= shadow_carry_next;
         time_roll <= shadow_roll_next;
-        epoch     <= step.new_epoch;
+        epoch <= step.new_epoch;
       end else begin
         if (time_roll && time_sec == '1) begin
           time_high <= time_high + HighSecWidth'(1);
         end
-        time_sec  <= time_sec_next;
-        time_nsf  <= time_sum;
+        time_sec <= time_sec_next;
+        time_ns <= time_ns_sum;
+        time_frac <= time_frac_ahead;
+        time_frac_ahead <= time_frac_sum;
+        time_carry <= time_carry_next;
         time_roll <= time_roll_next;
       end
     end
@@ -259,20 +305,22 @@ module elt_port_time_port
   always_ff @(posedge port_clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
       addend_now       <= PortAddendNominal;
+      addend_ahead     <= PortAddendNominal;
       trim_next        <= '0;
       trim_after       <= '0;
       seq_next         <= 1'b0;
       seq_after        <= 1'b0;
-      wrap_addend      <= NominalWide - SecondUnits;
+      wrap_ns          <= NominalNs - NsPerSec;
       roll_threshold   <= SecondUnits - NominalWide - NominalWide;
       trim_pending     <= '0;
       trim_pending_seq <= 1'b0;
       trim_waiting     <= 1'b0;
     end else begin
-      addend_now <= PortAddendNominal + PortAddendWidth'(trim_next);
+      addend_ahead <= PortAddendNominal + PortAddendWidth'(trim_after);
+      addend_now <= addend_ahead;
       trim_next <= trim_after;
       seq_next <= seq_after;
-      wrap_addend <= NominalWide + NsFracWidth'(trim_next) - SecondUnits;
+      wrap_ns <= NsWidth'(addend_ahead[PortAddendWidth-1:PortFracWidth]) - NsPerSec;
       roll_threshold <= SecondUnits - NominalWide - NominalWide - NsFracWidth'(trim_next) -
           NsFracWidth'(trim_after);
 
@@ -293,11 +341,15 @@ module elt_port_time_port
   // Step words
   always_ff @(posedge port_clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      step_bits  <= '0;
-      step_armed <= 1'b0;
-      step_reach <= 1'b0;
-      step_seq   <= 1'b0;
+      step_bits      <= '0;
+      step_armed     <= 1'b0;
+      step_reach     <= 1'b0;
+      step_seq       <= 1'b0;
+      step_high_up   <= '0;
+      step_high_down <= '0;
     end else begin
+      step_high_up   <= step.new_high_sec + HighSecWidth'(1);
+      step_high_down <= step.new_high_sec - HighSecWidth'(1);
       for (int unsigned i = 0; i < PtStepWords; i++) begin
         if (word_valid && word.tag == elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + PtTagWidth'(i))) begin
           for (int unsigned b = 0; b < TrimWidth; b++) begin
@@ -319,49 +371,76 @@ module elt_port_time_port
   end
 
   // Shadow start: eight cycles ahead, within one marker interval so that the
-  // addend stays the same over the cycles it covers. The shadow holds the
-  // partial sums until it is valid.
+  // addend stays the same over the cycles it covers. The sum is built in its
+  // own flops and copied into the shadow when it becomes valid, which keeps
+  // the start steps out of the shadow's own add.
   assign init_start = step_armed & ~shadow_valid & (init_pipe == '0) & (count <= LastInitStart);
 
   always_ff @(posedge port_clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      init_pipe     <= '0;
+      init_ns       <= '0;
+      init_frac     <= '0;
+      init_carry    <= 1'b0;
       init_over_one <= 1'b0;
       init_over_two <= 1'b0;
-      shadow_sec    <= '0;
-      shadow_nsf    <= '0;
-      shadow_roll   <= 1'b0;
-      shadow_valid  <= 1'b0;
+    end else if (init_pipe[0]) begin
+      // Eight cycles of addend
+      {init_carry, init_frac} <= {1'b0, init_frac} + {1'b0, eight_addend[PortFracWidth-1:0]};
+      init_ns <= init_ns + ShadowNsWidth'(eight_addend[EightAddendWidth-1:PortFracWidth]);
+    end else if (init_pipe[1]) begin
+      init_ns <= init_ns + ShadowNsWidth'(init_carry);
+    end else if (init_pipe[2]) begin
+      init_over_one <= init_ns >= ShadowNsWidth'(NsPerSec);
+      init_over_two <= init_ns >= TwoSecondNs;
+    end else if (init_pipe[3]) begin
+      // Second wraps
+      if (init_over_two) begin
+        init_ns <= init_ns - TwoSecondNs;
+      end else if (init_over_one) begin
+        init_ns <= init_ns - ShadowNsWidth'(NsPerSec);
+      end
+    end else if (init_pipe == '0) begin
+      // Local time plus delta
+      init_ns   <= ShadowNsWidth'(time_ns) + ShadowNsWidth'(step.add_ns);
+      init_frac <= time_frac;
+    end
+  end
+
+  always_ff @(posedge port_clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      init_pipe         <= '0;
+      shadow_sec        <= '0;
+      shadow_ns         <= '0;
+      shadow_frac       <= '0;
+      shadow_frac_ahead <= '0;
+      shadow_carry      <= 1'b0;
+      shadow_roll       <= 1'b0;
+      shadow_valid      <= 1'b0;
     end else begin
       init_pipe <= {init_pipe[InitStages-2:0], init_start};
 
       if (init_start) begin
-        // Local time plus delta
-        shadow_nsf <= SumWidth'(time_nsf) + (SumWidth'(step.add_ns) << PortFracWidth);
         shadow_sec <= time_sec + step.add_sec;
-      end else if (init_pipe[0]) begin
-        // Eight cycles of addend
-        shadow_nsf <= shadow_nsf + (SumWidth'(addend_now) << 3);
-      end else if (init_pipe[1]) begin
-        init_over_one <= shadow_nsf >= SumWidth'(SecondUnits);
-        init_over_two <= shadow_nsf >= TwoSecondUnits;
-      end else if (init_pipe[2]) begin
-        // Second wraps
+      end else if (init_pipe[3]) begin
         if (init_over_two) begin
-          shadow_nsf <= shadow_nsf - TwoSecondUnits;
           shadow_sec <= shadow_sec + LowSecWidth'(2);
         end else if (init_over_one) begin
-          shadow_nsf <= shadow_nsf - SumWidth'(SecondUnits);
           shadow_sec <= shadow_sec + LowSecWidth'(1);
         end
-      end else if (init_pipe[3]) begin
-        shadow_roll <= shadow_nsf >= SumWidth'(SecondUnits - NsFracWidth'(addend_now));
+      end else if (init_pipe[4]) begin
+        shadow_roll <= {init_ns, init_frac} >= SumWidth'(SecondUnits - NsFracWidth'(addend_now));
       end else if (init_pipe[InitStages-1]) begin
+        shadow_ns <= init_ns[NsWidth-1:0];
+        shadow_frac <= init_frac;
+        {shadow_carry, shadow_frac_ahead} <= {1'b0, init_frac} + {1'b0, addend_ahead_frac};
         shadow_valid <= 1'b1;
       end else if (shadow_valid) begin
-        shadow_sec  <= shadow_sec_next;
-        shadow_nsf  <= SumWidth'(shadow_sum);
-        shadow_roll <= shadow_roll_next;
+        shadow_sec        <= shadow_sec_next;
+        shadow_ns         <= shadow_ns_sum;
+        shadow_frac       <= shadow_frac_ahead;
+        shadow_frac_ahead <= shadow_frac_sum;
+        shadow_carry      <= shadow_carry_next;
+        shadow_roll       <= shadow_roll_next;
       end
       if (step_apply || !step_armed) begin
         shadow_valid <= 1'b0;
@@ -392,8 +471,8 @@ module elt_port_time_port
     local_time          = '0;
     local_time.high_sec = time_high;
     local_time.sec      = time_sec;
-    local_time.ns       = time_nsf[NsFracWidth-1-:NsWidth];
-    local_time.frac     = time_nsf[PortFracWidth-1:0];
+    local_time.ns       = time_ns;
+    local_time.frac     = time_frac;
   end
 
   assign local_epoch = epoch;
