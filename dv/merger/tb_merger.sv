@@ -397,6 +397,13 @@ module tb_merger;
     if (ok) ok_since[p] = longint'($realtime);
   endtask
 
+  task automatic set_port_enable(int p, bit enable);
+    @(posedge clk);
+    port_enable[p] <= enable;
+    port_ok_tb[p] = enable;
+    if (enable) ok_since[p] = longint'($realtime);
+  endtask
+
   task automatic wait_ns(longint ns);
     #(ns * 1000);
   endtask
@@ -424,6 +431,10 @@ module tb_merger;
   int unsigned passes;
   logic [31:0] full_lost_before;
   logic [31:0] min_lost_before;
+  int unsigned full_markers_before;
+  int unsigned min_markers_before;
+  int unsigned full_markers_added;
+  int unsigned min_markers_added;
 
   initial begin
     sb_full = new("default", 1'b1);
@@ -574,6 +585,34 @@ module tb_merger;
     set_port_ok(3, 1'b1);
     may_lose[3] = 1'b0;
     wait_ns(4000);
+
+    // Port 1 disabled under traffic while still acquired. Both its streams leave with an
+    // exclusion record (reason 3), log nothing more, and come back when it is enabled again.
+    may_lose[1] = 1'b1;
+    full_markers_before = sb_full.markers(1'b0, 1);
+    min_markers_before = sb_min.markers(1'b0, 1);
+    wait_ns(50);
+    set_port_enable(1, 1'b0);
+    wait_ns(3000);
+    full_markers_added = sb_full.markers(1'b0, 1) - full_markers_before;
+    min_markers_added  = sb_min.markers(1'b0, 1) - min_markers_before;
+    if (full_markers_added != 2 || min_markers_added != 1) begin
+      sb_full.fail("disabled port 1 not excluded with reason 3");
+    end else begin
+      sb_full.passed++;
+    end
+    full_markers_before = sb_full.markers(1'b1, 1);
+    min_markers_before  = sb_min.markers(1'b1, 1);
+    set_port_enable(1, 1'b1);
+    may_lose[1] = 1'b0;
+    wait_ns(4000);
+    full_markers_added = sb_full.markers(1'b1, 1) - full_markers_before;
+    min_markers_added  = sb_min.markers(1'b1, 1) - min_markers_before;
+    if (full_markers_added != 2 || min_markers_added != 1) begin
+      sb_full.fail("port 1 not included again after it was enabled");
+    end else begin
+      sb_full.passed++;
+    end
 
     // Quiet end, with single frames 0.6 ms apart (8 bytes) and 1.1 ms apart (16 bytes)
     mode = ModeIdle;

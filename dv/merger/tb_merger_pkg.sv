@@ -70,6 +70,7 @@ package tb_merger_pkg;
     bit              prev_is_reset;
     bit              ready_since_prev;
     int unsigned     reset_gaps;
+    bit              stream_open[int unsigned];
 
     function new(string name, bit has_rx);
       this.name   = name;
@@ -112,6 +113,7 @@ package tb_merger_pkg;
       bit                 unlocked;
       logic        [31:0] payload;
       bit                 event_kind;
+      int unsigned        stream;
 
       long_form  = elt_rec16_t'(data);
       short_form = elt_rec8_t'(data[63:0]);
@@ -208,17 +210,40 @@ package tb_merger_pkg;
           if (payload[0] && !has_rx) fail("RX marker in a build without RX");
           if (kind == KindExcl) begin
             excl_count[tag]++;
+            stream_open[2*port+payload[0]] = 1'b0;
           end else begin
             incl_count[tag]++;
+            stream_open[2*port+payload[0]] = 1'b1;
             if (payload[3:1] != ReasonAcquired) fail("inclusion without the acquired reason");
           end
         end
         KindTxSof, KindCommit, KindAbort, KindRxPtp: begin
+          // Streams start excluded and log nothing from an exclusion to the next inclusion
+          stream = 2 * port + int'(kind == KindRxPtp);
+          if (!stream_open.exists(stream) || !stream_open[stream]) begin
+            fail($sformatf(
+                 "event of excluded stream: kind %0d port %0d payload %0h", kind, port, payload));
+          end
           match(kind, port, kind == KindRxPtp, payload, stamp, speculative, unlocked, 1'b0);
           logged++;
         end
         default: fail($sformatf("unknown kind %0d", kind));
       endcase
+    endfunction
+
+    // Exclusion or inclusion records of both streams of a port with reason 3
+    function int unsigned markers(bit inclusion, int unsigned port);
+      string       tx_tag = $sformatf("p%0dtx r3", port);
+      string       rx_tag = $sformatf("p%0drx r3", port);
+      int unsigned count = 0;
+      if (inclusion) begin
+        if (incl_count.exists(tx_tag)) count += incl_count[tx_tag];
+        if (incl_count.exists(rx_tag)) count += incl_count[rx_tag];
+      end else begin
+        if (excl_count.exists(tx_tag)) count += excl_count[tx_tag];
+        if (excl_count.exists(rx_tag)) count += excl_count[rx_tag];
+      end
+      return count;
     endfunction
 
     // Two-step completion
