@@ -39,6 +39,7 @@ module elt_phc
   // Status
   output logic step_pending,
   output logic step_refused,
+  output logic servo_step_refused,
   output logic step_done,
   output logic slew_active,
   output logic rate_busy,
@@ -352,6 +353,7 @@ module elt_phc
     .step_sec_carry (step_sec_carry),
     .step_pending   (step_pending),
     .step_refused   (step_refused),
+    .servo_step_refused(servo_step_refused),
     .step_done      (step_done),
     .step_cmd       (step_cmd),
     .step_cmd_valid (step_cmd_valid),

@@ -40,6 +40,7 @@ module elt_phc_step
 
   output logic                         step_pending,
   output logic                         step_refused,
+  output logic                         servo_step_refused,
   output logic                         step_done,
   output elt_step_cmd_t                step_cmd,
   output logic                         step_cmd_valid,
@@ -216,6 +217,7 @@ module elt_phc_step
     if (!rst_n) begin
       pending_q       <= 1'b0;
       step_refused    <= 1'b0;
+      servo_step_refused <= 1'b0;
       step_done       <= 1'b0;
       stage_time_q    <= 1'b0;
       stage_sec_q     <= 1'b0;
@@ -243,6 +245,7 @@ module elt_phc_step
       echoed_q        <= '0;
     end else begin
       step_refused   <= (any_load && pending_q) || (accept && multiple);
+      servo_step_refused <= servo_step_load && (pending_q || step_load || set_load);
       step_done      <= complete;
       stage_time_q   <= accept;
       stage_sec_q    <= stage_time_q;

@@ -243,6 +243,67 @@ package elt_pkg;
     elt_stamp_t              stamp;
   } elt_ts_cpl_t;
 
+  // Servo settings, from the register block
+  localparam int unsigned GainWidth = 24;
+  localparam int unsigned ClampWidth = 26;
+  localparam int unsigned ServoLockThresholdWidth = 16;
+  localparam int unsigned ServoLockCountWidth = 8;
+  localparam int unsigned OffsetWidth = 40;
+  localparam int unsigned HostOffsetWidth = 32;
+
+  typedef struct packed {
+    logic                          enable;
+    logic                          host_source;
+    logic [GainWidth-1:0]          kp;
+    logic [GainWidth-1:0]          ki;
+    logic [NsWidth-1:0]            step_threshold;
+    logic [ClampWidth-1:0]         clamp;
+    logic [ServoLockThresholdWidth-1:0] lock_threshold;
+    logic [ServoLockCountWidth-1:0]     lock_count;
+  } elt_servo_cfg_t;
+
+  typedef enum logic [1:0] {
+    ServoFreeRun  = 2'd0,
+    ServoAcquire  = 2'd1,
+    ServoLocked   = 2'd2,
+    ServoHoldover = 2'd3
+  } elt_servo_state_e;
+
+  typedef struct packed {
+    elt_servo_state_e     state;
+    logic [FreqWidth-1:0] freq;
+    logic [31:0]          last_offset;
+  } elt_servo_status_t;
+
+  // Reference input and periodic output settings
+  localparam int unsigned RefWindowWidth = 24;
+  localparam int unsigned DiscardLimitWidth = 4;
+
+  typedef struct packed {
+    logic                         ref_enable;
+    logic                         out_enable;
+    logic [NsWidth-1:0]           period;
+    logic [RefWindowWidth-1:0]    window;
+    logic [RefWindowWidth-1:0]    min_width;
+    logic [DiscardLimitWidth-1:0] discard_limit;
+    logic [NsWidth-1:0]           out_start;
+    logic [NsWidth-1:0]           out_period;
+    logic [NsWidth-1:0]           out_width;
+  } elt_ref_cfg_t;
+
+  // Reference offset sample: PHC minus reference, signed, 2^-8 ns
+  typedef struct packed {
+    logic                   valid;
+    logic [OffsetWidth-1:0] offset;
+  } elt_ref_sample_t;
+
+  typedef struct packed {
+    logic [31:0] offset_ns;
+    logic        glitch;
+    logic        missing;
+    logic        lost;
+  } elt_ref_status_t;
+
   // APB4
   typedef struct packed {
     logic [ApbAddrWidth-1:0]   paddr;

@@ -72,7 +72,18 @@ module elt_regs
   input  logic [AxiAddrWidth-1:0] dma_fail_addr,
   input  logic [            31:0] ring_write_ptr,
   input  logic                    dma_irq,
-  input  logic                    dma_error
+  input  logic                    dma_error,
+
+  // Servo
+  output elt_servo_cfg_t                          servo_cfg,
+  output logic              [HostOffsetWidth-1:0] servo_host_offset,
+  output logic                                    servo_host_offset_load,
+  input  elt_servo_status_t                       servo_status,
+  input  logic                                    servo_state_change,
+
+  // Reference I/O
+  output elt_ref_cfg_t    ref_cfg,
+  input  elt_ref_status_t ref_status
 );
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
@@ -171,6 +182,9 @@ module elt_regs
   localparam int unsigned StPortTimeout = 7;
   localparam int unsigned StPortLocked = 8;
   localparam int unsigned StPortUnlocked = 9;
+  localparam int unsigned StRefGlitch = 10;
+  localparam int unsigned StRefMissing = 11;
+  localparam int unsigned StServoState = 12;
 
   // Byte merge under pstrb
   function automatic logic [DataWidth-1:0] merge_bytes(input logic [DataWidth-1:0] old_value,
@@ -554,6 +568,46 @@ module elt_regs
   assign servo_clamp = field_value[FieldServoClamp];
   assign servo_offset = field_value[FieldServoOffset];
 
+  // Settings to the servo and the reference unit
+  logic servo_host_offset_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      servo_host_offset_load_q <= 1'b0;
+    end else begin
+      servo_host_offset_load_q <= Cfg.HasServo && write_valid && address == AddrServoOffset;
+    end
+  end
+
+  assign servo_cfg = '{
+      enable: servo_ctrl[0],
+      host_source: servo_ctrl[1],
+      kp: GainWidth'(servo_kp),
+      ki: GainWidth'(servo_ki),
+      step_threshold: NsWidth'(servo_step_th),
+      clamp: ClampWidth'(servo_clamp),
+      lock_threshold: '0,
+      lock_count: '0
+  };
+  assign servo_host_offset = servo_offset;
+
+  // The last servo offset and the discard level are not mapped yet
+  logic unused_status;
+  assign unused_status = ^{servo_status.last_offset, ref_status.lost};
+  assign servo_host_offset_load = servo_host_offset_load_q;
+
+  assign ref_cfg = '{
+      ref_enable: ref_ctrl_q[0],
+      out_enable: ref_ctrl_q[1],
+      period: NsWidth'(ref_period_q),
+      window: RefWindowWidth'(ref_window_q),
+      min_width: RefWindowWidth'(ref_min_width_q),
+      discard_limit: '0,
+      out_start: NsWidth'(out_start_ns_q),
+      out_period: NsWidth'(out_period_q),
+      out_width: NsWidth'(out_width_q)
+  };
+
   // Port blocks
   logic                                    port_write_block;
   logic                                    port_read_block;
@@ -627,6 +681,9 @@ module elt_regs
     status_set[StPortTimeout] = |timeout_rise;
     status_set[StPortLocked] = |locked_rise;
     status_set[StPortUnlocked] = |locked_fall;
+    status_set[StRefGlitch] = ref_status.glitch;
+    status_set[StRefMissing] = ref_status.missing;
+    status_set[StServoState] = Cfg.HasServo && servo_state_change;
   end
 
   assign status_clear = (write_valid && address == AddrStatus) ?
@@ -725,13 +782,13 @@ module elt_regs
         AddrServoStepTh: read_value = servo_step_th;
         AddrServoClamp: read_value = servo_clamp;
         AddrServoOffset: read_value = servo_offset;
-        AddrServoState: read_value = '0;
-        AddrServoFreq: read_value = '0;
+        AddrServoState: read_value = Cfg.HasServo ? 32'(servo_status.state) : '0;
+        AddrServoFreq: read_value = Cfg.HasServo ? servo_status.freq : '0;
         AddrRefCtrl: read_value = 32'(ref_ctrl_q);
         AddrRefPeriod: read_value = ref_period_q;
         AddrRefWindow: read_value = ref_window_q;
         AddrRefMinWidth: read_value = ref_min_width_q;
-        AddrRefOffset: read_value = '0;
+        AddrRefOffset: read_value = ref_status.offset_ns;
         AddrOutStartNs: read_value = out_start_ns_q;
         AddrOutPeriod: read_value = out_period_q;
         AddrOutWidth: read_value = out_width_q;

@@ -13,6 +13,8 @@ rtl/elt_regs.sv
 rtl/elt_phc_rate.sv
 rtl/elt_phc_step.sv
 rtl/elt_phc.sv
+rtl/elt_ref_io.sv
+rtl/elt_servo.sv
 rtl/elt_port_time_error.sv
 rtl/elt_port_time_planner.sv
 rtl/elt_port_time_core.sv

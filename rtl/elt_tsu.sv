@@ -73,6 +73,21 @@ module elt_tsu
   logic [AxiAddrWidth-1:0]           writeback_addr;
   logic [15:0]                       mod_count;
   logic [31:0]                       mod_timer;
+  elt_servo_cfg_t                    servo_cfg;
+  logic [HostOffsetWidth-1:0]        servo_host_offset;
+  logic                              servo_host_offset_load;
+  elt_ref_cfg_t                      ref_cfg;
+
+  // Servo and reference
+  elt_servo_status_t                 servo_status;
+  logic                              servo_state_change;
+  elt_step_t                         servo_step;
+  logic                              servo_step_load;
+  logic                              servo_step_refused;
+  logic [FreqWidth-1:0]              phc_freq_adj;
+  logic                              phc_freq_load;
+  elt_ref_sample_t                   ref_sample;
+  elt_ref_status_t                   ref_status;
 
   // PHC outputs
   elt_time_t                         phc_time;
@@ -180,7 +195,14 @@ module elt_tsu
     .dma_fail_addr   (dma_fail_addr),
     .ring_write_ptr  (ring_write_ptr),
     .dma_irq         (dma_irq),
-    .dma_error       (dma_error)
+    .dma_error       (dma_error),
+    .servo_cfg       (servo_cfg),
+    .servo_host_offset(servo_host_offset),
+    .servo_host_offset_load(servo_host_offset_load),
+    .servo_status    (servo_status),
+    .servo_state_change(servo_state_change),
+    .ref_cfg         (ref_cfg),
+    .ref_status      (ref_status)
   );
 
   // PHC
@@ -190,15 +212,15 @@ module elt_tsu
     .clk            (clk),
     .rst_n          (core_rst_n),
     .addend_base    (addend_base),
-    .freq_adj       (freq_adj),
-    .freq_load      (freq_load),
+    .freq_adj       (phc_freq_adj),
+    .freq_load      (phc_freq_load),
     .step_value     (step_value),
     .step_load      (step_load),
     .set_sec        (set_sec),
     .set_ns         (set_ns),
     .set_load       (set_load),
-    .servo_step     ('0),
-    .servo_step_load(1'b0),
+    .servo_step     (servo_step),
+    .servo_step_load(servo_step_load),
     .slew_offset    (slew_offset),
     .slew_rate      (slew_rate),
     .slew_load      (slew_load),
@@ -209,6 +231,7 @@ module elt_tsu
     .addend_current (phc_addend),
     .step_pending   (step_pending),
     .step_refused   (step_refused),
+    .servo_step_refused(servo_step_refused),
     .step_done      (step_done),
     .slew_active    (slew_active),
     .rate_busy      (rate_busy),
@@ -346,11 +369,59 @@ module elt_tsu
     .dma_error     (dma_error)
   );
 
-  // Periodic output, held low until the reference unit is built
-  assign pps_out = 1'b0;
+  // Servo, or the host's frequency word straight to the PHC
+  if (Cfg.HasServo) begin : g_servo
+    elt_servo #(
+      .Cfg(Cfg)
+    ) u_servo (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .cfg             (servo_cfg),
+      .host_offset     (servo_host_offset),
+      .host_offset_load(servo_host_offset_load),
+      .ref_sample      (ref_sample),
+      .ref_lost        (ref_status.lost),
+      .host_freq       (freq_adj),
+      .host_freq_load  (freq_load),
+      .freq_adj        (phc_freq_adj),
+      .freq_load       (phc_freq_load),
+      .rate_busy       (rate_busy),
+      .step_value      (servo_step),
+      .step_load       (servo_step_load),
+      .step_pending    (step_pending),
+      .step_refused    (servo_step_refused),
+      .step_done       (step_done),
+      .status          (servo_status),
+      .state_change    (servo_state_change)
+    );
+  end else begin : g_no_servo
+    assign phc_freq_adj       = freq_adj;
+    assign phc_freq_load      = freq_load;
+    assign servo_step         = '0;
+    assign servo_step_load    = 1'b0;
+    assign servo_status       = '0;
+    assign servo_state_change = 1'b0;
 
-  // The reference input and the next-cycle time wait for the reference unit
-  logic unused_reference;
-  assign unused_reference = ^{ref_in, phc_time_next};
+    logic unused_servo;
+    assign unused_servo = ^{servo_cfg, servo_host_offset, servo_host_offset_load, ref_sample,
+                            servo_step_refused};
+  end
+
+  // Reference input and periodic output
+  elt_ref_io #(
+    .Cfg(Cfg)
+  ) u_ref_io (
+    .clk          (clk),
+    .rst_n        (core_rst_n),
+    .ref_in       (ref_in),
+    .pps_out      (pps_out),
+    .cfg          (ref_cfg),
+    .phc_time     (phc_time),
+    .phc_time_next(phc_time_next),
+    .phc_epoch    (phc_epoch),
+    .servo_state  (servo_status.state),
+    .sample       (ref_sample),
+    .status       (ref_status)
+  );
 
 endmodule

@@ -136,7 +136,14 @@ module regs_env
     .dma_fail_addr   (dma_fail_addr),
     .ring_write_ptr  (ring_write_ptr),
     .dma_irq         (dma_irq),
-    .dma_error       (dma_error)
+    .dma_error       (dma_error),
+    .servo_cfg       (),
+    .servo_host_offset(),
+    .servo_host_offset_load(),
+    .servo_status    ('0),
+    .servo_state_change(1'b0),
+    .ref_cfg         (),
+    .ref_status      ('0)
   );
 
   // Clock
