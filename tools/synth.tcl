@@ -27,12 +27,24 @@ foreach word $defines {
   }
 }
 
-# Units kept apart so that each reports its own cells
-set units {
-  elt_regs elt_phc elt_ref_io elt_servo elt_port_time_core elt_port
-  elt_merger elt_log_dma
+# Units kept apart so that each reports its own cells. A run with the merger
+# as its top keeps the merger's parts apart instead.
+if {$top eq "elt_merger"} {
+  set units {
+    elt_merger_writer elt_async_fifo elt_merger_reader elt_merger_premerge
+    elt_merger_release elt_merger_matrix elt_merger_output
+  }
+} else {
+  set units {
+    elt_regs elt_phc elt_ref_io elt_servo elt_port_time_core elt_port
+    elt_merger elt_log_dma
+  }
 }
 read_rtl -top $top {*}$define_options {*}$sources
+# Units that a build leaves out are not in its design
+if {[lsearch $define_options ELT_MINIMAL] >= 0} {
+  set units [lsearch -all -inline -not -exact $units elt_servo]
+}
 set kept {}
 foreach unit $units {
   foreach source $sources {
