@@ -125,13 +125,20 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 SDC := syn/elt_tsu.sdc
 SYNTH_DEFINES := +define+ELT_ASAP7_MACROS
 
-synth: $(BUILDS:%=$(BUILD)/synth/%/report.txt)
+# The merger of the default build is also synthesized alone with its parts
+# kept apart, for the parts table. Its boundaries cost cells, so the unit
+# figures come from the whole-design runs.
+SYNTH_RUNS := $(BUILDS) merger
+synth_top_merger := elt_merger
+synth_build_merger := default
+
+synth: $(SYNTH_RUNS:%=$(BUILD)/synth/%/report.txt)
 	@scripts/synth_summary.sh $(BUILD)/synth $(BUILDS) | tee $(BUILD)/synth/report.txt
 
 $(BUILD)/synth/%/report.txt: FORCE
 	@mkdir -p $(@D)
-	@echo "synthesis of the $* build, log in $(@D)/synth.log"
-	@$(call synth_cmd,$(RTL_LIST),$(TOP),$(SYNTH_DEFINES) $(define_$*),$(SDC),$(@D),"$(ASAP7_LIBS)","$(DONT_USE)") \
+	@echo "synthesis run $*, log in $(@D)/synth.log"
+	@$(call synth_cmd,$(RTL_LIST),$(or $(synth_top_$*),$(TOP)),$(SYNTH_DEFINES) $(define_$(or $(synth_build_$*),$*)),$(SDC),$(@D),"$(ASAP7_LIBS)","$(DONT_USE)") \
 	  > $(@D)/synth.log 2>&1 || { tail -40 $(@D)/synth.log; exit 1; }
 
 # Mutants: the table is drawn once, later draws only add rows
