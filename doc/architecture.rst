@@ -186,9 +186,41 @@ below it has been answered.
 Area and timing
 ---------------
 
-The area budget is 35,000 standard cells for the default build, excluding
-the SRAM macro, and 1,800 flip-flops per port. Wide storage with a write
-enable is clock-gated through the wrapper. The long paths that are pipelined
-from the start are the PHC and port accumulators, the merger release loop,
-the extension and delta computation, the DMA's 4 KB and ring-end split and the
-register read multiplexer.
+The default build must stay under 35,000 standard cells without the SRAM
+macros, and each ``elt_port`` under 1,800 flip-flops, both as ``make synth``
+reports them. The first complete synthesis of the main line, before the
+servo, reference I/O, one-step engine and RX stamping existed, came to 84,692
+cells, most of it in a merger that compared eight streams on full 48-bit
+keys and held three copies of every record. Each unit now has a share, and a
+unit over its share must be offset elsewhere in the same change.
+
+=====================================================  ========
+Part                                                   Cells
+=====================================================  ========
+each ``elt_port`` (port half of the time unit, TX         2,400
+stamp, one-step engine, RX stamp)
+merger, with its eight writers and event FIFOs           12,000
+port time core halves with their shared datapath          2,000
+registers, with the two-step completion FIFOs             3,200
+PHC with rate, step and slew                              2,300
+servo                                                     1,300
+reference input and periodic output                       1,100
+log buffer logic and DMA, macros excluded                 2,400
+total, default build                                     34,000
+=====================================================  ========
+
+The event FIFOs are about half of the merger's share, and they cannot shrink
+below their depth times their entry width, so everything around them is
+lean: one copy of a record per stage, keys no wider than the values that can
+meet, and wide storage written through the clock-gate wrapper instead of
+enable multiplexers. The event writers and FIFOs belong to the merger, so
+``make synth`` also prints each port's figure with its own writers and FIFOs
+beside the ``elt_port`` row, and the merger's parts from a synthesis of the
+merger alone with the parts kept apart. Those boundaries cost cells, so the
+unit rows come from the whole-design run.
+
+Both clocks must close at the slow corner in synthesis before layout, by
+pipelining in the RTL. The paths pipelined from the start are the PHC and
+port accumulators, the merger's release loop, the extension and delta
+computation, the event writers into the FIFO entries, the DMA's 4 KB and
+ring-end split and the register read multiplexer.
