@@ -21,9 +21,9 @@ memory.
                |             v          v          |                ^
                |        +--------------------------------+          |
                |        | elt_port x4 (port clock)        |          |
-      TX client ------->| port time, TX stamp             |-----> TX MAC
+      TX client ------->| port time, TX stamp, one-step   |-----> TX MAC
       decisions ------->|                                 |
-      RX MAC   -------->| (RX stamp, one-step later)      |-----> RX client
+      RX MAC   -------->| RX stamp                        |-----> RX client
                |        +--------------------------------+          |
                |                     | events                        |
                |                     v                               |
@@ -114,18 +114,74 @@ under 0.75 ns for 32 markers. It loses lock above 1.25 ns or on a marker
 timeout. No port is made acquired while a step is pending, and an acquisition
 that a step interrupts starts again from the new PHC time and epoch.
 
-TX stamping
------------
+Port data path
+--------------
 
-The TX stamp unit watches the MAC-side handshake. The first beat the MAC
-accepts is the SOF, and its stamp is local time plus the egress latency,
-which is the time of the first byte at the line. The frame ID, speculative
-flag and two-step request travel in ``tuser`` on that beat. Decisions arrive
-on their own interface with no ready and are stamped the same way. A decision
-can arrive in the SOF cycle of the next frame, so the unit produces up to two
-events per cycle, decision first. Captures keep the epoch, the low 40 bits of
-time and a sub-nanosecond nibble, and are extended to 48-bit seconds at the
-merger.
+Everything on the port side is built around one idea: a stamp is formed once
+per frame, from local time in the cycle the frame meets the MAC, and every
+later use reads that copy. The TX and RX streams pass the port with no stall.
+TX has no register stage at all, and RX has one, because its sideband has to
+wait for the stamp.
+
+The TX stamp unit watches the handshake at ``tx_mac``. The first beat the MAC
+accepts is the SOF, and its stamp is local time plus the egress latency, which
+is also the predicted egress time for the one-step engine. The frame ID,
+speculative flag and two-step request travel in ``tuser`` on that beat.
+Decisions come on their own interface with no ready and are stamped the same
+way. A decision can arrive in the SOF cycle of the next frame, so the unit
+produces up to two events in a cycle, decision first, sharing one stamp.
+
+We form the stamp in a single cycle. The latency is below 128 ns, so it is
+added to the low 7 bits of nanoseconds and the 8 fraction bits we keep (a
+15-bit add), while the upper 23 bits of nanoseconds, the 10-bit seconds and
+the high seconds only take a carry. Their increments are computed from local
+time in parallel with the add, and the carry picks them. The second rolls
+over exactly when the carry meets the top value of the upper nanoseconds
+(1e9 / 128 - 1), so no 30-bit compare is needed. The RX side does the same
+with a borrow. The result is registered once, and that register is the TX
+frontier and the stamp of both event slots.
+
+The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
+counts beats, keeps two flags (the frame still matches, and which
+encapsulation) and takes a copy of the SOF stamp, full seconds included, in
+the cycle the TX stamp unit reports it. That is one cycle after the SOF, and
+the earliest beat that needs the flag (beat 2 of an Ethernet II Sync) cannot
+reach the MAC before the cycle after that. Every patched byte is then a
+function of the beat count, the two flags, the stamp copy and at most one bit
+or nibble of the same beat:
+
+===============  ===========  ==============================================
+Encapsulation    Beat         Bytes written
+===============  ===========  ==============================================
+Ethernet II      2            6 to 7, correctionField high bytes, zero
+Ethernet II      3            0 to 5, correctionField, sub-ns in byte 4
+Ethernet II      6, 7         originTimestamp
+UDP              5            0 to 1, checksum, zero
+UDP              6            2 to 7, correctionField high bytes, zero
+UDP              7            0 to 1, correctionField, sub-ns in byte 0
+UDP              9, 10        originTimestamp
+===============  ===========  ==============================================
+
+Because nothing is registered on the data path, backpressure cannot split a
+field. A held beat is patched the same way in every cycle it waits.
+
+The RX stamp unit registers ``rx_mac`` once into ``rx_client``. At the SOF it
+loads one copy of local time minus the ingress latency (epoch, 48-bit seconds,
+nanoseconds, sub-ns and lock), through a clock gate, and the sideband of the
+last beat reads that copy. The parser runs on ``rx_mac`` beside it with the
+same beat count and match flags as the one-step engine, and raises the event
+one cycle after the beat that holds sequenceId. The sequenceId itself is read
+from the ``rx_client`` register, which holds that beat in that cycle, so
+nothing else is stored for it. The RX frontier is local time minus the
+ingress latency, taken straight from the subtractor, except while a frame
+that can still give an event is in flight, when it is the copy.
+
+Frame tracking in all three units is reset by the port reset alone, because
+the streams keep flowing through a core reset. Stamps and events need
+``PORT_CTRL.enable``, which the core reset clears, so nothing is stamped
+until the host turns the port back on. Without the one-step engine the TX
+wires carry the stream unchanged, and without RX stamping ``rx_client`` is
+``rx_mac`` in the same cycle with a zero sideband and no RX logic at all.
 
 Event streams and the merger
 ----------------------------

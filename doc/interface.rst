@@ -83,33 +83,153 @@ TX stream
 ~~~~~~~~~
 
 The TX stream is 64-bit AXI4-Stream (``tvalid``, ``tdata``, ``tkeep``,
-``tlast``, ``tuser``) in ``port_clk[p]``. It passes from ``tx_client`` to
-``tx_mac`` with no added stall, and ``tx_client_ready`` follows
-``tx_mac_ready``. ``tuser`` is read on the first beat of a frame only and
-carries the frame ID (32 bits), the speculative flag and the two-step request.
+``tlast``, ``tuser``) in ``port_clk[p]``. Byte n of a frame is byte n mod 8 of
+beat n / 8 (``tdata[7:0]`` is the first byte of a beat), and every beat before
+the last carries eight bytes. The stream passes from ``tx_client`` to
+``tx_mac`` in the same cycle, with no register stage and no added stall, and
+``tx_client_ready`` is ``tx_mac_ready``. The only change on the way is the
+one-step rewrite below. ``tuser`` is read on the first beat of a frame only
+and carries the frame ID (32 bits), the speculative flag and the two-step
+request.
 
 The first beat of a frame accepted by the MAC (``tx_mac.tvalid`` and
-``tx_mac_ready`` both high, after reset or after a beat with ``tlast``) is the
-start of frame (SOF). Its stamp is the port's local time in that cycle plus the
-port's egress latency. This is the time of the first byte at the line.
+``tx_mac_ready`` both high, after a port reset or after a beat with ``tlast``)
+is the start of frame (SOF). While ``PORT_CTRL.enable`` is 1 the SOF is
+stamped with the port's local time in that cycle plus the port's egress
+latency, which is the time of the first byte at the line. The stamp keeps
+1/16 ns, truncated. It enters the log as a TX SOF event, or goes to the
+port's two-step completion FIFO when ``tuser.two_step`` is set.
+
+A port reset closes the stream at once: ``tx_mac.tvalid`` and
+``tx_client_ready`` are low from the cycle ``port_rst_n[p]`` falls. The stream
+opens again at the third rising edge of ``port_clk[p]`` after
+``port_rst_n[p]`` rises, so the first handshake can be at the fourth. A frame
+cut by a port reset is not resumed. The first beat the MAC accepts after the
+reset is a SOF and is stamped like any other.
+
+The core reset does not touch the stream. Frame boundaries are tracked
+through it, so a frame that is in flight when the core reset ends is not taken
+as a new SOF. The core reset clears ``PORT_CTRL.enable``, so no frame is
+stamped or rewritten until the host enables the port again.
 
 Decisions
 ~~~~~~~~~
 
 ``decision[p]`` is valid for one ``port_clk[p]`` cycle per decision, with
-``is_abort`` (0 commit, 1 abort) and the frame ID. It has no ready. A decision
-is stamped the same way as a SOF, in the cycle its ``valid`` is high. A
-decision in the SOF cycle of the next frame gives two events with the same
-stamp, and the decision is ordered first.
+``is_abort`` (0 commit, 1 abort) and the frame ID. It has no ready. While
+``PORT_CTRL.enable`` is 1 a decision is stamped the same way as a SOF, in the
+cycle its ``valid`` is high. A decision in the SOF cycle of the next frame
+gives two events with the same stamp, and the decision is ordered first. A
+decision offered while the port is disabled or in reset is ignored.
+
+One-step engine
+~~~~~~~~~~~~~~~
+
+In builds with the one-step engine, Sync messages of IEEE 1588 version 2 are
+rewritten on their way to the MAC. The engine fills in the frame's own SOF
+stamp (the predicted egress time, the same value a TX SOF event or two-step
+capture of that frame carries) while the bytes pass. It adds no register
+stage and never deasserts ``tx_client_ready``. Each rewritten byte depends
+only on the frame's earlier bytes and on the beat that carries it, so a beat
+held by backpressure shows the same rewritten bytes in every cycle it waits.
+
+A frame is a Sync when it matches one of these two encapsulations. Offsets are
+bytes from the start of the frame, multi-byte fields are big endian, and a
+nibble is the low four bits of its byte.
+
+=====================  ======================  ==============================
+Field                  Ethernet II             IPv4 and UDP
+=====================  ======================  ==============================
+EtherType              12 = 0x88F7             12 = 0x0800
+IPv4 version and IHL   none                    14 = 0x45
+IPv4 protocol          none                    23 = 17
+UDP destination port   none                    36 = 319
+messageType nibble     14 = 0 (Sync)           42 = 0 (Sync)
+versionPTP nibble      15 = 2                  43 = 2
+twoStepFlag            bit 1 of byte 20        bit 1 of byte 48
+correctionField        22 to 29                50 to 57
+originTimestamp        48 to 57                76 to 85
+UDP checksum           none                    40 to 41
+=====================  ======================  ==============================
+
+The engine rewrites only frames whose SOF was stamped, that is, frames that
+started while ``PORT_CTRL.enable`` was 1. In such a frame it writes:
+
+- originTimestamp, when twoStepFlag is 0: the stamp's 48-bit seconds and its
+  nanoseconds (as the 32-bit nanoseconds field);
+- correctionField, when twoStepFlag is 0: the stamp's sub-nanosecond in units
+  of 2^-16 ns, which is the 1/16 ns nibble times 4,096 (0 to 0xF000). The
+  previous value is replaced, not added to;
+- the UDP checksum, in every UDP Sync whatever its twoStepFlag: zero. The
+  checksum passes before twoStepFlag does, and zero means no checksum in
+  IPv4.
+
+Everything else passes unchanged: other EtherTypes, VLAN-tagged frames
+(0x8100 at byte 12), IPv4 with options (IHL other than 5), other protocols
+and ports, other messageTypes and versions, and frames that started while the
+port was disabled or during a core reset. A two-step Sync over UDP loses only
+its checksum. A frame that ends early is rewritten in the bytes it has.
+
+For example, a one-step Sync over Ethernet II with SOF stamp 1,700,000,000 s
+123,456,789 ns and 5/16 ns leaves with bytes 22 to 29 set to
+``00 00 00 00 00 00 50 00`` and bytes 48 to 57 set to
+``00 00 65 53 F1 00 07 5B CD 15``.
+
+The seconds are the full 48-bit PHC seconds of the stamp. They are right
+across the port's 1,024 s wrap of its low seconds, across a second rollover
+between the SOF and the field, and across a step, because the stamp is taken
+once at the SOF and kept for the frame.
 
 RX stream
 ~~~~~~~~~
 
-The RX stream has no ready. ``rx_client`` repeats ``rx_mac`` one or more
-cycles later and adds a stamp sideband, valid with the frame's last beat: the
-SOF time at the line (local time of the first beat minus the ingress latency),
-with epoch, full 48-bit seconds, nanoseconds, sub-nanosecond and the lock flag.
-Without RX stamping the sideband is zero.
+The RX stream has no ready. In builds with RX stamping ``rx_client`` repeats
+``rx_mac`` one cycle later and adds the stamp sideband (``stamp``). Without
+RX stamping ``rx_client`` repeats ``rx_mac`` in the same cycle and the
+sideband is zero. The first beat with ``tvalid`` after a port reset or after a
+beat with ``tlast`` is the SOF of a received frame.
+
+While ``PORT_CTRL.enable`` is 1 the SOF is stamped with the port's local time
+in the cycle it arrives at ``rx_mac`` minus the ingress latency, which is the
+time of the first byte at the line. The sideband is valid on the frame's last
+beat only.
+
+==============  ========  ==================================================
+Field           Width     Meaning
+==============  ========  ==================================================
+``valid``       1         high with ``tvalid`` and ``tlast`` of a frame whose
+                          SOF was stamped, low on every other beat
+``locked``      1         the port was locked at the SOF
+``epoch``       4         epoch of the stamp
+``sec``         48        PHC seconds
+``ns``          30        nanoseconds, 0 to 999,999,999
+``subns``       4         1/16 ns, truncated
+==============  ========  ==================================================
+
+The other fields are defined only while ``valid`` is high.
+
+The RX stamp unit also looks for PTP event messages, in the same two
+encapsulations as the one-step engine with messageType 0 to 3 (Sync,
+Delay_Req, Pdelay_Req, Pdelay_Resp) and versionPTP 2. domainNumber is at byte
+18 (Ethernet II) or 46 (UDP), and sequenceId at bytes 44 to 45 (Ethernet II) or
+72 to 73 (UDP). Each such frame with a stamped SOF gives one RX PTP event with
+the frame's SOF stamp, the lock flag, messageType, domainNumber and
+sequenceId. The event is sent to the log as soon as sequenceId has arrived
+(beat 5 or beat 9), not at the end of the frame, so a long frame does not hold
+back the log. A frame that ends before its sequenceId gives no event.
+
+The RX stream's watermark is local time minus the ingress latency while no
+event is expected. From the SOF of a frame that may still give an event until
+that event is sent, it stays at the frame's SOF stamp.
+
+A port reset closes the RX stream at once: ``rx_client.tvalid`` is low from
+the cycle ``port_rst_n[p]`` falls, and beats at ``rx_mac`` are dropped until
+the third rising edge of ``port_clk[p]`` after ``port_rst_n[p]`` rises. A beat
+taken at that edge is a SOF and is stamped. A frame cut by the reset gives no
+sideband and no event, and its remaining beats after the reset start a new
+frame. As on TX, the core reset does not touch the stream, frame boundaries
+are tracked through it, and frames are stamped again once the host enables
+the port.
 
 Time formats
 ------------
