@@ -1,9 +1,9 @@
 // One port: port half of the time unit, TX stamping, one-step and RX stamping
 //
 // Everything clocked by port_clk is grouped here, so that synthesis reports
-// the flip-flops of one port. The TX and RX streams are wires through this
-// module, so frames still pass while the port logic is in reset and are
-// simply not stamped.
+// the flip-flops of one port. The TX stream runs on wires through the
+// one-step engine, and the RX stream takes one register in the RX stamp unit.
+// Both keep passing while the stamping logic is in reset.
 module elt_port
   import elt_pkg::*;
 #(
@@ -48,17 +48,8 @@ module elt_port
 
   // Port resets
   logic port_reset_in_n;
-  logic port_domain_rst_n;
 
   assign port_reset_in_n = port_rst_n & rst_n;
-
-  elt_sync_reset #(
-    .SyncAssert(1'b0)
-  ) u_port_reset (
-    .clk      (port_clk),
-    .rst_n_in (port_reset_in_n),
-    .rst_n_out(port_domain_rst_n)
-  );
 
   // The event FIFO write pointer is not cleared by this reset, so it must stop
   // the writer at a clock edge and never inside the pointer's setup window.
@@ -160,13 +151,36 @@ module elt_port
     .dst_update()
   );
 
-  // TX stream and stamps
+  // TX stream
+  axis_tx_t                    tx_open;
+  logic     [HighSecWidth-1:0] egress_high_sec;
+
   always_comb begin
-    tx_mac        = tx_client;
-    tx_mac.tvalid = tx_client.tvalid && stream_rst_n;
+    tx_open        = tx_client;
+    tx_open.tvalid = tx_client.tvalid && stream_rst_n;
   end
 
   assign tx_client_ready = tx_mac_ready && stream_rst_n;
+
+  if (Cfg.HasOneStep) begin : g_one_step
+    elt_one_step #(
+      .axis_tx_t(axis_tx_t)
+    ) u_one_step (
+      .port_clk       (port_clk),
+      .stream_rst_n   (stream_rst_n),
+      .sof_stamp_valid(tx_event[1].valid),
+      .sof_stamp      (tx_event[1].stamp),
+      .sof_high_sec   (egress_high_sec),
+      .tx_in          (tx_open),
+      .tx_ready       (tx_mac_ready),
+      .tx_out         (tx_mac)
+    );
+  end else begin : g_no_one_step
+    assign tx_mac = tx_open;
+
+    logic unused_high_sec;
+    assign unused_high_sec = ^egress_high_sec;
+  end
 
   // Decisions have no ready, so one offered while the port is in reset is ignored
   decision_t decision_gated;
@@ -183,6 +197,7 @@ module elt_port
   ) u_tx_stamp (
     .port_clk       (port_clk),
     .port_rst_n     (event_rst_n),
+    .stream_rst_n   (stream_rst_n),
     .port_cfg       (port_cfg_local),
     .local_time     (local_time),
     .local_epoch    (local_epoch),
@@ -192,31 +207,39 @@ module elt_port
     .decision       (decision_gated),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
-    .egress_high_sec()
+    .egress_high_sec(egress_high_sec)
   );
 
-  // RX stream, passed with a zero stamp
-  always_comb begin
-    rx_client        = '0;
-    rx_client.tvalid = rx_mac.tvalid && rx_gate_rst_n;
-    rx_client.tdata  = rx_mac.tdata;
-    rx_client.tkeep  = rx_mac.tkeep;
-    rx_client.tlast  = rx_mac.tlast;
-    rx_client.tuser  = rx_mac.tuser;
-  end
-
-  assign rx_event = '0;
-
-  // RX frontier: local time, advancing while the stream is idle
-  always_ff @(posedge port_clk or negedge port_domain_rst_n) begin
-    if (!port_domain_rst_n) begin
-      rx_frontier <= '0;
-    end else begin
-      rx_frontier.epoch <= local_epoch;
-      rx_frontier.sec   <= local_time.sec;
-      rx_frontier.ns    <= local_time.ns;
-      rx_frontier.subns <= local_time.frac[PortFracWidth-1-:SubNsWidth];
+  // RX stream
+  if (Cfg.HasRx) begin : g_rx
+    elt_rx_stamp #(
+      .axis_rx_t       (axis_rx_t),
+      .axis_rx_client_t(axis_rx_client_t)
+    ) u_rx_stamp (
+      .port_clk    (port_clk),
+      .port_rst_n  (event_rst_n),
+      .stream_rst_n(rx_gate_rst_n),
+      .port_cfg    (port_cfg_local),
+      .local_time  (local_time),
+      .local_epoch (local_epoch),
+      .local_locked(local_locked),
+      .rx_mac      (rx_mac),
+      .rx_client   (rx_client),
+      .rx_event    (rx_event),
+      .rx_frontier (rx_frontier)
+    );
+  end else begin : g_no_rx
+    always_comb begin
+      rx_client        = '0;
+      rx_client.tvalid = rx_mac.tvalid && rx_gate_rst_n;
+      rx_client.tdata  = rx_mac.tdata;
+      rx_client.tkeep  = rx_mac.tkeep;
+      rx_client.tlast  = rx_mac.tlast;
+      rx_client.tuser  = rx_mac.tuser;
     end
+
+    assign rx_event    = '0;
+    assign rx_frontier = '0;
   end
 
 `ifndef SYNTHESIS

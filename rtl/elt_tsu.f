@@ -20,6 +20,8 @@ rtl/elt_port_time_planner.sv
 rtl/elt_port_time_core.sv
 rtl/elt_port_time_port.sv
 rtl/elt_tx_stamp.sv
+rtl/elt_one_step.sv
+rtl/elt_rx_stamp.sv
 rtl/elt_port.sv
 rtl/elt_merger_writer.sv
 rtl/elt_merger_reader.sv

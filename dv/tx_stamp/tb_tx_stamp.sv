@@ -4,7 +4,7 @@ module tb_tx_stamp;
   import elt_pkg::*;
 
   // Events leave this many port cycles after their handshake
-  localparam int StampLatency = 2;
+  localparam int StampLatency = 1;
 
   localparam int NumSegments = 24;
   localparam int SegmentCycles = 1500;
@@ -36,6 +36,7 @@ module tb_tx_stamp;
   elt_tx_stamp u_dut (
     .port_clk       (clk),
     .port_rst_n     (rst_n),
+    .stream_rst_n   (rst_n),
     .port_cfg       (port_cfg),
     .local_time     (local_time),
     .local_epoch    (local_epoch),

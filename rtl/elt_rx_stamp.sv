@@ -1,0 +1,331 @@
+// RX stamp unit: SOF sideband stamp and PTP event messages
+//
+// The stream is registered once into rx_client. At the SOF we load one copy of
+// local time minus the ingress latency through a clock gate, and the sideband
+// of the last beat reads that copy. A parser on rx_mac counts beats and raises
+// the RX event the cycle after the beat holding sequenceId, which rx_client
+// then holds, so the sequenceId is read from there. The frontier is the live
+// difference, held at the copy while a frame may still give an event.
+module elt_rx_stamp
+  import elt_pkg::*;
+#(
+  parameter type axis_rx_t = elt_axis_rx_t,
+  parameter type axis_rx_client_t = elt_axis_rx_client_t
+) (
+  input  logic                  port_clk,
+  input  logic                  port_rst_n,
+  input  logic                  stream_rst_n,
+
+  // Settings (port clock, quasi-static)
+  input  elt_port_cfg_t         port_cfg,
+
+  // Local time
+  input  elt_port_time_t        local_time,
+  input  logic [EpochWidth-1:0] local_epoch,
+  input  logic                  local_locked,
+
+  // Stream
+  input  axis_rx_t              rx_mac,
+  output axis_rx_client_t       rx_client,
+
+  // Event stream
+  output elt_rx_event_t         rx_event,
+  output elt_capture_t          rx_frontier
+);
+
+  localparam int unsigned LatencyFracWidth = 8;
+  localparam int unsigned LowNsWidth = LatencyWidth - LatencyFracWidth;
+  localparam int unsigned UpperNsWidth = NsWidth - LowNsWidth;
+  localparam int unsigned SubNsShift = LatencyFracWidth - SubNsWidth;
+  localparam int unsigned Lanes = AxisKeepWidth;
+  localparam int unsigned BeatWidth = 4;
+
+  localparam logic [UpperNsWidth-1:0] LastUpperNs = UpperNsWidth'((32'(NsPerSec) >> LowNsWidth) - 32'd1);
+
+  localparam logic [15:0] EtherTypePtp = 16'h88F7;
+  localparam logic [15:0] EtherTypeIpv4 = 16'h0800;
+  localparam logic [7:0] Ipv4VersionIhl = 8'h45;
+  localparam logic [7:0] ProtocolUdp = 8'd17;
+  localparam logic [15:0] PtpEventPort = 16'd319;
+  localparam logic [3:0] VersionPtp = 4'd2;
+
+  // Sequence ID beats
+  localparam logic [BeatWidth-1:0] EthernetSequenceBeat = 4'd5;
+  localparam logic [BeatWidth-1:0] UdpSequenceBeat = 4'd9;
+
+  typedef logic [BeatWidth-1:0] beat_t;
+  typedef logic [Lanes-1:0][7:0] lanes_t;
+
+  typedef struct packed {
+    logic                    locked;
+    logic [EpochWidth-1:0]   epoch;
+    logic [HighSecWidth-1:0] high_sec;
+    logic [LowSecWidth-1:0]  sec;
+    logic [NsWidth-1:0]      ns;
+    logic [SubNsWidth-1:0]   subns;
+  } stamp_t;
+
+  // Ingress subtract
+  // The latency is below 128 ns, so only the low 7 ns bits and the kept
+  // fraction are subtracted. The upper ns, seconds and high seconds take the
+  // borrow through decrements formed beside it.
+  logic   [  LatencyWidth:0] low_diff;
+  logic   [UpperNsWidth-1:0] upper_ns;
+  logic   [UpperNsWidth-1:0] upper_next;
+  logic                      borrow;
+  logic                      underflow;
+  logic                      sec_wrap;
+  stamp_t                    now;
+
+  assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
+  assign low_diff = {1'b0, local_time.ns[LowNsWidth-1:0],
+                     local_time.frac[PortFracWidth-1-:LatencyFracWidth]} - {1'b0, port_cfg.ingress};
+  assign borrow = low_diff[LatencyWidth];
+  assign underflow = borrow && upper_ns == '0;
+  assign sec_wrap = underflow && local_time.sec == '0;
+
+  always_comb begin
+    upper_next = upper_ns;
+    if (underflow) begin
+      upper_next = LastUpperNs;
+    end else if (borrow) begin
+      upper_next = upper_ns - 1'b1;
+    end
+  end
+
+  always_comb begin
+    now.locked   = local_locked;
+    now.epoch    = local_epoch;
+    now.high_sec = local_time.high_sec - HighSecWidth'(sec_wrap);
+    now.sec      = local_time.sec - LowSecWidth'(underflow);
+    now.ns       = {upper_next, low_diff[LatencyWidth-1:LatencyFracWidth]};
+    now.subns    = low_diff[LatencyFracWidth-1:SubNsShift];
+  end
+
+  // Client register
+  logic valid_q;
+  logic last_q;
+  logic [AxisDataWidth-1:0] data_q;
+  logic [AxisKeepWidth-1:0] keep_q;
+  logic user_q;
+
+  always_ff @(posedge port_clk or negedge stream_rst_n) begin
+    if (!stream_rst_n) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= rx_mac.tvalid;
+    end
+  end
+
+  always_ff @(posedge port_clk) begin
+    data_q <= rx_mac.tdata;
+    keep_q <= rx_mac.tkeep;
+    last_q <= rx_mac.tlast;
+    user_q <= rx_mac.tuser;
+  end
+
+  // Beat count and match flags
+  lanes_t in_bytes;
+  lanes_t held_bytes;
+  beat_t  beat_q;
+  logic   sof;
+  logic   match_q;
+  logic   udp_q;
+  logic   stamped_q;
+  logic   ethernet_event;
+  logic   ipv4;
+  logic   sequence_beat;
+
+  assign in_bytes = rx_mac.tdata;
+  assign held_bytes = data_q;
+  assign sof = rx_mac.tvalid && beat_q == '0;
+
+  assign ethernet_event = {in_bytes[4], in_bytes[5]} == EtherTypePtp &&
+      in_bytes[6][3:2] == 2'b00 && in_bytes[7][3:0] == VersionPtp;
+  assign ipv4 = {in_bytes[4], in_bytes[5]} == EtherTypeIpv4 && in_bytes[6] == Ipv4VersionIhl;
+  assign sequence_beat = match_q && beat_q == (udp_q ? UdpSequenceBeat : EthernetSequenceBeat);
+
+  always_ff @(posedge port_clk or negedge stream_rst_n) begin
+    if (!stream_rst_n) begin
+      beat_q    <= '0;
+      match_q   <= 1'b0;
+      udp_q     <= 1'b0;
+      stamped_q <= 1'b0;
+    end else if (rx_mac.tvalid) begin
+      if (rx_mac.tlast) begin
+        beat_q <= '0;
+      end else if (beat_q != '1) begin
+        beat_q <= beat_q + 1'b1;
+      end
+
+      if (sof) begin
+        stamped_q <= port_cfg.enable;
+      end
+
+      // A frame stops holding the frontier once it cannot give an event
+      if (rx_mac.tlast || sequence_beat) begin
+        match_q <= 1'b0;
+      end else begin
+        case (beat_q)
+          beat_t'(0): begin
+            match_q <= 1'b1;
+          end
+          beat_t'(1): begin
+            match_q <= ethernet_event || ipv4;
+            udp_q   <= ipv4;
+          end
+          beat_t'(2): begin
+            if (udp_q) begin
+              match_q <= match_q && in_bytes[7] == ProtocolUdp;
+            end
+          end
+          beat_t'(4): begin
+            if (udp_q) begin
+              match_q <= match_q && {in_bytes[4], in_bytes[5]} == PtpEventPort;
+            end
+          end
+          beat_t'(5): begin
+            if (udp_q) begin
+              match_q <= match_q && in_bytes[2][3:2] == 2'b00 && in_bytes[3][3:0] == VersionPtp;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Stamp copy, loaded at every SOF
+  logic   stamp_clk;
+  stamp_t stamp_q;
+
+  elt_clock_gate u_stamp_gate (
+    .clk        (port_clk),
+    .enable     (sof),
+    .test_enable(1'b0),
+    .gated_clk  (stamp_clk)
+  );
+
+  always_ff @(posedge stamp_clk) begin
+    stamp_q <= now;
+  end
+
+  // messageType and domainNumber
+  logic       type_load;
+  logic       domain_load;
+  logic       type_clk;
+  logic       domain_clk;
+  logic [3:0] msg_type_q;
+  logic [7:0] domain_q;
+
+  assign type_load   = rx_mac.tvalid && (beat_q == beat_t'(1) || (udp_q && beat_q == beat_t'(5)));
+  assign domain_load = rx_mac.tvalid && beat_q == (udp_q ? beat_t'(5) : beat_t'(2));
+
+  elt_clock_gate u_type_gate (
+    .clk        (port_clk),
+    .enable     (type_load),
+    .test_enable(1'b0),
+    .gated_clk  (type_clk)
+  );
+
+  elt_clock_gate u_domain_gate (
+    .clk        (port_clk),
+    .enable     (domain_load),
+    .test_enable(1'b0),
+    .gated_clk  (domain_clk)
+  );
+
+  always_ff @(posedge type_clk) begin
+    msg_type_q <= (beat_q == beat_t'(1)) ? in_bytes[6][3:0] : in_bytes[2][3:0];
+  end
+
+  always_ff @(posedge domain_clk) begin
+    domain_q <= udp_q ? in_bytes[6] : in_bytes[2];
+  end
+
+  // Event, a cycle after the sequenceId beat
+  logic event_valid_q;
+
+  always_ff @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      event_valid_q <= 1'b0;
+    end else begin
+      event_valid_q <= rx_mac.tvalid && stamped_q && sequence_beat;
+    end
+  end
+
+  always_comb begin
+    rx_event.valid = event_valid_q;
+    rx_event.stamp.epoch = stamp_q.epoch;
+    rx_event.stamp.sec = stamp_q.sec;
+    rx_event.stamp.ns = stamp_q.ns;
+    rx_event.stamp.subns = stamp_q.subns;
+    rx_event.locked = stamp_q.locked;
+    rx_event.ptp.msg_type = msg_type_q;
+    rx_event.ptp.reserved = '0;
+    rx_event.ptp.domain = domain_q;
+    rx_event.ptp.sequence_id   = udp_q ? {held_bytes[0], held_bytes[1]} :
+                                         {held_bytes[4], held_bytes[5]};
+  end
+
+  // Frontier
+  logic event_pending;
+
+  assign event_pending = (stamped_q && match_q) || event_valid_q;
+
+  always_comb begin
+    if (event_pending) begin
+      rx_frontier.epoch = stamp_q.epoch;
+      rx_frontier.sec   = stamp_q.sec;
+      rx_frontier.ns    = stamp_q.ns;
+      rx_frontier.subns = stamp_q.subns;
+    end else begin
+      rx_frontier.epoch = now.epoch;
+      rx_frontier.sec   = now.sec;
+      rx_frontier.ns    = now.ns;
+      rx_frontier.subns = now.subns;
+    end
+  end
+
+  // Client stream with the sideband on the last beat
+  always_comb begin
+    rx_client              = '0;
+    rx_client.tvalid       = valid_q;
+    rx_client.tdata        = data_q;
+    rx_client.tkeep        = keep_q;
+    rx_client.tlast        = last_q;
+    rx_client.tuser        = user_q;
+    rx_client.stamp.valid  = valid_q && last_q && stamped_q;
+    rx_client.stamp.locked = stamp_q.locked;
+    rx_client.stamp.epoch  = stamp_q.epoch;
+    rx_client.stamp.sec    = {stamp_q.high_sec, stamp_q.sec};
+    rx_client.stamp.ns     = stamp_q.ns;
+    rx_client.stamp.subns  = stamp_q.subns;
+  end
+
+  // Egress latency and the bytes no field lives in
+  logic unused_fields;
+  assign unused_fields = ^{port_cfg.egress, in_bytes[1:0], held_bytes[7:6], held_bytes[3:2]};
+
+`ifndef SYNTHESIS
+  if ((NsPerSec & ((1 << LowNsWidth) - 1)) != 0) begin : g_bad_split
+    $error("the second is not a whole number of upper ns steps");
+  end
+
+  a_ns_in_range :
+  assert property (@(posedge port_clk) disable iff (!port_rst_n)
+    1'b1 ##1 1'b1 |-> rx_frontier.ns < NsPerSec)
+  else $error("RX stamp nanoseconds out of range");
+
+  a_event_on_sequence :
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !stream_rst_n)
+    rx_event.valid |-> valid_q)
+  else $error("RX event without the sequenceId beat in rx_client");
+
+  a_count_saturates :
+  assert property (@(posedge port_clk) disable iff (!stream_rst_n)
+    rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)
+  else $error("beat count wrapped inside a frame");
+`endif
+
+endmodule
