@@ -247,7 +247,7 @@ module elt_one_step
 `ifndef SYNTHESIS
   a_count_saturates :
   assert property (@(posedge port_clk) disable iff (!stream_rst_n)
-    beat && !tx_in.tlast |=> beat_q != '0)
+    stream_rst_n && beat && !tx_in.tlast |=> beat_q != '0)
   else $error("beat count wrapped inside a frame");
 
   a_stamp_before_field :

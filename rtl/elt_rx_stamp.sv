@@ -93,11 +93,18 @@ module elt_rx_stamp
     end
   end
 
+  // Decrements are formed from local time alone and only picked by the borrow
+  logic [ LowSecWidth-1:0] sec_down;
+  logic [HighSecWidth-1:0] high_sec_down;
+
+  assign sec_down = local_time.sec - 1'b1;
+  assign high_sec_down = local_time.high_sec - 1'b1;
+
   always_comb begin
     now.locked   = local_locked;
     now.epoch    = local_epoch;
-    now.high_sec = local_time.high_sec - HighSecWidth'(sec_wrap);
-    now.sec      = local_time.sec - LowSecWidth'(underflow);
+    now.high_sec = sec_wrap ? high_sec_down : local_time.high_sec;
+    now.sec      = underflow ? sec_down : local_time.sec;
     now.ns       = {upper_next, low_diff[LatencyWidth-1:LatencyFracWidth]};
     now.subns    = low_diff[LatencyFracWidth-1:SubNsShift];
   end
@@ -243,14 +250,17 @@ module elt_rx_stamp
     domain_q <= udp_q ? in_bytes[6] : in_bytes[2];
   end
 
-  // Event, a cycle after the sequenceId beat
+  // Event, a cycle after the sequenceId beat, if the frame did not end inside it
   logic event_valid_q;
+  logic sequence_whole;
+
+  assign sequence_whole = rx_mac.tkeep[udp_q?1 : 5];
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       event_valid_q <= 1'b0;
     end else begin
-      event_valid_q <= rx_mac.tvalid && stamped_q && sequence_beat;
+      event_valid_q <= rx_mac.tvalid && stamped_q && sequence_beat && sequence_whole;
     end
   end
 
@@ -324,7 +334,7 @@ module elt_rx_stamp
 
   a_count_saturates :
   assert property (@(posedge port_clk) disable iff (!stream_rst_n)
-    rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)
+    stream_rst_n && rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)
   else $error("beat count wrapped inside a frame");
 `endif
 

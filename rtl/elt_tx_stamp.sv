@@ -65,6 +65,8 @@ module elt_tx_stamp
   logic [  LatencyWidth:0] low_sum;
   logic [UpperNsWidth-1:0] upper_ns;
   logic [UpperNsWidth-1:0] upper_next;
+  logic [ LowSecWidth-1:0] sec_next;
+  logic [HighSecWidth-1:0] high_sec_next;
   logic                    carry;
   logic                    rollover;
   logic                    sec_wrap;
@@ -85,6 +87,15 @@ module elt_tx_stamp
     end
   end
 
+  // Increments are formed from local time alone and only picked by the carry
+  logic [ LowSecWidth-1:0] sec_up;
+  logic [HighSecWidth-1:0] high_sec_up;
+
+  assign sec_up = local_time.sec + 1'b1;
+  assign high_sec_up = local_time.high_sec + 1'b1;
+  assign sec_next = rollover ? sec_up : local_time.sec;
+  assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
+
   // Stamp register
   elt_capture_t                    stamp_q;
   logic         [HighSecWidth-1:0] high_sec_q;
@@ -101,10 +112,10 @@ module elt_tx_stamp
       sof_valid_q      <= 1'b0;
     end else begin
       stamp_q.epoch    <= local_epoch;
-      stamp_q.sec      <= local_time.sec + LowSecWidth'(rollover);
+      stamp_q.sec      <= sec_next;
       stamp_q.ns       <= {upper_next, low_sum[LatencyWidth-1:LatencyFracWidth]};
       stamp_q.subns    <= low_sum[LatencyFracWidth-1:SubNsShift];
-      high_sec_q       <= local_time.high_sec + HighSecWidth'(sec_wrap);
+      high_sec_q       <= high_sec_next;
       locked_q         <= local_locked;
       decision_valid_q <= port_cfg.enable && decision.valid;
       sof_valid_q      <= port_cfg.enable && sof;

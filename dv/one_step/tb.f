@@ -1,0 +1,7 @@
+rtl/elt_pkg.sv
+rtl/elt_clock_gate.sv
+rtl/elt_tx_stamp.sv
+rtl/elt_one_step.sv
+dv/common/elt_ptp_frames.sv
+dv/one_step/tb_one_step.sv
+--timescale 1ns/1ps

@@ -1,0 +1,424 @@
+// One-step engine test: TX stamp unit and one-step engine against a byte model
+module tb_one_step;
+  timeunit 1ps; timeprecision 1ps;
+  import elt_pkg::*;
+  import elt_ptp_frames::*;
+
+  localparam int NumSegments = 48;
+  localparam int SegmentCycles = 2500;
+  localparam longint FracPerNs = 64'd1 << 24;
+  localparam longint NsPerSecond = 64'd1_000_000_000;
+  localparam longint PortStep = 64'd42_949_673;  // 2.56 ns in 2^-24 ns
+  localparam int MaxBeats = 64;
+
+  // DUT
+  bit                                clk;
+  logic                              rst_n;
+  elt_port_cfg_t                     port_cfg;
+  elt_port_time_t                    local_time;
+  logic           [  EpochWidth-1:0] local_epoch;
+  logic                              local_locked;
+  elt_axis_tx_t                      tx_client;
+  elt_axis_tx_t                      tx_open;
+  elt_axis_tx_t                      tx_mac;
+  logic                              tx_mac_ready;
+  elt_tx_event_t  [             1:0] tx_event;
+  elt_capture_t                      tx_frontier;
+  logic           [HighSecWidth-1:0] egress_high_sec;
+
+  always #1280 clk = ~clk;
+
+  // The port closes the stream in reset
+  always_comb begin
+    tx_open        = tx_client;
+    tx_open.tvalid = tx_client.tvalid && rst_n;
+  end
+
+  elt_tx_stamp u_tx_stamp (
+    .port_clk       (clk),
+    .port_rst_n     (rst_n),
+    .stream_rst_n   (rst_n),
+    .port_cfg       (port_cfg),
+    .local_time     (local_time),
+    .local_epoch    (local_epoch),
+    .local_locked   (local_locked),
+    .tx_mac         (tx_mac),
+    .tx_mac_ready   (tx_mac_ready),
+    .decision       ('0),
+    .tx_event       (tx_event),
+    .tx_frontier    (tx_frontier),
+    .egress_high_sec(egress_high_sec)
+  );
+
+  elt_one_step u_dut (
+    .port_clk       (clk),
+    .stream_rst_n   (rst_n),
+    .sof_stamp_valid(tx_event[1].valid),
+    .sof_stamp      (tx_event[1].stamp),
+    .sof_high_sec   (egress_high_sec),
+    .tx_in          (tx_open),
+    .tx_ready       (tx_mac_ready),
+    .tx_out         (tx_mac)
+  );
+
+  // Local time
+  longint full_sec;
+  longint time_ns;
+  longint time_frac;
+
+  assign local_time = '{
+      high_sec: full_sec[SecWidth-1:LowSecWidth],
+      sec: full_sec[LowSecWidth-1:0],
+      ns: time_ns[NsWidth-1:0],
+      frac: time_frac[PortFracWidth-1:0]
+    };
+
+  // Results
+  int passes;
+  int fails;
+  int frames_checked;
+  int kind_seen[NumFrameKinds];
+  int one_step_ethernet;
+  int one_step_udp;
+  int two_step_udp;
+  int unstamped_syncs;
+  int stall_first[2];
+  int stall_second[2];
+  int bubble_between[2];
+  int bubble_checksum_flag;
+  int rollover_in_frame;
+  int egress_rollover;
+  int wrap_crossed;
+  int truncated;
+  int reset_pulses;
+  int first_cycle_frames;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passes++;
+    end else begin
+      fails++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic string hex(byte_q_t bytes);
+    string text = "";
+    foreach (bytes[i]) text = {text, $sformatf("%02x", bytes[i])};
+    return text;
+  endfunction
+
+  // Frame on the client side
+  frame_spec_t spec;
+  byte_q_t     frame;
+  bit          frame_active;
+  int          beat_index;
+  int          beat_total;
+  bit          stalled_on      [MaxBeats];
+  bit          bubble_before   [MaxBeats];
+
+  // Frame seen at the MAC
+  bit          mac_in_frame;
+  byte_q_t     mac_bytes;
+  bit          mac_stamped;
+  longint      mac_sec;
+  longint      mac_ns;
+  int          mac_subns;
+  longint      sof_local_sec;
+  longint      field_local_sec;
+  int          mac_beat;
+  bit          after_reset;
+  bit          mac_after_reset;
+
+  // Stimulus settings
+  int          segment;
+  int          segment_cycle;
+  int          ready_percent;
+  int          valid_percent;
+  int          reset_at;
+  int          reset_left;
+  bit          reset_release;
+
+  function automatic elt_axis_tx_t beat_of(int index);
+    elt_axis_tx_t beat;
+    beat        = '0;
+    beat.tvalid = 1'b1;
+    beat.tdata  = {$urandom, $urandom};
+    for (int lane = 0; lane < 8; lane++) begin
+      if (8 * index + lane < frame.size()) begin
+        beat.tdata[8*lane+:8] = frame[8*index+lane];
+        beat.tkeep[lane]      = 1'b1;
+      end
+    end
+    beat.tlast = index == beat_total - 1;
+    beat.tuser = {1'($urandom), 1'($urandom), 32'($urandom)};
+    return beat;
+  endfunction
+
+  function automatic void new_frame();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 32) spec = random_spec(FrameEthernet, 1'b0);
+    else if (pick < 64) spec = random_spec(FrameUdp, 1'b0);
+    else spec = random_spec(frame_kind_e'($urandom_range(FrameVlan, FrameOther)), 1'b0);
+    frame = make_frame(spec);
+    beat_total = (frame.size() + 7) / 8;
+    beat_index = 0;
+    frame_active = 1'b1;
+    after_reset = reset_release;
+    foreach (stalled_on[i]) stalled_on[i] = 1'b0;
+    foreach (bubble_before[i]) bubble_before[i] = 1'b0;
+  endfunction
+
+  // Reference stamp: local time plus egress in 2^-24 ns, sub-ns truncated to 1/16
+  task automatic reference_stamp(output longint sec, output longint ns, output int subns);
+    longint total;
+    total = time_ns * FracPerNs + time_frac + longint'(port_cfg.egress) * (64'd1 << 16);
+    sec   = full_sec;
+    if (total >= NsPerSecond * FracPerNs) begin
+      total = total - NsPerSecond * FracPerNs;
+      sec   = sec + 1;
+    end
+    ns    = total / FracPerNs;
+    subns = int'((total % FracPerNs) >> 20);
+  endtask
+
+  // Frame end at the MAC: compare with the model
+  task automatic frame_done();
+    byte_q_t   expected;
+    ptp_view_t ptp;
+    int        lane_set;
+    expected = one_step(frame, mac_stamped, mac_sec, mac_ns, mac_subns);
+    check(mac_bytes.size() == frame.size(), $sformatf(
+          "frame length %0d at the MAC, %0d sent", mac_bytes.size(), frame.size()));
+    check(mac_bytes == expected, $sformatf(
+          "kind %s stamped %0d frame\n  sent     %s\n  expected %s\n  got      %s",
+          spec.kind.name(),
+          mac_stamped,
+          hex(
+            frame
+          ),
+          hex(
+            expected
+          ),
+          hex(
+            mac_bytes
+          )
+          ));
+    frames_checked++;
+    kind_seen[spec.kind]++;
+    if (mac_after_reset) first_cycle_frames++;
+
+    ptp = view(frame);
+    if (!ptp.ptp || ptp.msg_type != 0) return;
+    if (!mac_stamped) begin
+      unstamped_syncs++;
+      return;
+    end
+    if (frame.size() < ptp.start + OriginOffset + 10) truncated++;
+    if (ptp.udp && ptp.two_step) two_step_udp++;
+    if (ptp.two_step) return;
+    if (ptp.udp) one_step_udp++;
+    else one_step_ethernet++;
+
+    // Backpressure and bubbles around the correctionField beats
+    lane_set = ptp.udp ? 1 : 0;
+    begin
+      int first_beat;
+      first_beat = (ptp.start + CorrectionOffset) / 8;
+      if (stalled_on[first_beat]) stall_first[lane_set]++;
+      if (stalled_on[first_beat+1]) stall_second[lane_set]++;
+      if (bubble_before[first_beat+1]) bubble_between[lane_set]++;
+    end
+    if (ptp.udp && bubble_before[6]) bubble_checksum_flag++;
+
+    // Time across the frame
+    if (field_local_sec != sof_local_sec) rollover_in_frame++;
+    if (mac_sec != sof_local_sec) egress_rollover++;
+    if ((mac_sec % 1024 == 0 && mac_sec != sof_local_sec) ||
+        (sof_local_sec % 1024 == 1023 && field_local_sec != sof_local_sec)) begin
+      wrap_crossed++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    bit     handshake;
+    bit     stalled;
+    longint next_sec;
+    longint next_ns;
+    longint next_frac;
+
+    // MAC side of the cycle just ending
+    if (rst_n !== 1'b1) begin
+      mac_in_frame = 1'b0;
+      mac_bytes.delete();
+    end else begin
+      handshake = tx_mac.tvalid && tx_mac_ready;
+      if (handshake) begin
+        if (!mac_in_frame) begin
+          reference_stamp(mac_sec, mac_ns, mac_subns);
+          mac_stamped     = port_cfg.enable;
+          sof_local_sec   = full_sec;
+          mac_after_reset = after_reset;
+          mac_bytes.delete();
+          mac_beat = 0;
+        end
+        if (mac_beat == 6 || mac_beat == 9) field_local_sec = full_sec;
+        mac_beat++;
+        for (int lane = 0; lane < 8; lane++) begin
+          if (tx_mac.tkeep[lane]) mac_bytes.push_back(tx_mac.tdata[8*lane+:8]);
+        end
+        if (tx_mac.tlast) frame_done();
+        mac_in_frame = !tx_mac.tlast;
+      end
+    end
+
+    // Client side: a stalled beat is held
+    stalled = tx_client.tvalid && !tx_mac_ready;
+    if (rst_n !== 1'b1) begin
+      frame_active = 1'b0;
+      tx_client <= '0;
+    end else begin
+      if (frame_active && tx_client.tvalid && !tx_mac_ready) stalled_on[beat_index] = 1'b1;
+      if (frame_active && !tx_client.tvalid && beat_index > 0) bubble_before[beat_index] = 1'b1;
+      if (tx_client.tvalid && tx_mac_ready) begin
+        beat_index++;
+        if (tx_client.tlast) frame_active = 1'b0;
+      end
+      if (!stalled) begin
+        if (!frame_active && (reset_release || $urandom_range(99) < 50)) new_frame();
+        if (frame_active && (reset_release || $urandom_range(99) < valid_percent)) begin
+          tx_client <= beat_of(beat_index);
+        end else begin
+          tx_client <= '0;
+        end
+      end
+    end
+    tx_mac_ready <= reset_release || $urandom_range(99) < ready_percent;
+    reset_release = 1'b0;
+
+    // Next local time
+    next_frac = time_frac + (PortStep % FracPerNs);
+    next_ns = time_ns + PortStep / FracPerNs + next_frac / FracPerNs;
+    next_frac = next_frac % FracPerNs;
+    next_sec = full_sec;
+    if (next_ns >= NsPerSecond) begin
+      next_ns  = next_ns - NsPerSecond;
+      next_sec = next_sec + 1;
+    end
+
+    // Segment boundary: new time, egress and backpressure while disabled
+    segment_cycle++;
+    if (segment_cycle == SegmentCycles) begin
+      segment++;
+      segment_cycle = 0;
+    end
+    if (segment_cycle == 0) begin
+      port_cfg.enable <= 1'b0;
+    end else if (segment_cycle == 8) begin
+      longint lead;
+      int     egress;
+      case (segment % 4)
+        0: egress = 0;
+        1: egress = (1 << LatencyWidth) - 1;
+        default: egress = int'($urandom_range(0, (1 << LatencyWidth) - 1));
+      endcase
+      port_cfg.egress <= LatencyWidth'(egress);
+      port_cfg.ingress <= LatencyWidth'($urandom);
+      local_epoch <= EpochWidth'(segment);
+
+      // Start shortly before a second, often at the end of a 1,024 s span
+      lead     = 64'($urandom_range(20, 1200)) * PortStep / FracPerNs;
+      next_sec = {$urandom, $urandom};
+      next_sec = next_sec & ((64'd1 << SecWidth) - 1);
+      if (segment % 3 == 0) next_sec = next_sec | 64'h3ff;
+      next_ns = NsPerSecond - lead;
+      next_frac = 64'($urandom) % FracPerNs;
+      ready_percent = (segment % 4 == 3) ? 100 : 10 * $urandom_range(3, 9);
+      valid_percent = (segment % 4 == 2) ? 100 : 10 * $urandom_range(5, 10);
+      reset_at = (segment % 5 == 4) ? $urandom_range(100, SegmentCycles - 100) : -1;
+    end else if (segment_cycle == 16) begin
+      port_cfg.enable <= 1'b1;
+    end else if (segment_cycle > 16 && $urandom_range(1999) == 0) begin
+      port_cfg.enable <= !port_cfg.enable;
+    end
+    if ($urandom_range(499) == 0) local_locked <= !local_locked;
+    full_sec  <= next_sec;
+    time_ns   <= next_ns;
+    time_frac <= next_frac;
+
+    // Reset in mid-traffic, and a frame in the first cycle after it
+    if (segment_cycle == reset_at) begin
+      reset_left = $urandom_range(1, 4);
+      reset_pulses++;
+      rst_n <= 1'b0;
+    end else if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        reset_release = 1'b1;
+      end
+    end
+  end
+
+  // Start and finish
+  initial begin
+    rst_n         = 1'b1;
+    port_cfg      = '0;
+    local_epoch   = '0;
+    local_locked  = 1'b0;
+    tx_client     = '0;
+    tx_mac_ready  = 1'b0;
+    full_sec      = 64'h3ff;
+    time_ns       = NsPerSecond - 64'd100;
+    time_frac     = 0;
+    ready_percent = 100;
+    valid_percent = 100;
+    reset_at      = -1;
+    segment       = 0;
+    segment_cycle = 0;
+    #1;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (segment == NumSegments);
+    for (int k = 0; k < NumFrameKinds; k++) begin
+      check(kind_seen[k] > 5, $sformatf("too few frames of kind %s", frame_kind_e'(k)));
+    end
+    check(one_step_ethernet > 100 && one_step_udp > 100, "too few one-step Syncs");
+    check(two_step_udp > 20, "too few two-step Syncs over UDP");
+    check(unstamped_syncs > 0, "no Sync sent while disabled");
+    check(truncated > 0, "no Sync cut short");
+    for (int u = 0; u < 2; u++) begin
+      check(stall_first[u] > 0 && stall_second[u] > 0 && bubble_between[u] > 0, $sformatf(
+            "backpressure around correctionField not seen (%s)", u ? "UDP" : "Ethernet"));
+    end
+    check(bubble_checksum_flag > 0, "no bubble between the checksum and flag beats");
+    check(rollover_in_frame > 0, "no second rollover between SOF and field");
+    check(egress_rollover > 0, "egress never carried into the seconds");
+    check(wrap_crossed > 0, "1,024 s wrap never crossed");
+    check(reset_pulses > 0 && first_cycle_frames > 0, "no frame in the first cycle after reset");
+    $display("%0d frames, %0d one-step Ethernet, %0d one-step UDP, %0d two-step UDP",
+             frames_checked, one_step_ethernet, one_step_udp, two_step_udp);
+    $display("stalls on the first and second correctionField beat: %0d/%0d Ethernet, %0d/%0d UDP",
+             stall_first[0], stall_second[0], stall_first[1], stall_second[1]);
+    $display("%0d rollovers in frame, %0d by egress, %0d 1,024 s wraps, %0d resets",
+             rollover_in_frame, egress_rollover, wrap_crossed, reset_pulses);
+    $display("%0d passed, %0d failed", passes, fails);
+    if (fails != 0) $fatal(1, "one-step test failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  localparam longint unsigned CycleBudget = 200_000;
+  longint unsigned clock_cycles = 0;
+
+  always @(posedge clk) begin
+    clock_cycles++;
+    if (clock_cycles > CycleBudget) begin
+      $fatal(1, "tb_one_step: still running after %0d cycles", CycleBudget);
+    end
+  end
+
+endmodule

@@ -1,0 +1,463 @@
+// RX stamp unit test: stream, sideband, events and frontier against a byte model
+module tb_rx_stamp;
+  timeunit 1ps; timeprecision 1ps;
+  import elt_pkg::*;
+  import elt_ptp_frames::*;
+
+  localparam int NumSegments = 48;
+  localparam int SegmentCycles = 2500;
+  localparam longint FracPerNs = 64'd1 << 24;
+  localparam longint NsPerSecond = 64'd1_000_000_000;
+  localparam longint PortStep = 64'd42_949_673;  // 2.56 ns in 2^-24 ns
+
+  // DUT
+  bit                                   clk;
+  logic                                 rst_n;
+  elt_port_cfg_t                        port_cfg;
+  elt_port_time_t                       local_time;
+  logic                [EpochWidth-1:0] local_epoch;
+  logic                                 local_locked;
+  elt_axis_rx_t                         rx_mac;
+  elt_axis_rx_client_t                  rx_client;
+  elt_rx_event_t                        rx_event;
+  elt_capture_t                         rx_frontier;
+
+  always #1280 clk = ~clk;
+
+  elt_rx_stamp u_dut (
+    .port_clk    (clk),
+    .port_rst_n  (rst_n),
+    .stream_rst_n(rst_n),
+    .port_cfg    (port_cfg),
+    .local_time  (local_time),
+    .local_epoch (local_epoch),
+    .local_locked(local_locked),
+    .rx_mac      (rx_mac),
+    .rx_client   (rx_client),
+    .rx_event    (rx_event),
+    .rx_frontier (rx_frontier)
+  );
+
+  // Local time
+  longint full_sec;
+  longint time_ns;
+  longint time_frac;
+
+  assign local_time = '{
+      high_sec: full_sec[SecWidth-1:LowSecWidth],
+      sec: full_sec[LowSecWidth-1:0],
+      ns: time_ns[NsWidth-1:0],
+      frac: time_frac[PortFracWidth-1:0]
+    };
+
+  // Results
+  int passes;
+  int fails;
+  int frames_stamped;
+  int frames_unstamped;
+  int events_seen;
+  int events_udp;
+  int events_ethernet;
+  int event_types[4];
+  int long_event_frames;
+  int borrow_second;
+  int borrow_wrap;
+  int idle_frontier_checks;
+  int pending_frontier_checks;
+  int reset_pulses;
+  int first_cycle_frames;
+  int cut_frames;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passes++;
+    end else begin
+      fails++;
+      $error("%s", what);
+    end
+  endtask
+
+  // Reference stamp: local time minus ingress in 2^-24 ns, sub-ns truncated
+  typedef struct {
+    bit                    locked;
+    logic [EpochWidth-1:0] epoch;
+    longint                sec;
+    longint                ns;
+    int                    subns;
+  } ref_stamp_t;
+
+  function automatic ref_stamp_t reference_stamp();
+    ref_stamp_t result;
+    longint     total;
+    total = time_ns * FracPerNs + time_frac - longint'(port_cfg.ingress) * (64'd1 << 16);
+    result.sec = full_sec;
+    if (total < 0) begin
+      total = total + NsPerSecond * FracPerNs;
+      result.sec = full_sec - 1;
+    end
+    result.ns     = total / FracPerNs;
+    result.subns  = int'((total % FracPerNs) >> 20);
+    result.epoch  = local_epoch;
+    result.locked = local_locked;
+    return result;
+  endfunction
+
+  function automatic elt_capture_t capture_of(ref_stamp_t stamp);
+    elt_capture_t capture;
+    capture.epoch = stamp.epoch;
+    capture.sec   = stamp.sec[LowSecWidth-1:0];
+    capture.ns    = stamp.ns[NsWidth-1:0];
+    capture.subns = stamp.subns[SubNsWidth-1:0];
+    return capture;
+  endfunction
+
+  // a is not above b, with the 10-bit seconds compared across their wrap
+  function automatic bit capture_not_above(elt_capture_t a, elt_capture_t b);
+    logic [LowSecWidth-1:0] sec_delta;
+    if (a.epoch != b.epoch) return 1'b0;
+    sec_delta = b.sec - a.sec;
+    if (sec_delta != 0) return !sec_delta[LowSecWidth-1];
+    return {a.ns, a.subns} <= {b.ns, b.subns};
+  endfunction
+
+  // Model of the frame arriving at rx_mac
+  typedef struct {
+    bit           valid;
+    elt_axis_rx_t beat;
+  } taken_t;
+
+  bit            in_frame;
+  byte_q_t       frame_bytes;
+  ref_stamp_t    frame_stamp;
+  bit            frame_stamped;
+  bit            frame_pending;
+  bit            frame_will_event;
+  bit            frame_after_reset;
+  int            frame_beats;
+  taken_t        taken_last;
+  bit            event_due;
+  elt_rx_event_t event_expected;
+  int            idle_cycles;
+
+  // Stimulus settings
+  int            segment;
+  int            segment_cycle;
+  int            reset_at;
+  int            reset_left;
+
+  // Frames sent by the MAC
+  frame_spec_t   spec;
+  byte_q_t       sent;
+  int            sent_index;
+  int            sent_beats;
+  bit            sending;
+  int            gap_left;
+  int            valid_percent;
+  bit            reset_release;
+  bit            after_reset;
+
+  function automatic void new_frame();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 30) spec = random_spec(FrameEthernet, 1'b1);
+    else if (pick < 60) spec = random_spec(FrameUdp, 1'b1);
+    else spec = random_spec(frame_kind_e'($urandom_range(FrameVlan, FrameOther)), 1'b1);
+    sent       = make_frame(spec);
+    sent_beats = (sent.size() + 7) / 8;
+    sent_index = 0;
+    sending    = 1'b1;
+  endfunction
+
+  function automatic elt_axis_rx_t beat_of(int index);
+    elt_axis_rx_t beat;
+    beat        = '0;
+    beat.tvalid = 1'b1;
+    beat.tdata  = {$urandom, $urandom};
+    for (int lane = 0; lane < 8; lane++) begin
+      if (8 * index + lane < sent.size()) begin
+        beat.tdata[8*lane+:8] = sent[8*index+lane];
+        beat.tkeep[lane]      = 1'b1;
+      end
+    end
+    beat.tlast = index == sent_beats - 1;
+    beat.tuser = 1'($urandom);
+    return beat;
+  endfunction
+
+  // Event expected once the frame has reached its sequenceId
+  function automatic void look_for_event();
+    ptp_view_t ptp;
+    if (!frame_stamped || !frame_pending || !rx_event_expected(frame_bytes)) return;
+    ptp                            = view(frame_bytes);
+    event_due                      = 1'b1;
+    event_expected                 = '0;
+    event_expected.valid           = 1'b1;
+    event_expected.stamp           = capture_of(frame_stamp);
+    event_expected.locked          = frame_stamp.locked;
+    event_expected.ptp.msg_type    = 4'(ptp.msg_type);
+    event_expected.ptp.domain      = 8'(ptp.domain);
+    event_expected.ptp.sequence_id = 16'(ptp.sequence_id);
+    frame_pending                  = 1'b0;
+    if (ptp.udp) events_udp++;
+    else events_ethernet++;
+    event_types[ptp.msg_type]++;
+    if (sent.size() > frame_bytes.size() + 64 && sending) long_event_frames++;
+  endfunction
+
+  always @(posedge clk) begin
+    bit           take;
+    elt_axis_rx_t beat;
+    ref_stamp_t   now_stamp;
+    elt_capture_t now_capture;
+    longint       next_sec;
+    longint       next_ns;
+    longint       next_frac;
+
+    // Outputs in the cycle just ending
+    if (rst_n === 1'b1) begin
+      // Client stream: the beat taken one edge earlier
+      check(rx_client.tvalid === taken_last.valid, $sformatf(
+            "rx_client.tvalid %b expected %b", rx_client.tvalid, taken_last.valid));
+      if (taken_last.valid && rx_client.tvalid) begin
+        check(
+          rx_client.tdata == taken_last.beat.tdata && rx_client.tkeep == taken_last.beat.tkeep &&
+              rx_client.tlast == taken_last.beat.tlast && rx_client.tuser == taken_last.beat.tuser,
+          "rx_client beat differs from rx_mac");
+        if (!taken_last.beat.tlast || !frame_stamped) begin
+          check(!rx_client.stamp.valid, "sideband valid on a beat that is not a stamped last beat");
+        end else begin
+          check(rx_client.stamp.valid, "sideband missing on the last beat");
+          check(
+            rx_client.stamp.locked == frame_stamp.locked &&
+                rx_client.stamp.epoch == frame_stamp.epoch &&
+                rx_client.stamp.sec == frame_stamp.sec[SecWidth-1:0] &&
+                rx_client.stamp.ns == frame_stamp.ns[NsWidth-1:0] &&
+                rx_client.stamp.subns == frame_stamp.subns[SubNsWidth-1:0],
+            $sformatf(
+            "sideband %p expected sec %0d ns %0d subns %0d",
+            rx_client.stamp,
+            frame_stamp.sec,
+            frame_stamp.ns,
+            frame_stamp.subns
+            ));
+        end
+      end else begin
+        check(!rx_client.stamp.valid, "sideband valid without a beat");
+      end
+
+      // Events, the cycle after the sequenceId beat
+      check(rx_event.valid === event_due, $sformatf(
+            "rx_event.valid %b expected %b, frame %0d bytes %p stamped %b",
+            rx_event.valid,
+            event_due,
+            frame_bytes.size(),
+            frame_bytes,
+            frame_stamped
+            ));
+      if (rx_event.valid && event_due) begin
+        check(rx_event == event_expected, $sformatf(
+              "RX event %p expected %p", rx_event, event_expected));
+        events_seen++;
+      end
+
+      // Frontier: never above a stamp still to come, local time minus ingress when idle
+      now_stamp   = reference_stamp();
+      now_capture = capture_of(now_stamp);
+      if (frame_will_event && frame_pending && in_frame) begin
+        check(capture_not_above(rx_frontier, capture_of(frame_stamp)), $sformatf(
+              "frontier %p above the pending stamp %p", rx_frontier, capture_of(frame_stamp)));
+        pending_frontier_checks++;
+      end else if (event_due) begin
+        check(capture_not_above(rx_frontier, event_expected.stamp),
+              "frontier above the event being sent");
+      end
+      if (idle_cycles >= 2 && !event_due) begin
+        check(rx_frontier == now_capture, $sformatf(
+              "idle frontier %p expected %p", rx_frontier, now_capture));
+        idle_frontier_checks++;
+      end
+    end
+    event_due = 1'b0;
+
+    // Beat taken at this edge
+    take = rst_n === 1'b1 && rx_mac.tvalid;
+    taken_last.valid = take;
+    taken_last.beat = rx_mac;
+    if (rst_n !== 1'b1) begin
+      if (in_frame) cut_frames++;
+      in_frame = 1'b0;
+      frame_pending = 1'b0;
+      idle_cycles = 0;
+    end else if (take) begin
+      if (!in_frame) begin
+        frame_stamp = reference_stamp();
+        frame_stamped = port_cfg.enable;
+        frame_pending = 1'b1;
+        frame_will_event = port_cfg.enable && sent_index == 0 && rx_event_expected(sent);
+        frame_after_reset = after_reset;
+        frame_bytes.delete();
+        frame_beats = 0;
+        if (frame_stamped) begin
+          frames_stamped++;
+          if (frame_stamp.sec != full_sec) begin
+            borrow_second++;
+            if (full_sec % 1024 == 0) borrow_wrap++;
+          end
+          if (frame_after_reset) first_cycle_frames++;
+        end else begin
+          frames_unstamped++;
+        end
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        if (rx_mac.tkeep[lane]) frame_bytes.push_back(rx_mac.tdata[8*lane+:8]);
+      end
+      frame_beats++;
+      look_for_event();
+      in_frame = !rx_mac.tlast;
+      idle_cycles = 0;
+    end else if (!in_frame) begin
+      idle_cycles++;
+    end else begin
+      idle_cycles = 0;
+    end
+    after_reset = 1'b0;
+
+    // MAC: frames with gaps, and bubbles inside some frames
+    if (sending && rx_mac.tvalid) begin
+      sent_index++;
+      if (rx_mac.tlast) begin
+        sending  = 1'b0;
+        gap_left = ($urandom_range(3) == 0) ? $urandom_range(0, 12) : 0;
+      end
+    end
+    if (!sending) begin
+      if (gap_left > 0) begin
+        gap_left--;
+      end else if (reset_release || $urandom_range(99) < 60) begin
+        new_frame();
+      end
+    end
+    beat = '0;
+    beat.tdata = {$urandom, $urandom};
+    if (sending && (reset_release || $urandom_range(99) < valid_percent))
+      beat = beat_of(sent_index);
+    rx_mac <= beat;
+    if (reset_release) after_reset = 1'b1;
+    reset_release = 1'b0;
+
+    // Next local time
+    next_frac = time_frac + (PortStep % FracPerNs);
+    next_ns = time_ns + PortStep / FracPerNs + next_frac / FracPerNs;
+    next_frac = next_frac % FracPerNs;
+    next_sec = full_sec;
+    if (next_ns >= NsPerSecond) begin
+      next_ns  = next_ns - NsPerSecond;
+      next_sec = next_sec + 1;
+    end
+
+    // Segment boundary: new time, ingress and epoch while disabled
+    segment_cycle++;
+    if (segment_cycle == SegmentCycles) begin
+      segment++;
+      segment_cycle = 0;
+    end
+    if (segment_cycle == 0) begin
+      port_cfg.enable <= 1'b0;
+    end else if (segment_cycle == 8) begin
+      int ingress;
+      case (segment % 4)
+        0: ingress = 0;
+        1: ingress = (1 << LatencyWidth) - 1;
+        default: ingress = int'($urandom_range(0, (1 << LatencyWidth) - 1));
+      endcase
+      port_cfg.ingress <= LatencyWidth'(ingress);
+      port_cfg.egress  <= LatencyWidth'($urandom);
+      local_epoch      <= EpochWidth'(segment);
+
+      // Start just before a second, often at the end of a 1,024 s span, so
+      // that early frames borrow from the new second
+      next_sec = {$urandom, $urandom};
+      next_sec = next_sec & ((64'd1 << SecWidth) - 1);
+      if (segment % 3 == 0) next_sec = next_sec | 64'h3ff;
+      next_ns = NsPerSecond - 64'($urandom_range(0, 400));
+      next_frac = 64'($urandom) % FracPerNs;
+      valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
+      reset_at = (segment % 5 == 4) ? $urandom_range(100, SegmentCycles - 100) : -1;
+    end else if (segment_cycle == 16) begin
+      port_cfg.enable <= 1'b1;
+    end else if (segment_cycle > 16 && $urandom_range(1999) == 0) begin
+      port_cfg.enable <= !port_cfg.enable;
+    end
+    if ($urandom_range(499) == 0) local_locked <= !local_locked;
+    full_sec  <= next_sec;
+    time_ns   <= next_ns;
+    time_frac <= next_frac;
+
+    // Reset in mid-frame: the MAC keeps sending, and a beat is offered in the
+    // first cycle after the reset
+    if (segment_cycle == reset_at) begin
+      reset_left = $urandom_range(1, 4);
+      reset_pulses++;
+      rst_n <= 1'b0;
+    end else if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        reset_release = 1'b1;
+      end
+    end
+  end
+
+  // Start and finish
+  initial begin
+    rst_n         = 1'b1;
+    port_cfg      = '0;
+    local_epoch   = '0;
+    local_locked  = 1'b0;
+    rx_mac        = '0;
+    full_sec      = 64'h3ff;
+    time_ns       = NsPerSecond - 64'd100;
+    time_frac     = 0;
+    valid_percent = 100;
+    reset_at      = -1;
+    segment       = 0;
+    segment_cycle = 0;
+    #1;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (segment == NumSegments);
+    check(events_seen > 200, "too few RX events");
+    check(events_udp > 50 && events_ethernet > 50, "events of one encapsulation missing");
+    for (int t = 0; t < 4; t++) begin
+      check(event_types[t] > 5, $sformatf("too few events of messageType %0d", t));
+    end
+    check(long_event_frames > 0, "no event ahead of a long frame's end");
+    check(frames_unstamped > 0, "no frame while disabled");
+    check(borrow_second > 0, "ingress never borrowed from the seconds");
+    check(borrow_wrap > 0, "ingress never borrowed across the 1,024 s wrap");
+    check(idle_frontier_checks > 1000 && pending_frontier_checks > 1000, "frontier rarely checked");
+    check(reset_pulses > 0 && first_cycle_frames > 0, "no frame in the first cycle after reset");
+    check(cut_frames > 0, "no frame cut by a reset");
+    $display("%0d stamped frames, %0d events (%0d UDP, %0d Ethernet), %0d long", frames_stamped,
+             events_seen, events_udp, events_ethernet, long_event_frames);
+    $display("%0d borrows, %0d across the wrap, %0d resets, %0d cut frames", borrow_second,
+             borrow_wrap, reset_pulses, cut_frames);
+    $display("%0d passed, %0d failed", passes, fails);
+    if (fails != 0) $fatal(1, "RX stamp test failed");
+    $finish;
+  end
+
+  // Cycle watchdog
+  localparam longint unsigned CycleBudget = 200_000;
+  longint unsigned clock_cycles = 0;
+
+  always @(posedge clk) begin
+    clock_cycles++;
+    if (clock_cycles > CycleBudget) begin
+      $fatal(1, "tb_rx_stamp: still running after %0d cycles", CycleBudget);
+    end
+  end
+
+endmodule
