@@ -3,7 +3,7 @@
 // Beats are counted at the MAC handshake, and two flags say whether the frame
 // still matches a Sync and whether it came over UDP. The SOF stamp is copied
 // in the cycle the TX stamp unit reports it, one cycle after the SOF and
-// before any beat that needs it. Each patched byte is picked by beat position
+// before any beat that needs it, and its high seconds in the SOF cycle. Each patched byte is picked by beat position
 // from that copy, with at most one bit or nibble of its own beat, so the data
 // path has no register and a beat held by backpressure is patched the same
 // way in every cycle it waits.
@@ -15,7 +15,7 @@ module elt_one_step
   input  logic                          port_clk,
   input  logic                          stream_rst_n,
 
-  // SOF stamp from the TX stamp unit
+  // SOF stamp from the TX stamp unit, high seconds a cycle earlier
   input  logic                          sof_stamp_valid,
   input  elt_capture_t                  sof_stamp,
   input  logic         [HighSecWidth-1:0] sof_high_sec,
@@ -45,10 +45,9 @@ module elt_one_step
   typedef logic [Lanes-1:0][7:0] lanes_t;
 
   typedef struct packed {
-    logic [HighSecWidth-1:0] high_sec;
-    logic [LowSecWidth-1:0]  sec;
-    logic [NsWidth-1:0]      ns;
-    logic [SubNsWidth-1:0]   subns;
+    logic [LowSecWidth-1:0] sec;
+    logic [NsWidth-1:0]     ns;
+    logic [SubNsWidth-1:0]  subns;
   } stamp_t;
 
   lanes_t in_bytes;
@@ -126,9 +125,18 @@ module elt_one_step
     end
   end
 
-  // Stamp copy
-  logic   stamp_clk;
+  // Stamp copy: high seconds in the SOF cycle, the rest a cycle later
+  logic high_clk;
+  logic stamp_clk;
+  logic [HighSecWidth-1:0] high_sec_q;
   stamp_t stamp_q;
+
+  elt_clock_gate u_high_gate (
+    .clk        (port_clk),
+    .enable     (beat && beat_q == '0),
+    .test_enable(1'b0),
+    .gated_clk  (high_clk)
+  );
 
   elt_clock_gate u_stamp_gate (
     .clk        (port_clk),
@@ -137,11 +145,14 @@ module elt_one_step
     .gated_clk  (stamp_clk)
   );
 
+  always_ff @(posedge high_clk) begin
+    high_sec_q <= sof_high_sec;
+  end
+
   always_ff @(posedge stamp_clk) begin
-    stamp_q.high_sec <= sof_high_sec;
-    stamp_q.sec      <= sof_stamp.sec;
-    stamp_q.ns       <= sof_stamp.ns;
-    stamp_q.subns    <= sof_stamp.subns;
+    stamp_q.sec   <= sof_stamp.sec;
+    stamp_q.ns    <= sof_stamp.ns;
+    stamp_q.subns <= sof_stamp.subns;
   end
 
   logic unused_fields;
@@ -151,7 +162,7 @@ module elt_one_step
   logic [    OriginBytes*8-1:0] origin;
   logic [CorrectionBytes*8-1:0] correction;
 
-  assign origin = {stamp_q.high_sec, stamp_q.sec, 2'b00, stamp_q.ns};
+  assign origin = {high_sec_q, stamp_q.sec, 2'b00, stamp_q.ns};
   assign correction = 64'(stamp_q.subns) << 12;
 
   function automatic logic [7:0] origin_byte(int unsigned index);

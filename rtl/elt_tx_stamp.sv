@@ -4,7 +4,9 @@
 // start, and decisions arrive on their own interface. Local time plus egress
 // latency is formed every cycle in one stage and registered once. That
 // register is the frontier and the stamp of every event leaving in the next
-// cycle, so a decision and a SOF in one cycle share it.
+// cycle, so a decision and a SOF in one cycle share it. The high seconds are
+// only needed by the one-step engine, which takes them unregistered in the
+// SOF cycle and keeps its own copy.
 module elt_tx_stamp
   import elt_pkg::*;
 #(
@@ -97,16 +99,14 @@ module elt_tx_stamp
   assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
 
   // Stamp register
-  elt_capture_t                    stamp_q;
-  logic         [HighSecWidth-1:0] high_sec_q;
-  logic                            locked_q;
-  logic                            decision_valid_q;
-  logic                            sof_valid_q;
+  elt_capture_t stamp_q;
+  logic         locked_q;
+  logic         decision_valid_q;
+  logic         sof_valid_q;
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       stamp_q          <= '0;
-      high_sec_q       <= '0;
       locked_q         <= 1'b0;
       decision_valid_q <= 1'b0;
       sof_valid_q      <= 1'b0;
@@ -115,7 +115,6 @@ module elt_tx_stamp
       stamp_q.sec      <= sec_next;
       stamp_q.ns       <= {upper_next, low_sum[LatencyWidth-1:LatencyFracWidth]};
       stamp_q.subns    <= low_sum[LatencyFracWidth-1:SubNsShift];
-      high_sec_q       <= high_sec_next;
       locked_q         <= local_locked;
       decision_valid_q <= port_cfg.enable && decision.valid;
       sof_valid_q      <= port_cfg.enable && sof;
@@ -157,7 +156,7 @@ module elt_tx_stamp
   end
 
   assign tx_frontier     = stamp_q;
-  assign egress_high_sec = high_sec_q;
+  assign egress_high_sec = high_sec_next;
 
   // Ingress latency belongs to the RX side
   logic unused_ingress;

@@ -142,7 +142,7 @@ module tb_tx_stamp;
 
     // Frontier and high seconds
     if (expected.in_reset) begin
-      check(tx_frontier == '0 && egress_high_sec == '0, "frontier not cleared by reset");
+      check(tx_frontier == '0, "frontier not cleared by reset");
     end else begin
       sec_expected         = expected.stamp.sec[SecWidth-1:0];
       stamp_expected.epoch = expected.epoch;
@@ -151,9 +151,6 @@ module tb_tx_stamp;
       stamp_expected.subns = expected.stamp.subns[SubNsWidth-1:0];
       check(tx_frontier == stamp_expected, $sformatf(
             "frontier %p expected %p", tx_frontier, stamp_expected));
-      check(egress_high_sec == sec_expected[SecWidth-1:LowSecWidth], $sformatf(
-            "high seconds %0h expected %0h", egress_high_sec, sec_expected[SecWidth-1:LowSecWidth]
-            ));
     end
 
     // Slot 0: decision
@@ -196,10 +193,10 @@ module tb_tx_stamp;
 
     // No later event below an earlier frontier of its epoch
     if (!expected.in_reset) begin
-      frontier_key = key_of(egress_high_sec, tx_frontier);
+      frontier_key = key_of(expected.stamp.sec[SecWidth-1:LowSecWidth], tx_frontier);
       for (int s = 0; s < 2; s++) begin
         if (tx_event[s].valid && frontier_known && tx_event[s].stamp.epoch == frontier_epoch) begin
-          check(key_of(egress_high_sec, tx_event[s].stamp) >= frontier_max,
+          check(key_of(expected.stamp.sec[SecWidth-1:LowSecWidth], tx_event[s].stamp) >= frontier_max,
                 "event below an earlier frontier");
         end
       end
@@ -263,6 +260,8 @@ module tb_tx_stamp;
       handshake          = tx_mac.tvalid && tx_mac_ready;
       now.local_sec      = full_sec;
       now.stamp          = reference_stamp(full_sec, time_ns, time_frac, int'(port_cfg.egress));
+      check(egress_high_sec == now.stamp.sec[SecWidth-1:LowSecWidth], $sformatf(
+            "high seconds %0h expected %0h", egress_high_sec, now.stamp.sec[SecWidth-1:LowSecWidth]));
       now.epoch          = local_epoch;
       now.locked         = local_locked;
       now.decision_valid = port_cfg.enable && decision.valid;
