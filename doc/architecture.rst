@@ -143,10 +143,12 @@ frontier and the stamp of both event slots.
 
 The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
 counts beats, keeps two flags (the frame still matches, and which
-encapsulation) and takes a copy of the SOF stamp, full seconds included, in
-the cycle the TX stamp unit reports it. That is one cycle after the SOF, and
-the earliest beat that needs the flag (beat 2 of an Ethernet II Sync) cannot
-reach the MAC before the cycle after that. Every patched byte is then a
+encapsulation) and takes a copy of the SOF stamp in the cycle the TX stamp
+unit reports it. That is one cycle after the SOF, and the earliest beat that
+needs the copy (beat 2 of an Ethernet II Sync) cannot reach the MAC before the
+cycle after that. The 38 high bits of the seconds are only needed here, so
+the TX stamp unit does not register them. The engine copies them straight
+from the carry logic in the SOF cycle itself. Every patched byte is then a
 function of the beat count, the two flags, the stamp copy and at most one bit
 or nibble of the same beat:
 

@@ -216,7 +216,8 @@ Delay_Req, Pdelay_Req, Pdelay_Resp) and versionPTP 2. domainNumber is at byte
 the frame's SOF stamp, the lock flag, messageType, domainNumber and
 sequenceId. The event is sent to the log as soon as sequenceId has arrived
 (beat 5 or beat 9), not at the end of the frame, so a long frame does not hold
-back the log. A frame that ends before its sequenceId gives no event.
+back the log. A frame that ends before the last byte of its sequenceId gives
+no event.
 
 The RX stream's watermark is local time minus the ingress latency while no
 event is expected. From the SOF of a frame that may still give an event until

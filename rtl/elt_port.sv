@@ -249,6 +249,10 @@ module elt_port
     1'b1 ##1 !event_rst_n |-> !tx_event[0].valid && !tx_event[1].valid)
   else $error("TX event offered while the event writer is in reset");
 
+  a_no_rx_event_in_reset :
+  assert property (@(posedge port_clk) 1'b1 ##1 !event_rst_n |-> !rx_event.valid)
+  else $error("RX event offered while the event writer is in reset");
+
   a_cfg_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> !cfg_busy)
   else $error("settings loaded while the handshake is busy");

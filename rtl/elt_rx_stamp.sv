@@ -332,6 +332,10 @@ module elt_rx_stamp
     rx_event.valid |-> valid_q)
   else $error("RX event without the sequenceId beat in rx_client");
 
+  a_sideband_on_last :
+  assert property (@(posedge port_clk) rx_client.stamp.valid |-> rx_client.tvalid && rx_client.tlast)
+  else $error("RX sideband valid away from a last beat");
+
   a_count_saturates :
   assert property (@(posedge port_clk) disable iff (!stream_rst_n)
     stream_rst_n && rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)

@@ -273,15 +273,28 @@ module tb_one_step;
       end
     end
 
+    // Reset in mid-traffic, and a frame in the first cycle after it
+    if (segment_cycle == reset_at) begin
+      reset_left = $urandom_range(1, 4);
+      reset_pulses++;
+      rst_n <= 1'b0;
+    end else if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        reset_release = 1'b1;
+      end
+    end
+
     // Client side: a stalled beat is held
-    stalled = tx_client.tvalid && !tx_mac_ready;
-    if (rst_n !== 1'b1) begin
-      frame_active = 1'b0;
+    stalled = rst_n === 1'b1 && tx_client.tvalid && !tx_mac_ready;
+    if (rst_n !== 1'b1) frame_active = 1'b0;
+    if (rst_n !== 1'b1 && !reset_release) begin
       tx_client <= '0;
     end else begin
       if (frame_active && tx_client.tvalid && !tx_mac_ready) stalled_on[beat_index] = 1'b1;
       if (frame_active && !tx_client.tvalid && beat_index > 0) bubble_before[beat_index] = 1'b1;
-      if (tx_client.tvalid && tx_mac_ready) begin
+      if (frame_active && tx_client.tvalid && tx_mac_ready) begin
         beat_index++;
         if (tx_client.tlast) frame_active = 1'b0;
       end
@@ -347,18 +360,6 @@ module tb_one_step;
     time_ns   <= next_ns;
     time_frac <= next_frac;
 
-    // Reset in mid-traffic, and a frame in the first cycle after it
-    if (segment_cycle == reset_at) begin
-      reset_left = $urandom_range(1, 4);
-      reset_pulses++;
-      rst_n <= 1'b0;
-    end else if (reset_left > 0) begin
-      reset_left--;
-      if (reset_left == 0) begin
-        rst_n <= 1'b1;
-        reset_release = 1'b1;
-      end
-    end
   end
 
   // Start and finish

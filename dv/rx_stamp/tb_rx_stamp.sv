@@ -322,6 +322,20 @@ module tb_rx_stamp;
     end
     after_reset = 1'b0;
 
+    // Reset in mid-frame: the MAC keeps sending, and a beat is offered in the
+    // first cycle after the reset
+    if (segment_cycle == reset_at) begin
+      reset_left = $urandom_range(1, 4);
+      reset_pulses++;
+      rst_n <= 1'b0;
+    end else if (reset_left > 0) begin
+      reset_left--;
+      if (reset_left == 0) begin
+        rst_n <= 1'b1;
+        reset_release = 1'b1;
+      end
+    end
+
     // MAC: frames with gaps, and bubbles inside some frames
     if (sending && rx_mac.tvalid) begin
       sent_index++;
@@ -331,7 +345,7 @@ module tb_rx_stamp;
       end
     end
     if (!sending) begin
-      if (gap_left > 0) begin
+      if (gap_left > 0 && !reset_release) begin
         gap_left--;
       end else if (reset_release || $urandom_range(99) < 60) begin
         new_frame();
@@ -393,19 +407,6 @@ module tb_rx_stamp;
     time_ns   <= next_ns;
     time_frac <= next_frac;
 
-    // Reset in mid-frame: the MAC keeps sending, and a beat is offered in the
-    // first cycle after the reset
-    if (segment_cycle == reset_at) begin
-      reset_left = $urandom_range(1, 4);
-      reset_pulses++;
-      rst_n <= 1'b0;
-    end else if (reset_left > 0) begin
-      reset_left--;
-      if (reset_left == 0) begin
-        rst_n <= 1'b1;
-        reset_release = 1'b1;
-      end
-    end
   end
 
   // Start and finish
