@@ -1,29 +1,29 @@
 // One-step engine: rewrites PTP version 2 Sync messages on the TX wires
 //
 // Beats are counted at the MAC handshake, and two flags say whether the frame
-// still matches a Sync and whether it came over UDP. The SOF stamp is copied
-// in the cycle the TX stamp unit reports it, one cycle after the SOF and
-// before any beat that needs it, and its high seconds in the SOF cycle. Each patched byte is picked by beat position
-// from that copy, with at most one bit or nibble of its own beat, so the data
-// path has no register and a beat held by backpressure is patched the same
+// still matches a Sync and whether it came over UDP. The high seconds of the
+// SOF stamp are copied in the SOF cycle and the rest a cycle later, when the TX
+// stamp unit reports it, which is before any beat that needs them. Each patched
+// byte is picked by beat position from that copy, with at most one bit or
+// nibble of its own beat, so a beat held by backpressure is patched the same
 // way in every cycle it waits.
 module elt_one_step
   import elt_pkg::*;
 #(
   parameter type axis_tx_t = elt_axis_tx_t
 ) (
-  input  logic                          port_clk,
-  input  logic                          stream_rst_n,
+  input  logic                    port_clk,
+  input  logic                    stream_rst_n,
 
   // SOF stamp from the TX stamp unit, high seconds a cycle earlier
-  input  logic                          sof_stamp_valid,
-  input  elt_capture_t                  sof_stamp,
-  input  logic         [HighSecWidth-1:0] sof_high_sec,
+  input  logic                    sof_stamp_valid,
+  input  elt_capture_t            sof_stamp,
+  input  logic [HighSecWidth-1:0] sof_high_sec,
 
   // Stream
-  input  axis_tx_t                      tx_in,
-  input  logic                          tx_ready,
-  output axis_tx_t                      tx_out
+  input  axis_tx_t                tx_in,
+  input  logic                    tx_ready,
+  output axis_tx_t                tx_out
 );
 
   localparam int unsigned Lanes = AxisKeepWidth;
@@ -51,18 +51,20 @@ module elt_one_step
   } stamp_t;
 
   lanes_t in_bytes;
+  beat_t  beat_q;
   logic   beat;
+  logic   sof;
 
   assign in_bytes = tx_in.tdata;
   assign beat = tx_in.tvalid && tx_ready;
+  assign sof = beat && beat_q == '0;
 
   // Beat count and match flags
-  beat_t beat_q;
-  logic  match_q;
-  logic  udp_q;
-  logic  stamped_q;
-  logic  ethernet_sync;
-  logic  ipv4;
+  logic match_q;
+  logic udp_q;
+  logic stamped_q;
+  logic ethernet_sync;
+  logic ipv4;
 
   assign ethernet_sync = {in_bytes[4], in_bytes[5]} == EtherTypePtp &&
       in_bytes[6][3:0] == MessageSync && in_bytes[7][3:0] == VersionPtp;
@@ -118,7 +120,7 @@ module elt_one_step
   always_ff @(posedge port_clk or negedge stream_rst_n) begin
     if (!stream_rst_n) begin
       stamped_q <= 1'b0;
-    end else if (beat && beat_q == '0) begin
+    end else if (sof) begin
       stamped_q <= 1'b0;
     end else if (sof_stamp_valid) begin
       stamped_q <= 1'b1;
@@ -133,7 +135,7 @@ module elt_one_step
 
   elt_clock_gate u_high_gate (
     .clk        (port_clk),
-    .enable     (beat && beat_q == '0),
+    .enable     (sof),
     .test_enable(1'b0),
     .gated_clk  (high_clk)
   );
@@ -155,6 +157,7 @@ module elt_one_step
     stamp_q.subns <= sof_stamp.subns;
   end
 
+  // Epoch and the lane no field lives in
   logic unused_fields;
   assign unused_fields = ^{sof_stamp.epoch, in_bytes[1]};
 
@@ -163,6 +166,7 @@ module elt_one_step
   logic [CorrectionBytes*8-1:0] correction;
 
   assign origin = {high_sec_q, stamp_q.sec, 2'b00, stamp_q.ns};
+  // correctionField counts 2^-16 ns, so the 1/16 ns nibble lands at bit 12
   assign correction = 64'(stamp_q.subns) << 12;
 
   function automatic logic [7:0] origin_byte(int unsigned index);
