@@ -49,9 +49,11 @@ module elt_rx_stamp
   localparam logic [15:0] PtpEventPort = 16'd319;
   localparam logic [3:0] VersionPtp = 4'd2;
 
-  // Sequence ID beats
+  // Where sequenceId ends
   localparam logic [BeatWidth-1:0] EthernetSequenceBeat = 4'd5;
   localparam logic [BeatWidth-1:0] UdpSequenceBeat = 4'd9;
+  localparam int unsigned EthernetSequenceLastLane = 5;
+  localparam int unsigned UdpSequenceLastLane = 1;
 
   typedef logic [BeatWidth-1:0] beat_t;
   typedef logic [Lanes-1:0][7:0] lanes_t;
@@ -254,7 +256,8 @@ module elt_rx_stamp
   logic event_valid_q;
   logic sequence_whole;
 
-  assign sequence_whole = rx_mac.tkeep[udp_q?1 : 5];
+  assign sequence_whole = udp_q ? rx_mac.tkeep[UdpSequenceLastLane] :
+      rx_mac.tkeep[EthernetSequenceLastLane];
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
