@@ -136,6 +136,9 @@ module tb_one_step;
   int          ready_percent;
   int          valid_percent;
   int          reset_at;
+  int          step_at;
+  int          steps;
+  int          steps_in_frame;
   int          reset_left;
   bit          reset_release;
 
@@ -350,10 +353,22 @@ module tb_one_step;
       ready_percent = (segment % 4 == 3) ? 100 : 10 * $urandom_range(3, 9);
       valid_percent = (segment % 4 == 2) ? 100 : 10 * $urandom_range(5, 10);
       reset_at = (segment % 5 == 4) ? $urandom_range(100, SegmentCycles - 100) : -1;
+      step_at = (segment % 2 == 1) ? $urandom_range(200, SegmentCycles - 200) : -1;
     end else if (segment_cycle == 16) begin
       port_cfg.enable <= 1'b1;
     end else if (segment_cycle > 16 && $urandom_range(1999) == 0) begin
       port_cfg.enable <= !port_cfg.enable;
+    end
+
+    // Step under traffic: time jumps up to 1,000 s either way in a new epoch
+    if (segment_cycle == step_at) begin
+      longint jump;
+      jump = longint'($urandom_range(0, 2000)) - 64'd1000;
+      next_sec = (next_sec + jump < 0) ? next_sec - jump : next_sec + jump;
+      next_ns = 64'($urandom_range(0, NsPerSecond - 1));
+      local_epoch <= local_epoch + 1'b1;
+      steps++;
+      if (mac_in_frame) steps_in_frame++;
     end
     if ($urandom_range(499) == 0) local_locked <= !local_locked;
     full_sec  <= next_sec;
@@ -376,6 +391,7 @@ module tb_one_step;
     ready_percent = 100;
     valid_percent = 100;
     reset_at      = -1;
+    step_at       = -1;
     segment       = 0;
     segment_cycle = 0;
     #1;
@@ -406,6 +422,8 @@ module tb_one_step;
              stall_first[0], stall_second[0], stall_first[1], stall_second[1]);
     $display("%0d rollovers in frame, %0d by egress, %0d 1,024 s wraps, %0d resets",
              rollover_in_frame, egress_rollover, wrap_crossed, reset_pulses);
+    check(steps_in_frame > 0, "no step while a frame was in flight");
+    $display("%0d steps, %0d in a frame", steps, steps_in_frame);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) $fatal(1, "one-step test failed");
     $finish;

@@ -143,6 +143,9 @@ module tb_rx_stamp;
   int            segment;
   int            segment_cycle;
   int            reset_at;
+  int            step_at;
+  int            steps;
+  int            steps_in_frame;
   int            reset_left;
 
   // Frames sent by the MAC
@@ -397,10 +400,22 @@ module tb_rx_stamp;
       next_frac = 64'($urandom) % FracPerNs;
       valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
       reset_at = (segment % 5 == 4) ? $urandom_range(100, SegmentCycles - 100) : -1;
+      step_at = (segment % 2 == 1) ? $urandom_range(200, SegmentCycles - 200) : -1;
     end else if (segment_cycle == 16) begin
       port_cfg.enable <= 1'b1;
     end else if (segment_cycle > 16 && $urandom_range(1999) == 0) begin
       port_cfg.enable <= !port_cfg.enable;
+    end
+
+    // Step under traffic: time jumps up to 1,000 s either way in a new epoch
+    if (segment_cycle == step_at) begin
+      longint jump;
+      jump = longint'($urandom_range(0, 2000)) - 64'd1000;
+      next_sec = (next_sec + jump < 0) ? next_sec - jump : next_sec + jump;
+      next_ns = 64'($urandom_range(0, NsPerSecond - 1));
+      local_epoch <= local_epoch + 1'b1;
+      steps++;
+      if (in_frame) steps_in_frame++;
     end
     if ($urandom_range(499) == 0) local_locked <= !local_locked;
     full_sec  <= next_sec;
@@ -421,6 +436,7 @@ module tb_rx_stamp;
     time_frac     = 0;
     valid_percent = 100;
     reset_at      = -1;
+    step_at       = -1;
     segment       = 0;
     segment_cycle = 0;
     #1;
@@ -445,6 +461,8 @@ module tb_rx_stamp;
              events_seen, events_udp, events_ethernet, long_event_frames);
     $display("%0d borrows, %0d across the wrap, %0d resets, %0d cut frames", borrow_second,
              borrow_wrap, reset_pulses, cut_frames);
+    check(steps_in_frame > 0, "no step while a frame was in flight");
+    $display("%0d steps, %0d in a frame", steps, steps_in_frame);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) $fatal(1, "RX stamp test failed");
     $finish;
