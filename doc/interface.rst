@@ -129,9 +129,9 @@ In builds with the one-step engine, Sync messages of IEEE 1588 version 2 are
 rewritten on their way to the MAC. The engine fills in the frame's own SOF
 stamp (the predicted egress time, the same value a TX SOF event or two-step
 capture of that frame carries) while the bytes pass. It adds no register
-stage and never deasserts ``tx_client_ready``. Each rewritten byte depends
-only on the frame's earlier bytes and on the beat that carries it, so a beat
-held by backpressure shows the same rewritten bytes in every cycle it waits.
+stage and no stall. Each rewritten byte depends only on the frame's earlier
+bytes and on the beat that carries it, so a beat held by backpressure shows
+the same rewritten bytes in every cycle it waits.
 
 A frame is a Sync when it matches one of these two encapsulations. Offsets are
 bytes from the start of the frame, multi-byte fields are big endian, and a
