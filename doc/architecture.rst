@@ -138,8 +138,9 @@ the high seconds only take a carry. Their increments are computed from local
 time in parallel with the add, and the carry picks them. The second rolls
 over exactly when the carry meets the top value of the upper nanoseconds
 (1e9 / 128 - 1), so no 30-bit compare is needed. The RX side does the same
-with a borrow. The result is registered once, and that register is the TX
-frontier and the stamp of both event slots.
+with a borrow. The result is registered once as the stamp of both event
+slots. Unregistered, it is also the TX frontier, because a frame starting in
+that cycle would get exactly that stamp.
 
 The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
 counts beats, keeps two flags (the frame still matches, and which

@@ -2,11 +2,11 @@
 //
 // The first beat the MAC accepts after a port reset or after tlast is a frame
 // start, and decisions arrive on their own interface. Local time plus egress
-// latency is formed every cycle in one stage and registered once. That
-// register is the frontier and the stamp of every event leaving in the next
-// cycle, so a decision and a SOF in one cycle share it. The high seconds are
-// only needed by the one-step engine, which takes them unregistered in the
-// SOF cycle and keeps its own copy.
+// latency is formed every cycle in one stage. Unregistered it is the
+// frontier, the lowest stamp an event can still get, and registered it is the
+// stamp of every event leaving in the next cycle, so a decision and a SOF in
+// one cycle share it. The high seconds are only needed by the one-step engine,
+// which takes them unregistered in the SOF cycle and keeps its own copy.
 module elt_tx_stamp
   import elt_pkg::*;
 #(
@@ -99,10 +99,18 @@ module elt_tx_stamp
   assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
 
   // Stamp register
+  elt_capture_t stamp_next;
   elt_capture_t stamp_q;
   logic         locked_q;
   logic         decision_valid_q;
   logic         sof_valid_q;
+
+  always_comb begin
+    stamp_next.epoch = local_epoch;
+    stamp_next.sec   = sec_next;
+    stamp_next.ns    = {upper_next, low_sum[LatencyWidth-1:LatencyFracWidth]};
+    stamp_next.subns = low_sum[LatencyFracWidth-1:SubNsShift];
+  end
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
@@ -111,10 +119,7 @@ module elt_tx_stamp
       decision_valid_q <= 1'b0;
       sof_valid_q      <= 1'b0;
     end else begin
-      stamp_q.epoch    <= local_epoch;
-      stamp_q.sec      <= sec_next;
-      stamp_q.ns       <= {upper_next, low_sum[LatencyWidth-1:LatencyFracWidth]};
-      stamp_q.subns    <= low_sum[LatencyFracWidth-1:SubNsShift];
+      stamp_q          <= stamp_next;
       locked_q         <= local_locked;
       decision_valid_q <= port_cfg.enable && decision.valid;
       sof_valid_q      <= port_cfg.enable && sof;
@@ -155,7 +160,7 @@ module elt_tx_stamp
     tx_event[1].frame_id    = sof_id_q;
   end
 
-  assign tx_frontier     = stamp_q;
+  assign tx_frontier     = stamp_next;
   assign egress_high_sec = high_sec_next;
 
   // Ingress latency belongs to the RX side

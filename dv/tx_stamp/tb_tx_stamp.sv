@@ -55,11 +55,11 @@ module tb_tx_stamp;
   longint time_frac;
 
   assign local_time = '{
-          high_sec: full_sec[SecWidth-1:LowSecWidth],
-          sec: full_sec[LowSecWidth-1:0],
-          ns: time_ns[NsWidth-1:0],
-          frac: time_frac[PortFracWidth-1:0]
-      };
+      high_sec: full_sec[SecWidth-1:LowSecWidth],
+      sec: full_sec[LowSecWidth-1:0],
+      ns: time_ns[NsWidth-1:0],
+      frac: time_frac[PortFracWidth-1:0]
+    };
 
   // Reference stamp: local time plus egress, worked in 2^-24 ns
   typedef struct {
@@ -135,22 +135,24 @@ module tb_tx_stamp;
     return {high, stamp.sec, stamp.ns, stamp.subns};
   endfunction
 
-  task automatic check_outputs(input expect_t expected);
+  function automatic elt_capture_t capture_of(expect_t entry);
+    elt_capture_t capture;
+    capture.epoch = entry.epoch;
+    capture.sec   = entry.stamp.sec[LowSecWidth-1:0];
+    capture.ns    = entry.stamp.ns[NsWidth-1:0];
+    capture.subns = entry.stamp.subns[SubNsWidth-1:0];
+    return capture;
+  endfunction
+
+  task automatic check_outputs(input expect_t expected, input expect_t current);
     logic [81:0] frontier_key;
     elt_capture_t stamp_expected;
-    logic [47:0] sec_expected;
 
-    // Frontier and high seconds
-    if (expected.in_reset) begin
-      check(tx_frontier == '0, "frontier not cleared by reset");
-    end else begin
-      sec_expected         = expected.stamp.sec[SecWidth-1:0];
-      stamp_expected.epoch = expected.epoch;
-      stamp_expected.sec   = sec_expected[LowSecWidth-1:0];
-      stamp_expected.ns    = expected.stamp.ns[NsWidth-1:0];
-      stamp_expected.subns = expected.stamp.subns[SubNsWidth-1:0];
-      check(tx_frontier == stamp_expected, $sformatf(
-            "frontier %p expected %p", tx_frontier, stamp_expected));
+    // Frontier: the stamp a frame starting in this cycle would get
+    stamp_expected = capture_of(expected);
+    if (!current.in_reset) begin
+      check(tx_frontier == capture_of(current), $sformatf(
+            "frontier %p expected %p", tx_frontier, capture_of(current)));
     end
 
     // Slot 0: decision
@@ -160,7 +162,8 @@ module tb_tx_stamp;
       check(tx_event[0].frame_id == expected.decision_id, "decision frame ID");
       check(!tx_event[0].speculative && !tx_event[0].two_step, "decision flags");
       check(tx_event[0].locked == expected.locked, "decision locked flag");
-      check(tx_event[0].stamp == tx_frontier, "decision stamp differs from frontier");
+      check(tx_event[0].stamp == stamp_expected, $sformatf(
+            "decision stamp %p expected %p", tx_event[0].stamp, stamp_expected));
       decision_events++;
     end
 
@@ -172,7 +175,8 @@ module tb_tx_stamp;
       check(tx_event[1].speculative == expected.speculative, "SOF speculative flag");
       check(tx_event[1].two_step == expected.two_step, "SOF two-step flag");
       check(tx_event[1].locked == expected.locked, "SOF locked flag");
-      check(tx_event[1].stamp == tx_frontier, "SOF stamp differs from frontier");
+      check(tx_event[1].stamp == stamp_expected, $sformatf(
+            "SOF stamp %p expected %p", tx_event[1].stamp, stamp_expected));
       sof_events++;
     end
 
@@ -192,12 +196,12 @@ module tb_tx_stamp;
     end
 
     // No later event below an earlier frontier of its epoch
-    if (!expected.in_reset) begin
-      frontier_key = key_of(expected.stamp.sec[SecWidth-1:LowSecWidth], tx_frontier);
+    if (!expected.in_reset && !current.in_reset) begin
+      frontier_key = key_of(current.stamp.sec[SecWidth-1:LowSecWidth], tx_frontier);
       for (int s = 0; s < 2; s++) begin
         if (tx_event[s].valid && frontier_known && tx_event[s].stamp.epoch == frontier_epoch) begin
-          check(key_of(expected.stamp.sec[SecWidth-1:LowSecWidth], tx_event[s].stamp) >= frontier_max,
-                "event below an earlier frontier");
+          check(key_of(expected.stamp.sec[SecWidth-1:LowSecWidth], tx_event[s].stamp
+                ) >= frontier_max, "event below an earlier frontier");
         end
       end
       if (!frontier_known || tx_frontier.epoch != frontier_epoch) begin
@@ -257,11 +261,12 @@ module tb_tx_stamp;
         history[i].sof_valid      = 1'b0;
       end
     end else begin
-      handshake          = tx_mac.tvalid && tx_mac_ready;
-      now.local_sec      = full_sec;
-      now.stamp          = reference_stamp(full_sec, time_ns, time_frac, int'(port_cfg.egress));
+      handshake     = tx_mac.tvalid && tx_mac_ready;
+      now.local_sec = full_sec;
+      now.stamp     = reference_stamp(full_sec, time_ns, time_frac, int'(port_cfg.egress));
       check(egress_high_sec == now.stamp.sec[SecWidth-1:LowSecWidth], $sformatf(
-            "high seconds %0h expected %0h", egress_high_sec, now.stamp.sec[SecWidth-1:LowSecWidth]));
+            "high seconds %0h expected %0h", egress_high_sec, now.stamp.sec[SecWidth-1:LowSecWidth]
+            ));
       now.epoch          = local_epoch;
       now.locked         = local_locked;
       now.decision_valid = port_cfg.enable && decision.valid;
@@ -287,7 +292,7 @@ module tb_tx_stamp;
     if (rst_n !== 1'b1) begin
       check(!tx_event[0].valid && !tx_event[1].valid, "event during reset");
     end else if (segment > 0 || segment_cycle > StampLatency) begin
-      check_outputs(history[StampLatency-1]);
+      check_outputs(history[StampLatency-1], now);
       if (history[StampLatency-1].stamp.sec != history[StampLatency-1].local_sec &&
           history[StampLatency-1].stamp.sec[LowSecWidth-1:0] == 0) begin
         wrap_events++;
@@ -406,10 +411,10 @@ module tb_tx_stamp;
     next_decision.frame_id = $urandom;
     next_decision.is_abort = 1'($urandom);
     if (pending.size() > 0 && (reset_release || (next_sof && 1'($urandom_range(
-            1
-        ))) || $urandom_range(
-            99
-        ) < 15)) begin
+        1
+      ))) || $urandom_range(
+        99
+      ) < 15)) begin
       next_decision.valid    = 1'b1;
       next_decision.frame_id = pending.pop_front();
     end else if ($urandom_range(199) == 0 || reset_release) begin
@@ -456,9 +461,9 @@ module tb_tx_stamp;
     check(subns_seen > 0, "sub-nanosecond never nonzero");
     check(exact_hits > 0, "stamp never landed exactly on a second");
     $display(
-        "%0d SOF, %0d decisions, %0d shared cycles, %0d rollovers, %0d wraps, %0d exact, %0d resets",
-        sof_events, decision_events, double_cycles, rollover_events, wrap_events, exact_hits,
-        reset_pulses);
+      "%0d SOF, %0d decisions, %0d shared cycles, %0d rollovers, %0d wraps, %0d exact, %0d resets",
+      sof_events, decision_events, double_cycles, rollover_events, wrap_events, exact_hits,
+      reset_pulses);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) begin
