@@ -265,6 +265,12 @@ module elt_one_step
     stream_rst_n && beat && !tx_in.tlast |=> beat_q != '0)
   else $error("beat count wrapped inside a frame");
 
+  a_controls_pass :
+  assert property (@(posedge port_clk)
+    tx_out.tvalid == tx_in.tvalid && tx_out.tlast == tx_in.tlast && tx_out.tkeep == tx_in.tkeep &&
+        tx_out.tuser == tx_in.tuser)
+  else $error("one-step engine changed a control field");
+
   a_stamp_before_field :
   assert property (@(posedge port_clk) disable iff (!stream_rst_n)
     sof_stamp_valid |-> beat_q <= beat_t'(1))
