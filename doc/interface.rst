@@ -153,16 +153,23 @@ UDP checksum           none                    40 to 41
 =====================  ======================  ==============================
 
 The engine rewrites only frames whose SOF was stamped, that is, frames that
-started while ``PORT_CTRL.enable`` was 1. In such a frame it writes:
+started while ``PORT_CTRL.enable`` was 1. In such a frame it writes these
+fields, and no others.
 
-- originTimestamp, when twoStepFlag is 0: the stamp's 48-bit seconds and its
-  nanoseconds (as the 32-bit nanoseconds field);
-- correctionField, when twoStepFlag is 0: the stamp's sub-nanosecond in units
-  of 2^-16 ns, which is the 1/16 ns nibble times 4,096 (0 to 0xF000). The
-  previous value is replaced, not added to;
-- the UDP checksum, in every UDP Sync whatever its twoStepFlag: zero. The
-  checksum passes before twoStepFlag does, and zero means no checksum in
-  IPv4.
+================  ===========================  =================================
+Field             Written in                   Value
+================  ===========================  =================================
+originTimestamp   Syncs with twoStepFlag 0     the stamp's 48-bit seconds and
+                                               its nanoseconds
+correctionField   Syncs with twoStepFlag 0     the stamp's sub-nanosecond in
+                                               2^-16 ns, which is the 1/16 ns
+                                               nibble times 4,096 (0 to 0xF000)
+UDP checksum      every UDP Sync               zero
+================  ===========================  =================================
+
+The old correctionField is replaced, not added to. The checksum is cleared
+whatever twoStepFlag says, because the checksum passes before the flag does,
+and zero means no checksum in IPv4.
 
 Everything else passes unchanged: other EtherTypes, VLAN-tagged frames
 (0x8100 at byte 12), IPv4 with options (IHL other than 5), other protocols
