@@ -98,7 +98,7 @@ module elt_tx_stamp
   assign sec_next = rollover ? sec_up : local_time.sec;
   assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
 
-  // Stamp register
+  // Stamp and event flags
   elt_capture_t stamp_next;
   elt_capture_t stamp_q;
   logic         locked_q;
@@ -114,19 +114,15 @@ module elt_tx_stamp
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
-      stamp_q          <= '0;
-      locked_q         <= 1'b0;
       decision_valid_q <= 1'b0;
       sof_valid_q      <= 1'b0;
     end else begin
-      stamp_q          <= stamp_next;
-      locked_q         <= local_locked;
       decision_valid_q <= port_cfg.enable && decision.valid;
       sof_valid_q      <= port_cfg.enable && sof;
     end
   end
 
-  // Payload
+  // Stamp and payload, read only with a valid flag
   logic                    is_abort_q;
   logic [FrameIdWidth-1:0] decision_id_q;
   logic                    speculative_q;
@@ -134,6 +130,8 @@ module elt_tx_stamp
   logic [FrameIdWidth-1:0] sof_id_q;
 
   always_ff @(posedge port_clk) begin
+    stamp_q       <= stamp_next;
+    locked_q      <= local_locked;
     is_abort_q    <= decision.is_abort;
     decision_id_q <= decision.frame_id;
     speculative_q <= tx_mac.tuser.speculative;
