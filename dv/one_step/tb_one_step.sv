@@ -90,6 +90,8 @@ module tb_one_step;
   int egress_rollover;
   int wrap_crossed;
   int truncated;
+  int other_versions;
+  int other_messages;
   int reset_pulses;
   int first_cycle_frames;
 
@@ -213,6 +215,10 @@ module tb_one_step;
     if (mac_after_reset) first_cycle_frames++;
 
     ptp = view(frame);
+    if (spec.kind inside {FrameEthernet, FrameUdp} && mac_stamped) begin
+      if (spec.version != 2) other_versions++;
+      else if (spec.msg_type != 0) other_messages++;
+    end
     if (!ptp.ptp || ptp.msg_type != 0) return;
     if (!mac_stamped) begin
       unstamped_syncs++;
@@ -407,6 +413,7 @@ module tb_one_step;
     check(two_step_udp > 20, "too few two-step Syncs over UDP");
     check(unstamped_syncs > 0, "no Sync sent while disabled");
     check(truncated > 0, "no Sync cut short");
+    check(other_versions > 10 && other_messages > 10, "too few other versions or message types");
     for (int u = 0; u < 2; u++) begin
       check(stall_first[u] > 0 && stall_second[u] > 0 && bubble_between[u] > 0, $sformatf(
             "backpressure around correctionField not seen (%s)", u ? "UDP" : "Ethernet"));
