@@ -95,7 +95,6 @@ module elt_rx_stamp
     end
   end
 
-  // Decrements are formed from local time alone and only picked by the borrow
   logic [ LowSecWidth-1:0] sec_down;
   logic [HighSecWidth-1:0] high_sec_down;
 

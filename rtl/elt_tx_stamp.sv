@@ -89,7 +89,6 @@ module elt_tx_stamp
     end
   end
 
-  // Increments are formed from local time alone and only picked by the carry
   logic [ LowSecWidth-1:0] sec_up;
   logic [HighSecWidth-1:0] high_sec_up;
 
