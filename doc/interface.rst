@@ -226,12 +226,31 @@ Tag  Entry     Body
 ===  ========  ===============================================================
 
 A mark is written first after a reset, on an epoch change, whenever a delta
-does not fit, and as a watermark. The writer writes a watermark when 4 port
-cycles have passed since its last write with no event, its skid is empty,
+does not fit, and as a watermark. The event that needed it follows with a
+delta of 0.
+
+The writer encodes each event in the cycle it arrives and writes at most one
+entry per port cycle, from an output register. Behind that register the TX
+writer can hold one more event, and a mark that is still to be written waits
+in the writer's reference register. A decision and a SOF offered in one cycle
+carry the same stamp, and both are kept even when the decision needs a mark.
+The RX writer holds no second event, because an RX stream has at most one
+event per frame.
+
+An event is dropped and counted when, after that cycle's write, the writer
+still holds a mark from an earlier cycle, or an event in the place the new
+one would take (behind the output register for TX, in it for RX). The second
+event of a cycle is also dropped when the output register is still taken.
+No event is lost while the FIFO has room and a stream's events arrive in
+cycles at least 3 port cycles apart, with one or two events in each.
+
+The writer decides on a watermark once 4 port cycles have passed with no
+event and no write, nothing waits in the writer, no loss count is pending,
 the FIFO is empty as it sees it, and its frontier is past the last written
-time. The TX writer holds up to 3 events in a skid in front of its FIFO and
-the RX writer up to 2. Events still in the skid at a port reset are added to
-the loss count.
+time. The watermark carries the frontier of that fourth cycle and is written
+in the next cycle, ahead of any event that arrives then. A loss entry is
+written in a cycle when no mark or event waits. Events still waiting at a
+port reset are added to the loss count.
 
 Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~

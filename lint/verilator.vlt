@@ -14,3 +14,7 @@ lint_off -rule UNUSEDPARAM -file "rtl/elt_pkg.sv"
 // An output that a unit does not need is written as an empty named
 // connection, so that every port of the instance is listed.
 lint_off -rule PINCONNECTEMPTY
+
+// The merger still sets the writers' skid depth, which no longer sizes any
+// storage now that a writer holds at most one event.
+lint_off -rule UNUSEDPARAM -file "rtl/elt_merger_writer.sv" -match "*SkidDepth*"

@@ -1,10 +1,11 @@
 // Port-side writer of one event stream
 //
-// Events pass a small skid queue and enter the event FIFO one per port cycle as deltas
-// from the previous entry. A mark with the full capture is written first whenever a delta
-// cannot be used, and an idle stream writes its frontier as a mark once its FIFO has
-// drained. Events that find the skid full, or are still in it at a port reset, are counted
-// and reported in a loss entry.
+// We encode each event in the cycle it arrives, as a delta from the previous entry,
+// and write it to the FIFO from an output register in the next cycle. The TX writer
+// can hold one more event behind that register, and a mark still to be written waits
+// in the reference register, so a decision and a SOF of one cycle that need a mark
+// are both kept. An idle stream writes its frontier as a mark once its FIFO has
+// drained, and events that find no room are counted and reported in a loss entry.
 module elt_merger_writer
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -32,214 +33,334 @@ module elt_merger_writer
     input  logic                  wr_empty
 );
 
-  localparam int unsigned CountWidth = $clog2(SkidDepth + 1);
-  localparam int unsigned IndexWidth = (SkidDepth > 1) ? $clog2(SkidDepth) : 1;
-  localparam int unsigned IdleWidth = $clog2(IdleCycles + 1);
+  localparam int unsigned IdleWidth = $clog2(IdleCycles);
+  localparam int unsigned HighWidth = FineWidth - EntryDeltaWidth;
+  localparam int unsigned DropWidth = $clog2(Lanes + 3);
   localparam logic [EntryLossWidth-1:0] LossMax = '1;
 
+  // An RX stream has at most one event per frame, so its events never meet in
+  // the writer and the RX writer keeps no held event
+  localparam bit HasHeld = Lanes > 1;
+
+  // A second in 1/16 ns, split where the delta ends
+  localparam logic [HighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:EntryDeltaWidth];
+  localparam logic [EntryDeltaWidth-1:0] SecondLow = FinePerSec[EntryDeltaWidth-1:0];
+
   typedef struct packed {
-    elt_capture_t                 stamp;
     logic [EventPayloadWidth-1:0] payload;
-  } skid_t;
+    logic [EntryDeltaWidth-1:0]   delta;
+  } event_entry_t;
 
-  function automatic logic [IndexWidth-1:0] next_index(logic [IndexWidth-1:0] index);
-    return (index == IndexWidth'(SkidDepth - 1)) ? '0 : index + 1'b1;
-  endfunction
-
-  // Skid queue, reference and frontier
-  skid_t        [     SkidDepth-1:0] skid_q;
-  logic         [    IndexWidth-1:0] skid_head_q;
-  logic         [    IndexWidth-1:0] skid_tail_q;
-  logic         [    CountWidth-1:0] skid_count_q;
-  elt_capture_t                      frontier_q;
-  elt_capture_t                      ref_q;
+  // State
+  logic                              out_valid_q;
+  logic                              held_valid_q;
+  logic                              mark_front_q;
+  logic                              mark_mid_q;
+  logic                              mark_restart_q;
   logic                              ref_valid_q;
+  logic                              loss_pending_q;
   logic         [EntryLossWidth-1:0] loss_q;
   logic         [     IdleWidth-1:0] idle_q;
+  event_entry_t                      out_q;
+  event_entry_t                      held_q;
+  elt_capture_t                      ref_q;
 
-  skid_t                             head;
-  logic                              head_valid;
+  // FIFO write: the front mark, then the output entry, then a loss entry
+  logic                              write_any;
+  logic                              mark_written;
+  logic                              event_written;
+  logic                              loss_written;
 
-  assign head       = skid_q[skid_head_q];
-  assign head_valid = skid_count_q != '0;
-
-  // Delta from the reference. Both candidates are formed in parallel, so the second
-  // rollover adds no adder in series.
-  logic               same_sec;
-  logic               next_sec;
-  logic [FineWidth:0] same_delta;
-  logic [FineWidth:0] next_delta;
-  logic [FineWidth:0] fine_delta;
-  logic               delta_fits;
-  logic               need_mark;
-
-  always_comb begin
-    same_sec = head.stamp.sec == ref_q.sec;
-    next_sec = head.stamp.sec == ref_q.sec + 1'b1;
-    same_delta = {1'b0, head.stamp.ns, head.stamp.subns} - {1'b0, ref_q.ns, ref_q.subns};
-    next_delta = {1'b0, head.stamp.ns, head.stamp.subns} + {1'b0, FinePerSec} -
-                 {1'b0, ref_q.ns, ref_q.subns};
-    fine_delta = next_sec ? next_delta : same_delta;
-    delta_fits = (same_sec || next_sec) && fine_delta[FineWidth:EntryDeltaWidth] == '0;
-    need_mark = !ref_valid_q || head.stamp.epoch != ref_q.epoch || !delta_fits;
-  end
-
-  // Entry choice: loss, then events, then an idle mark
-  logic write_loss;
-  logic write_head;
-  logic write_event;
-  logic write_base;
-  logic write_watermark;
-  logic frontier_ahead;
-
-  assign frontier_ahead = !ref_valid_q || capture_before(ref_q, frontier_q);
-  assign write_loss = !port_reset && loss_q != '0 && !wr_full;
-  assign write_head = !port_reset && !write_loss && head_valid && !wr_full;
-  assign write_event = write_head && !need_mark;
-  assign write_base = write_head && need_mark;
-  assign write_watermark = !port_reset && !write_loss && !head_valid && event_valid == '0 &&
-                           idle_q == IdleCycles[IdleWidth-1:0] && wr_empty && !wr_full &&
-                           frontier_ahead;
-
-  assign wr_en = write_loss || write_head || write_watermark;
+  assign write_any     = !port_reset && !wr_full && (mark_front_q || out_valid_q || loss_pending_q);
+  assign mark_written  = write_any && mark_front_q;
+  assign event_written = write_any && !mark_front_q && out_valid_q;
+  assign loss_written  = write_any && !mark_front_q && !out_valid_q;
+  assign wr_en         = write_any;
 
   always_comb begin
     wr_data = '0;
-    if (write_loss) begin
+    if (mark_front_q) begin
+      wr_data[EntryWidth-1-:EntryTagWidth] = mark_restart_q ? TagRestart : TagMark;
+      wr_data[CaptureWidth-1:0]            = ref_q;
+    end else if (out_valid_q) begin
+      wr_data[EntryWidth-1-:EntryTagWidth]           = TagEvent;
+      wr_data[EntryDeltaWidth+EventPayloadWidth-1:0] = out_q;
+    end else begin
       wr_data[EntryWidth-1-:EntryTagWidth] = TagLoss;
       wr_data[EntryLossWidth-1:0]          = loss_q;
-    end else if (write_event) begin
-      wr_data[EntryWidth-1-:EntryTagWidth]        = TagEvent;
-      wr_data[EntryDeltaWidth-1:0]                = fine_delta[EntryDeltaWidth-1:0];
-      wr_data[EntryDeltaWidth+:EventPayloadWidth] = head.payload;
-    end else if (write_base) begin
-      wr_data[EntryWidth-1-:EntryTagWidth] = ref_valid_q ? TagMark : TagRestart;
-      wr_data[CaptureWidth-1:0]            = head.stamp;
-    end else begin
-      wr_data[EntryWidth-1-:EntryTagWidth] = ref_valid_q ? TagMark : TagRestart;
-      wr_data[CaptureWidth-1:0]            = frontier_q;
     end
   end
 
-  // Skid update: lanes append in order behind the head. Room is judged without this
-  // cycle's pop, which keeps the delta check out of the storage enables.
-  logic [     Lanes-1:0] lane_accept;
-  logic [     Lanes-1:0] lane_dropped;
-  logic [CountWidth-1:0] count_room;
-  logic [CountWidth-1:0] count_next;
+  // What is left once this cycle's write is done
+  logic left_out_valid;
+  logic left_held_valid;
+  logic left_mark;
+  logic held_moves;
+
+  assign held_moves      = event_written && held_valid_q;
+  assign left_out_valid  = event_written ? held_valid_q : out_valid_q;
+  assign left_held_valid = held_valid_q && !event_written;
+  assign left_mark       = (mark_front_q && !mark_written) || mark_mid_q;
+
+  // Arrivals. The first lane's stamp serves every lane, which the TX stamp unit
+  // guarantees by stamping a decision and a SOF of one cycle alike.
+  logic                                 first_valid;
+  logic                                 second_valid;
+  elt_capture_t                         stamp;
+  logic         [EventPayloadWidth-1:0] first_payload;
+  logic         [EventPayloadWidth-1:0] second_payload;
+
+  if (Lanes == 1) begin : g_one_lane
+    assign first_valid    = event_valid[0];
+    assign second_valid   = 1'b0;
+    assign stamp          = event_stamp[0];
+    assign first_payload  = event_payload[0];
+    assign second_payload = '0;
+  end else begin : g_two_lanes
+    assign first_valid    = event_valid[0] || event_valid[1];
+    assign second_valid   = event_valid[0] && event_valid[1];
+    assign stamp          = event_valid[0] ? event_stamp[0] : event_stamp[1];
+    assign first_payload  = event_valid[0] ? event_payload[0] : event_payload[1];
+    assign second_payload = event_payload[1];
+  end
+
+  // Delta from the reference, on the low 15 bits only. The upper bits need just
+  // equality checks, and the next-second case is the same difference plus the low
+  // part of one second.
+  logic [      FineWidth-1:0] stamp_fine;
+  logic [      FineWidth-1:0] ref_fine;
+  logic [EntryDeltaWidth+1:0] low_diff;
+  logic [EntryDeltaWidth+1:0] next_diff;
+  logic                       borrow;
+  logic                       same_sec;
+  logic                       next_sec;
+  logic                       same_fits;
+  logic                       next_fits;
+  logic [EntryDeltaWidth-1:0] delta;
+  logic                       need_mark;
+
+  assign stamp_fine = {stamp.ns, stamp.subns};
+  assign ref_fine   = {ref_q.ns, ref_q.subns};
 
   always_comb begin
-    count_room   = skid_count_q;
-    lane_accept  = '0;
-    lane_dropped = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (event_valid[lane]) begin
-        if (!port_reset && count_room < CountWidth'(SkidDepth)) begin
-          lane_accept[lane] = 1'b1;
-          count_room        = count_room + 1'b1;
-        end else begin
-          lane_dropped[lane] = 1'b1;
-        end
-      end
-    end
-    count_next = count_room - CountWidth'(write_event);
+    low_diff = {2'b00, stamp_fine[EntryDeltaWidth-1:0]} - {2'b00, ref_fine[EntryDeltaWidth-1:0]};
+    next_diff = low_diff + {2'b00, SecondLow};
+    borrow = low_diff[EntryDeltaWidth+1];
+    same_sec = stamp.sec == ref_q.sec;
+    next_sec = stamp.sec == ref_q.sec + 1'b1;
+
+    same_fits = same_sec && (borrow ?
+        stamp_fine[FineWidth-1:EntryDeltaWidth] == ref_fine[FineWidth-1:EntryDeltaWidth] + 1'b1 :
+        stamp_fine[FineWidth-1:EntryDeltaWidth] == ref_fine[FineWidth-1:EntryDeltaWidth]);
+
+    // Across the second the stamp must sit in its first 2 us and the reference in
+    // the last 2 us of the second before, so the upper part compares to constants
+    next_fits = next_sec && stamp_fine[FineWidth-1:EntryDeltaWidth] == '0 && (
+        (next_diff[EntryDeltaWidth+1:EntryDeltaWidth] == 2'b00 &&
+         ref_fine[FineWidth-1:EntryDeltaWidth] == SecondHigh) ||
+        (next_diff[EntryDeltaWidth+1:EntryDeltaWidth] == 2'b11 &&
+         ref_fine[FineWidth-1:EntryDeltaWidth] == SecondHigh - 1'b1));
+
+    delta = same_sec ? low_diff[EntryDeltaWidth-1:0] : next_diff[EntryDeltaWidth-1:0];
+    need_mark = !ref_valid_q || stamp.epoch != ref_q.epoch || !(same_fits || next_fits);
   end
 
-  // Skid storage, written at the tail
-  logic [     Lanes-1:0][IndexWidth-1:0] lane_index;
-  logic [IndexWidth-1:0]                 tail_next;
+  // Room: two event registers, and one mark kept in the reference. A mark still
+  // waiting from an earlier cycle pins the reference, so nothing new is taken then.
+  logic take_first;
+  logic take_second;
+  logic first_to_held;
 
-  always_comb begin
-    tail_next = skid_tail_q;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      lane_index[lane] = tail_next;
-      if (lane_accept[lane]) begin
-        tail_next = next_index(tail_next);
-      end
-    end
+  assign take_first = !port_reset && first_valid && !left_mark &&
+                      (HasHeld ? !left_held_valid : !left_out_valid);
+  assign take_second = take_first && second_valid && !left_out_valid;
+  assign first_to_held = HasHeld && left_out_valid;
+
+  event_entry_t first_entry;
+  event_entry_t second_entry;
+
+  assign first_entry  = '{payload: first_payload, delta: need_mark ? '0 : delta};
+  assign second_entry = '{payload: second_payload, delta: '0};
+
+  // Watermark once the stream has been idle and its FIFO has drained
+  logic idle_now;
+  logic frontier_ahead;
+  logic write_watermark;
+
+  assign idle_now = !first_valid && !out_valid_q && !held_valid_q && !mark_front_q && !mark_mid_q;
+  assign frontier_ahead = !ref_valid_q || capture_before(ref_q, frontier);
+  assign write_watermark = !port_reset && idle_now && !loss_pending_q && wr_empty &&
+                           idle_q == IdleWidth'(IdleCycles - 1) && frontier_ahead;
+
+  // Event registers and reference, each behind its own clock gate
+  logic out_load;
+  logic held_load;
+  logic ref_load;
+  logic out_clk;
+  logic ref_clk;
+
+  assign out_load  = held_moves || (take_first && !first_to_held);
+  assign held_load = (take_first && first_to_held) || take_second;
+  assign ref_load  = take_first || write_watermark;
+
+  elt_clock_gate u_out_gate (
+      .clk        (clk),
+      .enable     (out_load),
+      .test_enable(1'b0),
+      .gated_clk  (out_clk)
+  );
+
+  elt_clock_gate u_ref_gate (
+      .clk        (clk),
+      .enable     (ref_load),
+      .test_enable(1'b0),
+      .gated_clk  (ref_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    out_q <= held_moves ? held_q : first_entry;
   end
 
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (lane_accept[lane]) begin
-        skid_q[lane_index[lane]] <= '{stamp: event_stamp[lane], payload: event_payload[lane]};
-      end
-    end
+  always_ff @(posedge ref_clk) begin
+    ref_q <= take_first ? stamp : frontier;
   end
 
-  // Losses, saturating. A port reset empties the skid into the count.
+  // Held event and the mark ahead of it
+  if (HasHeld) begin : g_held
+    logic held_clk;
+
+    elt_clock_gate u_held_gate (
+        .clk        (clk),
+        .enable     (held_load),
+        .test_enable(1'b0),
+        .gated_clk  (held_clk)
+    );
+
+    always_ff @(posedge held_clk) begin
+      held_q <= first_to_held ? first_entry : second_entry;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_valid_q <= 1'b0;
+        mark_mid_q   <= 1'b0;
+      end else if (port_reset) begin
+        held_valid_q <= 1'b0;
+        mark_mid_q   <= 1'b0;
+      end else begin
+        held_valid_q <= left_held_valid || (take_first && first_to_held) || take_second;
+        mark_mid_q <= (mark_mid_q && !event_written) || (take_first && need_mark && first_to_held);
+      end
+    end
+  end else begin : g_no_held
+    logic unused_held;
+
+    assign held_valid_q = 1'b0;
+    assign mark_mid_q   = 1'b0;
+    assign held_q       = '0;
+    assign unused_held  = ^{held_load, second_entry, first_to_held};
+  end
+
+  // Losses, saturating. A port reset drops the held events into the count.
+  logic [     DropWidth-1:0] dropped;
   logic [EntryLossWidth-1:0] loss_base;
   logic [  EntryLossWidth:0] loss_sum;
+  logic [EntryLossWidth-1:0] loss_next;
 
   always_comb begin
-    loss_base = write_loss ? '0 : loss_q;
-    loss_sum  = {1'b0, loss_base} + (EntryLossWidth + 1)'($countones(lane_dropped));
+    dropped = DropWidth'(first_valid && !take_first) + DropWidth'(second_valid && !take_second);
     if (port_reset) begin
-      loss_sum = loss_sum + (EntryLossWidth + 1)'(skid_count_q);
+      dropped = dropped + DropWidth'(out_valid_q) + DropWidth'(held_valid_q);
     end
+    loss_base = loss_written ? '0 : loss_q;
+    loss_sum  = {1'b0, loss_base} + (EntryLossWidth + 1)'(dropped);
+    loss_next = loss_sum[EntryLossWidth] ? LossMax : loss_sum[EntryLossWidth-1:0];
   end
 
+  // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_head_q  <= '0;
-      skid_tail_q  <= '0;
-      skid_count_q <= '0;
-      frontier_q   <= '0;
-      ref_q        <= '0;
-      ref_valid_q  <= 1'b0;
-      loss_q       <= '0;
-      idle_q       <= '0;
+      out_valid_q    <= 1'b0;
+      mark_front_q   <= 1'b0;
+      mark_restart_q <= 1'b0;
+      ref_valid_q    <= 1'b0;
+      loss_q         <= '0;
+      loss_pending_q <= 1'b0;
+      idle_q         <= '0;
     end else begin
-      frontier_q <= frontier;
-      loss_q     <= loss_sum[EntryLossWidth] ? LossMax : loss_sum[EntryLossWidth-1:0];
+      loss_q         <= loss_next;
+      loss_pending_q <= (loss_pending_q && !loss_written) || dropped != '0;
 
       if (port_reset) begin
-        skid_head_q  <= '0;
-        skid_tail_q  <= '0;
-        skid_count_q <= '0;
+        out_valid_q  <= 1'b0;
+        mark_front_q <= 1'b0;
+        ref_valid_q  <= 1'b0;
       end else begin
-        skid_count_q <= count_next;
-        if (write_event) begin
-          skid_head_q <= next_index(skid_head_q);
+        out_valid_q <= left_out_valid || take_first;
+        mark_front_q <= (mark_front_q && !mark_written) || (mark_mid_q && event_written) ||
+                        write_watermark || (take_first && need_mark && !first_to_held);
+        if (ref_load) begin
+          mark_restart_q <= !ref_valid_q;
+          ref_valid_q    <= 1'b1;
         end
-        skid_tail_q <= tail_next;
       end
 
-      if (port_reset) begin
-        ref_valid_q <= 1'b0;
-      end else if (write_head) begin
-        ref_q       <= head.stamp;
-        ref_valid_q <= 1'b1;
-      end else if (write_watermark) begin
-        ref_q       <= frontier_q;
-        ref_valid_q <= 1'b1;
-      end
-
-      if (port_reset || wr_en || head_valid || event_valid != '0) begin
+      if (!idle_now || write_any || port_reset) begin
         idle_q <= '0;
-      end else if (idle_q != IdleCycles[IdleWidth-1:0]) begin
+      end else if (idle_q != IdleWidth'(IdleCycles - 1)) begin
         idle_q <= idle_q + 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  // Handshake and queue checks
+  if (Lanes < 1 || Lanes > 2) begin : g_bad_lanes
+    $error("elt_merger_writer takes one or two lanes");
+  end
+
+  // Handshake
   a_no_write_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !wr_full);
 
   a_no_write_in_port_reset :
   assert property (@(posedge clk) disable iff (!rst_n) port_reset |-> !wr_en);
 
+  a_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_data));
 
+  // Lanes of one cycle carry one stamp
+  if (Lanes == 2) begin : g_lane_check
+    a_lanes_one_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        event_valid[0] && event_valid[1] |-> event_stamp[0] == event_stamp[1]);
+  end
+
+  // Ordering of marks and events
   a_event_after_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) write_event |-> ref_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n) event_written |-> ref_valid_q);
+
+  a_one_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mark_front_q && mark_mid_q));
+
+  a_mark_before_event :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_mid_q |-> out_valid_q && held_valid_q);
+
+  a_held_behind_out :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid_q |-> out_valid_q);
+
+  a_reference_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) left_mark |-> !ref_load);
 
   a_watermark_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) write_watermark |-> wr_empty && !head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_watermark |-> wr_empty && !out_valid_q && !held_valid_q);
 
-  a_base_then_event :
-  assert property (@(posedge clk) disable iff (!rst_n) write_base && !wr_full |=> head_valid);
+  a_loss_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) loss_pending_q == (loss_q != '0));
+
+  a_mark_then_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_front_q && !wr_full && !port_reset |-> wr_en);
 `endif
 
 endmodule
