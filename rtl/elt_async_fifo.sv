@@ -5,26 +5,26 @@
 // reset (wr_rst_n) only masks wr_en, and entries already written are still read.
 // Each entry has its own clock gate in place of an enable multiplexer.
 module elt_async_fifo #(
-  parameter type data_t = logic [31:0],
-  parameter int unsigned Depth = 16
+    parameter type data_t = logic [31:0],
+    parameter int unsigned Depth = 16
 ) (
-  // Write side: pointers reset by ptr_rst_n only, writes held off by wr_rst_n
-  input  logic  wr_clk,
-  input  logic  wr_ptr_rst_n,
-  input  logic  wr_rst_n,
-  input  logic  wr_en,
-  input  data_t wr_data,
-  output logic  wr_full,
-  output logic  wr_empty,
+    // Write side: pointers reset by ptr_rst_n only, writes held off by wr_rst_n
+    input  logic  wr_clk,
+    input  logic  wr_ptr_rst_n,
+    input  logic  wr_rst_n,
+    input  logic  wr_en,
+    input  data_t wr_data,
+    output logic  wr_full,
+    output logic  wr_empty,
 
-  // Read side: head and the entry after it
-  input  logic  rd_clk,
-  input  logic  rd_rst_n,
-  input  logic  rd_en,
-  output logic  rd_valid,
-  output data_t rd_data,
-  output logic  rd_next_valid,
-  output data_t rd_next_data
+    // Read side: head and the entry after it
+    input  logic  rd_clk,
+    input  logic  rd_rst_n,
+    input  logic  rd_en,
+    output logic  rd_valid,
+    output data_t rd_data,
+    output logic  rd_next_valid,
+    output data_t rd_next_data
 );
 
   localparam int unsigned AddrWidth = $clog2(Depth);
@@ -79,40 +79,52 @@ module elt_async_fifo #(
   end
 
   elt_sync_bit #(
-    .Width (PtrWidth),
-    .Stages(Stages)
+      .Width (PtrWidth),
+      .Stages(Stages)
   ) u_rd_ptr_sync (
-    .clk  (wr_clk),
-    .rst_n(wr_ptr_rst_n),
-    .d    (rd_gray_q),
-    .q    (rd_gray_at_wr)
+      .clk  (wr_clk),
+      .rst_n(wr_ptr_rst_n),
+      .d    (rd_gray_q),
+      .q    (rd_gray_at_wr)
   );
 
-  // Storage
-  data_t storage[Depth];
+  // Storage, in an even and an odd bank so that the head and its successor
+  // always come from different banks
+  localparam int unsigned HalfWidth = AddrWidth - 1;
+
+  typedef logic [HalfWidth-1:0] half_addr_t;
+
+  data_t even_bank[Depth/2];
+  data_t odd_bank [Depth/2];
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     logic  entry_clk;
     data_t entry_q;
 
     elt_clock_gate u_gate (
-      .clk        (wr_clk),
-      .enable     (write_fire && wr_bin_q[AddrWidth-1:0] == addr_t'(i)),
-      .test_enable(1'b0),
-      .gated_clk  (entry_clk)
+        .clk        (wr_clk),
+        .enable     (write_fire && wr_bin_q[AddrWidth-1:0] == addr_t'(i)),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk)
     );
 
     always_ff @(posedge entry_clk) begin
       entry_q <= wr_data;
     end
 
-    assign storage[i] = entry_q;
+    if (i % 2 == 0) begin : g_even
+      assign even_bank[i/2] = entry_q;
+    end else begin : g_odd
+      assign odd_bank[i/2] = entry_q;
+    end
   end
 
-  // Read pointer
-  ptr_t rd_bin_next;
-  ptr_t fill_next;
-  logic read_fire;
+  // Read pointer, with the even bank's index kept one step ahead when the
+  // head is odd
+  ptr_t       rd_bin_next;
+  ptr_t       fill_next;
+  half_addr_t even_index_q;
+  logic       read_fire;
 
   assign read_fire   = rd_en && rd_valid;
   assign rd_bin_next = rd_bin_q + ptr_t'(read_fire);
@@ -122,34 +134,38 @@ module elt_async_fifo #(
     if (!rd_rst_n) begin
       rd_bin_q      <= '0;
       rd_gray_q     <= '0;
+      even_index_q  <= '0;
       rd_valid      <= 1'b0;
       rd_next_valid <= 1'b0;
     end else begin
       rd_bin_q      <= rd_bin_next;
       rd_gray_q     <= bin_to_gray(rd_bin_next);
+      even_index_q  <= rd_bin_next[AddrWidth-1:1] + half_addr_t'(rd_bin_next[0]);
       rd_valid      <= fill_next != '0;
       rd_next_valid <= fill_next > ptr_t'(1);
     end
   end
 
   elt_sync_bit #(
-    .Width (PtrWidth),
-    .Stages(Stages)
+      .Width (PtrWidth),
+      .Stages(Stages)
   ) u_wr_ptr_sync (
-    .clk  (rd_clk),
-    .rst_n(rd_rst_n),
-    .d    (wr_gray_q),
-    .q    (wr_gray_at_rd)
+      .clk  (rd_clk),
+      .rst_n(rd_rst_n),
+      .d    (wr_gray_q),
+      .q    (wr_gray_at_rd)
   );
 
   // Head and successor
-  addr_t rd_addr;
-  addr_t rd_next_addr;
+  logic  head_odd;
+  data_t even_data;
+  data_t odd_data;
 
-  assign rd_addr      = rd_bin_q[AddrWidth-1:0];
-  assign rd_next_addr = rd_addr + addr_t'(1);
-  assign rd_data      = storage[rd_addr];
-  assign rd_next_data = storage[rd_next_addr];
+  assign head_odd     = rd_bin_q[0];
+  assign even_data    = even_bank[even_index_q];
+  assign odd_data     = odd_bank[rd_bin_q[AddrWidth-1:1]];
+  assign rd_data      = head_odd ? odd_data : even_data;
+  assign rd_next_data = head_odd ? even_data : odd_data;
 
 `ifndef SYNTHESIS
   if (Depth < 4 || (1 << AddrWidth) != Depth) begin : g_bad_depth
