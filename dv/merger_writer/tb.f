@@ -1,0 +1,7 @@
+rtl/elt_pkg.sv
+rtl/elt_merger_pkg.sv
+rtl/elt_clock_gate.sv
+rtl/elt_merger_writer.sv
+dv/merger_writer/merger_writer_harness.sv
+dv/merger_writer/tb_merger_writer.sv
+--timescale 1ns/1ps
