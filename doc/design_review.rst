@@ -139,7 +139,8 @@ yet is listed in the README's known issues.
        about 30 FIFO entries at the target load where 16 exist.
      - high
      - A watermark is written only when the writer sees its FIFO empty.
-     - merger unit test (sustained rate), top test ``audit``
+     - merger unit test (sustained rate), event writer unit test, top test
+       ``audit``
    * - 19
      - The port counted 10-bit seconds and took high seconds only with a
        step, so 1,024 s after the last step one-step and RX times were
