@@ -180,6 +180,11 @@ module elt_async_fifo #(
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_en |-> rd_valid)
   else $error("pop from an empty FIFO");
 
+  a_even_index :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+      even_index_q == half_addr_t'((rd_bin_q[AddrWidth-1:0] + addr_t'(1)) >> 1))
+  else $error("even bank index out of step with the read pointer");
+
   a_next_implies_head :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_next_valid |-> rd_valid)
   else $error("successor valid without a head");
