@@ -103,7 +103,8 @@ module elt_merger_writer
   assign left_mark       = (mark_front_q && !mark_written) || mark_mid_q;
 
   // Arrivals. The first lane's stamp serves every lane, which the TX stamp unit
-  // guarantees by stamping a decision and a SOF of one cycle alike.
+  // guarantees by stamping a decision and a SOF of one cycle alike. With no event
+  // the frontier takes its place, for a watermark.
   logic                                 first_valid;
   logic                                 second_valid;
   elt_capture_t                         stamp;
@@ -113,14 +114,16 @@ module elt_merger_writer
   if (Lanes == 1) begin : g_one_lane
     assign first_valid    = event_valid[0];
     assign second_valid   = 1'b0;
-    assign stamp          = event_stamp[0];
+    assign stamp          = event_valid[0] ? event_stamp[0] : frontier;
     assign first_payload  = event_payload[0];
     assign second_payload = '0;
   end else begin : g_two_lanes
-    assign first_valid    = event_valid[0] || event_valid[1];
-    assign second_valid   = event_valid[0] && event_valid[1];
-    assign stamp          = event_valid[0] ? event_stamp[0] : event_stamp[1];
-    assign first_payload  = event_valid[0] ? event_payload[0] : event_payload[1];
+    assign first_valid = event_valid[0] || event_valid[1];
+    assign second_valid = event_valid[0] && event_valid[1];
+    assign stamp = elt_capture_t'(({CaptureWidth{event_valid[0]}} & event_stamp[0]) |
+                                  ({CaptureWidth{!event_valid[0] && event_valid[1]}} & event_stamp[1]) |
+                                  ({CaptureWidth{!first_valid}} & frontier));
+    assign first_payload = event_valid[0] ? event_payload[0] : event_payload[1];
     assign second_payload = event_payload[1];
   end
 
@@ -222,7 +225,7 @@ module elt_merger_writer
   end
 
   always_ff @(posedge ref_clk) begin
-    ref_q <= take_first ? stamp : frontier;
+    ref_q <= stamp;
   end
 
   // Held event and the mark ahead of it
