@@ -168,8 +168,9 @@ module elt_merger_writer
     need_mark = !ref_valid_q || stamp.epoch != ref_q.epoch || !(same_fits || next_fits);
   end
 
-  // Room: two event registers, and one mark kept in the reference. A mark still
-  // waiting from an earlier cycle pins the reference, so nothing new is taken then.
+  // Room: the output register, the held event and one mark kept in the reference.
+  // A mark still waiting from an earlier cycle pins the reference, so nothing new
+  // is taken then.
   logic take_first;
   logic take_second;
   logic first_to_held;
@@ -345,7 +346,7 @@ module elt_merger_writer
   a_one_mark :
   assert property (@(posedge clk) disable iff (!rst_n) !(mark_front_q && mark_mid_q));
 
-  a_mark_before_event :
+  a_mid_mark_between_events :
   assert property (@(posedge clk) disable iff (!rst_n) mark_mid_q |-> out_valid_q && held_valid_q);
 
   a_held_behind_out :
