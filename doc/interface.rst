@@ -235,22 +235,27 @@ writer can hold one more event, and a mark that is still to be written waits
 in the writer's reference register. A decision and a SOF offered in one cycle
 carry the same stamp, and both are kept even when the decision needs a mark.
 The RX writer holds no second event, because an RX stream has at most one
-event per frame.
+event per frame. When the writer is empty and an event arrives in a new epoch
+or after a restart, its mark is written to the FIFO in that same cycle, which
+leaves room for an event in each of the following cycles.
 
 An event is dropped and counted when, after that cycle's write, the writer
 still holds a mark from an earlier cycle, or an event in the place the new
 one would take (behind the output register for TX, in it for RX). The second
 event of a cycle is also dropped when the output register is still taken.
 No event is lost while the FIFO has room and a stream's events arrive in
-cycles at least 3 port cycles apart, with one or two events in each.
+cycles at least 3 port cycles apart, with one or two events in each. Nor is
+one lost when a decision and a SOF open a new epoch at an empty writer and
+an event follows in every cycle after them.
 
 The writer decides on a watermark once 4 port cycles have passed with no
 event and no write, nothing waits in the writer, no loss count is pending,
 the FIFO is empty as it sees it, and its frontier is past the last written
 time. The watermark carries the frontier of that fourth cycle and is written
-in the next cycle, ahead of any event that arrives then. A loss entry is
-written in a cycle when no mark or event waits. Events still waiting at a
-port reset are added to the loss count.
+in the next cycle, ahead of any event that arrives then. If that event opens
+a new epoch or follows a restart, its own mark is written instead of the
+watermark. A loss entry is written in a cycle when no mark or event waits.
+Events still waiting at a port reset are added to the loss count.
 
 Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -51,10 +51,16 @@ module elt_merger_writer
     logic [EntryDeltaWidth-1:0]   delta;
   } event_entry_t;
 
+  // Arrivals
+  logic                              first_valid;
+  logic                              second_valid;
+  elt_capture_t                      stamp;
+
   // State
   logic                              out_valid_q;
   logic                              held_valid_q;
   logic                              mark_front_q;
+  logic                              front_watermark_q;
   logic                              mark_mid_q;
   logic                              mark_restart_q;
   logic                              ref_valid_q;
@@ -65,26 +71,43 @@ module elt_merger_writer
   event_entry_t                      held_q;
   elt_capture_t                      ref_q;
 
-  // FIFO write: the front mark, then the output entry, then a loss entry
+  // FIFO write: the front mark, then the output entry, then a mark for an event
+  // arriving now, then a loss entry
+  logic                              write_ok;
+  logic                              direct_mark;
+  logic                              select_front;
+  logic                              select_event;
+  logic                              select_direct;
+  logic                              select_loss;
   logic                              write_any;
   logic                              mark_written;
   logic                              event_written;
+  logic                              direct_written;
   logic                              loss_written;
 
-  assign write_any     = !port_reset && !wr_full && (mark_front_q || out_valid_q || loss_pending_q);
-  assign mark_written  = write_any && mark_front_q;
-  assign event_written = write_any && !mark_front_q && out_valid_q;
-  assign loss_written  = write_any && !mark_front_q && !out_valid_q;
-  assign wr_en         = write_any;
+  assign write_ok = !port_reset && !wr_full;
+  assign select_direct = direct_mark && !out_valid_q && (!mark_front_q || front_watermark_q);
+  assign select_front = mark_front_q && !select_direct;
+  assign select_event = !mark_front_q && out_valid_q;
+  assign select_loss = !mark_front_q && !out_valid_q && !direct_mark && loss_pending_q;
+  assign write_any = write_ok && (select_front || select_event || select_direct || select_loss);
+  assign mark_written = write_ok && select_front;
+  assign event_written = write_ok && select_event;
+  assign direct_written = write_ok && select_direct;
+  assign loss_written = write_ok && select_loss;
+  assign wr_en = write_any;
 
   always_comb begin
     wr_data = '0;
-    if (mark_front_q) begin
+    if (select_front) begin
       wr_data[EntryWidth-1-:EntryTagWidth] = mark_restart_q ? TagRestart : TagMark;
       wr_data[CaptureWidth-1:0]            = ref_q;
-    end else if (out_valid_q) begin
+    end else if (select_event) begin
       wr_data[EntryWidth-1-:EntryTagWidth]           = TagEvent;
       wr_data[EntryDeltaWidth+EventPayloadWidth-1:0] = out_q;
+    end else if (select_direct) begin
+      wr_data[EntryWidth-1-:EntryTagWidth] = ref_valid_q ? TagMark : TagRestart;
+      wr_data[CaptureWidth-1:0]            = stamp;
     end else begin
       wr_data[EntryWidth-1-:EntryTagWidth] = TagLoss;
       wr_data[EntryLossWidth-1:0]          = loss_q;
@@ -95,21 +118,20 @@ module elt_merger_writer
   logic left_out_valid;
   logic left_held_valid;
   logic left_mark;
+  logic front_kept;
   logic held_moves;
 
   assign held_moves      = event_written && held_valid_q;
   assign left_out_valid  = event_written ? held_valid_q : out_valid_q;
   assign left_held_valid = held_valid_q && !event_written;
-  assign left_mark       = (mark_front_q && !mark_written) || mark_mid_q;
+  assign front_kept      = mark_front_q && !mark_written && !direct_written;
+  assign left_mark       = front_kept || mark_mid_q;
 
   // Arrivals. The first lane's stamp serves every lane, which the TX stamp unit
   // guarantees by stamping a decision and a SOF of one cycle alike. With no event
   // the frontier takes its place, for a watermark.
-  logic                                 first_valid;
-  logic                                 second_valid;
-  elt_capture_t                         stamp;
-  logic         [EventPayloadWidth-1:0] first_payload;
-  logic         [EventPayloadWidth-1:0] second_payload;
+  logic [EventPayloadWidth-1:0] first_payload;
+  logic [EventPayloadWidth-1:0] second_payload;
 
   if (Lanes == 1) begin : g_one_lane
     assign first_valid    = event_valid[0];
@@ -167,6 +189,12 @@ module elt_merger_writer
     delta = same_sec ? low_diff[EntryDeltaWidth-1:0] : next_diff[EntryDeltaWidth-1:0];
     need_mark = !ref_valid_q || stamp.epoch != ref_q.epoch || !(same_fits || next_fits);
   end
+
+  // A new epoch or a restart needs no delta logic to see, so when the writer is
+  // empty its mark goes to the FIFO in the cycle the event arrives. This keeps the
+  // FIFO slot of that cycle, which a decision and a SOF at a step need. Such a mark
+  // also replaces a watermark still waiting, because it carries a later time.
+  assign direct_mark = first_valid && (!ref_valid_q || stamp.epoch != ref_q.epoch);
 
   // Room: the output register, the held event and one mark kept in the reference.
   // A mark still waiting from an earlier cycle pins the reference, so nothing new
@@ -284,25 +312,28 @@ module elt_merger_writer
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q    <= 1'b0;
-      mark_front_q   <= 1'b0;
-      mark_restart_q <= 1'b0;
-      ref_valid_q    <= 1'b0;
-      loss_q         <= '0;
-      loss_pending_q <= 1'b0;
-      idle_q         <= '0;
+      out_valid_q       <= 1'b0;
+      mark_front_q      <= 1'b0;
+      front_watermark_q <= 1'b0;
+      mark_restart_q    <= 1'b0;
+      ref_valid_q       <= 1'b0;
+      loss_q            <= '0;
+      loss_pending_q    <= 1'b0;
+      idle_q            <= '0;
     end else begin
       loss_q         <= loss_next;
       loss_pending_q <= (loss_pending_q && !loss_written) || dropped != '0;
 
       if (port_reset) begin
-        out_valid_q  <= 1'b0;
+        out_valid_q <= 1'b0;
         mark_front_q <= 1'b0;
-        ref_valid_q  <= 1'b0;
+        front_watermark_q <= 1'b0;
+        ref_valid_q <= 1'b0;
       end else begin
         out_valid_q <= left_out_valid || take_first;
-        mark_front_q <= (mark_front_q && !mark_written) || (mark_mid_q && event_written) ||
-                        write_watermark || (take_first && need_mark && !first_to_held);
+        mark_front_q <= front_kept || (mark_mid_q && event_written) || write_watermark ||
+                        (take_first && need_mark && !first_to_held && !direct_written);
+        front_watermark_q <= write_watermark || (front_kept && front_watermark_q);
         if (ref_load) begin
           mark_restart_q <= !ref_valid_q;
           ref_valid_q    <= 1'b1;
@@ -342,6 +373,9 @@ module elt_merger_writer
   // Ordering of marks and events
   a_event_after_mark :
   assert property (@(posedge clk) disable iff (!rst_n) event_written |-> ref_valid_q);
+
+  a_direct_mark_with_event :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_written |-> take_first && need_mark);
 
   a_one_mark :
   assert property (@(posedge clk) disable iff (!rst_n) !(mark_front_q && mark_mid_q));

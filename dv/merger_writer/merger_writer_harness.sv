@@ -118,6 +118,7 @@ module merger_writer_harness
   int unsigned step_permille = 0;
   bit          random_lane_junk = 1'b1;
   int unsigned inject_count = 0;
+  bit          force_step = 1'b0;
   longint      before_second = -1;
 
   // Scoreboard
@@ -143,7 +144,8 @@ module merger_writer_harness
     if (events_on && $urandom_range(999) < jump_permille) begin
       now_fine += longint'($urandom_range(800_000, 40_000));
     end
-    if (events_on && $urandom_range(999) < step_permille) begin
+    if (force_step || (events_on && $urandom_range(999) < step_permille)) begin
+      force_step = 1'b0;
       epoch = (epoch + 1) % 16;
       now_fine += longint'($urandom_range(
           2_000_000
@@ -498,6 +500,24 @@ module merger_writer_harness
             missing - missing_before,
             reported - reported_before
             ));
+    end
+
+    // A step in a burst: a pair in the first cycle of the new epoch, then an event
+    // every cycle, starting from an idle writer
+    begin
+      automatic longint missing_before = missing;
+      automatic longint reported_before = reported;
+      for (int i = 0; i < 40; i++) begin
+        read_percent = 100;
+        repeat ($urandom_range(16, 6)) @(posedge clk);
+        force_step   = 1'b1;
+        inject_count = Lanes;
+        @(posedge clk);
+        traffic($urandom_range(12, 1), 100, 0, 1, 100, 0, 0);
+      end
+      settle();
+      check(missing == missing_before && reported == reported_before, $sformatf(
+            "%0d events lost in bursts at a step", missing - missing_before));
     end
 
     lossless("sparse again", 1000, 50, 50, 3, 20, 5);
