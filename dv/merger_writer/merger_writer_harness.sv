@@ -116,13 +116,12 @@ module merger_writer_harness
   int unsigned read_percent = 100;
   int unsigned jump_permille = 0;
   int unsigned step_permille = 0;
-  bit          random_lane_junk = 1'b1;
   int unsigned inject_count = 0;
   bit          force_step = 1'b0;
   longint      before_second = -1;
 
   // Scoreboard
-  event_t      sent                    [$];
+  event_t      sent                 [$];
   longint      missing = 0;
   longint      reported = 0;
   int unsigned serial = 0;
@@ -174,16 +173,17 @@ module merger_writer_harness
     stamp_fine = low + longint'($urandom_range(32'(now_fine - low)));
     stamp = capture_of(epoch, stamp_fine);
 
+    // Lanes without an event carry junk
     for (int lane = 0; lane < Lanes; lane++) begin
       valid[lane]    = 1'b0;
-      stamps[lane]   = random_lane_junk ? elt_capture_t'({$urandom, $urandom}) : '0;
-      payloads[lane] = random_lane_junk ? PayloadWidth'({$urandom, $urandom}) : '0;
+      stamps[lane]   = elt_capture_t'({$urandom, $urandom});
+      payloads[lane] = PayloadWidth'({$urandom, $urandom});
     end
 
     if (count == 2) begin
       valid = '1;
     end else if (count == 1) begin
-      valid[Lanes==2?$urandom_range(1) : 0] = 1'b1;
+      valid[$urandom_range(Lanes-1)] = 1'b1;
     end
 
     for (int lane = 0; lane < Lanes; lane++) begin
