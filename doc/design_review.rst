@@ -38,8 +38,9 @@ yet is listed in the README's known issues.
      - high
      - Steps are scheduled at PHC time T = now + 2 us and applied by every
        time base at T. Exclusion is judged by marker timeout.
-     - PHC unit test, port time unit test (steps at every marker phase), top
-       test ``neg_step``
+     - PHC unit test, port time unit test (steps at every marker phase),
+       event writer unit test (bursts at a step), top tests ``neg_step`` and
+       ``rollover``
    * - 4
      - High seconds and epoch reached the port ahead of the step, so a
        one-step Sync or RX sideband could mix old and new seconds.
