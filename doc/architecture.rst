@@ -183,6 +183,31 @@ only by an OKAY response, so an SLVERR or DECERR halts the channel with
 nothing lost. The producer pointer is written back only after every burst
 below it has been answered.
 
+Registers, reference and servo
+------------------------------
+
+The servo and the reference unit sit in the core clock beside the PHC. The
+reference unit turns every reference pulse into an offset against the PHC and
+the servo turns offsets into frequency words and steps. Both run rarely (a
+sample at most every 10 us), so they are built for area, not speed.
+
+The servo has one datapath: a shift-add multiplier whose accumulator also
+does the integrator and clamp arithmetic. The offset is saturated to 32 bits
+before it reaches the multiplier, and the gains are 24 bits, so a product
+takes 28 cycles and the whole update (two products, two clamps and the
+rounding) about 70. The integrator and the holdover average are kept with 16
+fraction bits below the frequency LSB, because one frequency LSB moves the
+addend by only 0.18 of its LSB and an integrator rounded to whole LSBs would
+stall. A step needs no multiply and leaves within a few cycles.
+
+The reference unit keeps the last and next expected edge as PHC nanoseconds
+and adds the period whenever the PHC passes the next one, so the nearest edge
+is known without a divide. After a step it counts up from the start of the
+second, one period per cycle. The pulse width is counted in core cycles in
+units of 9/25 ns so that no multiply is needed. The periodic output uses the
+same scheme with its own rise and fall times, compared with the PHC's
+next-cycle time so that the output comes from a register.
+
 Area and timing
 ---------------
 

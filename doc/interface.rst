@@ -188,6 +188,270 @@ removed by a port-only step applied 2,000 ns after the marker that measured
 it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit value in units
 of 2^-16 ns, sign-extended to 32 bits.
 
+Servo operation
+---------------
+
+The servo disciplines the PHC frequency from offset samples. A sample X is
+the PHC time minus the reference time, signed, in units of 2^-8 ns. With
+``SERVO_CTRL.source`` 0 the samples come from the reference input (next
+section). With ``source`` 1 every write of ``SERVO_OFFSET`` is one sample,
+sign-extended. For every sample the servo either requests a step or runs one
+update of a PI loop, and the frequency word it computes is written into the
+PHC through the same path as a ``FREQ_ADJ`` write. While the servo is enabled,
+``FREQ_ADJ`` writes are stored but not applied.
+
+Loop equations
+~~~~~~~~~~~~~~
+
+The loop works in exact integer arithmetic on the quantities below. Internal
+values are in units of 2^-16 of a frequency LSB, that is 2^-32 ppm.
+
+=========  ===================================================================
+Symbol     Meaning
+=========  ===================================================================
+X          sample offset, 40 bits signed, 2^-8 ns
+Xs         X saturated to 32 bits signed (what ``SERVO_LAST_OFFSET`` reads)
+Kp         ``SERVO_KP``, unsigned, 2^-12 frequency LSB per offset LSB
+Ki         ``SERVO_KI``, unsigned, 2^-16 frequency LSB per offset LSB
+C          ``SERVO_CLAMP`` x 2^16
+I          integrator, kept between updates, within [-C, C]
+A          holdover average, kept between updates
+F          frequency word in force, signed 2^-16 ppm (``SERVO_FREQ``)
+=========  ===================================================================
+
+With sat(v) = min(max(v, -C), C), one update is:
+
+.. code-block:: text
+
+   p  = Kp * Xs * 16
+   i  = Ki * Xs
+   I1 = sat(I - i)
+   V  = I1 - p
+   O  = sat(V)
+   F  = floor((O + 2^15) / 2^16)
+   I  = I1 if -C <= V <= C, otherwise I is left unchanged
+
+The clamp is applied to the integrator first and then to the output, and the
+integrator moves only while the output is not clamped (anti-windup). F is
+rounded once, at the end, so the integrator keeps 16 fraction bits. A
+positive offset (PHC ahead) lowers F. F is always within +/-``SERVO_CLAMP``.
+
+While the servo is locked it also keeps the average A of the output. The
+update that makes the servo locked sets A = O, and every later update made
+in locked, including one that leaves it, sets A = A + floor((O - A) / 16). In holdover the PHC gets
+F = floor((A + 2^15) / 2^16).
+
+Gains and defaults
+~~~~~~~~~~~~~~~~~~
+
+With a sample period T, one frequency LSB moves the PHC by
+T x 2^-16 x 10^-6 per sample. A loop with normalized gains kp and ki (the
+fraction of an offset that the proportional term removes in one sample, and
+the fraction that the integrator adds per sample) therefore needs
+``SERVO_KP`` = kp x 2^20 x 10^6 / T(ns) and ``SERVO_KI`` = ki x 2^24 x
+10^6 / T(ns). For the 100 us reference, kp = 0.3 and ki = 0.05 give the
+values below. They are chosen to settle from a 50 ppm error in about 20
+samples, well inside the 32 of the target, while the proportional term passes
+only 0.3 of the reference jitter and capture quantization to the PHC.
+
+=====================  ==============  ========================================
+Register               Value           Meaning
+=====================  ==============  ========================================
+``SERVO_KP``           0x300000        kp = 0.3
+``SERVO_KI``           0x800000        ki = 0.05
+``SERVO_STEP_TH``      1000            step beyond 1 us
+``SERVO_CLAMP``        6553600         100 ppm
+``SERVO_LOCK_TH``      2048            8 ns
+``SERVO_LOCK_COUNT``   8               samples
+``REF_PERIOD``         100000          100 us
+``REF_WINDOW``         100             ns
+``REF_MIN_WIDTH``      100             ns
+``REF_DISCARD_LIMIT``  4               discards
+=====================  ==============  ========================================
+
+The largest gains the registers hold are kp = 1.6 and ki = 0.1 at 100 us.
+At a 10 us period ki is limited to 0.01.
+
+States
+~~~~~~
+
+============  ==================================================================
+State         Behaviour
+============  ==================================================================
+free-run (0)  ``SERVO_CTRL.enable`` is 0. The PHC runs on the host's
+              ``FREQ_ADJ`` word and samples are ignored.
+acquire (1)   Every sample steps or updates the loop. The lock count runs.
+locked (2)    Every sample steps or updates the loop, and the average runs.
+holdover (3)  The PHC runs on the average. Samples are ignored.
+============  ==================================================================
+
+======================  ============  =========================================
+From                    To            When
+======================  ============  =========================================
+any                     free-run      ``enable`` is cleared
+free-run                acquire       ``enable`` is set
+acquire                 locked        the lock count reaches
+                                      ``SERVO_LOCK_COUNT``
+locked                  acquire       a step is requested, or \|Xs\| >
+                                      4 x ``SERVO_LOCK_TH``
+locked                  holdover      the reference unit reports the reference
+                                      lost while ``source`` is 0
+holdover                acquire       the reference is no longer lost, or
+                                      ``source`` is 1
+======================  ============  =========================================
+
+The lock count is cleared on entry to acquire. An update in acquire with
+\|Xs\| <= ``SERVO_LOCK_TH`` adds one (saturating at 255), and one with a
+larger offset clears it. The servo becomes locked in the update that brings
+the count to ``SERVO_LOCK_COUNT`` (a count of 0 acts as 1). The state test of
+a locked update uses the offset of that same update, after the loop has run.
+
+Entering acquire from free-run sets I = sat(``FREQ_ADJ`` x 2^16), so the loop
+starts from the host's word, and the word in force does not change until the
+first update. Entering acquire from holdover sets I = A. Entering holdover
+writes the average word to the PHC. Clearing ``enable`` writes the host's
+``FREQ_ADJ`` word back to the PHC. ``STATUS.SERVO_STATE`` is set on every
+change of state. After reset the servo is in free-run with I, A and the lock
+count at 0.
+
+Steps
+~~~~~
+
+In acquire and locked, a sample with \|X\| > ``SERVO_STEP_TH`` x 256 requests
+a scheduled step of minus X, rounded to the nearest ns (a half ns rounds away
+from zero), instead of an update. ``SERVO_STEP_TH`` = 0 turns steps off. The
+step has seconds -1 and nanoseconds 10^9 - m for a positive X and seconds 0
+and nanoseconds m for a negative one, where m = floor((\|X\| + 128) / 256). The
+samples the servo can receive are below 0.5 s, so m is below 10^9. A step
+leaves I, A and F as they are, clears the lock count and puts the servo in
+acquire. ``SERVO_LAST_OFFSET`` shows the sample that caused it. When the PHC
+refuses the step because another is pending, ``STATUS.STEP_REFUSED`` is set
+and the servo takes the next sample normally.
+
+Timing
+~~~~~~
+
+An update writes its word to the PHC (the ``freq_load`` of ``FREQ_ADJ``) at
+most 100 core cycles after the sample, and the PHC applies it within 100 more.
+A step request leaves at most 8 core cycles after the sample. A sample is
+ignored when it arrives while the previous sample is still being processed,
+while any step is pending in the PHC, in free-run and in holdover. The host
+must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles.
+
+Reference input and periodic output
+-----------------------------------
+
+The reference input ``ref_in`` is asynchronous. It passes through a two-flop
+synchronizer, and the unit captures the PHC time of the cycle in which the
+synchronized input is first seen high. The capture is the PHC time
+(nanoseconds and the top 8 fraction bits) of that cycle minus 1.5 nominal
+core cycles (1,067 in units of 2^-8 ns, 4.168 ns), which is the mean
+synchronizer delay. The capture is therefore quantized to one core cycle,
+uniformly within +/-1.39 ns, because nothing is interpolated.
+
+Expected edges
+~~~~~~~~~~~~~~
+
+The reference is expected at whole multiples of ``REF_PERIOD`` after every
+second boundary of the PHC: at n x ``REF_PERIOD`` ns for every n >= 0 with
+n x ``REF_PERIOD`` < 10^9. ``REF_PERIOD`` should divide 10^9. If it does not,
+the sequence restarts at every second and the last interval of a second is
+shorter. The offset of an edge is its capture minus the nearest expected edge.
+With E the last expected edge at or before the capture cycle, E' the next one
+(or the next second boundary) and D the capture minus E:
+
+.. code-block:: text
+
+   X = D                    if D < (E' - E) / 2
+   X = D - (E' - E)         otherwise
+
+D can be slightly negative when the edge came just before E. ``REF_OFFSET``
+reads floor(X / 256), the offset in whole ns.
+
+The unit follows the expected edges as the PHC runs. After every step of the
+PHC (the epoch changes), after a change of ``REF_PERIOD`` and after
+``REF_CTRL`` bit 0 is set, it finds them again by counting from the start of
+the current second, one period per core cycle. Edges seen while it does so
+are ignored. That takes up to 10^9 / ``REF_PERIOD`` core cycles (28 us at
+100 us).
+
+Pulses
+~~~~~~
+
+A pulse is valid when the synchronized input stays high for n core cycles,
+counting the first, where n is the smallest number >= 1 with
+25 n >= 9 x ``REF_MIN_WIDTH`` (the minimum width in nominal core time). The
+sample goes to the servo in the cycle after the n-th. A pulse whose epoch
+changes before it is valid is dropped without a status.
+
+How a pulse is taken depends on the servo's state.
+
+- In free-run and acquire, and for the first valid pulse after a change of
+  ``REF_PERIOD``, every valid pulse gives a sample, with the offset to the
+  nearest expected edge. A short pulse is ignored.
+- In locked and holdover the window applies. A valid pulse with
+  \|X\| <= ``REF_WINDOW`` x 256 gives a sample. A pulse shorter than the
+  minimum width, and a valid pulse with X < -``REF_WINDOW`` x 256, are
+  glitches. A valid pulse with X > ``REF_WINDOW`` x 256 is late and is
+  ignored, because its expected edge has already been reported missing.
+- In locked and holdover, an expected edge E is missing when the PHC passes
+  E + ``REF_WINDOW`` and no rising edge has been seen within
+  ``REF_WINDOW`` of E.
+
+Every valid pulse, whether it gave a sample or not, sets ``REF_OFFSET``.
+
+Discards and lost reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A glitch sets ``STATUS.REF_GLITCH`` and a missing pulse sets
+``STATUS.REF_MISSING``. Both are discards. When ``REF_DISCARD_LIMIT``
+discards come in a row, with no sample between them, the reference is lost
+and the servo goes to holdover. A limit of 0 never reports the reference lost.
+
+A lost reference returns when ``REF_DISCARD_LIMIT`` valid pulses in a row
+arrive at the right spacing, each one with its nearest expected edge the one
+after the previous pulse's and with an offset within ``REF_WINDOW`` ns of the
+previous pulse's offset. The offsets themselves may be outside the window, so
+a reference that has moved (after a host step, for example) brings the servo
+back to acquire, where the next valid pulse is taken to the nearest expected
+edge and the servo steps to it. The discard count and the lost state are
+cleared while the servo is in free-run or acquire and while the reference is
+disabled.
+
+A change of ``REF_PERIOD`` while the servo is locked is taken as follows. The
+expected edges are found again for the new period, and the first valid pulse
+after that gives a sample without the window check. When the offset against
+the new edges is small the servo stays locked. Otherwise it leaves lock by
+the offset rule, or steps. Missing pulses are not reported until that first
+pulse has been taken.
+
+While ``REF_CTRL`` bit 0 is 0 the input is ignored, no samples are sent and
+no discards are reported. The servo then keeps its state and word.
+
+Periodic output
+~~~~~~~~~~~~~~~
+
+``pps_out`` is driven from a register. It rises in the first cycle whose PHC
+time is at or past a rise time and falls in the first cycle at or past the
+rise time plus ``OUT_WIDTH``. The rise times are ``OUT_START_NS`` +
+k x ``OUT_PERIOD`` ns into every second, for k >= 0, below 10^9. With
+``OUT_PERIOD`` 0 there is one rise per second. When the next rise comes
+before the fall, the output stays high.
+
+``OUT_PERIOD`` and ``OUT_WIDTH`` are read at each rise, for the next rise and
+for that pulse's fall, and ``OUT_START_NS`` is read at each second boundary.
+A write therefore takes effect at a period boundary and never shortens or
+splits a pulse in progress. While ``REF_CTRL`` bit 1 is 0 the output is low,
+and the rise times are still followed, so an enable takes effect at the next
+rise. After a PHC step the output goes low and the rise times are found again
+from the start of the second, one period per core cycle, and the output
+resumes at the next rise after that.
+
+For example, ``OUT_START_NS`` 0, ``OUT_PERIOD`` 0 and ``OUT_WIDTH``
+100,000,000 give a 100 ms pulse at every second of PHC time, and
+``OUT_START_NS`` 250, ``OUT_PERIOD`` 500,000 and ``OUT_WIDTH`` 1,000 give a
+1 us pulse every 500 us, 250 ns after each multiple of 500 us.
+
 Audit log
 ---------
 
