@@ -1,4 +1,11 @@
 // Reference input capture and periodic output against the PHC
+//
+// The last and next expected reference edges are kept as PHC nanoseconds and
+// moved on by the period whenever the PHC passes the next one, so the nearest
+// edge to a capture is known without a divide. A synchronized rising edge is
+// turned into an offset in three cycles and qualified by its width, then sent
+// to the servo or counted as a discard by the window rules of the servo state.
+// The periodic output keeps its own rise and fall times the same way.
 module elt_ref_io
   import elt_pkg::*;
 #(
@@ -27,11 +34,500 @@ module elt_ref_io
   output elt_ref_status_t status
 );
 
-  assign pps_out = 1'b0;
-  assign sample = '0;
-  assign status = '0;
+  localparam int unsigned SubNsBits = 8;
+  localparam int unsigned TimeWidth = NsWidth + 1;
+  localparam int unsigned FineWidth = NsWidth + SubNsBits + 1;
+  localparam int unsigned WidthCountWidth = RefWindowWidth + 4;
+  localparam int unsigned AdvanceWidth = 3;
+
+  // Mean synchronizer delay, 1.5 nominal core cycles in 2^-8 ns
+  localparam logic [SubNsBits-1:0] SyncDelayFrac = 8'd43;
+  localparam logic [NsWidth-1:0] SyncDelayNs = 30'd4;
+
+  // Width counter: 25 per core cycle against 9 per ns of the minimum width
+  localparam logic [WidthCountWidth-1:0] WidthStep = 25;
+
+  localparam logic [TimeWidth-1:0] SecondNs = TimeWidth'(NsPerSec);
+
+  typedef enum logic [1:0] {
+    CapIdle,
+    CapDiff,
+    CapServe,
+    CapDone
+  } capture_e;
+
+  // Synchronizer and edge
+  logic                                ref_sync;
+  logic                                ref_prev_q;
+  logic                                rise;
+
+  // PHC events
+  logic        [       EpochWidth-1:0] epoch_q;
+  logic                                epoch_change;
+  logic                                rollover;
+  logic        [          NsWidth-1:0] now_ns;
+  logic        [          NsWidth-1:0] next_ns;
+
+  // Expected edges
+  logic        [          NsWidth-1:0] period_q;
+  logic        [        TimeWidth-1:0] period_step;
+  logic        [          NsWidth-1:0] edge_prev_q;
+  logic        [        TimeWidth-1:0] edge_next_q;
+  logic        [          NsWidth-1:0] edge_prev_d;
+  logic        [        TimeWidth-1:0] edge_next_d;
+  logic        [        TimeWidth-1:0] edge_next_capped;
+  logic                                edge_write;
+  logic                                edge_clk;
+  logic                                advance;
+  logic                                restart;
+  logic                                refind;
+  logic                                refinding_q;
+  logic                                ref_enable_q;
+  logic                                free_take_q;
+  logic                                start_q;
+
+  // Capture
+  capture_e                            cap_q;
+  logic signed [        FineWidth-1:0] capture_fine;
+  logic signed [        FineWidth-1:0] edge_fine;
+  logic signed [      OffsetWidth-1:0] offset_q;
+  logic signed [      OffsetWidth-1:0] offset_d;
+  logic        [          NsWidth-1:0] gap_q;
+  logic                                near_next_q;
+  logic                                near_next;
+  logic                                capture_write;
+  logic                                capture_clk;
+  logic                                advanced_q;
+
+  // Pulse width and classification
+  logic                                pulse_q;
+  logic        [  WidthCountWidth-1:0] width_count_q;
+  logic        [  WidthCountWidth-1:0] width_needed;
+  logic                                width_valid;
+  logic                                pulse_short;
+  logic                                pulse_valid;
+  logic                                free_mode;
+  logic                                check_mode;
+  logic signed [      OffsetWidth-1:0] window_fine;
+  logic                                in_window;
+  logic                                early;
+
+  // Missing pulses
+  logic                                served_prev_q;
+  logic                                served_next_q;
+  logic        [          NsWidth-1:0] deadline_q;
+  logic                                deadline_valid_q;
+  logic                                missing;
+
+  // Discards and the lost reference
+  logic        [DiscardLimitWidth-1:0] discard_count_q;
+  logic        [DiscardLimitWidth-1:0] good_count_q;
+  logic                                glitch;
+  logic                                discard;
+  logic                                lost_q;
+  logic        [     AdvanceWidth-1:0] advance_count_q;
+  logic        [     AdvanceWidth-1:0] advance_snap_q;
+  logic                                near_prev_q;
+  logic        [     AdvanceWidth+1:0] index_step;
+  logic signed [                 31:0] offset_ns_new;
+  logic signed [                 32:0] offset_ns_diff;
+  logic                                spacing_right;
+  logic                                status_write;
+  logic        [                 31:0] offset_ns_q;
+  logic                                glitch_q;
+  logic                                missing_q;
+  logic                                sample_valid_q;
+  logic                                status_clk;
+
+  // Periodic output
+  logic        [        TimeWidth-1:0] rise_q;
+  logic        [        TimeWidth-1:0] fall_q;
+  logic        [        TimeWidth-1:0] rise_d;
+  logic        [        TimeWidth-1:0] fall_d;
+  logic        [        TimeWidth-1:0] out_step;
+  logic                                out_write;
+  logic                                out_clk;
+  logic                                out_refind_q;
+  logic                                level_q;
+  logic                                level_d;
+  logic                                rise_due;
+  logic                                start_due;
+
+  // Synchronizer
+  elt_sync_bit u_sync (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d    (ref_in),
+    .q    (ref_sync)
+  );
+
+  // PHC events, judged on the next cycle's time so registers match phc_time
+  assign now_ns = phc_time.ns;
+  assign next_ns = phc_time_next.ns;
+  assign epoch_change = (phc_epoch != epoch_q);
+  assign rollover = (next_ns < now_ns);
+
+  // Expected edges
+  assign period_step = (cfg.period == '0) ? SecondNs : TimeWidth'(cfg.period);
+  assign refind      = epoch_change || start_q || (cfg.period != period_q)
+                    || (cfg.ref_enable && !ref_enable_q);
+  assign restart = refind || rollover;
+  assign advance = !restart && (TimeWidth'(next_ns) >= edge_next_q);
+  assign edge_write = restart || advance;
+
+  always_comb begin
+    if (restart) begin
+      edge_prev_d = '0;
+      edge_next_d = period_step;
+    end else begin
+      edge_prev_d = edge_next_q[NsWidth-1:0];
+      edge_next_d = edge_next_q + period_step;
+    end
+  end
+
+  elt_clock_gate u_edge_gate (
+    .clk        (clk),
+    .enable     (edge_write),
+    .test_enable(1'b0),
+    .gated_clk  (edge_clk)
+  );
+
+  always_ff @(posedge edge_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edge_prev_q <= '0;
+      edge_next_q <= SecondNs;
+    end else begin
+      edge_prev_q <= edge_prev_d;
+      edge_next_q <= edge_next_d;
+    end
+  end
+
+  // Capture: the offset to the last edge, then to the nearest one
+  assign rise = ref_sync && !ref_prev_q;
+  assign capture_fine = FineWidth'({now_ns, phc_time.frac[FracWidth-1-:SubNsBits]});
+  assign edge_fine = FineWidth'({edge_prev_q + SyncDelayNs, SyncDelayFrac});
+  assign edge_next_capped = (edge_next_q > SecondNs) ? SecondNs : edge_next_q;
+  assign near_next = (offset_q >= $signed(OffsetWidth'({gap_q, 7'd0})));
+  assign capture_write = (cap_q == CapIdle && rise) || (cap_q == CapDiff);
+
+  always_comb begin
+    if (cap_q == CapIdle) begin
+      offset_d = OffsetWidth'(capture_fine - edge_fine);
+    end else begin
+      offset_d = near_next ? offset_q - OffsetWidth'({gap_q, SubNsBits'(0)}) : offset_q;
+    end
+  end
+
+  elt_clock_gate u_capture_gate (
+    .clk        (clk),
+    .enable     (capture_write),
+    .test_enable(1'b0),
+    .gated_clk  (capture_clk)
+  );
+
+  always_ff @(posedge capture_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_q <= '0;
+      gap_q    <= '0;
+    end else begin
+      offset_q <= offset_d;
+      if (cap_q == CapIdle) begin
+        gap_q <= NsWidth'(edge_next_capped - TimeWidth'(edge_prev_q));
+      end
+    end
+  end
+
+  // Width
+  assign width_needed = WidthCountWidth'({cfg.min_width, 3'd0}) + WidthCountWidth'(cfg.min_width);
+  assign width_valid = (width_count_q >= width_needed);
+  assign pulse_valid = pulse_q && (cap_q == CapDone) && width_valid;
+  assign pulse_short = pulse_q && !width_valid && !ref_sync;
+
+  // Window rules
+  assign free_mode = (servo_state == ServoFreeRun) || (servo_state == ServoAcquire) || free_take_q;
+  assign check_mode = cfg.ref_enable && !free_mode && !refinding_q;
+  assign window_fine = OffsetWidth'({cfg.window, SubNsBits'(0)});
+  assign in_window = (offset_q <= window_fine) && (offset_q >= -window_fine);
+  assign early = (offset_q < -window_fine);
+  assign glitch = check_mode && !epoch_change && (pulse_short || (pulse_valid && early));
+  assign missing = check_mode && deadline_valid_q && !served_prev_q && (now_ns > deadline_q);
+  assign discard = glitch || missing;
+
+  // Spacing against the previous valid pulse
+  assign offset_ns_new = 32'(offset_q >>> SubNsBits);
+  assign offset_ns_diff = 33'(offset_ns_new) - 33'($signed(offset_ns_q));
+  assign index_step     = (AdvanceWidth + 2)'(advance_snap_q) + (AdvanceWidth + 2)'(near_next_q)
+                        - (AdvanceWidth + 2)'(near_prev_q);
+  assign spacing_right = (index_step == 1) && (offset_ns_diff <= $signed(
+    33'(cfg.window)
+  )) && (offset_ns_diff >= -$signed(
+    33'(cfg.window)
+  ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_prev_q       <= 1'b0;
+      start_q          <= 1'b1;
+      epoch_q          <= '0;
+      period_q         <= '0;
+      ref_enable_q     <= 1'b0;
+      refinding_q      <= 1'b1;
+      free_take_q      <= 1'b0;
+      cap_q            <= CapIdle;
+      near_next_q      <= 1'b0;
+      advanced_q       <= 1'b0;
+      pulse_q          <= 1'b0;
+      width_count_q    <= '0;
+      served_prev_q    <= 1'b1;
+      served_next_q    <= 1'b0;
+      deadline_q       <= '0;
+      deadline_valid_q <= 1'b0;
+      discard_count_q  <= '0;
+      good_count_q     <= '0;
+      lost_q           <= 1'b0;
+      advance_count_q  <= '0;
+      advance_snap_q   <= '0;
+      near_prev_q      <= 1'b0;
+      sample_valid_q   <= 1'b0;
+      glitch_q         <= 1'b0;
+      missing_q        <= 1'b0;
+    end else begin
+      ref_prev_q     <= ref_sync;
+      start_q        <= 1'b0;
+      epoch_q        <= phc_epoch;
+      period_q       <= cfg.period;
+      ref_enable_q   <= cfg.ref_enable;
+      sample_valid_q <= 1'b0;
+      glitch_q       <= glitch;
+      missing_q      <= missing;
+
+      // Edge search after a step, a period change or an enable
+      if (refind) begin
+        refinding_q <= 1'b1;
+      end else if (!advance) begin
+        refinding_q <= 1'b0;
+      end
+      if (cfg.period != period_q) begin
+        free_take_q <= 1'b1;
+      end
+
+      // Missing-pulse bookkeeping follows the expected edges
+      deadline_q       <= edge_prev_q + NsWidth'(cfg.window);
+      deadline_valid_q <= !edge_write;
+      if (refind) begin
+        served_prev_q <= 1'b1;
+        served_next_q <= 1'b0;
+      end else if (advance || rollover) begin
+        served_prev_q <= served_next_q;
+        served_next_q <= 1'b0;
+      end
+      if (missing) begin
+        served_prev_q <= 1'b1;
+      end
+      if ((advance || rollover) && advance_count_q != '1) begin
+        advance_count_q <= advance_count_q + 1'b1;
+      end
+
+      // Capture sequence
+      case (cap_q)
+        CapIdle: begin
+          if (rise && cfg.ref_enable && !refinding_q && !refind) begin
+            cap_q          <= CapDiff;
+            pulse_q        <= 1'b1;
+            width_count_q  <= WidthStep;
+            advanced_q     <= 1'b0;
+            advance_snap_q <= advance_count_q;
+          end
+        end
+        CapDiff: begin
+          cap_q       <= CapServe;
+          near_next_q <= near_next;
+        end
+        CapServe: begin
+          cap_q <= CapDone;
+        end
+        default: ;
+      endcase
+
+      if (advance || rollover) begin
+        advanced_q <= 1'b1;
+      end
+
+      // An edge within the window serves its expected edge
+      if (cap_q == CapServe && in_window) begin
+        if (near_next_q && !advanced_q && !(advance || rollover)) begin
+          served_next_q <= 1'b1;
+        end else if (near_next_q || (!advanced_q && !(advance || rollover))) begin
+          served_prev_q <= 1'b1;
+        end
+      end
+
+      // Width count
+      if (pulse_q && !width_valid && ref_sync && cap_q != CapIdle) begin
+        width_count_q <= width_count_q + WidthStep;
+      end
+
+      // End of a pulse
+      if (pulse_q && (pulse_short || pulse_valid || epoch_change)) begin
+        pulse_q <= 1'b0;
+        cap_q   <= CapIdle;
+      end
+
+      if (pulse_valid && !epoch_change) begin
+        near_prev_q     <= near_next_q;
+        advance_count_q <= advance_count_q - advance_snap_q + AdvanceWidth'(advance || rollover);
+        if (free_mode) begin
+          sample_valid_q <= 1'b1;
+          free_take_q <= 1'b0;
+        end else if (in_window) begin
+          sample_valid_q <= 1'b1;
+        end
+      end
+
+      // Discards and the lost reference
+      if (!cfg.ref_enable || servo_state == ServoFreeRun || servo_state == ServoAcquire) begin
+        discard_count_q <= '0;
+        good_count_q    <= '0;
+        lost_q          <= 1'b0;
+      end else begin
+        if (discard) begin
+          if (discard_count_q != '1) begin
+            discard_count_q <= discard_count_q + 1'b1;
+          end
+          if (cfg.discard_limit != '0 && discard_count_q + 1'b1 >= cfg.discard_limit) begin
+            lost_q <= 1'b1;
+          end
+        end else if (check_mode && pulse_valid && in_window) begin
+          discard_count_q <= '0;
+        end
+        if (lost_q && pulse_valid && !epoch_change) begin
+          if (spacing_right) begin
+            if (good_count_q + 1'b1 >= cfg.discard_limit) begin
+              lost_q          <= 1'b0;
+              discard_count_q <= '0;
+              good_count_q    <= '0;
+            end else begin
+              good_count_q <= good_count_q + 1'b1;
+            end
+          end else begin
+            good_count_q <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  // Offset of the last valid pulse
+  assign status_write = pulse_valid && !epoch_change;
+
+  elt_clock_gate u_status_gate (
+    .clk        (clk),
+    .enable     (status_write),
+    .test_enable(1'b0),
+    .gated_clk  (status_clk)
+  );
+
+  always_ff @(posedge status_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_ns_q <= '0;
+    end else begin
+      offset_ns_q <= offset_ns_new;
+    end
+  end
+
+  assign sample = '{valid: sample_valid_q, offset: offset_q};
+  assign status = '{offset_ns: offset_ns_q, glitch: glitch_q, missing: missing_q, lost: lost_q};
+
+  // Periodic output
+  assign out_step = (cfg.out_period == '0) ? SecondNs : TimeWidth'(cfg.out_period);
+  assign rise_due = (TimeWidth'(next_ns) >= rise_q);
+  assign start_due = (next_ns >= cfg.out_start);
+
+  always_comb begin
+    out_write = 1'b1;
+    rise_d    = rise_q + out_step;
+    fall_d    = rise_q + TimeWidth'(cfg.out_width);
+    level_d   = level_q;
+    if (epoch_change || start_q) begin
+      rise_d  = TimeWidth'(cfg.out_start);
+      fall_d  = '0;
+      level_d = 1'b0;
+    end else if (rollover) begin
+      if (start_due && !out_refind_q) begin
+        rise_d  = TimeWidth'(cfg.out_start) + out_step;
+        fall_d  = TimeWidth'(cfg.out_start) + TimeWidth'(cfg.out_width);
+        level_d = 1'b1;
+      end else begin
+        rise_d = TimeWidth'(cfg.out_start);
+        fall_d = (fall_q >= SecondNs) ? fall_q - SecondNs : '0;
+      end
+    end else if (rise_due) begin
+      level_d = !out_refind_q;
+      if (out_refind_q) begin
+        fall_d = '0;
+      end
+    end else begin
+      out_write = 1'b0;
+      fall_d    = fall_q;
+      if (TimeWidth'(next_ns) >= fall_q) begin
+        level_d = 1'b0;
+      end
+    end
+  end
+
+  elt_clock_gate u_out_gate (
+    .clk        (clk),
+    .enable     (out_write),
+    .test_enable(1'b0),
+    .gated_clk  (out_clk)
+  );
+
+  always_ff @(posedge out_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rise_q <= SecondNs;
+      fall_q <= '0;
+    end else begin
+      rise_q <= rise_d;
+      fall_q <= fall_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_refind_q <= 1'b1;
+      level_q      <= 1'b0;
+      pps_out      <= 1'b0;
+    end else begin
+      level_q <= level_d;
+      pps_out <= level_d && cfg.out_enable;
+      if (epoch_change || start_q) begin
+        out_refind_q <= 1'b1;
+      end else if (!rise_due && !rollover) begin
+        out_refind_q <= 1'b0;
+      end
+    end
+  end
 
   logic unused;
-  assign unused = ^{ref_in, cfg, phc_time, phc_time_next, phc_epoch, servo_state, clk, rst_n, Cfg.NumPorts};
+  assign unused = ^{Cfg.NumPorts, phc_time.sec, phc_time_next.sec, phc_time_next.frac,
+                    phc_time.frac[FracWidth-SubNsBits-1:0]};
+
+`ifndef SYNTHESIS
+  // Expected edges never run behind the PHC once found
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !refinding_q && !edge_write |-> (TimeWidth'(now_ns) < edge_next_q));
+
+  // A sample carries an offset within half a gap
+  assert property (@(posedge clk) disable iff (!rst_n) sample_valid_q |-> (offset_q <= $signed(
+    OffsetWidth'({NsPerSec, 7'd0})
+  )) && (offset_q >= -$signed(
+    OffsetWidth'({NsPerSec, 7'd0})
+  )));
+
+  // Discards are reported only under the window rules
+  assert property (@(posedge clk) disable iff (!rst_n) (glitch_q || missing_q) |-> $past(
+    check_mode
+  ));
+`endif
 
 endmodule
