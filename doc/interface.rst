@@ -380,9 +380,10 @@ Pulses
 
 A pulse is valid when the synchronized input stays high for n core cycles,
 counting the first, where n is the smallest number >= 1 with
-25 n >= 9 x ``REF_MIN_WIDTH`` (the minimum width in nominal core time). The
-sample goes to the servo in the cycle after the n-th. A pulse whose epoch
-changes before it is valid is dropped without a status.
+25 n >= 9 x ``REF_MIN_WIDTH`` (the minimum width in nominal core time).
+Counting the first high cycle as cycle 1, the sample reaches the servo in
+cycle max(n, 3) + 2 of the pulse. A pulse whose epoch changes before it is
+valid is dropped without a status.
 
 How a pulse is taken depends on the servo's state.
 
@@ -393,10 +394,10 @@ How a pulse is taken depends on the servo's state.
   \|X\| <= ``REF_WINDOW`` x 256 gives a sample. A pulse shorter than the
   minimum width, and a valid pulse with X < -``REF_WINDOW`` x 256, are
   glitches. A valid pulse with X > ``REF_WINDOW`` x 256 is late and is
-  ignored, because its expected edge has already been reported missing.
-- In locked and holdover, an expected edge E is missing when the PHC passes
-  E + ``REF_WINDOW`` and no rising edge has been seen within
-  ``REF_WINDOW`` of E.
+  ignored, because its expected edge will be reported missing.
+- In locked and holdover, an expected edge E is missing when no rising edge
+  has been seen within ``REF_WINDOW`` of E. This is found, and reported,
+  when the PHC reaches the expected edge after E.
 
 Every valid pulse, whether it gave a sample or not, sets ``REF_OFFSET``.
 

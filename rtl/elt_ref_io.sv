@@ -115,8 +115,6 @@ module elt_ref_io
   // Missing pulses
   logic                                served_prev_q;
   logic                                served_next_q;
-  logic        [          NsWidth-1:0] deadline_q;
-  logic                                deadline_valid_q;
   logic                                missing;
 
   // Discards and the lost reference
@@ -146,6 +144,7 @@ module elt_ref_io
   logic        [        TimeWidth-1:0] fall_d;
   logic        [        TimeWidth-1:0] out_step;
   logic                                out_write;
+  logic        [        TimeWidth-1:0] out_base;
   logic                                out_clk;
   logic                                out_refind_q;
   logic                                level_q;
@@ -250,7 +249,7 @@ module elt_ref_io
   assign in_window = (offset_q <= window_fine) && (offset_q >= -window_fine);
   assign early = (offset_q < -window_fine);
   assign glitch = check_mode && !epoch_change && (pulse_short || (pulse_valid && early));
-  assign missing = check_mode && deadline_valid_q && !served_prev_q && (now_ns > deadline_q);
+  assign missing = check_mode && (advance || rollover) && !served_prev_q;
   assign discard = glitch || missing;
 
   // Spacing against the previous valid pulse
@@ -266,31 +265,29 @@ module elt_ref_io
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_prev_q       <= 1'b0;
-      start_q          <= 1'b1;
-      epoch_q          <= '0;
-      period_q         <= '0;
-      ref_enable_q     <= 1'b0;
-      refinding_q      <= 1'b1;
-      free_take_q      <= 1'b0;
-      cap_q            <= CapIdle;
-      near_next_q      <= 1'b0;
-      advanced_q       <= 1'b0;
-      pulse_q          <= 1'b0;
-      width_count_q    <= '0;
-      served_prev_q    <= 1'b1;
-      served_next_q    <= 1'b0;
-      deadline_q       <= '0;
-      deadline_valid_q <= 1'b0;
-      discard_count_q  <= '0;
-      good_count_q     <= '0;
-      lost_q           <= 1'b0;
-      advance_count_q  <= '0;
-      advance_snap_q   <= '0;
-      near_prev_q      <= 1'b0;
-      sample_valid_q   <= 1'b0;
-      glitch_q         <= 1'b0;
-      missing_q        <= 1'b0;
+      ref_prev_q      <= 1'b0;
+      start_q         <= 1'b1;
+      epoch_q         <= '0;
+      period_q        <= '0;
+      ref_enable_q    <= 1'b0;
+      refinding_q     <= 1'b1;
+      free_take_q     <= 1'b0;
+      cap_q           <= CapIdle;
+      near_next_q     <= 1'b0;
+      advanced_q      <= 1'b0;
+      pulse_q         <= 1'b0;
+      width_count_q   <= '0;
+      served_prev_q   <= 1'b1;
+      served_next_q   <= 1'b0;
+      discard_count_q <= '0;
+      good_count_q    <= '0;
+      lost_q          <= 1'b0;
+      advance_count_q <= '0;
+      advance_snap_q  <= '0;
+      near_prev_q     <= 1'b0;
+      sample_valid_q  <= 1'b0;
+      glitch_q        <= 1'b0;
+      missing_q       <= 1'b0;
     end else begin
       ref_prev_q     <= ref_sync;
       start_q        <= 1'b0;
@@ -312,17 +309,12 @@ module elt_ref_io
       end
 
       // Missing-pulse bookkeeping follows the expected edges
-      deadline_q       <= edge_prev_q + NsWidth'(cfg.window);
-      deadline_valid_q <= !edge_write;
       if (refind) begin
         served_prev_q <= 1'b1;
         served_next_q <= 1'b0;
       end else if (advance || rollover) begin
         served_prev_q <= served_next_q;
         served_next_q <= 1'b0;
-      end
-      if (missing) begin
-        served_prev_q <= 1'b1;
       end
       if ((advance || rollover) && advance_count_q != '1) begin
         advance_count_q <= advance_count_q + 1'b1;
@@ -443,10 +435,12 @@ module elt_ref_io
   assign rise_due = (TimeWidth'(next_ns) >= rise_q);
   assign start_due = (next_ns >= cfg.out_start);
 
+  assign out_base = rollover ? TimeWidth'(cfg.out_start) : rise_q;
+
   always_comb begin
     out_write = 1'b1;
-    rise_d    = rise_q + out_step;
-    fall_d    = rise_q + TimeWidth'(cfg.out_width);
+    rise_d    = out_base + out_step;
+    fall_d    = out_base + TimeWidth'(cfg.out_width);
     level_d   = level_q;
     if (epoch_change || start_q) begin
       rise_d  = TimeWidth'(cfg.out_start);
@@ -454,8 +448,6 @@ module elt_ref_io
       level_d = 1'b0;
     end else if (rollover) begin
       if (start_due && !out_refind_q) begin
-        rise_d  = TimeWidth'(cfg.out_start) + out_step;
-        fall_d  = TimeWidth'(cfg.out_start) + TimeWidth'(cfg.out_width);
         level_d = 1'b1;
       end else begin
         rise_d = TimeWidth'(cfg.out_start);
