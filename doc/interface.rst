@@ -354,16 +354,16 @@ Expected edges
 
 The reference is expected at whole multiples of ``REF_PERIOD`` after every
 second boundary of the PHC: at n x ``REF_PERIOD`` ns for every n >= 0 with
-n x ``REF_PERIOD`` < 10^9. ``REF_PERIOD`` should divide 10^9. If it does not,
-the sequence restarts at every second and the last interval of a second is
-shorter. The offset of an edge is its capture minus the nearest expected edge.
-With E the last expected edge at or before the capture cycle, E' the next one
-(or the next second boundary) and D the capture minus E:
+n x ``REF_PERIOD`` < 10^9. ``REF_PERIOD`` must divide 10^9 (10 us, 100 us,
+1 ms and 1 s all do), so the expected edges are evenly spaced across the
+second boundary. The offset of an edge is its capture minus the nearest
+expected edge. With E the last expected edge at or before the capture cycle,
+P the period in 2^-8 ns and D the capture minus E:
 
 .. code-block:: text
 
-   X = D                    if D < (E' - E) / 2
-   X = D - (E' - E)         otherwise
+   X = D                    if D < P / 2
+   X = D - P                otherwise
 
 D can be slightly negative when the edge came just before E. ``REF_OFFSET``
 reads floor(X / 256), the offset in whole ns.

@@ -75,7 +75,6 @@ module elt_ref_io
   logic        [        TimeWidth-1:0] edge_next_q;
   logic        [          NsWidth-1:0] edge_prev_d;
   logic        [        TimeWidth-1:0] edge_next_d;
-  logic        [        TimeWidth-1:0] edge_next_capped;
   logic                                edge_write;
   logic                                edge_clk;
   logic                                advance;
@@ -92,7 +91,6 @@ module elt_ref_io
   logic signed [        FineWidth-1:0] edge_fine;
   logic signed [      OffsetWidth-1:0] offset_q;
   logic signed [      OffsetWidth-1:0] offset_d;
-  logic        [          NsWidth-1:0] gap_q;
   logic                                near_next_q;
   logic                                near_next;
   logic                                capture_write;
@@ -164,7 +162,9 @@ module elt_ref_io
   assign now_ns = phc_time.ns;
   assign next_ns = phc_time_next.ns;
   assign epoch_change = (phc_epoch != epoch_q);
-  assign rollover = (next_ns < now_ns);
+  // A second boundary flips the seconds LSB, which is faster to see than a
+  // nanoseconds compare
+  assign rollover = (phc_time_next.sec[0] != phc_time.sec[0]);
 
   // Expected edges
   assign period_step = (cfg.period == '0) ? SecondNs : TimeWidth'(cfg.period);
@@ -205,15 +205,14 @@ module elt_ref_io
   assign rise = ref_sync && !ref_prev_q;
   assign capture_fine = FineWidth'({now_ns, phc_time.frac[FracWidth-1-:SubNsBits]});
   assign edge_fine = FineWidth'({edge_prev_q + SyncDelayNs, SyncDelayFrac});
-  assign edge_next_capped = (edge_next_q > SecondNs) ? SecondNs : edge_next_q;
-  assign near_next = (offset_q >= $signed(OffsetWidth'({gap_q, 7'd0})));
+  assign near_next = (offset_q >= $signed(OffsetWidth'({period_step, 7'd0})));
   assign capture_write = (cap_q == CapIdle && rise) || (cap_q == CapDiff);
 
   always_comb begin
     if (cap_q == CapIdle) begin
       offset_d = OffsetWidth'(capture_fine - edge_fine);
     end else begin
-      offset_d = near_next ? offset_q - OffsetWidth'({gap_q, SubNsBits'(0)}) : offset_q;
+      offset_d = near_next ? offset_q - OffsetWidth'({period_step, SubNsBits'(0)}) : offset_q;
     end
   end
 
@@ -227,12 +226,8 @@ module elt_ref_io
   always_ff @(posedge capture_clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;
-      gap_q    <= '0;
     end else begin
       offset_q <= offset_d;
-      if (cap_q == CapIdle) begin
-        gap_q <= NsWidth'(edge_next_capped - TimeWidth'(edge_prev_q));
-      end
     end
   end
 
@@ -248,7 +243,7 @@ module elt_ref_io
   assign window_fine = OffsetWidth'({cfg.window, SubNsBits'(0)});
   assign in_window = (offset_q <= window_fine) && (offset_q >= -window_fine);
   assign early = (offset_q < -window_fine);
-  assign glitch = check_mode && !epoch_change && (pulse_short || (pulse_valid && early));
+  assign glitch = check_mode && !refind && (pulse_short || (pulse_valid && early));
   assign missing = check_mode && (advance || rollover) && !served_prev_q;
   assign discard = glitch || missing;
 
@@ -360,12 +355,12 @@ module elt_ref_io
       end
 
       // End of a pulse
-      if (pulse_q && (pulse_short || pulse_valid || epoch_change)) begin
+      if (pulse_q && (pulse_short || pulse_valid || refind)) begin
         pulse_q <= 1'b0;
         cap_q   <= CapIdle;
       end
 
-      if (pulse_valid && !epoch_change) begin
+      if (pulse_valid && !refind) begin
         near_prev_q     <= near_next_q;
         advance_count_q <= advance_count_q - advance_snap_q + AdvanceWidth'(advance || rollover);
         if (free_mode) begin
@@ -392,7 +387,7 @@ module elt_ref_io
         end else if (check_mode && pulse_valid && in_window) begin
           discard_count_q <= '0;
         end
-        if (lost_q && pulse_valid && !epoch_change) begin
+        if (lost_q && pulse_valid && !refind) begin
           if (spacing_right) begin
             if (good_count_q + 1'b1 >= cfg.discard_limit) begin
               lost_q          <= 1'b0;
@@ -410,7 +405,7 @@ module elt_ref_io
   end
 
   // Offset of the last valid pulse
-  assign status_write = pulse_valid && !epoch_change;
+  assign status_write = pulse_valid && !refind;
 
   elt_clock_gate u_status_gate (
     .clk        (clk),
@@ -501,7 +496,7 @@ module elt_ref_io
   end
 
   logic unused;
-  assign unused = ^{Cfg.NumPorts, phc_time.sec, phc_time_next.sec, phc_time_next.frac,
+  assign unused = ^{Cfg.NumPorts, phc_time.sec[SecWidth-1:1], phc_time_next.sec[SecWidth-1:1], phc_time_next.frac,
                     phc_time.frac[FracWidth-SubNsBits-1:0]};
 
 `ifndef SYNTHESIS
