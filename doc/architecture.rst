@@ -203,9 +203,9 @@ stall. A step needs no multiply and leaves within a few cycles.
 The reference unit keeps the last and next expected edge as PHC nanoseconds
 and adds the period whenever the PHC passes the next one, so the nearest edge
 is known without a divide. After a step it counts up from the start of the
-second, one period per cycle. The pulse width is counted in core cycles of a
-nominal 25/9 ns, as 25 per cycle against nine times the minimum width, so
-that no multiply is needed. A missing pulse is only judged when the next
+second, one period per cycle. The pulse width is counted at 2.75 ns a core
+cycle, 11 quarter nanoseconds against four times the minimum width, so that
+no multiply is needed. A missing pulse is only judged when the next
 expected edge passes, which saves a deadline register and its adder. The periodic output uses the
 same scheme with its own rise and fall times, compared with the PHC's
 next-cycle time so that the output comes from a register.

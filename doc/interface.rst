@@ -380,7 +380,8 @@ Pulses
 
 A pulse is valid when the synchronized input stays high for n core cycles,
 counting the first, where n is the smallest number >= 1 with
-25 n >= 9 x ``REF_MIN_WIDTH`` (the minimum width in nominal core time).
+11 n >= 4 x ``REF_MIN_WIDTH``. The width is thus counted at 2.75 ns a cycle,
+just under the nominal 2.778 ns, which keeps the threshold a shift.
 Counting the first high cycle as cycle 1, the sample reaches the servo in
 cycle max(n, 3) + 2 of the pulse. A pulse whose epoch changes before it is
 valid is dropped without a status.

@@ -37,15 +37,17 @@ module elt_ref_io
   localparam int unsigned SubNsBits = 8;
   localparam int unsigned TimeWidth = NsWidth + 1;
   localparam int unsigned FineWidth = NsWidth + SubNsBits + 1;
-  localparam int unsigned WidthCountWidth = RefWindowWidth + 4;
+  localparam int unsigned WidthCountWidth = RefWindowWidth + 3;
   localparam int unsigned AdvanceWidth = 3;
 
   // Mean synchronizer delay, 1.5 nominal core cycles in 2^-8 ns
   localparam logic [SubNsBits-1:0] SyncDelayFrac = 8'd43;
   localparam logic [NsWidth-1:0] SyncDelayNs = 30'd4;
 
-  // Width counter: 25 per core cycle against 9 per ns of the minimum width
-  localparam logic [WidthCountWidth-1:0] WidthStep = 25;
+  // The width is counted at 2.75 ns a cycle, 11 quarter ns against four times
+  // the minimum width, so the threshold is a shift and not a multiply. A pulse
+  // must then be 1% longer than the minimum.
+  localparam logic [WidthCountWidth-1:0] WidthStep = 11;
 
   localparam logic [TimeWidth-1:0] SecondNs = TimeWidth'(NsPerSec);
 
@@ -72,9 +74,8 @@ module elt_ref_io
   logic        [          NsWidth-1:0] period_q;
   logic        [        TimeWidth-1:0] period_step;
   logic        [          NsWidth-1:0] edge_prev_q;
-  logic        [        TimeWidth-1:0] edge_next_q;
+  logic        [        TimeWidth-1:0] edge_next;
   logic        [          NsWidth-1:0] edge_prev_d;
-  logic        [        TimeWidth-1:0] edge_next_d;
   logic                                edge_write;
   logic                                edge_clk;
   logic                                advance;
@@ -171,18 +172,11 @@ module elt_ref_io
   assign refind      = epoch_change || start_q || (cfg.period != period_q)
                     || (cfg.ref_enable && !ref_enable_q);
   assign restart = refind || rollover;
-  assign advance = !restart && (TimeWidth'(next_ns) >= edge_next_q);
+  assign edge_next = TimeWidth'(edge_prev_q) + period_step;
+  assign advance = !restart && (TimeWidth'(next_ns) >= edge_next);
   assign edge_write = restart || advance;
 
-  always_comb begin
-    if (restart) begin
-      edge_prev_d = '0;
-      edge_next_d = period_step;
-    end else begin
-      edge_prev_d = edge_next_q[NsWidth-1:0];
-      edge_next_d = edge_next_q + period_step;
-    end
-  end
+  assign edge_prev_d = restart ? '0 : edge_next[NsWidth-1:0];
 
   elt_clock_gate u_edge_gate (
     .clk        (clk),
@@ -194,10 +188,8 @@ module elt_ref_io
   always_ff @(posedge edge_clk or negedge rst_n) begin
     if (!rst_n) begin
       edge_prev_q <= '0;
-      edge_next_q <= SecondNs;
     end else begin
       edge_prev_q <= edge_prev_d;
-      edge_next_q <= edge_next_d;
     end
   end
 
@@ -232,7 +224,7 @@ module elt_ref_io
   end
 
   // Width
-  assign width_needed = WidthCountWidth'({cfg.min_width, 3'd0}) + WidthCountWidth'(cfg.min_width);
+  assign width_needed = WidthCountWidth'({cfg.min_width, 2'd0});
   assign width_valid = (width_count_q >= width_needed);
   assign pulse_valid = pulse_q && (cap_q == CapDone) && width_valid;
   assign pulse_short = pulse_q && !width_valid && !ref_sync;
@@ -502,7 +494,7 @@ module elt_ref_io
 `ifndef SYNTHESIS
   // Expected edges never run behind the PHC once found
   assert property (@(posedge clk) disable iff (!rst_n)
-    !refinding_q && !edge_write |-> (TimeWidth'(now_ns) < edge_next_q));
+    !refinding_q && !edge_write |-> (TimeWidth'(now_ns) < edge_next));
 
   // A sample carries an offset within half a gap
   assert property (@(posedge clk) disable iff (!rst_n) sample_valid_q |-> (offset_q <= $signed(
