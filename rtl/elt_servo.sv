@@ -117,12 +117,21 @@ module elt_servo
   logic                                       product_fits;
 
   // Working register and adder
+  work_t                                      work_d;
+  logic                                       work_write;
+  logic                                       work_clk;
+  logic signed      [           AccWidth-1:0] acc_d;
+  logic             [          MultWidth-1:0] mult_d;
+  logic                                       mult_write;
+  logic                                       mult_clk;
   work_t                                      work_q;
   work_t                                      alu_a;
   work_t                                      alu_b;
   logic                                       alu_sub;
   work_t                                      alu_sum;
   alu_op_e                                    alu_op;
+  alu_op_e                                    alu_op_d;
+  phase_e                                     phase_d;
   work_t                                      clamp_value;
   logic                                       above_clamp;
   logic                                       below_clamp;
@@ -224,22 +233,6 @@ module elt_servo
   end
 
   // Shared adder
-  always_comb begin
-    alu_op = AluZero;
-    case (phase_q)
-      PhMagnitude:       alu_op = AluOffset;
-      PhStepRound:       alu_op = AluStepRound;
-      PhStepValue:       alu_op = AluStepValue;
-      PhSubIntegral:     alu_op = AluIntegral;
-      PhSubProportional: alu_op = AluProportional;
-      PhWriteBack:       alu_op = AluWriteBack;
-      PhRound:           alu_op = AluRound;
-      PhAverageDiff:     alu_op = AluAverageDiff;
-      PhAverageAdd:      alu_op = AluAverageAdd;
-      PhHoldover:        alu_op = AluHoldover;
-      default:           alu_op = AluZero;
-    endcase
-  end
 
   always_comb begin
     alu_a   = '0;
@@ -306,10 +299,79 @@ module elt_servo
   assign lock_count_next = (lock_count_q == LockCountMax) ? lock_count_q : lock_count_q + 1'b1;
   assign lock_reached    = lock_in_q && (lock_count_next >= cfg.lock_count);
 
+  // Next phase
+  always_comb begin
+    phase_d = phase_q;
+    case (phase_q)
+      PhIdle: begin
+        if (accept) begin
+          phase_d = PhMagnitude;
+        end else if (enabled && !enable_q) begin
+          phase_d = PhInitLoad;
+        end else if (enabled && (state_q == ServoLocked) && ref_lost && !cfg.host_source) begin
+          phase_d = PhHoldover;
+        end
+      end
+      PhMagnitude: phase_d = PhDecide;
+      PhDecide: phase_d = (step_enabled && (work_q > step_limit)) ? PhStepRound : PhMultIntegral;
+      PhStepRound: phase_d = PhStepValue;
+      PhStepValue: phase_d = PhStepLoad;
+      PhStepLoad: phase_d = PhStepWait;
+      // The refusal or the PHC's pending flag shows one cycle after the load
+      PhStepWait: phase_d = PhIdle;
+      PhMultIntegral: begin
+        if (count_q == LastMultCount) begin
+          phase_d = PhSubIntegral;
+        end
+      end
+      PhMultProportional: begin
+        if (count_q == LastMultCount) begin
+          phase_d = PhSubProportional;
+        end
+      end
+      PhSubIntegral: phase_d = PhClampIntegral;
+      PhClampIntegral: phase_d = PhMultProportional;
+      PhSubProportional: phase_d = PhClampOutput;
+      PhClampOutput: phase_d = PhWriteBack;
+      PhWriteBack: phase_d = PhRound;
+      PhRound: phase_d = was_locked_q ? PhAverageDiff : PhIdle;
+      PhAverageDiff: phase_d = PhAverageAdd;
+      PhAverageAdd: phase_d = PhIdle;
+      PhHoldover: phase_d = PhIdle;
+      PhInitLoad: phase_d = PhInitClamp;
+      PhInitClamp: phase_d = PhIdle;
+      default: phase_d = PhIdle;
+    endcase
+
+    // Disable stops any update
+    if (!enabled) begin
+      phase_d = PhIdle;
+    end
+  end
+
+  // Adder operation, decoded a cycle ahead to keep the decode off the adder path
+  always_comb begin
+    alu_op_d = AluZero;
+    case (phase_d)
+      PhMagnitude:       alu_op_d = AluOffset;
+      PhStepRound:       alu_op_d = AluStepRound;
+      PhStepValue:       alu_op_d = AluStepValue;
+      PhSubIntegral:     alu_op_d = AluIntegral;
+      PhSubProportional: alu_op_d = AluProportional;
+      PhWriteBack:       alu_op_d = AluWriteBack;
+      PhRound:           alu_op_d = AluRound;
+      PhAverageDiff:     alu_op_d = AluAverageDiff;
+      PhAverageAdd:      alu_op_d = AluAverageAdd;
+      PhHoldover:        alu_op_d = AluHoldover;
+      default:           alu_op_d = AluZero;
+    endcase
+  end
+
   // Sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q        <= PhIdle;
+      alu_op         <= AluZero;
       state_q        <= ServoFreeRun;
       enable_q       <= 1'b0;
       count_q        <= '0;
@@ -318,9 +380,6 @@ module elt_servo
       unlock_q       <= 1'b0;
       clamped_q      <= 1'b0;
       was_locked_q   <= 1'b0;
-      acc_q          <= '0;
-      mult_q         <= '0;
-      work_q         <= '0;
       servo_load_q   <= 1'b0;
       disable_load_q <= 1'b0;
       state_change   <= 1'b0;
@@ -331,129 +390,39 @@ module elt_servo
       state_q        <= state_d;
       enable_q       <= enabled;
 
+      phase_q        <= phase_d;
+      alu_op         <= alu_op_d;
+
       case (phase_q)
-        PhIdle: begin
-          if (accept) begin
-            phase_q <= PhMagnitude;
-          end else if (enabled && !enable_q) begin
-            phase_q <= PhInitLoad;
-          end else if (enabled && (state_q == ServoLocked) && ref_lost && !cfg.host_source) begin
-            phase_q <= PhHoldover;
-          end
-        end
-
-        PhMagnitude: begin
-          work_q  <= alu_sum;
-          phase_q <= PhDecide;
-        end
-
         PhDecide: begin
           lock_in_q    <= work_q <= lock_limit;
           unlock_q     <= work_q > unlock_limit;
           was_locked_q <= (state_q == ServoLocked);
-          if (step_enabled && (work_q > step_limit)) begin
-            phase_q <= PhStepRound;
-          end else begin
-            phase_q <= PhMultIntegral;
-            count_q <= '0;
-            acc_q   <= '0;
-            mult_q  <= MultWidth'(cfg.ki);
-          end
-        end
-
-        PhStepRound: begin
-          work_q  <= alu_sum;
-          phase_q <= PhStepValue;
-        end
-
-        PhStepValue: begin
-          work_q  <= alu_sum;
-          phase_q <= PhStepLoad;
-        end
-
-        PhStepLoad: begin
-          phase_q <= PhStepWait;
-        end
-
-        // The refusal or the PHC's pending flag shows one cycle after the load
-        PhStepWait: begin
-          phase_q <= PhIdle;
+          count_q      <= '0;
         end
 
         PhMultIntegral, PhMultProportional: begin
-          acc_q   <= acc_sum >>> 1;
-          mult_q  <= {acc_sum[0], mult_q[MultWidth-1:1]};
           count_q <= count_q + 1'b1;
-          if (count_q == LastMultCount) begin
-            phase_q <= (phase_q == PhMultIntegral) ? PhSubIntegral : PhSubProportional;
-          end
-        end
-
-        PhSubIntegral: begin
-          work_q  <= alu_sum;
-          phase_q <= PhClampIntegral;
         end
 
         PhClampIntegral: begin
-          work_q  <= work_clamped;
-          phase_q <= PhMultProportional;
           count_q <= '0;
-          acc_q   <= '0;
-          mult_q  <= {cfg.kp, KpShift'(0)};
-        end
-
-        PhSubProportional: begin
-          work_q  <= alu_sum;
-          phase_q <= PhClampOutput;
         end
 
         PhClampOutput: begin
-          work_q    <= work_clamped;
           clamped_q <= above_clamp || below_clamp;
-          phase_q   <= PhWriteBack;
         end
 
-        PhWriteBack: begin
-          phase_q <= PhRound;
-        end
-
-        PhRound: begin
+        PhRound, PhHoldover: begin
           servo_load_q <= 1'b1;
-          phase_q      <= was_locked_q ? PhAverageDiff : PhIdle;
         end
 
-        PhAverageDiff: begin
-          work_q  <= alu_sum;
-          phase_q <= PhAverageAdd;
-        end
-
-        PhAverageAdd: begin
-          phase_q <= PhIdle;
-        end
-
-        PhHoldover: begin
-          servo_load_q <= 1'b1;
-          phase_q      <= PhIdle;
-        end
-
-        PhInitLoad: begin
-          work_q  <= host_scaled;
-          phase_q <= PhInitClamp;
-        end
-
-        PhInitClamp: begin
-          phase_q <= PhIdle;
-        end
-
-        default: phase_q <= PhIdle;
+        default: ;
       endcase
 
-      // Disable stops any update and hands the PHC back to the host's word
-      if (!enabled) begin
-        phase_q <= PhIdle;
-        if (enable_q) begin
-          disable_load_q <= 1'b1;
-        end
+      // Disable hands the PHC back to the host's word
+      if (!enabled && enable_q) begin
+        disable_load_q <= 1'b1;
       end
 
       // Lock count
@@ -500,6 +469,69 @@ module elt_servo
         end
         default: state_d = ServoFreeRun;
       endcase
+    end
+  end
+
+  // Working register bank
+  always_comb begin
+    work_write = 1'b1;
+    work_d     = alu_sum;
+    case (phase_q)
+      PhMagnitude, PhStepRound, PhStepValue, PhSubIntegral, PhSubProportional, PhAverageDiff: ;
+      PhClampIntegral, PhClampOutput: work_d = work_clamped;
+      PhInitLoad: work_d = host_scaled;
+      default: work_write = 1'b0;
+    endcase
+  end
+
+  elt_clock_gate u_work_gate (
+    .clk        (clk),
+    .enable     (work_write),
+    .test_enable(1'b0),
+    .gated_clk  (work_clk)
+  );
+
+  always_ff @(posedge work_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_q <= '0;
+    end else begin
+      work_q <= work_d;
+    end
+  end
+
+  // Multiplier bank
+  always_comb begin
+    mult_write = 1'b1;
+    acc_d      = acc_sum >>> 1;
+    mult_d     = {acc_sum[0], mult_q[MultWidth-1:1]};
+    case (phase_q)
+      PhMultIntegral, PhMultProportional: ;
+      PhDecide: begin
+        acc_d  = '0;
+        mult_d = MultWidth'(cfg.ki);
+      end
+      PhClampIntegral: begin
+        acc_d  = '0;
+        mult_d = {cfg.kp, KpShift'(0)};
+      end
+      default: mult_write = 1'b0;
+    endcase
+  end
+
+  elt_clock_gate u_mult_gate (
+    .clk        (clk),
+    .enable     (mult_write),
+    .test_enable(1'b0),
+    .gated_clk  (mult_clk)
+  );
+
+  always_ff @(posedge mult_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q  <= '0;
+      mult_q <= '0;
+    end else begin
+      acc_q  <= acc_d;
+      mult_q <= mult_d;
     end
   end
 
