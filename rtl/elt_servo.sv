@@ -79,9 +79,12 @@ module elt_servo
     PhRound,
     PhAverageDiff,
     PhAverageAdd,
+    PhAverageSet,
     PhHoldover,
+    PhResume,
     PhInitLoad,
-    PhInitClamp
+    PhInitClamp,
+    PhInitStore
   } phase_e;
 
   typedef enum logic [3:0] {
@@ -95,7 +98,9 @@ module elt_servo
     AluRound,
     AluAverageDiff,
     AluAverageAdd,
-    AluHoldover
+    AluHoldover,
+    AluPassWork,
+    AluPassAverage
   } alu_op_e;
 
   phase_e                                     phase_q;
@@ -107,6 +112,7 @@ module elt_servo
   logic                                       unlock_q;
   logic                                       clamped_q;
   logic                                       was_locked_q;
+  logic                                       host_word_q;
 
   // Multiplier
   logic signed      [           AccWidth-1:0] acc_q;
@@ -169,6 +175,7 @@ module elt_servo
   logic             [ServoLockCountWidth-1:0] lock_count_next;
   logic                                       lock_reached;
   logic                                       offset_positive;
+  logic                                       sample_positive;
   logic             [          WorkWidth-1:0] step_limit;
   logic             [          WorkWidth-1:0] lock_limit;
   logic             [          WorkWidth-1:0] unlock_limit;
@@ -190,7 +197,6 @@ module elt_servo
     end
   end
 
-  assign offset_positive = !offset_q[OffsetWidth-1] && (offset_q != '0);
 
   // Shift-add multiplier, gain bits LSB first, product low bits shift into mult_q
   assign acc_sum = acc_q + (mult_q[0] ? AccWidth'(offset_sat) : AccWidth'(0));
@@ -279,6 +285,12 @@ module elt_servo
         alu_a = work_t'(average_q);
         alu_b = work_q >>> AverageShift;
       end
+      AluPassWork: begin
+        alu_a = work_q;
+      end
+      AluPassAverage: begin
+        alu_a = work_t'(average_q);
+      end
       AluHoldover: begin
         alu_a = work_t'(average_q);
         alu_b = work_t'(1) <<< (FracBits - 1);
@@ -310,6 +322,8 @@ module elt_servo
           phase_d = PhInitLoad;
         end else if (enabled && (state_q == ServoLocked) && ref_lost && !cfg.host_source) begin
           phase_d = PhHoldover;
+        end else if (enabled && (state_q == ServoHoldover) && (!ref_lost || cfg.host_source)) begin
+          phase_d = PhResume;
         end
       end
       PhMagnitude: phase_d = PhDecide;
@@ -334,12 +348,20 @@ module elt_servo
       PhSubProportional: phase_d = PhClampOutput;
       PhClampOutput: phase_d = PhWriteBack;
       PhWriteBack: phase_d = PhRound;
-      PhRound: phase_d = was_locked_q ? PhAverageDiff : PhIdle;
+      PhRound: begin
+        if (was_locked_q) begin
+          phase_d = PhAverageDiff;
+        end else if (state_q == ServoAcquire && lock_reached) begin
+          phase_d = PhAverageSet;
+        end else begin
+          phase_d = PhIdle;
+        end
+      end
       PhAverageDiff: phase_d = PhAverageAdd;
       PhAverageAdd: phase_d = PhIdle;
       PhHoldover: phase_d = PhIdle;
       PhInitLoad: phase_d = PhInitClamp;
-      PhInitClamp: phase_d = PhIdle;
+      PhInitClamp: phase_d = PhInitStore;
       default: phase_d = PhIdle;
     endcase
 
@@ -363,6 +385,9 @@ module elt_servo
       PhAverageDiff:     alu_op_d = AluAverageDiff;
       PhAverageAdd:      alu_op_d = AluAverageAdd;
       PhHoldover:        alu_op_d = AluHoldover;
+      PhAverageSet:      alu_op_d = AluPassWork;
+      PhInitStore:       alu_op_d = AluPassWork;
+      PhResume:          alu_op_d = AluPassAverage;
       default:           alu_op_d = AluZero;
     endcase
   end
@@ -383,6 +408,7 @@ module elt_servo
       servo_load_q   <= 1'b0;
       disable_load_q <= 1'b0;
       state_change   <= 1'b0;
+      host_word_q    <= 1'b1;
     end else begin
       servo_load_q   <= 1'b0;
       disable_load_q <= 1'b0;
@@ -415,6 +441,11 @@ module elt_servo
 
         PhRound, PhHoldover: begin
           servo_load_q <= 1'b1;
+          host_word_q  <= 1'b0;
+        end
+
+        PhInitLoad: begin
+          host_word_q <= 1'b1;
         end
 
         default: ;
@@ -463,7 +494,7 @@ module elt_servo
           end
         end
         ServoHoldover: begin
-          if (phase_q == PhIdle && (!ref_lost || cfg.host_source)) begin
+          if (phase_q == PhResume) begin
             state_d = ServoAcquire;
           end
         end
@@ -478,7 +509,7 @@ module elt_servo
     work_d     = alu_sum;
     case (phase_q)
       PhMagnitude, PhStepRound, PhStepValue, PhSubIntegral, PhSubProportional, PhAverageDiff: ;
-      PhClampIntegral, PhClampOutput: work_d = work_clamped;
+      PhClampIntegral, PhClampOutput, PhInitClamp: work_d = work_clamped;
       PhInitLoad: work_d = host_scaled;
       default: work_write = 1'b0;
     endcase
@@ -536,8 +567,9 @@ module elt_servo
   end
 
   // Offset bank
-  assign offset_write = accept;
-  assign offset_d     = sample_offset;
+  assign offset_write    = accept;
+  assign offset_d        = sample_offset;
+  assign sample_positive = !sample_offset[OffsetWidth-1] && (sample_offset != '0);
 
   elt_clock_gate u_offset_gate (
     .clk        (clk),
@@ -548,28 +580,18 @@ module elt_servo
 
   always_ff @(posedge offset_clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_q <= '0;
+      offset_q        <= '0;
+      offset_positive <= 1'b0;
     end else begin
-      offset_q <= offset_d;
+      offset_q        <= offset_d;
+      offset_positive <= sample_positive;
     end
   end
 
   // Integrator bank
-  always_comb begin
-    integral_write = 1'b0;
-    integral_d     = LoopWidth'(alu_sum);
-    if (phase_q == PhWriteBack && !clamped_q) begin
-      integral_write = 1'b1;
-    end
-    if (phase_q == PhInitClamp) begin
-      integral_write = 1'b1;
-      integral_d     = LoopWidth'(work_clamped);
-    end
-    if (state_q == ServoHoldover && state_d == ServoAcquire) begin
-      integral_write = 1'b1;
-      integral_d     = average_q;
-    end
-  end
+  assign integral_write = (phase_q == PhWriteBack && !clamped_q) || (phase_q == PhInitStore)
+                       || (phase_q == PhResume);
+  assign integral_d = LoopWidth'(alu_sum);
 
   elt_clock_gate u_integral_gate (
     .clk        (clk),
@@ -587,17 +609,8 @@ module elt_servo
   end
 
   // Average bank
-  always_comb begin
-    average_write = 1'b0;
-    average_d     = LoopWidth'(alu_sum);
-    if (phase_q == PhAverageAdd) begin
-      average_write = 1'b1;
-    end
-    if (phase_q == PhRound && state_q == ServoAcquire && lock_reached) begin
-      average_write = 1'b1;
-      average_d     = LoopWidth'(work_q);
-    end
-  end
+  assign average_write = (phase_q == PhAverageAdd) || (phase_q == PhAverageSet);
+  assign average_d = LoopWidth'(alu_sum);
 
   elt_clock_gate u_average_gate (
     .clk        (clk),
@@ -615,17 +628,8 @@ module elt_servo
   end
 
   // Frequency word bank
-  always_comb begin
-    freq_write = 1'b0;
-    freq_d     = FreqWidth'(alu_sum >>> FracBits);
-    if (phase_q == PhRound || phase_q == PhHoldover) begin
-      freq_write = 1'b1;
-    end
-    if (phase_q == PhInitLoad) begin
-      freq_write = 1'b1;
-      freq_d     = host_freq;
-    end
-  end
+  assign freq_write = (phase_q == PhRound) || (phase_q == PhHoldover);
+  assign freq_d = FreqWidth'(alu_sum >>> FracBits);
 
   elt_clock_gate u_freq_gate (
     .clk        (clk),
@@ -644,7 +648,7 @@ module elt_servo
 
   // Outputs
   // The word in force follows the host until the first update after enable
-  assign freq_adj = (state_q == ServoFreeRun || phase_q == PhInitLoad) ? host_freq : freq_q;
+  assign freq_adj = (state_q == ServoFreeRun || host_word_q) ? host_freq : freq_q;
   assign freq_load = (state_q == ServoFreeRun) ? (host_freq_load || disable_load_q) : servo_load_q;
   assign step_load = (phase_q == PhStepLoad);
   assign step_value = '{sec: offset_positive ? '1 : '0, ns: work_q[NsWidth-1:0]};
