@@ -383,21 +383,22 @@ counting the first, where n is the smallest number >= 1 with
 11 n >= 4 x ``REF_MIN_WIDTH``. The width is thus counted at 2.75 ns a cycle,
 just under the nominal 2.778 ns, which keeps the threshold a shift.
 Counting the first high cycle as cycle 1, the sample reaches the servo in
-cycle max(n, 3) + 2 of the pulse. A pulse whose epoch changes before it is
+cycle max(n, 4) + 2 of the pulse. A pulse whose epoch changes before it is
 valid is dropped without a status.
 
-How a pulse is taken depends on the servo's state.
+How a pulse is taken depends on the servo's state. The window is judged in
+whole nanoseconds on Xn = floor(X / 256), the value ``REF_OFFSET`` shows, with
+W = ``REF_WINDOW``.
 
 - In free-run and acquire, and for the first valid pulse after a change of
   ``REF_PERIOD``, every valid pulse gives a sample, with the offset to the
   nearest expected edge. A short pulse is ignored.
 - In locked and holdover the window applies. A valid pulse with
-  \|X\| <= ``REF_WINDOW`` x 256 gives a sample. A pulse shorter than the
-  minimum width, and a valid pulse with X < -``REF_WINDOW`` x 256, are
-  glitches. A valid pulse with X > ``REF_WINDOW`` x 256 is late and is
-  ignored, because its expected edge will be reported missing.
+  -W <= Xn <= W gives a sample. A pulse shorter than the minimum width, and
+  a valid pulse with Xn < -W, are glitches. A valid pulse with Xn > W is late
+  and is ignored, because its expected edge will be reported missing.
 - In locked and holdover, an expected edge E is missing when no rising edge
-  has been seen within ``REF_WINDOW`` of E. This is found, and reported,
+  with -W <= Xn <= W has been nearest to it. This is found, and reported,
   when the PHC reaches the expected edge after E.
 
 Every valid pulse, whether it gave a sample or not, sets ``REF_OFFSET``.
@@ -412,11 +413,11 @@ and the servo goes to holdover. A limit of 0 never reports the reference lost.
 
 A lost reference returns when ``REF_DISCARD_LIMIT`` valid pulses in a row
 arrive at the right spacing, each one with its nearest expected edge the one
-after the previous pulse's and with an offset within ``REF_WINDOW`` ns of the
-previous pulse's offset. The offsets themselves may be outside the window, so
-a reference that has moved (after a host step, for example) brings the servo
-back to acquire, where the next valid pulse is taken to the nearest expected
-edge and the servo steps to it. The discard count and the lost state are
+after the previous pulse's and with its Xn within W of the previous pulse's
+Xn. The offsets themselves may be outside the window, so a reference that has
+moved (after a host step, for example) brings the servo back to acquire,
+where the next valid pulse is taken to the nearest expected edge and the
+servo steps to it. The discard count and the lost state are
 cleared while the servo is in free-run or acquire and while the reference is
 disabled.
 

@@ -51,10 +51,11 @@ module elt_ref_io
 
   localparam logic [TimeWidth-1:0] SecondNs = TimeWidth'(NsPerSec);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CapIdle,
     CapDiff,
     CapServe,
+    CapSpace,
     CapDone
   } capture_e;
 
@@ -107,9 +108,14 @@ module elt_ref_io
   logic                                pulse_valid;
   logic                                free_mode;
   logic                                check_mode;
-  logic signed [      OffsetWidth-1:0] window_fine;
   logic                                in_window;
   logic                                early;
+  logic                                early_q;
+  logic                                late_q;
+  logic signed [                 31:0] judge;
+  logic                                judge_low;
+  logic                                judge_high;
+  logic signed [                 31:0] window_ns;
 
   // Missing pulses
   logic                                served_prev_q;
@@ -127,8 +133,8 @@ module elt_ref_io
   logic                                near_prev_q;
   logic        [     AdvanceWidth+1:0] index_step;
   logic signed [                 31:0] offset_ns_new;
-  logic signed [                 32:0] offset_ns_diff;
-  logic                                spacing_right;
+  logic signed [                 31:0] offset_ns_diff;
+  logic                                spacing_right_q;
   logic                                status_write;
   logic        [                 31:0] offset_ns_q;
   logic                                glitch_q;
@@ -232,23 +238,21 @@ module elt_ref_io
   // Window rules
   assign free_mode = (servo_state == ServoFreeRun) || (servo_state == ServoAcquire) || free_take_q;
   assign check_mode = cfg.ref_enable && !free_mode && !refinding_q;
-  assign window_fine = OffsetWidth'({cfg.window, SubNsBits'(0)});
-  assign in_window = (offset_q <= window_fine) && (offset_q >= -window_fine);
-  assign early = (offset_q < -window_fine);
   assign glitch = check_mode && !refind && (pulse_short || (pulse_valid && early));
   assign missing = check_mode && (advance || rollover) && !served_prev_q;
   assign discard = glitch || missing;
 
-  // Spacing against the previous valid pulse
+  // One pair of window compares judges the offset, then the spacing a cycle later
   assign offset_ns_new = 32'(offset_q >>> SubNsBits);
-  assign offset_ns_diff = 33'(offset_ns_new) - 33'($signed(offset_ns_q));
+  assign offset_ns_diff = offset_ns_new - $signed(offset_ns_q);
   assign index_step     = (AdvanceWidth + 2)'(advance_snap_q) + (AdvanceWidth + 2)'(near_next_q)
                         - (AdvanceWidth + 2)'(near_prev_q);
-  assign spacing_right = (index_step == 1) && (offset_ns_diff <= $signed(
-    33'(cfg.window)
-  )) && (offset_ns_diff >= -$signed(
-    33'(cfg.window)
-  ));
+  assign window_ns = 32'(cfg.window);
+  assign judge = (cap_q == CapServe) ? offset_ns_new : offset_ns_diff;
+  assign judge_low = (judge < -window_ns);
+  assign judge_high = (judge > window_ns);
+  assign early = early_q;
+  assign in_window = !early_q && !late_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,6 +264,9 @@ module elt_ref_io
       refinding_q     <= 1'b1;
       free_take_q     <= 1'b0;
       cap_q           <= CapIdle;
+      early_q         <= 1'b0;
+      late_q          <= 1'b0;
+      spacing_right_q <= 1'b0;
       near_next_q     <= 1'b0;
       advanced_q      <= 1'b0;
       pulse_q         <= 1'b0;
@@ -323,7 +330,13 @@ module elt_ref_io
           near_next_q <= near_next;
         end
         CapServe: begin
-          cap_q <= CapDone;
+          cap_q   <= CapSpace;
+          early_q <= judge_low;
+          late_q  <= judge_high;
+        end
+        CapSpace: begin
+          cap_q           <= CapDone;
+          spacing_right_q <= (index_step == 1) && !judge_low && !judge_high;
         end
         default: ;
       endcase
@@ -333,7 +346,7 @@ module elt_ref_io
       end
 
       // An edge within the window serves its expected edge
-      if (cap_q == CapServe && in_window) begin
+      if (cap_q == CapServe && !judge_low && !judge_high) begin
         if (near_next_q && !advanced_q && !(advance || rollover)) begin
           served_next_q <= 1'b1;
         end else if (near_next_q || (!advanced_q && !(advance || rollover))) begin
@@ -380,7 +393,7 @@ module elt_ref_io
           discard_count_q <= '0;
         end
         if (lost_q && pulse_valid && !refind) begin
-          if (spacing_right) begin
+          if (spacing_right_q) begin
             if (good_count_q + 1'b1 >= cfg.discard_limit) begin
               lost_q          <= 1'b0;
               discard_count_q <= '0;
@@ -420,7 +433,9 @@ module elt_ref_io
   // Periodic output
   assign out_step = (cfg.out_period == '0) ? SecondNs : TimeWidth'(cfg.out_period);
   assign rise_due = (TimeWidth'(next_ns) >= rise_q);
-  assign start_due = (next_ns >= cfg.out_start);
+  // Just after a second boundary the nanoseconds are below 4, so only a start
+  // below 4 can be due and two bits decide it
+  assign start_due = (cfg.out_start[NsWidth-1:2] == '0) && (cfg.out_start[1:0] <= next_ns[1:0]);
 
   assign out_base = rollover ? TimeWidth'(cfg.out_start) : rise_q;
 
