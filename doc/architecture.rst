@@ -195,7 +195,8 @@ The servo has one datapath: a shift-add multiplier whose accumulator also
 does the integrator and clamp arithmetic. The offset is saturated to 32 bits
 before it reaches the multiplier, and the gains are 24 bits, so a product
 takes 28 cycles and the whole update (two products, two clamps and the
-rounding) about 70. The integrator and the holdover average are kept with 16
+rounding) about 70. The adder takes two cycles per operation, low half first,
+because a 45-bit ripple add does not close at 360 MHz. The integrator and the holdover average are kept with 16
 fraction bits below the frequency LSB, because one frequency LSB moves the
 addend by only 0.18 of its LSB and an integrator rounded to whole LSBs would
 stall. A step needs no multiply and leaves within a few cycles.

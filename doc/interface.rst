@@ -333,7 +333,7 @@ Timing
 
 An update writes its word to the PHC (the ``freq_load`` of ``FREQ_ADJ``) at
 most 100 core cycles after the sample, and the PHC applies it within 100 more.
-A step request leaves at most 8 core cycles after the sample. A sample is
+A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
 must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles.

@@ -68,6 +68,8 @@ module elt_ref_io
   logic        [       EpochWidth-1:0] epoch_q;
   logic                                epoch_change;
   logic                                rollover;
+  logic                                rollover_next;
+  logic                                sec_low_q;
   logic        [          NsWidth-1:0] now_ns;
   logic        [          NsWidth-1:0] next_ns;
 
@@ -155,7 +157,12 @@ module elt_ref_io
   logic                                level_q;
   logic                                level_d;
   logic                                rise_due;
+  logic                                fall_due;
   logic                                start_due;
+  logic                                out_busy;
+  logic                                out_search;
+  logic                                rise_hit_q;
+  logic                                start_hit_q;
 
   // Synchronizer
   elt_sync_bit u_sync (
@@ -165,13 +172,14 @@ module elt_ref_io
     .q    (ref_sync)
   );
 
-  // PHC events, judged on the next cycle's time so registers match phc_time
+  // PHC events. The PHC's next-cycle time comes straight from its adder, so
+  // only the output's compares use it and everything else follows phc_time.
+  // A second boundary flips the seconds LSB.
   assign now_ns = phc_time.ns;
   assign next_ns = phc_time_next.ns;
   assign epoch_change = (phc_epoch != epoch_q);
-  // A second boundary flips the seconds LSB, which is faster to see than a
-  // nanoseconds compare
-  assign rollover = (phc_time_next.sec[0] != phc_time.sec[0]);
+  assign rollover = (phc_time.sec[0] != sec_low_q);
+  assign rollover_next = (phc_time_next.sec[0] != phc_time.sec[0]);
 
   // Expected edges
   assign period_step = (cfg.period == '0) ? SecondNs : TimeWidth'(cfg.period);
@@ -179,7 +187,7 @@ module elt_ref_io
                     || (cfg.ref_enable && !ref_enable_q);
   assign restart = refind || rollover;
   assign edge_next = TimeWidth'(edge_prev_q) + period_step;
-  assign advance = !restart && (TimeWidth'(next_ns) >= edge_next);
+  assign advance = !restart && (TimeWidth'(now_ns) >= edge_next);
   assign edge_write = restart || advance;
 
   assign edge_prev_d = restart ? '0 : edge_next[NsWidth-1:0];
@@ -202,7 +210,9 @@ module elt_ref_io
   // Capture: the offset to the last edge, then to the nearest one
   assign rise = ref_sync && !ref_prev_q;
   assign capture_fine = FineWidth'({now_ns, phc_time.frac[FracWidth-1-:SubNsBits]});
-  assign edge_fine = FineWidth'({edge_prev_q + SyncDelayNs, SyncDelayFrac});
+  assign edge_fine = FineWidth'({
+    (rollover ? NsWidth'(0) : edge_prev_q) + SyncDelayNs, SyncDelayFrac
+  });
   assign near_next = (offset_q >= $signed(OffsetWidth'({period_step, 7'd0})));
   assign capture_write = (cap_q == CapIdle && rise) || (cap_q == CapDiff);
 
@@ -259,6 +269,7 @@ module elt_ref_io
       ref_prev_q      <= 1'b0;
       start_q         <= 1'b1;
       epoch_q         <= '0;
+      sec_low_q       <= 1'b0;
       period_q        <= '0;
       ref_enable_q    <= 1'b0;
       refinding_q     <= 1'b1;
@@ -286,6 +297,7 @@ module elt_ref_io
       ref_prev_q     <= ref_sync;
       start_q        <= 1'b0;
       epoch_q        <= phc_epoch;
+      sec_low_q      <= phc_time.sec[0];
       period_q       <= cfg.period;
       ref_enable_q   <= cfg.ref_enable;
       sample_valid_q <= 1'b0;
@@ -322,7 +334,7 @@ module elt_ref_io
             pulse_q        <= 1'b1;
             width_count_q  <= WidthStep;
             advanced_q     <= 1'b0;
-            advance_snap_q <= advance_count_q;
+            advance_snap_q <= advance_count_q + AdvanceWidth'(rollover && advance_count_q != '1);
           end
         end
         CapDiff: begin
@@ -341,7 +353,9 @@ module elt_ref_io
         default: ;
       endcase
 
-      if (advance || rollover) begin
+      // A capture in the first cycle of a second is already taken against the
+      // new second's edges, so that boundary does not count as a move
+      if ((advance || rollover) && !(cap_q == CapIdle && rise && rollover)) begin
         advanced_q <= 1'b1;
       end
 
@@ -430,42 +444,64 @@ module elt_ref_io
   assign sample = '{valid: sample_valid_q, offset: offset_q};
   assign status = '{offset_ns: offset_ns_q, glitch: glitch_q, missing: missing_q, lost: lost_q};
 
-  // Periodic output
+  // Periodic output, first stage: the level from the next-cycle time. It
+  // skips the cycle in which the second stage moves the rise and fall times.
   assign out_step = (cfg.out_period == '0) ? SecondNs : TimeWidth'(cfg.out_period);
-  assign rise_due = (TimeWidth'(next_ns) >= rise_q);
-  // Just after a second boundary the nanoseconds are below 4, so only a start
-  // below 4 can be due and two bits decide it
-  assign start_due = (cfg.out_start[NsWidth-1:2] == '0) && (cfg.out_start[1:0] <= next_ns[1:0]);
+  assign out_busy = rise_hit_q || start_hit_q || rollover || out_refind_q || epoch_change || start_q;
+  assign rise_due = !out_busy && !rollover_next && (TimeWidth'(next_ns) >= rise_q);
+  assign fall_due = !out_busy && (TimeWidth'(next_ns) >= fall_q);
+  // In the two cycles after a second boundary the rise time is not yet loaded.
+  // The nanoseconds are then below 4 and 8, so a few low bits of the start
+  // decide whether it is due.
+  assign start_due = !out_refind_q && !epoch_change && !start_q
+                  && ((rollover_next && (cfg.out_start[NsWidth-1:2] == '0)
+                       && (cfg.out_start[1:0] <= next_ns[1:0]))
+                   || (rollover && !start_hit_q && (cfg.out_start[NsWidth-1:3] == '0)
+                       && (cfg.out_start[2:0] <= next_ns[2:0])));
 
-  assign out_base = rollover ? TimeWidth'(cfg.out_start) : rise_q;
+  always_comb begin
+    level_d = level_q;
+    if (epoch_change || start_q) begin
+      level_d = 1'b0;
+    end else if (rise_due || start_due) begin
+      level_d = 1'b1;
+    end else if (fall_due) begin
+      level_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q     <= 1'b0;
+      pps_out     <= 1'b0;
+      rise_hit_q  <= 1'b0;
+      start_hit_q <= 1'b0;
+    end else begin
+      level_q     <= level_d;
+      pps_out     <= level_d && cfg.out_enable;
+      rise_hit_q  <= rise_due;
+      start_hit_q <= start_due;
+    end
+  end
+
+  // Second stage: the next rise and this pulse's fall
+  assign out_base   = start_hit_q ? TimeWidth'(cfg.out_start) : rise_q;
+  assign out_search = out_refind_q && (TimeWidth'(now_ns) >= rise_q);
 
   always_comb begin
     out_write = 1'b1;
     rise_d    = out_base + out_step;
     fall_d    = out_base + TimeWidth'(cfg.out_width);
-    level_d   = level_q;
     if (epoch_change || start_q) begin
-      rise_d  = TimeWidth'(cfg.out_start);
-      fall_d  = '0;
-      level_d = 1'b0;
-    end else if (rollover) begin
-      if (start_due && !out_refind_q) begin
-        level_d = 1'b1;
-      end else begin
-        rise_d = TimeWidth'(cfg.out_start);
-        fall_d = (fall_q >= SecondNs) ? fall_q - SecondNs : '0;
-      end
-    end else if (rise_due) begin
-      level_d = !out_refind_q;
-      if (out_refind_q) begin
-        fall_d = '0;
-      end
-    end else begin
+      rise_d = TimeWidth'(cfg.out_start);
+      fall_d = '0;
+    end else if (rollover && !start_hit_q) begin
+      rise_d = TimeWidth'(cfg.out_start);
+      fall_d = (fall_q >= SecondNs) ? fall_q - SecondNs : '0;
+    end else if (out_search) begin
+      fall_d = '0;
+    end else if (!rise_hit_q && !start_hit_q) begin
       out_write = 1'b0;
-      fall_d    = fall_q;
-      if (TimeWidth'(next_ns) >= fall_q) begin
-        level_d = 1'b0;
-      end
     end
   end
 
@@ -486,19 +522,14 @@ module elt_ref_io
     end
   end
 
+  // After a step the rise times are found again before the output resumes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_refind_q <= 1'b1;
-      level_q      <= 1'b0;
-      pps_out      <= 1'b0;
-    end else begin
-      level_q <= level_d;
-      pps_out <= level_d && cfg.out_enable;
-      if (epoch_change || start_q) begin
-        out_refind_q <= 1'b1;
-      end else if (!rise_due && !rollover) begin
-        out_refind_q <= 1'b0;
-      end
+    end else if (epoch_change || start_q) begin
+      out_refind_q <= 1'b1;
+    end else if (!out_search && !rollover) begin
+      out_refind_q <= 1'b0;
     end
   end
 

@@ -84,24 +84,24 @@ module elt_servo
     PhResume,
     PhInitLoad,
     PhInitClamp,
-    PhInitStore
+    PhInitStore,
+    PhStall
   } phase_e;
 
-  typedef enum logic [3:0] {
-    AluZero,
-    AluOffset,
-    AluStepRound,
-    AluStepValue,
-    AluIntegral,
-    AluProportional,
-    AluWriteBack,
-    AluRound,
-    AluAverageDiff,
-    AluAverageAdd,
-    AluHoldover,
-    AluPassWork,
-    AluPassAverage
-  } alu_op_e;
+  typedef struct packed {
+    logic a_work;
+    logic a_integral;
+    logic a_average;
+    logic a_second;
+    logic b_offset;
+    logic b_product;
+    logic b_average;
+    logic b_step;
+    logic b_fraction;
+    logic b_half_ns;
+    logic b_half_lsb;
+    logic sub;
+  } alu_sel_t;
 
   phase_e                                     phase_q;
   elt_servo_state_e                           state_q;
@@ -121,6 +121,8 @@ module elt_servo
   logic signed      [       ProductWidth-1:0] product;
   work_t                                      product_sat;
   logic                                       product_fits;
+  logic                                       product_fits_q;
+  logic                                       acc_fits;
 
   // Working register and adder
   work_t                                      work_d;
@@ -133,52 +135,63 @@ module elt_servo
   work_t                                      work_q;
   work_t                                      alu_a;
   work_t                                      alu_b;
-  logic                                       alu_sub;
   work_t                                      alu_sum;
-  alu_op_e                                    alu_op;
-  alu_op_e                                    alu_op_d;
-  phase_e                                     phase_d;
-  work_t                                      clamp_value;
-  logic                                       above_clamp;
-  logic                                       below_clamp;
-  work_t                                      work_clamped;
-  work_t                                      host_scaled;
+  alu_sel_t                                   alu_sel_q;
+  localparam int unsigned AluLowWidth = 23;
+  work_t                                   alu_b_eff;
+  logic        [          AluLowWidth-1:0] alu_low;
+  logic                                    alu_low_carry;
+  logic        [          AluLowWidth-1:0] alu_low_q;
+  logic                                    alu_carry_q;
+  logic        [WorkWidth-AluLowWidth-1:0] alu_high;
+  logic                                    alu_phase;
+  logic                                    half_q;
+  logic                                    alu_low_write;
+  logic                                    alu_low_clk;
+  phase_e                                  phase_act;
+  alu_sel_t                                alu_sel_d;
+  phase_e                                  phase_d;
+  work_t                                   clamp_value;
+  logic                                    above_clamp;
+  logic                                    below_clamp;
+  work_t                                   work_clamped;
+  work_t                                   host_scaled;
 
   // Loop state, written through clock-gated banks
-  logic signed      [        OffsetWidth-1:0] offset_q;
-  logic signed      [          LoopWidth-1:0] integral_q;
-  logic signed      [          LoopWidth-1:0] average_q;
-  logic             [          FreqWidth-1:0] freq_q;
-  logic                                       offset_write;
-  logic                                       integral_write;
-  logic                                       average_write;
-  logic                                       freq_write;
-  logic                                       offset_clk;
-  logic                                       integral_clk;
-  logic                                       average_clk;
-  logic                                       freq_clk;
-  logic signed      [        OffsetWidth-1:0] offset_d;
-  logic signed      [          LoopWidth-1:0] integral_d;
-  logic signed      [          LoopWidth-1:0] average_d;
-  logic             [          FreqWidth-1:0] freq_d;
-  logic signed      [     SatOffsetWidth-1:0] offset_sat;
+  logic signed [          OffsetWidth-1:0] offset_q;
+  logic signed [            LoopWidth-1:0] integral_q;
+  logic signed [            LoopWidth-1:0] average_q;
+  logic        [            FreqWidth-1:0] freq_q;
+  logic                                    offset_write;
+  logic                                    integral_write;
+  logic                                    average_write;
+  logic                                    freq_write;
+  logic                                    offset_clk;
+  logic                                    integral_clk;
+  logic                                    average_clk;
+  logic                                    freq_clk;
+  logic signed [          OffsetWidth-1:0] offset_d;
+  logic signed [            LoopWidth-1:0] integral_d;
+  logic signed [            LoopWidth-1:0] average_d;
+  logic        [            FreqWidth-1:0] freq_d;
+  logic signed [       SatOffsetWidth-1:0] offset_sat;
 
   // Sample and control
-  logic                                       sample_valid;
-  logic signed      [        OffsetWidth-1:0] sample_offset;
-  logic                                       accept;
-  logic                                       enabled;
-  logic                                       enable_q;
-  logic                                       disable_load_q;
-  logic                                       servo_load_q;
-  logic                                       step_enabled;
-  logic             [ServoLockCountWidth-1:0] lock_count_next;
-  logic                                       lock_reached;
-  logic                                       offset_positive;
-  logic                                       sample_positive;
-  logic             [          WorkWidth-1:0] step_limit;
-  logic             [          WorkWidth-1:0] lock_limit;
-  logic             [          WorkWidth-1:0] unlock_limit;
+  logic                                    sample_valid;
+  logic signed [          OffsetWidth-1:0] sample_offset;
+  logic                                    accept;
+  logic                                    enabled;
+  logic                                    enable_q;
+  logic                                    disable_load_q;
+  logic                                    servo_load_q;
+  logic                                    step_enabled;
+  logic        [  ServoLockCountWidth-1:0] lock_count_next;
+  logic                                    lock_reached;
+  logic                                    offset_positive;
+  logic                                    sample_positive;
+  logic        [            WorkWidth-1:0] step_limit;
+  logic        [            WorkWidth-1:0] lock_limit;
+  logic        [            WorkWidth-1:0] unlock_limit;
 
   // Sample select
   assign sample_valid = cfg.host_source ? host_offset_load : ref_sample.valid;
@@ -201,8 +214,9 @@ module elt_servo
   // Shift-add multiplier, gain bits LSB first, product low bits shift into mult_q
   assign acc_sum = acc_q + (mult_q[0] ? AccWidth'(offset_sat) : AccWidth'(0));
   assign product = {acc_q, mult_q};
-  assign product_fits = (product[ProductWidth-1:ProductSatWidth-1] == '0)
-                     || (product[ProductWidth-1:ProductSatWidth-1] == '1);
+  assign product_fits = product_fits_q;
+  assign acc_fits = (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '0)
+                 || (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '1);
 
   always_comb begin
     if (product_fits) begin
@@ -238,68 +252,58 @@ module elt_servo
     end
   end
 
-  // Shared adder
-
+  // Shared adder, operands picked by one-hot selects registered a cycle ahead
   always_comb begin
-    alu_a   = '0;
-    alu_b   = '0;
-    alu_sub = 1'b0;
-    case (alu_op)
-      AluOffset: begin
-        alu_b   = work_t'(offset_q);
-        alu_sub = offset_q[OffsetWidth-1];
-      end
-      AluStepRound: begin
-        alu_a = work_q;
-        alu_b = work_t'(1) <<< (StepRoundShift - 1);
-      end
-      AluStepValue: begin
-        alu_a   = offset_positive ? work_t'(NsPerSec) : '0;
-        alu_b   = work_q >>> StepRoundShift;
-        alu_sub = offset_positive;
-      end
-      AluIntegral: begin
-        alu_a   = work_t'(integral_q);
-        alu_b   = product_sat;
-        alu_sub = 1'b1;
-      end
-      AluProportional: begin
-        alu_a   = work_q;
-        alu_b   = product_sat;
-        alu_sub = 1'b1;
-      end
-      AluWriteBack: begin
-        alu_a = work_q;
-        alu_b = product_sat;
-      end
-      AluRound: begin
-        alu_a = work_q;
-        alu_b = work_t'(1) <<< (FracBits - 1);
-      end
-      AluAverageDiff: begin
-        alu_a   = work_q;
-        alu_b   = work_t'(average_q);
-        alu_sub = 1'b1;
-      end
-      AluAverageAdd: begin
-        alu_a = work_t'(average_q);
-        alu_b = work_q >>> AverageShift;
-      end
-      AluPassWork: begin
-        alu_a = work_q;
-      end
-      AluPassAverage: begin
-        alu_a = work_t'(average_q);
-      end
-      AluHoldover: begin
-        alu_a = work_t'(average_q);
-        alu_b = work_t'(1) <<< (FracBits - 1);
-      end
-      default: ;
-    endcase
+    alu_a = '0;
+    alu_b = '0;
+    if (alu_sel_q.a_work) alu_a |= work_q;
+    if (alu_sel_q.a_integral) alu_a |= work_t'(integral_q);
+    if (alu_sel_q.a_average) alu_a |= work_t'(average_q);
+    if (alu_sel_q.a_second) alu_a |= work_t'(NsPerSec);
+    if (alu_sel_q.b_offset) alu_b |= work_t'(offset_q);
+    if (alu_sel_q.b_product) alu_b |= product_sat;
+    if (alu_sel_q.b_average) alu_b |= work_t'(average_q);
+    if (alu_sel_q.b_step) alu_b |= work_q >>> StepRoundShift;
+    if (alu_sel_q.b_fraction) alu_b |= work_q >>> AverageShift;
+    if (alu_sel_q.b_half_ns) alu_b |= work_t'(1) <<< (StepRoundShift - 1);
+    if (alu_sel_q.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
   end
 
-  assign alu_sum = alu_sub ? alu_a - alu_b : alu_a + alu_b;
+  // The add takes two cycles, low half first, because a 45-bit ripple add does
+  // not fit in one core cycle at the slow corner
+  assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel_q.sub}};
+  assign {alu_low_carry, alu_low} = {1'b0, alu_a[AluLowWidth-1:0]}
+                                  + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel_q.sub);
+  assign alu_high = alu_a[WorkWidth-1:AluLowWidth] + alu_b_eff[WorkWidth-1:AluLowWidth]
+                  + (WorkWidth - AluLowWidth)'(alu_carry_q);
+  assign alu_sum = {alu_high, alu_low_q};
+
+  assign alu_low_write = alu_phase && !half_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_q <= 1'b0;
+    end else begin
+      half_q <= alu_low_write;
+    end
+  end
+
+  elt_clock_gate u_low_gate (
+    .clk        (clk),
+    .enable     (alu_low_write),
+    .test_enable(1'b0),
+    .gated_clk  (alu_low_clk)
+  );
+
+  always_ff @(posedge alu_low_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_carry_q <= 1'b0;
+      alu_low_q   <= '0;
+    end else begin
+      alu_carry_q <= alu_low_carry;
+      alu_low_q   <= alu_low;
+    end
+  end
 
   // Thresholds against the offset magnitude in work_q
   assign step_enabled = (cfg.step_threshold != '0);
@@ -310,6 +314,18 @@ module elt_servo
   // Lock count after this update
   assign lock_count_next = (lock_count_q == LockCountMax) ? lock_count_q : lock_count_q + 1'b1;
   assign lock_reached    = lock_in_q && (lock_count_next >= cfg.lock_count);
+
+  // Phases that use the adder last two cycles and act in the second
+  always_comb begin
+    case (phase_q)
+      PhMagnitude, PhStepRound, PhStepValue, PhSubIntegral, PhSubProportional, PhWriteBack,
+      PhRound, PhAverageDiff, PhAverageAdd, PhHoldover, PhAverageSet, PhInitStore, PhResume:
+      alu_phase = 1'b1;
+      default: alu_phase = 1'b0;
+    endcase
+  end
+
+  assign phase_act = (alu_phase && !half_q) ? PhStall : phase_q;
 
   // Next phase
   always_comb begin
@@ -365,30 +381,68 @@ module elt_servo
       default: phase_d = PhIdle;
     endcase
 
+    if (alu_phase && !half_q) begin
+      phase_d = phase_q;
+    end
+
     // Disable stops any update
     if (!enabled) begin
       phase_d = PhIdle;
     end
   end
 
-  // Adder operation, decoded a cycle ahead to keep the decode off the adder path
+  // Adder operands for the next phase
   always_comb begin
-    alu_op_d = AluZero;
+    alu_sel_d = '0;
     case (phase_d)
-      PhMagnitude:       alu_op_d = AluOffset;
-      PhStepRound:       alu_op_d = AluStepRound;
-      PhStepValue:       alu_op_d = AluStepValue;
-      PhSubIntegral:     alu_op_d = AluIntegral;
-      PhSubProportional: alu_op_d = AluProportional;
-      PhWriteBack:       alu_op_d = AluWriteBack;
-      PhRound:           alu_op_d = AluRound;
-      PhAverageDiff:     alu_op_d = AluAverageDiff;
-      PhAverageAdd:      alu_op_d = AluAverageAdd;
-      PhHoldover:        alu_op_d = AluHoldover;
-      PhAverageSet:      alu_op_d = AluPassWork;
-      PhInitStore:       alu_op_d = AluPassWork;
-      PhResume:          alu_op_d = AluPassAverage;
-      default:           alu_op_d = AluZero;
+      PhMagnitude: begin
+        alu_sel_d.b_offset = 1'b1;
+        alu_sel_d.sub = (phase_q == PhMagnitude) ? offset_q[OffsetWidth-1]
+                                                 : sample_offset[OffsetWidth-1];
+      end
+      PhStepRound: begin
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_half_ns = 1'b1;
+      end
+      PhStepValue: begin
+        alu_sel_d.a_second = offset_positive;
+        alu_sel_d.b_step   = 1'b1;
+        alu_sel_d.sub      = offset_positive;
+      end
+      PhSubIntegral: begin
+        alu_sel_d.a_integral = 1'b1;
+        alu_sel_d.b_product  = 1'b1;
+        alu_sel_d.sub        = 1'b1;
+      end
+      PhSubProportional: begin
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_product = 1'b1;
+        alu_sel_d.sub       = 1'b1;
+      end
+      PhWriteBack: begin
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_product = 1'b1;
+      end
+      PhRound: begin
+        alu_sel_d.a_work     = 1'b1;
+        alu_sel_d.b_half_lsb = 1'b1;
+      end
+      PhAverageDiff: begin
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_average = 1'b1;
+        alu_sel_d.sub       = 1'b1;
+      end
+      PhAverageAdd: begin
+        alu_sel_d.a_average  = 1'b1;
+        alu_sel_d.b_fraction = 1'b1;
+      end
+      PhHoldover: begin
+        alu_sel_d.a_average  = 1'b1;
+        alu_sel_d.b_half_lsb = 1'b1;
+      end
+      PhAverageSet, PhInitStore: alu_sel_d.a_work = 1'b1;
+      PhResume: alu_sel_d.a_average = 1'b1;
+      default: ;
     endcase
   end
 
@@ -396,7 +450,7 @@ module elt_servo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q        <= PhIdle;
-      alu_op         <= AluZero;
+      alu_sel_q      <= '0;
       state_q        <= ServoFreeRun;
       enable_q       <= 1'b0;
       count_q        <= '0;
@@ -417,9 +471,9 @@ module elt_servo
       enable_q       <= enabled;
 
       phase_q        <= phase_d;
-      alu_op         <= alu_op_d;
+      alu_sel_q      <= alu_sel_d;
 
-      case (phase_q)
+      case (phase_act)
         PhDecide: begin
           lock_in_q    <= work_q <= lock_limit;
           unlock_q     <= work_q > unlock_limit;
@@ -457,13 +511,13 @@ module elt_servo
       end
 
       // Lock count
-      if (phase_q == PhRound && state_q == ServoAcquire) begin
+      if (phase_act == PhRound && state_q == ServoAcquire) begin
         lock_count_q <= lock_in_q ? lock_count_next : '0;
       end
       if (state_d == ServoAcquire && state_q != ServoAcquire) begin
         lock_count_q <= '0;
       end
-      if (phase_q == PhStepLoad) begin
+      if (phase_act == PhStepLoad) begin
         lock_count_q <= '0;
       end
     end
@@ -482,19 +536,19 @@ module elt_servo
           end
         end
         ServoAcquire: begin
-          if (phase_q == PhRound && lock_reached) begin
+          if (phase_act == PhRound && lock_reached) begin
             state_d = ServoLocked;
           end
         end
         ServoLocked: begin
-          if (phase_q == PhStepLoad || (phase_q == PhRound && unlock_q)) begin
+          if (phase_act == PhStepLoad || (phase_act == PhRound && unlock_q)) begin
             state_d = ServoAcquire;
-          end else if (phase_q == PhHoldover) begin
+          end else if (phase_act == PhHoldover) begin
             state_d = ServoHoldover;
           end
         end
         ServoHoldover: begin
-          if (phase_q == PhResume) begin
+          if (phase_act == PhResume) begin
             state_d = ServoAcquire;
           end
         end
@@ -507,7 +561,7 @@ module elt_servo
   always_comb begin
     work_write = 1'b1;
     work_d     = alu_sum;
-    case (phase_q)
+    case (phase_act)
       PhMagnitude, PhStepRound, PhStepValue, PhSubIntegral, PhSubProportional, PhAverageDiff: ;
       PhClampIntegral, PhClampOutput, PhInitClamp: work_d = work_clamped;
       PhInitLoad: work_d = host_scaled;
@@ -535,7 +589,7 @@ module elt_servo
     mult_write = 1'b1;
     acc_d      = acc_sum >>> 1;
     mult_d     = {acc_sum[0], mult_q[MultWidth-1:1]};
-    case (phase_q)
+    case (phase_act)
       PhMultIntegral, PhMultProportional: ;
       PhDecide: begin
         acc_d  = '0;
@@ -558,11 +612,13 @@ module elt_servo
 
   always_ff @(posedge mult_clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_q  <= '0;
-      mult_q <= '0;
+      acc_q          <= '0;
+      mult_q         <= '0;
+      product_fits_q <= 1'b1;
     end else begin
-      acc_q  <= acc_d;
-      mult_q <= mult_d;
+      acc_q          <= acc_d;
+      mult_q         <= mult_d;
+      product_fits_q <= acc_fits;
     end
   end
 
@@ -589,8 +645,8 @@ module elt_servo
   end
 
   // Integrator bank
-  assign integral_write = (phase_q == PhWriteBack && !clamped_q) || (phase_q == PhInitStore)
-                       || (phase_q == PhResume);
+  assign integral_write = (phase_act == PhWriteBack && !clamped_q) || (phase_act == PhInitStore)
+                       || (phase_act == PhResume);
   assign integral_d = LoopWidth'(alu_sum);
 
   elt_clock_gate u_integral_gate (
@@ -609,7 +665,7 @@ module elt_servo
   end
 
   // Average bank
-  assign average_write = (phase_q == PhAverageAdd) || (phase_q == PhAverageSet);
+  assign average_write = (phase_act == PhAverageAdd) || (phase_act == PhAverageSet);
   assign average_d = LoopWidth'(alu_sum);
 
   elt_clock_gate u_average_gate (
@@ -628,7 +684,7 @@ module elt_servo
   end
 
   // Frequency word bank
-  assign freq_write = (phase_q == PhRound) || (phase_q == PhHoldover);
+  assign freq_write = (phase_act == PhRound) || (phase_act == PhHoldover);
   assign freq_d = FreqWidth'(alu_sum >>> FracBits);
 
   elt_clock_gate u_freq_gate (
@@ -650,7 +706,7 @@ module elt_servo
   // The word in force follows the host until the first update after enable
   assign freq_adj = (state_q == ServoFreeRun || host_word_q) ? host_freq : freq_q;
   assign freq_load = (state_q == ServoFreeRun) ? (host_freq_load || disable_load_q) : servo_load_q;
-  assign step_load = (phase_q == PhStepLoad);
+  assign step_load = (phase_act == PhStepLoad);
   assign step_value = '{sec: offset_positive ? '1 : '0, ns: work_q[NsWidth-1:0]};
 
   assign status = '{state: state_q, freq: freq_adj, last_offset: offset_sat};
