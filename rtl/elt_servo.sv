@@ -50,6 +50,7 @@ module elt_servo
   localparam int unsigned ProductSatWidth = 44;
   localparam int unsigned WorkWidth = ProductSatWidth + 1;
   localparam int unsigned LoopWidth = ClampWidth + FracBits + 1;
+  localparam int unsigned ServoFreqWidth = ClampWidth + 1;
   localparam int unsigned KpShift = 4;
   localparam int unsigned CountWidth = 5;
   localparam int unsigned AverageShift = 4;
@@ -161,7 +162,7 @@ module elt_servo
   logic signed [          OffsetWidth-1:0] offset_q;
   logic signed [            LoopWidth-1:0] integral_q;
   logic signed [            LoopWidth-1:0] average_q;
-  logic        [            FreqWidth-1:0] freq_q;
+  logic signed [       ServoFreqWidth-1:0] freq_q;
   logic                                    offset_write;
   logic                                    integral_write;
   logic                                    average_write;
@@ -173,7 +174,7 @@ module elt_servo
   logic signed [          OffsetWidth-1:0] offset_d;
   logic signed [            LoopWidth-1:0] integral_d;
   logic signed [            LoopWidth-1:0] average_d;
-  logic        [            FreqWidth-1:0] freq_d;
+  logic signed [       ServoFreqWidth-1:0] freq_d;
   logic signed [       SatOffsetWidth-1:0] offset_sat;
 
   // Sample and control
@@ -685,7 +686,7 @@ module elt_servo
 
   // Frequency word bank
   assign freq_write = (phase_act == PhRound) || (phase_act == PhHoldover);
-  assign freq_d = FreqWidth'(alu_sum >>> FracBits);
+  assign freq_d = ServoFreqWidth'(alu_sum >>> FracBits);
 
   elt_clock_gate u_freq_gate (
     .clk        (clk),
@@ -704,7 +705,7 @@ module elt_servo
 
   // Outputs
   // The word in force follows the host until the first update after enable
-  assign freq_adj = (state_q == ServoFreeRun || host_word_q) ? host_freq : freq_q;
+  assign freq_adj = (state_q == ServoFreeRun || host_word_q) ? host_freq : FreqWidth'(freq_q);
   assign freq_load = (state_q == ServoFreeRun) ? (host_freq_load || disable_load_q) : servo_load_q;
   assign step_load = (phase_act == PhStepLoad);
   assign step_value = '{sec: offset_positive ? '1 : '0, ns: work_q[NsWidth-1:0]};
