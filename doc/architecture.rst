@@ -191,25 +191,29 @@ reference unit turns every reference pulse into an offset against the PHC and
 the servo turns offsets into frequency words and steps. Both run rarely (a
 sample at most every 10 us), so they are built for area, not speed.
 
-The servo has one datapath: a shift-add multiplier whose accumulator also
-does the integrator and clamp arithmetic. The offset is saturated to 32 bits
-before it reaches the multiplier, and the gains are 24 bits, so a product
-takes 28 cycles and the whole update (two products, two clamps and the
-rounding) about 70. The adder takes two cycles per operation, low half first,
-because a 45-bit ripple add does not close at 360 MHz. The integrator and the holdover average are kept with 16
+The servo is a short program on two pieces of arithmetic: a shift-add
+multiplier for the two gain products and one 45-bit adder for everything
+else (integrator, clamps, rounding, average and the step value). The offset is
+saturated to 32 bits before it reaches the multiplier and the gains are 24
+bits, so a product takes 28 cycles and a whole update about 70. The adder
+takes two cycles per operation, low half first, because a 45-bit ripple add
+does not close at 360 MHz. The integrator and the holdover average keep 16
 fraction bits below the frequency LSB, because one frequency LSB moves the
 addend by only 0.18 of its LSB and an integrator rounded to whole LSBs would
-stall. A step needs no multiply and leaves within a few cycles.
+stall. A step needs no multiply and leaves within ten cycles.
 
-The reference unit keeps the last and next expected edge as PHC nanoseconds
-and adds the period whenever the PHC passes the next one, so the nearest edge
+The reference unit keeps the last expected edge as PHC nanoseconds and moves
+it on by the period whenever the PHC passes the next one, so the nearest edge
 is known without a divide. After a step it counts up from the start of the
 second, one period per cycle. The pulse width is counted at 2.75 ns a core
 cycle, 11 quarter nanoseconds against four times the minimum width, so that
-no multiply is needed. A missing pulse is only judged when the next
-expected edge passes, which saves a deadline register and its adder. The periodic output uses the
-same scheme with its own rise and fall times, compared with the PHC's
-next-cycle time so that the output comes from a register.
+no multiply is needed. A missing pulse is only judged when the next expected
+edge passes, which saves a deadline register and its adder.
+
+The periodic output keeps its own rise and fall times. The PHC's next-cycle
+time comes straight from the accumulator's adder, so only two compares and
+the output level use it, and the rise and fall times are moved on in the
+following cycle from registered values.
 
 Area and timing
 ---------------

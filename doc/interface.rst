@@ -237,9 +237,9 @@ rounded once, at the end, so the integrator keeps 16 fraction bits. A
 positive offset (PHC ahead) lowers F. F is always within +/-``SERVO_CLAMP``.
 
 While the servo is locked it also keeps the average A of the output. The
-update that makes the servo locked sets A = O, and every later update made
-in locked, including one that leaves it, sets A = A + floor((O - A) / 16). In holdover the PHC gets
-F = floor((A + 2^15) / 2^16).
+update that makes the servo locked sets A = O, and every later update made in
+locked, including one that leaves it, sets A = A + floor((O - A) / 16). In
+holdover the PHC gets F = floor((A + 2^15) / 2^16).
 
 Gains and defaults
 ~~~~~~~~~~~~~~~~~~
@@ -417,9 +417,8 @@ after the previous pulse's and with its Xn within W of the previous pulse's
 Xn. The offsets themselves may be outside the window, so a reference that has
 moved (after a host step, for example) brings the servo back to acquire,
 where the next valid pulse is taken to the nearest expected edge and the
-servo steps to it. The discard count and the lost state are
-cleared while the servo is in free-run or acquire and while the reference is
-disabled.
+servo steps to it. The discard count and the lost state are cleared while
+the servo is in free-run or acquire and while the reference is disabled.
 
 A change of ``REF_PERIOD`` while the servo is locked is taken as follows. The
 expected edges are found again for the new period, and the first valid pulse
@@ -439,14 +438,16 @@ time is at or past a rise time and falls in the first cycle at or past the
 rise time plus ``OUT_WIDTH``. The rise times are ``OUT_START_NS`` +
 k x ``OUT_PERIOD`` ns into every second, for k >= 0, below 10^9. With
 ``OUT_PERIOD`` 0 there is one rise per second. When the next rise comes
-before the fall, the output stays high.
+before the fall, the output stays high. A pulse lasts at least two core
+cycles, because the cycle after a rise is spent moving the rise and fall
+times on.
 
 ``OUT_PERIOD`` and ``OUT_WIDTH`` are read at each rise, for the next rise and
 for that pulse's fall, and ``OUT_START_NS`` is read at each second boundary.
 A write therefore takes effect at a period boundary and never shortens or
-splits a pulse in progress. While ``REF_CTRL`` bit 1 is 0 the output is low,
-and the rise times are still followed, so an enable takes effect at the next
-rise. After a PHC step the output goes low and the rise times are found again
+splits a pulse in progress. While ``REF_CTRL`` bit 1 is 0 the output is held
+low and the rise and fall times are still followed, so an enable in the
+middle of a pulse shows the rest of that pulse. After a PHC step the output goes low and the rise times are found again
 from the start of the second, one period per core cycle, and the output
 resumes at the next rise after that.
 

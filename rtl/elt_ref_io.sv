@@ -1,11 +1,11 @@
 // Reference input capture and periodic output against the PHC
 //
-// The last and next expected reference edges are kept as PHC nanoseconds and
-// moved on by the period whenever the PHC passes the next one, so the nearest
-// edge to a capture is known without a divide. A synchronized rising edge is
-// turned into an offset in three cycles and qualified by its width, then sent
-// to the servo or counted as a discard by the window rules of the servo state.
-// The periodic output keeps its own rise and fall times the same way.
+// The last expected reference edge is kept as PHC nanoseconds and moved on by
+// the period whenever the PHC passes the next one, so the nearest edge to a
+// capture is known without a divide. A synchronized rising edge is turned into
+// an offset in a few cycles and qualified by its width, then sent to the servo
+// or counted as a discard by the window rules of the servo state. The periodic
+// output keeps its own rise and fall times in the same way.
 module elt_ref_io
   import elt_pkg::*;
 #(

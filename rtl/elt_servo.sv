@@ -41,7 +41,7 @@ module elt_servo
   output logic              state_change
 );
 
-  // Datapath widths, internal values are in 2^-16 frequency LSB
+  // Datapath widths (internal values in 2^-16 frequency LSB)
   localparam int unsigned SatOffsetWidth = 32;
   localparam int unsigned MultWidth = 28;
   localparam int unsigned AccWidth = SatOffsetWidth + 1;
@@ -49,6 +49,7 @@ module elt_servo
   localparam int unsigned FracBits = 16;
   localparam int unsigned ProductSatWidth = 44;
   localparam int unsigned WorkWidth = ProductSatWidth + 1;
+  localparam int unsigned AluLowWidth = 23;
   localparam int unsigned LoopWidth = ClampWidth + FracBits + 1;
   localparam int unsigned ServoFreqWidth = ClampWidth + 1;
   localparam int unsigned KpShift = 4;
@@ -104,95 +105,93 @@ module elt_servo
     logic sub;
   } alu_sel_t;
 
-  phase_e                                     phase_q;
-  elt_servo_state_e                           state_q;
-  elt_servo_state_e                           state_d;
-  logic             [         CountWidth-1:0] count_q;
-  logic             [ServoLockCountWidth-1:0] lock_count_q;
-  logic                                       lock_in_q;
-  logic                                       unlock_q;
-  logic                                       clamped_q;
-  logic                                       was_locked_q;
-  logic                                       host_word_q;
+  phase_e                                       phase_q;
+  elt_servo_state_e                             state_q;
+  elt_servo_state_e                             state_d;
+  logic             [           CountWidth-1:0] count_q;
+  logic             [  ServoLockCountWidth-1:0] lock_count_q;
+  logic                                         lock_in_q;
+  logic                                         unlock_q;
+  logic                                         clamped_q;
+  logic                                         was_locked_q;
+  logic                                         host_word_q;
 
   // Multiplier
-  logic signed      [           AccWidth-1:0] acc_q;
-  logic             [          MultWidth-1:0] mult_q;
-  logic signed      [           AccWidth-1:0] acc_sum;
-  logic signed      [       ProductWidth-1:0] product;
-  work_t                                      product_sat;
-  logic                                       product_fits;
-  logic                                       product_fits_q;
-  logic                                       acc_fits;
+  logic signed      [             AccWidth-1:0] acc_q;
+  logic             [            MultWidth-1:0] mult_q;
+  logic signed      [             AccWidth-1:0] acc_sum;
+  logic signed      [         ProductWidth-1:0] product;
+  work_t                                        product_sat;
+  logic                                         product_fits_q;
+  logic                                         acc_fits;
 
   // Working register and adder
-  work_t                                      work_d;
-  logic                                       work_write;
-  logic                                       work_clk;
-  logic signed      [           AccWidth-1:0] acc_d;
-  logic             [          MultWidth-1:0] mult_d;
-  logic                                       mult_write;
-  logic                                       mult_clk;
-  work_t                                      work_q;
-  work_t                                      alu_a;
-  work_t                                      alu_b;
-  work_t                                      alu_sum;
-  alu_sel_t                                   alu_sel_q;
-  localparam int unsigned AluLowWidth = 23;
-  work_t                                   alu_b_eff;
-  logic        [          AluLowWidth-1:0] alu_low;
-  logic                                    alu_low_carry;
-  logic        [          AluLowWidth-1:0] alu_low_q;
-  logic                                    alu_carry_q;
-  logic        [WorkWidth-AluLowWidth-1:0] alu_high;
-  logic                                    alu_phase;
-  logic                                    half_q;
-  logic                                    alu_low_write;
-  logic                                    alu_low_clk;
-  phase_e                                  phase_act;
-  alu_sel_t                                alu_sel_d;
-  phase_e                                  phase_d;
-  work_t                                   clamp_value;
-  logic                                    above_clamp;
-  logic                                    below_clamp;
-  work_t                                   work_clamped;
-  work_t                                   host_scaled;
+  work_t                                        work_d;
+  logic                                         work_write;
+  logic                                         work_clk;
+  logic signed      [             AccWidth-1:0] acc_d;
+  logic             [            MultWidth-1:0] mult_d;
+  logic                                         mult_write;
+  logic                                         mult_clk;
+  work_t                                        work_q;
+  work_t                                        alu_a;
+  work_t                                        alu_b;
+  work_t                                        alu_sum;
+  alu_sel_t                                     alu_sel_q;
+  work_t                                        alu_b_eff;
+  logic             [          AluLowWidth-1:0] alu_low;
+  logic                                         alu_low_carry;
+  logic             [          AluLowWidth-1:0] alu_low_q;
+  logic                                         alu_carry_q;
+  logic             [WorkWidth-AluLowWidth-1:0] alu_high;
+  logic                                         alu_phase;
+  logic                                         half_q;
+  logic                                         alu_low_write;
+  logic                                         alu_low_clk;
+  phase_e                                       phase_act;
+  alu_sel_t                                     alu_sel_d;
+  phase_e                                       phase_d;
+  work_t                                        clamp_value;
+  logic                                         above_clamp;
+  logic                                         below_clamp;
+  work_t                                        work_clamped;
+  work_t                                        host_scaled;
 
   // Loop state, written through clock-gated banks
-  logic signed [          OffsetWidth-1:0] offset_q;
-  logic signed [            LoopWidth-1:0] integral_q;
-  logic signed [            LoopWidth-1:0] average_q;
-  logic signed [       ServoFreqWidth-1:0] freq_q;
-  logic                                    offset_write;
-  logic                                    integral_write;
-  logic                                    average_write;
-  logic                                    freq_write;
-  logic                                    offset_clk;
-  logic                                    integral_clk;
-  logic                                    average_clk;
-  logic                                    freq_clk;
-  logic signed [          OffsetWidth-1:0] offset_d;
-  logic signed [            LoopWidth-1:0] integral_d;
-  logic signed [            LoopWidth-1:0] average_d;
-  logic signed [       ServoFreqWidth-1:0] freq_d;
-  logic signed [       SatOffsetWidth-1:0] offset_sat;
+  logic signed      [          OffsetWidth-1:0] offset_q;
+  logic signed      [            LoopWidth-1:0] integral_q;
+  logic signed      [            LoopWidth-1:0] average_q;
+  logic signed      [       ServoFreqWidth-1:0] freq_q;
+  logic                                         offset_write;
+  logic                                         integral_write;
+  logic                                         average_write;
+  logic                                         freq_write;
+  logic                                         offset_clk;
+  logic                                         integral_clk;
+  logic                                         average_clk;
+  logic                                         freq_clk;
+  logic signed      [          OffsetWidth-1:0] offset_d;
+  logic signed      [            LoopWidth-1:0] integral_d;
+  logic signed      [            LoopWidth-1:0] average_d;
+  logic signed      [       ServoFreqWidth-1:0] freq_d;
+  logic signed      [       SatOffsetWidth-1:0] offset_sat;
 
   // Sample and control
-  logic                                    sample_valid;
-  logic signed [          OffsetWidth-1:0] sample_offset;
-  logic                                    accept;
-  logic                                    enabled;
-  logic                                    enable_q;
-  logic                                    disable_load_q;
-  logic                                    servo_load_q;
-  logic                                    step_enabled;
-  logic        [  ServoLockCountWidth-1:0] lock_count_next;
-  logic                                    lock_reached;
-  logic                                    offset_positive;
-  logic                                    sample_positive;
-  logic        [            WorkWidth-1:0] step_limit;
-  logic        [            WorkWidth-1:0] lock_limit;
-  logic        [            WorkWidth-1:0] unlock_limit;
+  logic                                         sample_valid;
+  logic signed      [          OffsetWidth-1:0] sample_offset;
+  logic                                         accept;
+  logic                                         enabled;
+  logic                                         enable_q;
+  logic                                         disable_load_q;
+  logic                                         servo_load_q;
+  logic                                         step_enabled;
+  logic             [  ServoLockCountWidth-1:0] lock_count_next;
+  logic                                         lock_reached;
+  logic                                         offset_positive;
+  logic                                         sample_positive;
+  logic             [            WorkWidth-1:0] step_limit;
+  logic             [            WorkWidth-1:0] lock_limit;
+  logic             [            WorkWidth-1:0] unlock_limit;
 
   // Sample select
   assign sample_valid = cfg.host_source ? host_offset_load : ref_sample.valid;
@@ -211,16 +210,14 @@ module elt_servo
     end
   end
 
-
   // Shift-add multiplier, gain bits LSB first, product low bits shift into mult_q
   assign acc_sum = acc_q + (mult_q[0] ? AccWidth'(offset_sat) : AccWidth'(0));
   assign product = {acc_q, mult_q};
-  assign product_fits = product_fits_q;
   assign acc_fits = (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '0)
                  || (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '1);
 
   always_comb begin
-    if (product_fits) begin
+    if (product_fits_q) begin
       product_sat = WorkWidth'($signed(product[ProductSatWidth-1:0]));
     end else begin
       product_sat = WorkWidth
