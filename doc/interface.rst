@@ -420,8 +420,9 @@ without an error. ``pstrb`` selects the bytes written, and a command register
 acts on the merged value. ``pprot`` is ignored. Read data is selected, and
 the side effects of a read (the TIME_NS shadow latch and the TS_FRAME_ID pop)
 take place, in the setup phase of the transfer. A field given without a bit
-range uses all 32 bits. The registers of a unit that a
-build leaves out stay mapped, read 0 and ignore writes.
+range uses all 32 bits, and bits outside a field read 0 and are not stored.
+The registers of a unit that a build leaves out stay mapped, read 0 and
+ignore writes.
 
 Access policies: RW read and write, RO read only, W1C write one to clear, W1S
 write one to start (reads 0), RC read with a side effect, SH read from a
@@ -568,37 +569,47 @@ Addr    Name             Access  Reset       Vol   Fields
 Servo
 ~~~~~
 
-Present when the build has the servo. Otherwise the block reads 0.
+Present when the build has the servo. Otherwise the block reads 0 and ignores
+writes, and its addresses stay mapped.
 
-======  ===============  ======  ==========  ====  ==========================================
-Addr    Name             Access  Reset       Vol   Fields
-======  ===============  ======  ==========  ====  ==========================================
-0x400   SERVO_CTRL       RW      0           no    0 enable, 1 source (0 reference, 1 host)
-0x404   SERVO_KP         RW      0           no    proportional gain
-0x408   SERVO_KI         RW      0           no    integral gain
-0x40C   SERVO_STEP_TH    RW      0           no    step threshold, ns
-0x410   SERVO_CLAMP      RW      0           no    frequency clamp, 2^-16 ppm
-0x414   SERVO_OFFSET     RW      0           no    host offset, signed 2^-8 ns; the write
-                                                   feeds a sample
-0x418   SERVO_STATE      RO      0           yes   1:0 free-run, acquire, locked, holdover
-0x41C   SERVO_FREQ       RO      0           yes   frequency word in force
-======  ===============  ======  ==========  ====  ==========================================
+======  =================  ======  =====  ====  ========================================
+Addr    Name               Access  Reset  Vol   Fields
+======  =================  ======  =====  ====  ========================================
+0x400   SERVO_CTRL         RW      0      no    0 enable, 1 source (0 reference, 1 host)
+0x404   SERVO_KP           RW      0      no    23:0 proportional gain
+0x408   SERVO_KI           RW      0      no    23:0 integral gain
+0x40C   SERVO_STEP_TH      RW      0      no    29:0 step threshold, ns
+0x410   SERVO_CLAMP        RW      0      no    25:0 frequency clamp, 2^-16 ppm
+0x414   SERVO_OFFSET       RW      0      no    host offset, signed 2^-8 ns. The write
+                                                feeds one sample to the servo.
+0x418   SERVO_STATE        RO      0      yes   1:0 free-run, acquire, locked, holdover
+0x41C   SERVO_FREQ         RO      0      yes   frequency word in force
+0x420   SERVO_LOCK_TH      RW      0      no    15:0 lock threshold, 2^-8 ns
+0x424   SERVO_LOCK_COUNT   RW      0      no    7:0 samples under the threshold to lock
+0x428   SERVO_LAST_OFFSET  RO      0      yes   last offset sample, signed 2^-8 ns
+======  =================  ======  =====  ====  ========================================
+
+A write to SERVO_OFFSET hands the servo the merged word in the next cycle,
+whatever the strobes. The gains, thresholds and clamp reset to 0, so the
+servo does nothing useful until software has set them.
 
 Reference I/O
 ~~~~~~~~~~~~~
 
-======  ===============  ======  ==========  ====  ==========================================
-Addr    Name             Access  Reset       Vol   Fields
-======  ===============  ======  ==========  ====  ==========================================
-0x500   REF_CTRL         RW      0           no    0 reference enable, 1 output enable
-0x504   REF_PERIOD       RW      0           no    reference period, ns (10,000 to 10^9)
-0x508   REF_WINDOW       RW      0           no    edge window, ns
-0x50C   REF_MIN_WIDTH    RW      0           no    minimum pulse width, ns
-0x510   REF_OFFSET       RO      0           yes   last reference offset, signed ns
-0x520   OUT_START_NS     RW      0           no    first output edge, ns within the second
-0x524   OUT_PERIOD       RW      0           no    output period, ns
-0x528   OUT_WIDTH        RW      0           no    output high time, ns
-======  ===============  ======  ==========  ====  ==========================================
+======  =================  ======  =====  ====  ========================================
+Addr    Name               Access  Reset  Vol   Fields
+======  =================  ======  =====  ====  ========================================
+0x500   REF_CTRL           RW      0      no    0 reference enable, 1 output enable
+0x504   REF_PERIOD         RW      0      no    29:0 reference period, ns (10,000 to 10^9)
+0x508   REF_WINDOW         RW      0      no    23:0 edge window, ns
+0x50C   REF_MIN_WIDTH      RW      0      no    23:0 minimum pulse width, ns
+0x510   REF_OFFSET         RO      0      yes   last reference offset, signed ns
+0x514   REF_DISCARD_LIMIT  RW      0      no    3:0 discarded samples before holdover
+0x520   OUT_START_NS       RW      0      no    29:0 first output edge, ns within the second
+0x524   OUT_PERIOD         RW      0      no    29:0 output period, ns
+0x528   OUT_WIDTH          RW      0      no    29:0 output high time, ns
+======  =================  ======  =====  ====  ========================================
+
 
 Requests that meet
 ------------------

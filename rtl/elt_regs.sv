@@ -147,11 +147,15 @@ module elt_regs
   localparam logic [ApbAddrWidth-1:0] AddrServoOffset = 12'h414;
   localparam logic [ApbAddrWidth-1:0] AddrServoState = 12'h418;
   localparam logic [ApbAddrWidth-1:0] AddrServoFreq = 12'h41C;
+  localparam logic [ApbAddrWidth-1:0] AddrServoLockTh = 12'h420;
+  localparam logic [ApbAddrWidth-1:0] AddrServoLockCount = 12'h424;
+  localparam logic [ApbAddrWidth-1:0] AddrServoLastOffset = 12'h428;
   localparam logic [ApbAddrWidth-1:0] AddrRefCtrl = 12'h500;
   localparam logic [ApbAddrWidth-1:0] AddrRefPeriod = 12'h504;
   localparam logic [ApbAddrWidth-1:0] AddrRefWindow = 12'h508;
   localparam logic [ApbAddrWidth-1:0] AddrRefMinWidth = 12'h50C;
   localparam logic [ApbAddrWidth-1:0] AddrRefOffset = 12'h510;
+  localparam logic [ApbAddrWidth-1:0] AddrRefDiscardLimit = 12'h514;
   localparam logic [ApbAddrWidth-1:0] AddrOutStartNs = 12'h520;
   localparam logic [ApbAddrWidth-1:0] AddrOutPeriod = 12'h524;
   localparam logic [ApbAddrWidth-1:0] AddrOutWidth = 12'h528;
@@ -284,13 +288,6 @@ module elt_regs
   logic [           31:0] writeback_hi_q;
   logic [           15:0] mod_count_q;
   logic [           31:0] mod_timer_q;
-  logic [            1:0] ref_ctrl_q;
-  logic [           31:0] ref_period_q;
-  logic [           31:0] ref_window_q;
-  logic [           31:0] ref_min_width_q;
-  logic [           31:0] out_start_ns_q;
-  logic [           31:0] out_period_q;
-  logic [           31:0] out_width_q;
 
   // Plain RW fields
   //
@@ -327,13 +324,16 @@ module elt_regs
   localparam int unsigned FieldOutStartNs = 21;
   localparam int unsigned FieldOutPeriod = 22;
   localparam int unsigned FieldOutWidth = 23;
-  localparam int unsigned FieldServoCtrl = 24;
-  localparam int unsigned FieldServoKp = 25;
-  localparam int unsigned FieldServoKi = 26;
-  localparam int unsigned FieldServoStepTh = 27;
-  localparam int unsigned FieldServoClamp = 28;
-  localparam int unsigned FieldServoOffset = 29;
-  localparam int unsigned NumFields = 30;
+  localparam int unsigned FieldRefDiscardLimit = 24;
+  localparam int unsigned FieldServoCtrl = 25;
+  localparam int unsigned FieldServoKp = 26;
+  localparam int unsigned FieldServoKi = 27;
+  localparam int unsigned FieldServoStepTh = 28;
+  localparam int unsigned FieldServoClamp = 29;
+  localparam int unsigned FieldServoOffset = 30;
+  localparam int unsigned FieldServoLockTh = 31;
+  localparam int unsigned FieldServoLockCount = 32;
+  localparam int unsigned NumFields = 33;
   localparam int unsigned NumBaseFields = Cfg.HasServo ? NumFields : FieldServoCtrl;
 
   localparam field_t Fields[NumFields] = '{
@@ -355,18 +355,21 @@ module elt_regs
       '{AddrModCount, 16, 0, 0},
       '{AddrModTimer, 32, 0, 0},
       '{AddrRefCtrl, 2, 0, 0},
-      '{AddrRefPeriod, 32, 0, 0},
-      '{AddrRefWindow, 32, 0, 0},
-      '{AddrRefMinWidth, 32, 0, 0},
-      '{AddrOutStartNs, 32, 0, 0},
-      '{AddrOutPeriod, 32, 0, 0},
-      '{AddrOutWidth, 32, 0, 0},
+      '{AddrRefPeriod, NsWidth, 0, 0},
+      '{AddrRefWindow, RefWindowWidth, 0, 0},
+      '{AddrRefMinWidth, RefWindowWidth, 0, 0},
+      '{AddrOutStartNs, NsWidth, 0, 0},
+      '{AddrOutPeriod, NsWidth, 0, 0},
+      '{AddrOutWidth, NsWidth, 0, 0},
+      '{AddrRefDiscardLimit, DiscardLimitWidth, 0, 0},
       '{AddrServoCtrl, 2, 0, 0},
-      '{AddrServoKp, 32, 0, 0},
-      '{AddrServoKi, 32, 0, 0},
-      '{AddrServoStepTh, 32, 0, 0},
-      '{AddrServoClamp, 32, 0, 0},
-      '{AddrServoOffset, 32, 0, 0}
+      '{AddrServoKp, GainWidth, 0, 0},
+      '{AddrServoKi, GainWidth, 0, 0},
+      '{AddrServoStepTh, NsWidth, 0, 0},
+      '{AddrServoClamp, ClampWidth, 0, 0},
+      '{AddrServoOffset, HostOffsetWidth, 0, 0},
+      '{AddrServoLockTh, ServoLockThresholdWidth, 0, 0},
+      '{AddrServoLockCount, ServoLockCountWidth, 0, 0}
   };
 
   logic [StrbWidth-1:0] write_lanes;
@@ -410,13 +413,6 @@ module elt_regs
   assign writeback_hi_q = field_value[FieldWbAddrHi];
   assign mod_count_q = 16'(field_value[FieldModCount]);
   assign mod_timer_q = field_value[FieldModTimer];
-  assign ref_ctrl_q = 2'(field_value[FieldRefCtrl]);
-  assign ref_period_q = field_value[FieldRefPeriod];
-  assign ref_window_q = field_value[FieldRefWindow];
-  assign ref_min_width_q = field_value[FieldRefMinWidth];
-  assign out_start_ns_q = field_value[FieldOutStartNs];
-  assign out_period_q = field_value[FieldOutPeriod];
-  assign out_width_q = field_value[FieldOutWidth];
 
   // Addend base fraction
   //
@@ -553,21 +549,6 @@ module elt_regs
     end
   end
 
-  // Servo settings
-  logic [ 1:0] servo_ctrl;
-  logic [31:0] servo_kp;
-  logic [31:0] servo_ki;
-  logic [31:0] servo_step_th;
-  logic [31:0] servo_clamp;
-  logic [31:0] servo_offset;
-
-  assign servo_ctrl = 2'(field_value[FieldServoCtrl]);
-  assign servo_kp = field_value[FieldServoKp];
-  assign servo_ki = field_value[FieldServoKi];
-  assign servo_step_th = field_value[FieldServoStepTh];
-  assign servo_clamp = field_value[FieldServoClamp];
-  assign servo_offset = field_value[FieldServoOffset];
-
   // Settings to the servo and the reference unit
   logic servo_host_offset_load_q;
 
@@ -580,33 +561,33 @@ module elt_regs
   end
 
   assign servo_cfg = '{
-      enable: servo_ctrl[0],
-      host_source: servo_ctrl[1],
-      kp: GainWidth'(servo_kp),
-      ki: GainWidth'(servo_ki),
-      step_threshold: NsWidth'(servo_step_th),
-      clamp: ClampWidth'(servo_clamp),
-      lock_threshold: '0,
-      lock_count: '0
-  };
-  assign servo_host_offset = servo_offset;
-
-  // The last servo offset and the discard level are not mapped yet
-  logic unused_status;
-  assign unused_status = ^{servo_status.last_offset, ref_status.lost};
+          enable: field_value[FieldServoCtrl][0],
+          host_source: field_value[FieldServoCtrl][1],
+          kp: GainWidth'(field_value[FieldServoKp]),
+          ki: GainWidth'(field_value[FieldServoKi]),
+          step_threshold: NsWidth'(field_value[FieldServoStepTh]),
+          clamp: ClampWidth'(field_value[FieldServoClamp]),
+          lock_threshold: ServoLockThresholdWidth'(field_value[FieldServoLockTh]),
+          lock_count: ServoLockCountWidth'(field_value[FieldServoLockCount])
+      };
+  assign servo_host_offset = field_value[FieldServoOffset];
   assign servo_host_offset_load = servo_host_offset_load_q;
 
   assign ref_cfg = '{
-      ref_enable: ref_ctrl_q[0],
-      out_enable: ref_ctrl_q[1],
-      period: NsWidth'(ref_period_q),
-      window: RefWindowWidth'(ref_window_q),
-      min_width: RefWindowWidth'(ref_min_width_q),
-      discard_limit: '0,
-      out_start: NsWidth'(out_start_ns_q),
-      out_period: NsWidth'(out_period_q),
-      out_width: NsWidth'(out_width_q)
-  };
+          ref_enable: field_value[FieldRefCtrl][0],
+          out_enable: field_value[FieldRefCtrl][1],
+          period: NsWidth'(field_value[FieldRefPeriod]),
+          window: RefWindowWidth'(field_value[FieldRefWindow]),
+          min_width: RefWindowWidth'(field_value[FieldRefMinWidth]),
+          discard_limit: DiscardLimitWidth'(field_value[FieldRefDiscardLimit]),
+          out_start: NsWidth'(field_value[FieldOutStartNs]),
+          out_period: NsWidth'(field_value[FieldOutPeriod]),
+          out_width: NsWidth'(field_value[FieldOutWidth])
+      };
+
+  // The reference unit's discard level has no register
+  logic unused_ref_lost;
+  assign unused_ref_lost = ref_status.lost;
 
   // Port blocks
   logic                                    port_write_block;
@@ -776,22 +757,26 @@ module elt_regs
         AddrModTimer: read_value = mod_timer_q;
         AddrFailAddrLo: read_value = dma_fail_addr[31:0];
         AddrFailAddrHi: read_value = dma_fail_addr[63:32];
-        AddrServoCtrl: read_value = 32'(servo_ctrl);
-        AddrServoKp: read_value = servo_kp;
-        AddrServoKi: read_value = servo_ki;
-        AddrServoStepTh: read_value = servo_step_th;
-        AddrServoClamp: read_value = servo_clamp;
-        AddrServoOffset: read_value = servo_offset;
+        AddrServoCtrl: read_value = field_value[FieldServoCtrl];
+        AddrServoKp: read_value = field_value[FieldServoKp];
+        AddrServoKi: read_value = field_value[FieldServoKi];
+        AddrServoStepTh: read_value = field_value[FieldServoStepTh];
+        AddrServoClamp: read_value = field_value[FieldServoClamp];
+        AddrServoOffset: read_value = field_value[FieldServoOffset];
         AddrServoState: read_value = Cfg.HasServo ? 32'(servo_status.state) : '0;
         AddrServoFreq: read_value = Cfg.HasServo ? servo_status.freq : '0;
-        AddrRefCtrl: read_value = 32'(ref_ctrl_q);
-        AddrRefPeriod: read_value = ref_period_q;
-        AddrRefWindow: read_value = ref_window_q;
-        AddrRefMinWidth: read_value = ref_min_width_q;
+        AddrServoLockTh: read_value = field_value[FieldServoLockTh];
+        AddrServoLockCount: read_value = field_value[FieldServoLockCount];
+        AddrServoLastOffset: read_value = Cfg.HasServo ? servo_status.last_offset : '0;
+        AddrRefCtrl: read_value = field_value[FieldRefCtrl];
+        AddrRefPeriod: read_value = field_value[FieldRefPeriod];
+        AddrRefWindow: read_value = field_value[FieldRefWindow];
+        AddrRefMinWidth: read_value = field_value[FieldRefMinWidth];
         AddrRefOffset: read_value = ref_status.offset_ns;
-        AddrOutStartNs: read_value = out_start_ns_q;
-        AddrOutPeriod: read_value = out_period_q;
-        AddrOutWidth: read_value = out_width_q;
+        AddrRefDiscardLimit: read_value = field_value[FieldRefDiscardLimit];
+        AddrOutStartNs: read_value = field_value[FieldOutStartNs];
+        AddrOutPeriod: read_value = field_value[FieldOutPeriod];
+        AddrOutWidth: read_value = field_value[FieldOutWidth];
         default: read_hit = 1'b0;
       endcase
     end

@@ -95,7 +95,7 @@
 #define ELT_PORT_STATUS_TX_INCLUDED     (1u << 4)
 #define ELT_PORT_STATUS_RX_INCLUDED     (1u << 5)
 
-#define ELT_TS_DEPTH                    8u
+#define ELT_TS_DEPTH                    4u
 #define ELT_TS_STATUS_LEVEL_SHIFT       0
 #define ELT_TS_STATUS_LEVEL_MASK        0x0000001Fu
 #define ELT_TS_STATUS_OVERFLOW          (1u << 8)
@@ -154,6 +154,9 @@
 #define ELT_SERVO_OFFSET                0x414u
 #define ELT_SERVO_STATE                 0x418u
 #define ELT_SERVO_FREQ                  0x41Cu
+#define ELT_SERVO_LOCK_TH               0x420u
+#define ELT_SERVO_LOCK_COUNT            0x424u
+#define ELT_SERVO_LAST_OFFSET           0x428u
 
 #define ELT_SERVO_CTRL_ENABLE           (1u << 0)
 #define ELT_SERVO_CTRL_SOURCE_HOST      (1u << 1)
@@ -162,6 +165,11 @@
 #define ELT_SERVO_STATE_ACQUIRE         1u
 #define ELT_SERVO_STATE_LOCKED          2u
 #define ELT_SERVO_STATE_HOLDOVER        3u
+#define ELT_SERVO_GAIN_MASK             0x00FFFFFFu
+#define ELT_SERVO_STEP_TH_MASK          0x3FFFFFFFu
+#define ELT_SERVO_CLAMP_MASK            0x03FFFFFFu
+#define ELT_SERVO_LOCK_TH_MASK          0x0000FFFFu
+#define ELT_SERVO_LOCK_COUNT_MASK       0x000000FFu
 
 /* Reference I/O */
 #define ELT_REF_CTRL                    0x500u
@@ -169,11 +177,17 @@
 #define ELT_REF_WINDOW                  0x508u
 #define ELT_REF_MIN_WIDTH               0x50Cu
 #define ELT_REF_OFFSET                  0x510u
+#define ELT_REF_DISCARD_LIMIT           0x514u
 #define ELT_OUT_START_NS                0x520u
 #define ELT_OUT_PERIOD                  0x524u
 #define ELT_OUT_WIDTH                   0x528u
 
 #define ELT_REF_CTRL_REF_ENABLE         (1u << 0)
 #define ELT_REF_CTRL_OUT_ENABLE         (1u << 1)
+#define ELT_REF_PERIOD_MASK             0x3FFFFFFFu
+#define ELT_REF_WINDOW_MASK             0x00FFFFFFu
+#define ELT_REF_MIN_WIDTH_MASK          0x00FFFFFFu
+#define ELT_REF_DISCARD_LIMIT_MASK      0x0000000Fu
+#define ELT_OUT_NS_MASK                 0x3FFFFFFFu
 
 #endif /* ELT_TSU_REGS_H */

@@ -28,7 +28,11 @@ module regs_env
   localparam int unsigned StPortTimeout = 7;
   localparam int unsigned StPortLocked = 8;
   localparam int unsigned StPortUnlocked = 9;
+  localparam int unsigned StRefGlitch = 10;
+  localparam int unsigned StRefMissing = 11;
+  localparam int unsigned StServoState = 12;
   localparam int unsigned StatusBits = 13;
+  localparam logic [StatusBits-1:0] StatusMask = Cfg.HasServo ? 13'h1FFF : 13'h0FFF;
 
   // DUT signals
   logic                                   clk;
@@ -82,6 +86,13 @@ module regs_env
   logic          [            31:0]       ring_write_ptr;
   logic                                   dma_irq;
   logic                                   dma_error;
+  elt_servo_cfg_t                         servo_cfg;
+  logic          [ HostOffsetWidth-1:0]   servo_host_offset;
+  logic                                   servo_host_offset_load;
+  elt_servo_status_t                      servo_status;
+  logic                                   servo_state_change;
+  elt_ref_cfg_t                           ref_cfg;
+  elt_ref_status_t                        ref_status;
 
   elt_regs #(
     .Cfg(Cfg)
@@ -137,13 +148,13 @@ module regs_env
     .ring_write_ptr  (ring_write_ptr),
     .dma_irq         (dma_irq),
     .dma_error       (dma_error),
-    .servo_cfg       (),
-    .servo_host_offset(),
-    .servo_host_offset_load(),
-    .servo_status    ('0),
-    .servo_state_change(1'b0),
-    .ref_cfg         (),
-    .ref_status      ('0)
+    .servo_cfg       (servo_cfg),
+    .servo_host_offset(servo_host_offset),
+    .servo_host_offset_load(servo_host_offset_load),
+    .servo_status    (servo_status),
+    .servo_state_change(servo_state_change),
+    .ref_cfg         (ref_cfg),
+    .ref_status      (ref_status)
   );
 
   // Clock
@@ -174,6 +185,22 @@ module regs_env
   elt_reg       reg_wb_addr_hi;
   elt_reg       reg_mod_count;
   elt_reg       reg_mod_timer;
+  elt_reg       reg_servo_ctrl;
+  elt_reg       reg_servo_kp;
+  elt_reg       reg_servo_ki;
+  elt_reg       reg_servo_step_th;
+  elt_reg       reg_servo_clamp;
+  elt_reg       reg_servo_offset;
+  elt_reg       reg_servo_lock_th;
+  elt_reg       reg_servo_lock_count;
+  elt_reg       reg_ref_ctrl;
+  elt_reg       reg_ref_period;
+  elt_reg       reg_ref_window;
+  elt_reg       reg_ref_min_width;
+  elt_reg       reg_ref_discard_limit;
+  elt_reg       reg_out_start_ns;
+  elt_reg       reg_out_period;
+  elt_reg       reg_out_width;
   elt_reg       reg_port_ctrl     [NumPorts];
   elt_reg       reg_egress        [NumPorts];
   elt_reg       reg_ingress       [NumPorts];
@@ -225,6 +252,7 @@ module regs_env
   logic                           expect_set_load;
   logic                           expect_slew_load;
   logic                           expect_dma_restart;
+  logic                           expect_host_offset_load;
   logic         [   NumPorts-1:0] expect_port_load;
 
   // The transfer in flight
@@ -265,6 +293,7 @@ module regs_env
     expect_set_load = 1'b0;
     expect_slew_load = 1'b0;
     expect_dma_restart = 1'b0;
+    expect_host_offset_load = 1'b0;
     expect_port_load = '0;
   endfunction
 
@@ -332,6 +361,10 @@ module regs_env
         12'h318: live = ring_write_ptr;
         12'h32C: live = dma_fail_addr[31:0];
         12'h330: live = dma_fail_addr[63:32];
+        12'h418: live = Cfg.HasServo ? 32'(servo_status.state) : '0;
+        12'h41C: live = Cfg.HasServo ? servo_status.freq : '0;
+        12'h428: live = Cfg.HasServo ? servo_status.last_offset : '0;
+        12'h510: live = ref_status.offset_ns;
         default: live = '0;
       endcase
     end
@@ -376,6 +409,7 @@ module regs_env
       expect_set_load = 1'b0;
       expect_slew_load = 1'b0;
       expect_dma_restart = 1'b0;
+      expect_host_offset_load = 1'b0;
 
       // Setup phase: the read's side effects
       if (setup) begin
@@ -466,6 +500,7 @@ module regs_env
             12'h078: expect_freq_load = 1'b1;
             12'h084: expect_slew_load = 1'b1;
             12'h300: expect_dma_restart = apb_req.pstrb[0] && apb_req.pwdata[1];
+            12'h414: expect_host_offset_load = Cfg.HasServo;
             default: ;
           endcase
           if (is_port_addr(a) && int'(a[7:6]) < NumPorts) begin
@@ -505,6 +540,9 @@ module regs_env
       status_set[StGap] = gap_written;
       status_set[StDmaIrq] = dma_irq;
       status_set[StDmaError] = dma_error;
+      status_set[StRefGlitch] = ref_status.glitch;
+      status_set[StRefMissing] = ref_status.missing;
+      status_set[StServoState] = Cfg.HasServo && servo_state_change;
       if (ts_cpl.valid && int'(ts_cpl.port) < NumPorts) begin
         int p;
         p = int'(ts_cpl.port);
@@ -577,6 +615,29 @@ module regs_env
       check(writeback_addr == {reg_wb_addr_hi.mirror, reg_wb_addr_lo.mirror}, "writeback_addr");
       check(32'(mod_count) == reg_mod_count.mirror, "mod_count");
       check(mod_timer == reg_mod_timer.mirror, "mod_timer");
+      check(servo_host_offset_load == expect_host_offset_load, "servo_host_offset_load pulse");
+      check(servo_host_offset == reg_servo_offset.mirror, "servo_host_offset");
+      check(
+          servo_cfg.enable == reg_servo_ctrl.mirror[0] &&
+            servo_cfg.host_source == reg_servo_ctrl.mirror[1] &&
+            32'(servo_cfg.kp) == reg_servo_kp.mirror &&
+            32'(servo_cfg.ki) == reg_servo_ki.mirror &&
+            32'(servo_cfg.step_threshold) == reg_servo_step_th.mirror &&
+            32'(servo_cfg.clamp) == reg_servo_clamp.mirror &&
+            32'(servo_cfg.lock_threshold) == reg_servo_lock_th.mirror &&
+            32'(servo_cfg.lock_count) == reg_servo_lock_count.mirror,
+          "servo_cfg");
+      check(
+          ref_cfg.ref_enable == reg_ref_ctrl.mirror[0] &&
+            ref_cfg.out_enable == reg_ref_ctrl.mirror[1] &&
+            32'(ref_cfg.period) == reg_ref_period.mirror &&
+            32'(ref_cfg.window) == reg_ref_window.mirror &&
+            32'(ref_cfg.min_width) == reg_ref_min_width.mirror &&
+            32'(ref_cfg.discard_limit) == reg_ref_discard_limit.mirror &&
+            32'(ref_cfg.out_start) == reg_out_start_ns.mirror &&
+            32'(ref_cfg.out_period) == reg_out_period.mirror &&
+            32'(ref_cfg.out_width) == reg_out_width.mirror,
+          "ref_cfg");
       for (int p = 0; p < NumPorts; p++) begin
         check(
             port_cfg[p].enable == reg_port_ctrl[p].mirror[0] &&
@@ -619,6 +680,12 @@ module regs_env
       gap_written <= ($urandom_range(15) == 0);
       dma_irq <= ($urandom_range(15) == 0);
       dma_error <= ($urandom_range(31) == 0);
+      ref_status.glitch <= ($urandom_range(31) == 0);
+      ref_status.missing <= ($urandom_range(31) == 0);
+      ref_status.lost <= 1'($urandom);
+      ref_status.offset_ns <= $urandom;
+      servo_state_change <= ($urandom_range(31) == 0);
+      servo_status <= '{state: elt_servo_state_e'($urandom), freq: $urandom, last_offset: $urandom};
       if ($urandom_range(7) == 0)
         port_locked <= port_locked ^ NumPorts'(1 << $urandom_range(NumPorts - 1));
       if ($urandom_range(15) == 0)
@@ -663,6 +730,9 @@ module regs_env
     gap_written <= 1'b0;
     dma_irq <= 1'b0;
     dma_error <= 1'b0;
+    ref_status.glitch <= 1'b0;
+    ref_status.missing <= 1'b0;
+    servo_state_change <= 1'b0;
     ts_cpl <= '0;
   endtask
 
@@ -684,6 +754,8 @@ module regs_env
     dma_error_resp <= '0;
     dma_fail_addr <= '0;
     ring_write_ptr <= '0;
+    ref_status <= '0;
+    servo_status <= '0;
   endtask
 
   // APB master. A transfer returns in its access phase, so the next one can
@@ -946,6 +1018,9 @@ module regs_env
       StPortTimeout: port_timeout[0] <= 1'b1;
       StPortLocked: port_locked[0] <= 1'b1;
       StPortUnlocked: port_locked[0] <= 1'b0;
+      StRefGlitch: ref_status.glitch <= 1'b1;
+      StRefMissing: ref_status.missing <= 1'b1;
+      StServoState: servo_state_change <= 1'b1;
       default: ;
     endcase
     @(negedge clk);
@@ -965,7 +1040,7 @@ module regs_env
     wr(12'h014, 32'h0);
     wr(12'h010, 32'hFFFF_FFFF);
     high_before = irq_high_cycles;
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < StatusBits; i++) begin
       if (i == StTsOverflow) continue;
       drive_event(i);
       drive_event(i);
@@ -973,7 +1048,7 @@ module regs_env
     for (int i = 0; i < int'(Depth) + 1; i++) drive_event(StTsReady);
     wait_cycles(3);
     rd(12'h010, data);
-    check(data[9:0] == 10'h3FF, $sformatf("STATUS after every event 0x%08h", data));
+    check(data == 32'(StatusMask), $sformatf("STATUS after every event 0x%08h", data));
     check(irq_high_cycles == high_before, "irq rose with every enable off");
     drain_ts(NumPorts - 1);
     wr(12'h010, 32'hFFFF_FFFF);
@@ -981,13 +1056,13 @@ module regs_env
     for (int i = 0; i < StatusBits; i++) begin
       wr(12'h014, 32'd1 << i);
       high_before = irq_high_cycles;
-      for (int j = 0; j < 10; j++) begin
+      for (int j = 0; j < StatusBits; j++) begin
         if (j == StTsOverflow || j == i) continue;
         drive_event(j);
       end
       wait_cycles(3);
       check(irq_high_cycles == high_before, $sformatf("irq rose on other events, enable %0d", i));
-      if (i < 10) begin
+      if (StatusMask[i]) begin
         if (i == StTsOverflow) begin
           for (int k = 0; k < int'(Depth) + 1; k++) drive_event(StTsReady);
         end else begin
@@ -1263,6 +1338,22 @@ module regs_env
     reg_wb_addr_hi = model.get("WB_ADDR_HI");
     reg_mod_count = model.get("MOD_COUNT");
     reg_mod_timer = model.get("MOD_TIMER");
+    reg_servo_ctrl = model.get("SERVO_CTRL");
+    reg_servo_kp = model.get("SERVO_KP");
+    reg_servo_ki = model.get("SERVO_KI");
+    reg_servo_step_th = model.get("SERVO_STEP_TH");
+    reg_servo_clamp = model.get("SERVO_CLAMP");
+    reg_servo_offset = model.get("SERVO_OFFSET");
+    reg_servo_lock_th = model.get("SERVO_LOCK_TH");
+    reg_servo_lock_count = model.get("SERVO_LOCK_COUNT");
+    reg_ref_ctrl = model.get("REF_CTRL");
+    reg_ref_period = model.get("REF_PERIOD");
+    reg_ref_window = model.get("REF_WINDOW");
+    reg_ref_min_width = model.get("REF_MIN_WIDTH");
+    reg_ref_discard_limit = model.get("REF_DISCARD_LIMIT");
+    reg_out_start_ns = model.get("OUT_START_NS");
+    reg_out_period = model.get("OUT_PERIOD");
+    reg_out_width = model.get("OUT_WIDTH");
     for (int p = 0; p < NumPorts; p++) begin
       reg_port_ctrl[p] = model.get($sformatf("P%0d_PORT_CTRL", p));
       reg_egress[p] = model.get($sformatf("P%0d_EGRESS_LAT", p));
