@@ -22,6 +22,8 @@ MODEL_TIMEOUT := 300
 BUILDS := default minimal
 define_default :=
 define_minimal := +define+ELT_MINIMAL
+# Default build on the RAM wrapper's macro branch, tested with the macro model
+define_macro := +define+ELT_ASAP7_MACROS
 
 include tools/tools.mk
 
