@@ -533,6 +533,16 @@ traffic would let a stream go backwards. The completion FIFO holds 4 captures.
 When it is full the newest capture is dropped and TS_STATUS.overflow and
 STATUS.TS_OVERFLOW are set.
 
+The FIFO keeps each capture with the low 10 bits of its seconds, as the ports
+capture it, and the pop rebuilds the rest the way the merger extends a
+capture. TS_SEC_LO and TS_SEC_HI give the seconds nearest to the PHC seconds
+of the capture's epoch that end in those 10 bits. For a capture of the
+current epoch these are the PHC seconds at the pop, and for one of the
+previous epoch the last PHC seconds before the step that ended it. A capture
+popped less than 500 s after it was taken therefore reads its full seconds,
+even across a step. For a capture that is two or more epochs old at the pop,
+the seconds above bit 9 are not defined.
+
 Merger
 ~~~~~~
 

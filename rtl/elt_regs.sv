@@ -590,24 +590,43 @@ module elt_regs
   assign unused_ref_lost = ref_status.lost;
 
   // Port blocks
-  logic                                    port_write_block;
-  logic                                    port_read_block;
-  logic [              1:0]                port_select;
-  logic [PortWordWidth-1:0]                port_word;
-  logic [     MaxPorts-1:0][DataWidth-1:0] port_read_value;
-  logic [     NumPorts-1:0]                ts_accepted;
-  logic [     NumPorts-1:0]                ts_dropped;
-  logic [     NumPorts-1:0]                locked_rise;
-  logic [     NumPorts-1:0]                locked_fall;
-  logic [     NumPorts-1:0]                timeout_rise;
+  logic                                            port_write_block;
+  logic                                            port_read_block;
+  logic         [              1:0]                port_select;
+  logic         [PortWordWidth-1:0]                port_word;
+  logic         [     MaxPorts-1:0][DataWidth-1:0] port_read_value;
+  logic         [     NumPorts-1:0]                ts_accepted;
+  logic         [     NumPorts-1:0]                ts_dropped;
+  logic         [     NumPorts-1:0]                locked_rise;
+  logic         [     NumPorts-1:0]                locked_fall;
+  logic         [     NumPorts-1:0]                timeout_rise;
+  logic         [     NumPorts-1:0]                ts_pop;
+  logic         [     NumPorts-1:0]                ts_high_sec_load;
+  logic         [ HighSecWidth-1:0]                ts_high_sec;
+  logic         [     NumPorts-1:0]                ts_shadow_valid;
+  elt_capture_t [     NumPorts-1:0]                ts_shadow_capture;
+  elt_capture_t                                    ts_capture;
 
   assign port_write_block = write_valid & (address[11:8] == PortBlock);
   assign port_read_block = read_decode & (address[11:8] == PortBlock);
   assign port_select = address[7:6];
   assign port_word = address[5:2];
 
+  // Completions keep the capture's own 10-bit seconds
+  assign ts_capture = '{
+          epoch: ts_cpl.stamp.epoch,
+          sec: ts_cpl.stamp.sec[LowSecWidth-1:0],
+          ns: ts_cpl.stamp.ns,
+          subns: ts_cpl.stamp.subns
+      };
+
+  logic unused_cpl_high_sec;
+  assign unused_cpl_high_sec = ^ts_cpl.stamp.sec[SecWidth-1:LowSecWidth];
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     localparam logic [1:0] PortIndex = 2'(p);
+
+    assign ts_pop[p] = port_read_block && port_select == PortIndex && port_word == TsFrameIdWord;
 
     elt_regs_port #(
       .Cfg        (Cfg),
@@ -615,31 +634,113 @@ module elt_regs
       .LevelWidth (TsLevelWidth),
       .LoadSpacing(LoadSpacing)
     ) u_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .write          (port_write_block && port_select == PortIndex),
-      .pop            (port_read_block && port_select == PortIndex && port_word == TsFrameIdWord),
-      .word           (port_word),
-      .wdata          (wdata),
-      .byte_mask      (byte_mask),
-      .read_value     (port_read_value[p]),
-      .port_cfg       (port_cfg[p]),
-      .port_cfg_load  (port_cfg_load[p]),
-      .acquired       (port_acquired[p]),
-      .locked         (port_locked[p]),
-      .timeout        (port_timeout[p]),
-      .included       (port_included[p]),
-      .stream_included(stream_included[2*p+:2]),
-      .phase_error    (port_phase_error[p]),
-      .locked_rise    (locked_rise[p]),
-      .locked_fall    (locked_fall[p]),
-      .timeout_rise   (timeout_rise[p]),
-      .ts_push        (ts_cpl.valid && ts_cpl.port == PortIndex),
-      .ts_frame_id    (ts_cpl.frame_id),
-      .ts_stamp       (ts_cpl.stamp),
-      .ts_accepted    (ts_accepted[p]),
-      .ts_dropped     (ts_dropped[p])
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write            (port_write_block && port_select == PortIndex),
+      .pop              (ts_pop[p]),
+      .word             (port_word),
+      .wdata            (wdata),
+      .byte_mask        (byte_mask),
+      .read_value       (port_read_value[p]),
+      .port_cfg         (port_cfg[p]),
+      .port_cfg_load    (port_cfg_load[p]),
+      .acquired         (port_acquired[p]),
+      .locked           (port_locked[p]),
+      .timeout          (port_timeout[p]),
+      .included         (port_included[p]),
+      .stream_included  (stream_included[2*p+:2]),
+      .phase_error      (port_phase_error[p]),
+      .locked_rise      (locked_rise[p]),
+      .locked_fall      (locked_fall[p]),
+      .timeout_rise     (timeout_rise[p]),
+      .ts_push          (ts_cpl.valid && ts_cpl.port == PortIndex),
+      .ts_frame_id      (ts_cpl.frame_id),
+      .ts_capture       (ts_capture),
+      .ts_accepted      (ts_accepted[p]),
+      .ts_dropped       (ts_dropped[p]),
+      .ts_high_sec_load (ts_high_sec_load[p]),
+      .ts_high_sec      (ts_high_sec),
+      .ts_shadow_valid  (ts_shadow_valid[p]),
+      .ts_shadow_capture(ts_shadow_capture[p])
     );
+  end
+
+  // Completion seconds rebuild
+  //
+  // The seconds of the current epoch and of the one before are kept apart by
+  // epoch parity, each register following the PHC while its parity is the
+  // current one. One cycle after a pop, the shadow's 10-bit seconds are
+  // extended to the value nearest the kept seconds of its epoch, the way the
+  // merger extends a capture. One datapath serves every port, because pops
+  // are at least two cycles apart.
+  logic        [    SecWidth-1:0] epoch_sec       [2];
+  logic                           rebuild_q;
+  logic        [             1:0] rebuild_port_q;
+  logic                           rebuild_parity;
+  logic        [ LowSecWidth-1:0] rebuild_low_sec;
+  logic        [    SecWidth-1:0] rebuild_ref;
+  logic signed [   LowSecWidth:0] rebuild_diff;
+  logic        [HighSecWidth-1:0] rebuild_high;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
+    logic                epoch_sec_clk;
+    logic [SecWidth-1:0] epoch_sec_q;
+
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (phc_epoch[0] == 1'(parity) || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (epoch_sec_clk)
+    );
+
+    always_ff @(posedge epoch_sec_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_sec_q <= '0;
+      end else begin
+        epoch_sec_q <= phc_time.sec;
+      end
+    end
+
+    assign epoch_sec[parity] = epoch_sec_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_q <= 1'b0;
+      rebuild_port_q <= '0;
+    end else begin
+      rebuild_q <= |ts_pop;
+      if (|ts_pop) begin
+        rebuild_port_q <= port_select;
+      end
+    end
+  end
+
+  assign rebuild_parity = ts_shadow_capture[rebuild_port_q].epoch[0];
+  assign rebuild_low_sec = ts_shadow_capture[rebuild_port_q].sec;
+  assign rebuild_ref = epoch_sec[rebuild_parity];
+  assign rebuild_diff = $signed(
+      {1'b0, rebuild_low_sec}
+  ) - $signed(
+      {1'b0, rebuild_ref[LowSecWidth-1:0]}
+  );
+
+  always_comb begin
+    rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth];
+    if (rebuild_diff > $signed(11'd511)) begin
+      rebuild_high = rebuild_high - 1'b1;
+    end else if (rebuild_diff < -$signed(11'd512)) begin
+      rebuild_high = rebuild_high + 1'b1;
+    end
+    if (!ts_shadow_valid[rebuild_port_q]) begin
+      rebuild_high = '0;
+    end
+  end
+
+  assign ts_high_sec = rebuild_high;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_rebuild_load
+    assign ts_high_sec_load[p] = rebuild_q && rebuild_port_q == 2'(p);
   end
 
   for (genvar p = NumPorts; p < MaxPorts; p++) begin : g_absent_port

@@ -34,11 +34,17 @@ module elt_regs_port
   output logic        timeout_rise,
 
   // Two-step completions
-  input  logic                          ts_push,
-  input  logic       [FrameIdWidth-1:0] ts_frame_id,
-  input  elt_stamp_t                    ts_stamp,
-  output logic                          ts_accepted,
-  output logic                          ts_dropped
+  input  logic                            ts_push,
+  input  logic         [FrameIdWidth-1:0] ts_frame_id,
+  input  elt_capture_t                    ts_capture,
+  output logic                            ts_accepted,
+  output logic                            ts_dropped,
+
+  // Seconds rebuild of the completion shadow
+  input  logic                            ts_high_sec_load,
+  input  logic         [HighSecWidth-1:0] ts_high_sec,
+  output logic                            ts_shadow_valid,
+  output elt_capture_t                    ts_shadow_capture
 );
 
   localparam int unsigned HoldoffWidth = $clog2(LoadSpacing);
@@ -175,12 +181,12 @@ module elt_regs_port
   assign timeout_rise = timeout & ~timeout_q;
 
   // Two-step completions
-  logic                          overflow_clear;
-  logic       [FrameIdWidth-1:0] head_frame_id;
-  logic       [  LevelWidth-1:0] ts_level;
-  logic                          ts_overflow;
-  logic                          shadow_valid;
-  elt_stamp_t                    shadow_stamp;
+  logic                    overflow_clear;
+  logic [FrameIdWidth-1:0] head_frame_id;
+  logic [  LevelWidth-1:0] ts_level;
+  logic                    ts_overflow;
+  logic [HighSecWidth-1:0] shadow_high_sec;
+  logic [    SecWidth-1:0] shadow_sec;
 
   assign overflow_clear = write & (word == TsStatusWord) & byte_mask[OverflowBit] &
       wdata[OverflowBit];
@@ -189,21 +195,26 @@ module elt_regs_port
     .Depth     (Cfg.TsFifoDepth),
     .LevelWidth(LevelWidth)
   ) u_ts_fifo (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .push          (ts_push),
-    .push_frame_id (ts_frame_id),
-    .push_stamp    (ts_stamp),
-    .accepted      (ts_accepted),
-    .dropped       (ts_dropped),
-    .pop           (pop),
-    .overflow_clear(overflow_clear),
-    .head_frame_id (head_frame_id),
-    .level         (ts_level),
-    .overflow      (ts_overflow),
-    .shadow_valid  (shadow_valid),
-    .shadow_stamp  (shadow_stamp)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .push           (ts_push),
+    .push_frame_id  (ts_frame_id),
+    .push_capture   (ts_capture),
+    .accepted       (ts_accepted),
+    .dropped        (ts_dropped),
+    .pop            (pop),
+    .overflow_clear (overflow_clear),
+    .head_frame_id  (head_frame_id),
+    .level          (ts_level),
+    .overflow       (ts_overflow),
+    .high_sec_load  (ts_high_sec_load),
+    .high_sec       (ts_high_sec),
+    .shadow_valid   (ts_shadow_valid),
+    .shadow_capture (ts_shadow_capture),
+    .shadow_high_sec(shadow_high_sec)
   );
+
+  assign shadow_sec = {shadow_high_sec, ts_shadow_capture.sec};
 
   // Read values
   always_comb begin
@@ -218,11 +229,11 @@ module elt_regs_port
       PhaseErrWord: read_value = phase_error;
       TsStatusWord: read_value = {23'b0, ts_overflow, 3'b0, ts_level};
       TsFrameIdWord: read_value = head_frame_id;
-      TsNsWord: read_value = 32'(shadow_stamp.ns);
-      TsSecLoWord: read_value = shadow_stamp.sec[31:0];
+      TsNsWord: read_value = 32'(ts_shadow_capture.ns);
+      TsSecLoWord: read_value = shadow_sec[31:0];
       TsSecHiWord: begin
         read_value = {
-          shadow_valid, 7'b0, shadow_stamp.subns, shadow_stamp.epoch, shadow_stamp.sec[47:32]
+          ts_shadow_valid, 7'b0, ts_shadow_capture.subns, ts_shadow_capture.epoch, shadow_sec[47:32]
         };
       end
       default: ;

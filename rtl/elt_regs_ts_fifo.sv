@@ -1,48 +1,63 @@
 // Two-step completion FIFO of one port, with its read shadow
+//
+// Entries keep the frame ID and the capture as the ports take it (epoch,
+// 10-bit seconds, nanoseconds, sub-nanoseconds). A pop copies the head into
+// the shadow, and the register block rebuilds the seconds above bit 9 in the
+// next cycle and loads them through high_sec_load.
 module elt_regs_ts_fifo
   import elt_pkg::*;
 #(
-  parameter int unsigned Depth = 8,
+  parameter int unsigned Depth = 4,
   parameter int unsigned LevelWidth = 5
 ) (
   input logic clk,
   input logic rst_n,
 
   // Completions from the merger
-  input  logic                          push,
-  input  logic       [FrameIdWidth-1:0] push_frame_id,
-  input  elt_stamp_t                    push_stamp,
-  output logic                          accepted,
-  output logic                          dropped,
+  input  logic                            push,
+  input  logic         [FrameIdWidth-1:0] push_frame_id,
+  input  elt_capture_t                    push_capture,
+  output logic                            accepted,
+  output logic                            dropped,
 
   // Host side
-  input  logic                          pop,
-  input  logic                          overflow_clear,
-  output logic       [FrameIdWidth-1:0] head_frame_id,
-  output logic       [  LevelWidth-1:0] level,
-  output logic                          overflow,
-  output logic                          shadow_valid,
-  output elt_stamp_t                    shadow_stamp
+  input  logic                    pop,
+  input  logic                    overflow_clear,
+  output logic [FrameIdWidth-1:0] head_frame_id,
+  output logic [  LevelWidth-1:0] level,
+  output logic                    overflow,
+
+  // Read shadow
+  input  logic                            high_sec_load,
+  input  logic         [HighSecWidth-1:0] high_sec,
+  output logic                            shadow_valid,
+  output elt_capture_t                    shadow_capture,
+  output logic         [HighSecWidth-1:0] shadow_high_sec
 );
 
   localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
   localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(Depth - 1);
   localparam logic [LevelWidth-1:0] FullLevel = LevelWidth'(Depth);
 
-  // Storage
-  logic       [FrameIdWidth-1:0] frame_id_mem   [Depth];
-  elt_stamp_t                    stamp_mem      [Depth];
+  typedef struct packed {
+    logic [FrameIdWidth-1:0] frame_id;
+    elt_capture_t            capture;
+  } entry_t;
 
-  logic       [PointerWidth-1:0] write_ptr_q;
-  logic       [PointerWidth-1:0] read_ptr_q;
-  logic       [  LevelWidth-1:0] level_q;
-  logic                          overflow_q;
-  logic                          shadow_valid_q;
-  elt_stamp_t                    shadow_stamp_q;
+  entry_t                          entry_mem         [Depth];
+  entry_t                          head;
 
-  logic                          empty;
-  logic                          full;
-  logic                          do_pop;
+  logic         [PointerWidth-1:0] write_ptr_q;
+  logic         [PointerWidth-1:0] read_ptr_q;
+  logic         [  LevelWidth-1:0] level_q;
+  logic                            overflow_q;
+  logic                            shadow_valid_q;
+  elt_capture_t                    shadow_capture_q;
+  logic         [HighSecWidth-1:0] shadow_high_sec_q;
+
+  logic                            empty;
+  logic                            full;
+  logic                            do_pop;
 
   assign empty = (level_q == '0);
   assign full = (level_q == FullLevel);
@@ -74,14 +89,12 @@ module elt_regs_ts_fifo
     end
   end
 
-  // Entries, each written through its own clock gate instead of an enable
-  // multiplexer, because the four FIFOs are most of the register block
+  // Entries, one clock gate each
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     localparam logic [PointerWidth-1:0] Slot = PointerWidth'(i);
 
-    logic                          entry_clk;
-    logic       [FrameIdWidth-1:0] frame_id_q;
-    elt_stamp_t                    stamp_q;
+    logic   entry_clk;
+    entry_t entry_q;
 
     elt_clock_gate u_gate (
       .clk        (clk),
@@ -91,16 +104,17 @@ module elt_regs_ts_fifo
     );
 
     always_ff @(posedge entry_clk) begin
-      frame_id_q <= push_frame_id;
-      stamp_q <= push_stamp;
+      entry_q <= '{frame_id: push_frame_id, capture: push_capture};
     end
 
-    assign frame_id_mem[i] = frame_id_q;
-    assign stamp_mem[i] = stamp_q;
+    assign entry_mem[i] = entry_q;
   end
 
-  // Read shadow, loaded by every pop and clocked in reset
+  assign head = empty ? '0 : entry_mem[read_ptr_q];
+
+  // Shadow, loaded by every pop and clocked in reset
   logic shadow_clk;
+  logic high_clk;
 
   elt_clock_gate u_shadow_gate (
     .clk        (clk),
@@ -111,11 +125,26 @@ module elt_regs_ts_fifo
 
   always_ff @(posedge shadow_clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_valid_q <= 1'b0;
-      shadow_stamp_q <= '0;
+      shadow_valid_q   <= 1'b0;
+      shadow_capture_q <= '0;
     end else begin
-      shadow_valid_q <= ~empty;
-      shadow_stamp_q <= empty ? '0 : stamp_mem[read_ptr_q];
+      shadow_valid_q   <= ~empty;
+      shadow_capture_q <= head.capture;
+    end
+  end
+
+  elt_clock_gate u_high_gate (
+    .clk        (clk),
+    .enable     (high_sec_load | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (high_clk)
+  );
+
+  always_ff @(posedge high_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_high_sec_q <= '0;
+    end else begin
+      shadow_high_sec_q <= high_sec;
     end
   end
 
@@ -128,11 +157,12 @@ module elt_regs_ts_fifo
     end
   end
 
-  assign head_frame_id = empty ? '0 : frame_id_mem[read_ptr_q];
+  assign head_frame_id = head.frame_id;
   assign level = level_q;
   assign overflow = overflow_q;
   assign shadow_valid = shadow_valid_q;
-  assign shadow_stamp = shadow_stamp_q;
+  assign shadow_capture = shadow_capture_q;
+  assign shadow_high_sec = shadow_high_sec_q;
 
 `ifndef SYNTHESIS
   initial begin
@@ -171,6 +201,19 @@ module elt_regs_ts_fifo
     @(posedge clk) disable iff (!rst_n) overflow_q && !overflow_clear |=> overflow_q;
   endproperty
   assert property (p_overflow_sticky);
+
+  // The rebuilt seconds follow their pop, and a pop follows no pop
+  property p_high_after_pop;
+    @(posedge clk) disable iff (!rst_n) high_sec_load |-> $past(
+        pop
+    );
+  endproperty
+  assert property (p_high_after_pop);
+
+  property p_pops_apart;
+    @(posedge clk) disable iff (!rst_n) pop |=> !pop;
+  endproperty
+  assert property (p_pops_apart);
 `endif
 
 endmodule

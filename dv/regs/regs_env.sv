@@ -237,6 +237,11 @@ module regs_env
   logic         [   NumPorts-1:0] ts_overflow_m;
   logic         [   NumPorts-1:0] ts_shadow_valid_m;
   elt_stamp_t                     ts_shadow_m           [NumPorts];
+  // The seconds above bit 9 are defined only for a capture of the current or
+  // the previous epoch at its pop
+  logic         [   NumPorts-1:0] ts_shadow_defined_m;
+  logic         [   SecWidth-1:0] epoch_last_sec        [16];
+  logic         [           15:0] epoch_seen;
   logic         [   SecWidth-1:0] time_sec_m;
   logic         [ EpochWidth-1:0] time_epoch_m;
   logic         [  FracWidth-1:0] time_frac_m;
@@ -281,6 +286,8 @@ module regs_env
     end
     ts_overflow_m = '0;
     ts_shadow_valid_m = '0;
+    ts_shadow_defined_m = '1;
+    epoch_seen = '0;
     time_sec_m = '0;
     time_epoch_m = '0;
     time_frac_m = '0;
@@ -299,6 +306,27 @@ module regs_env
 
   function automatic bit is_port_addr(logic [11:0] addr);
     return addr[11:8] == 4'h1;
+  endfunction
+
+  // Seconds nearest to a reference that end in the capture's 10 bits
+  function automatic logic [SecWidth-1:0] nearest_sec(logic [SecWidth-1:0] reference,
+                                                      logic [LowSecWidth-1:0] low);
+    longint offset;
+    offset = longint'(low) - longint'(reference[LowSecWidth-1:0]);
+    if (offset >= 512) offset -= 1024;
+    if (offset < -512) offset += 1024;
+    return SecWidth'(longint'(reference) + offset);
+  endfunction
+
+  // Register bits that the specification defines in this state
+  function automatic logic [31:0] defined_bits(logic [11:0] addr);
+    int p;
+    p = int'(addr[7:6]);
+    if (is_port_addr(addr) && p < NumPorts && !ts_shadow_defined_m[p]) begin
+      if (addr[5:0] == 6'h20) return 32'h0000_03FF;
+      if (addr[5:0] == 6'h24) return 32'hFFFF_0000;
+    end
+    return '1;
   endfunction
 
   // Value of a register as the specification defines it from the mirror,
@@ -473,8 +501,13 @@ module regs_env
                     status_m
                     ));
             end else begin
-              check(data == transfer_setup_value || data == access_value, $sformatf(
-                    "%s read 0x%08h, expected 0x%08h", r.name, data, access_value));
+              logic [31:0] defined;
+              defined = defined_bits(apb_req.paddr);
+              check(
+                  (data & defined) == (transfer_setup_value & defined) ||
+                    (data & defined) == (access_value & defined),
+                  $sformatf(
+                      "%s read 0x%08h, expected 0x%08h", r.name, data, access_value));
             end
           end
           if (r != null) begin
@@ -528,9 +561,19 @@ module regs_env
           head = ts_queue[pop_port].pop_front();
           ts_shadow_m[pop_port] = head.stamp;
           ts_shadow_valid_m[pop_port] = 1'b1;
+          ts_shadow_defined_m[pop_port] = 1'b1;
+          if (head.stamp.epoch == phc_epoch) begin
+            ts_shadow_m[pop_port].sec = nearest_sec(phc_time.sec, head.stamp.sec[9:0]);
+          end else if (head.stamp.epoch == phc_epoch - 1'b1 && epoch_seen[head.stamp.epoch]) begin
+            ts_shadow_m[pop_port].sec =
+                nearest_sec(epoch_last_sec[head.stamp.epoch], head.stamp.sec[9:0]);
+          end else begin
+            ts_shadow_defined_m[pop_port] = 1'b0;
+          end
         end else begin
           ts_shadow_m[pop_port] = '0;
           ts_shadow_valid_m[pop_port] = 1'b0;
+          ts_shadow_defined_m[pop_port] = 1'b1;
         end
       end
 
@@ -563,6 +606,10 @@ module regs_env
       end
       locked_prev = port_locked;
       timeout_prev = port_timeout;
+
+      // PHC seconds as each epoch ends
+      epoch_last_sec[phc_epoch] = phc_time.sec;
+      epoch_seen[phc_epoch] = 1'b1;
 
       // A set in the cycle of a W1C clear wins
       status_m = (status_m & ~status_clear) | status_set;
@@ -717,8 +764,22 @@ module regs_env
     c.valid = 1'b1;
     c.port = port;
     c.frame_id = $urandom;
-    c.stamp.epoch = 4'($urandom);
-    c.stamp.sec = {16'($urandom), $urandom};
+    // Mostly captures of the last 500 s in the current or previous epoch,
+    // as the merger delivers them, and now and then any value
+    case ($urandom_range(3))
+      0: begin
+        c.stamp.epoch = 4'($urandom);
+        c.stamp.sec = {16'($urandom), $urandom};
+      end
+      1: begin
+        c.stamp.epoch = phc_epoch - 1'b1;
+        c.stamp.sec = phc_time.sec - SecWidth'($urandom_range(500));
+      end
+      default: begin
+        c.stamp.epoch = phc_epoch;
+        c.stamp.sec = phc_time.sec - SecWidth'($urandom_range(500));
+      end
+    endcase
     c.stamp.ns = 30'($urandom_range(999_999_999));
     c.stamp.subns = 4'($urandom);
     return c;
@@ -1208,6 +1269,61 @@ module regs_env
     wr(12'h010, 32'hFFFF_FFFF);
   endtask
 
+  // Seconds of a completion rebuilt at the pop, with the PHC held still
+  task automatic rebuild_case(int p, longint count, int offset, int epochs_later,
+                              bit expect_exact);
+    elt_ts_cpl_t c;
+    logic [11:0] base;
+    logic [31:0] sec_lo;
+    logic [31:0] sec_hi;
+    logic [31:0] unused_data;
+    base = 12'(12'h100 + 12'h40 * p);
+    phc_count = count;
+    wait_cycles(2);
+    c = random_completion(2'(p));
+    c.stamp.epoch = phc_epoch;
+    c.stamp.sec = SecWidth'(longint'(phc_time.sec) + longint'(offset));
+    @(negedge clk);
+    ts_cpl <= c;
+    @(negedge clk);
+    ts_cpl <= '0;
+    phc_count = count + 8 * epochs_later;
+    wait_cycles(2);
+    rd(base + 12'h18, unused_data);
+    rd(base + 12'h20, sec_lo);
+    rd(base + 12'h24, sec_hi);
+    if (expect_exact) begin
+      check(
+          {sec_hi[15:0], sec_lo} == c.stamp.sec && sec_hi[19:16] == c.stamp.epoch,
+          $sformatf(
+              "port %0d: completion seconds 0x%04h_%08h, captured 0x%012h (offset %0d, %0d epochs)",
+              p, sec_hi[15:0], sec_lo, c.stamp.sec, offset, epochs_later));
+    end else begin
+      check(sec_lo[9:0] == c.stamp.sec[9:0], $sformatf(
+            "port %0d: completion low seconds 0x%03h, captured 0x%03h", p, sec_lo[9:0],
+            c.stamp.sec[9:0]));
+    end
+  endtask
+
+  task automatic test_ts_rebuild();
+    // PHC seconds ending in 3 (count 2048) and in 1000 (count 1459)
+    for (int p = 0; p < NumPorts; p++) begin
+      rebuild_case(p, 2048, 0, 0, 1'b1);
+      rebuild_case(p, 2048, -4, 0, 1'b1);
+      rebuild_case(p, 2048, -100, 0, 1'b1);
+      rebuild_case(p, 2048, -511, 0, 1'b1);
+      rebuild_case(p, 1459, -499, 0, 1'b1);
+      rebuild_case(p, 1459, 100, 0, 1'b1);
+      rebuild_case(p, 2048, -300, 1, 1'b1);
+      rebuild_case(p, 1459, -20, 1, 1'b1);
+      rebuild_case(p, 1459, 30, 1, 1'b1);
+      rebuild_case(p, 2048, -3, 2, 1'b0);
+      rebuild_case(p, 2048, -700, 0, 1'b0);
+    end
+    phc_count = 1000;
+    wr(12'h010, 32'hFFFF_FFFF);
+  endtask
+
   // Reset in the middle of a transfer, then an access at once
   task automatic test_reset_mid_transfer();
     logic [31:0] data;
@@ -1380,6 +1496,7 @@ module regs_env
     test_w1c_race();
     test_time_shadow();
     test_ts_fifo();
+    test_ts_rebuild();
     test_reset_mid_transfer();
     test_random(3000);
     read_all();
