@@ -603,8 +603,8 @@ module elt_regs
   logic         [     NumPorts-1:0]                ts_pop;
   logic         [     NumPorts-1:0]                ts_high_sec_load;
   logic         [ HighSecWidth-1:0]                ts_high_sec;
-  logic         [     NumPorts-1:0]                ts_shadow_valid;
-  elt_capture_t [     NumPorts-1:0]                ts_shadow_capture;
+  logic         [     NumPorts-1:0]                ts_head_valid;
+  elt_capture_t [     NumPorts-1:0]                ts_head_capture;
   elt_capture_t                                    ts_capture;
 
   assign port_write_block = write_valid & (address[11:8] == PortBlock);
@@ -634,34 +634,34 @@ module elt_regs
       .LevelWidth (TsLevelWidth),
       .LoadSpacing(LoadSpacing)
     ) u_port (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .write            (port_write_block && port_select == PortIndex),
-      .pop              (ts_pop[p]),
-      .word             (port_word),
-      .wdata            (wdata),
-      .byte_mask        (byte_mask),
-      .read_value       (port_read_value[p]),
-      .port_cfg         (port_cfg[p]),
-      .port_cfg_load    (port_cfg_load[p]),
-      .acquired         (port_acquired[p]),
-      .locked           (port_locked[p]),
-      .timeout          (port_timeout[p]),
-      .included         (port_included[p]),
-      .stream_included  (stream_included[2*p+:2]),
-      .phase_error      (port_phase_error[p]),
-      .locked_rise      (locked_rise[p]),
-      .locked_fall      (locked_fall[p]),
-      .timeout_rise     (timeout_rise[p]),
-      .ts_push          (ts_cpl.valid && ts_cpl.port == PortIndex),
-      .ts_frame_id      (ts_cpl.frame_id),
-      .ts_capture       (ts_capture),
-      .ts_accepted      (ts_accepted[p]),
-      .ts_dropped       (ts_dropped[p]),
-      .ts_high_sec_load (ts_high_sec_load[p]),
-      .ts_high_sec      (ts_high_sec),
-      .ts_shadow_valid  (ts_shadow_valid[p]),
-      .ts_shadow_capture(ts_shadow_capture[p])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write           (port_write_block && port_select == PortIndex),
+      .pop             (ts_pop[p]),
+      .word            (port_word),
+      .wdata           (wdata),
+      .byte_mask       (byte_mask),
+      .read_value      (port_read_value[p]),
+      .port_cfg        (port_cfg[p]),
+      .port_cfg_load   (port_cfg_load[p]),
+      .acquired        (port_acquired[p]),
+      .locked          (port_locked[p]),
+      .timeout         (port_timeout[p]),
+      .included        (port_included[p]),
+      .stream_included (stream_included[2*p+:2]),
+      .phase_error     (port_phase_error[p]),
+      .locked_rise     (locked_rise[p]),
+      .locked_fall     (locked_fall[p]),
+      .timeout_rise    (timeout_rise[p]),
+      .ts_push         (ts_cpl.valid && ts_cpl.port == PortIndex),
+      .ts_frame_id     (ts_cpl.frame_id),
+      .ts_capture      (ts_capture),
+      .ts_accepted     (ts_accepted[p]),
+      .ts_dropped      (ts_dropped[p]),
+      .ts_high_sec_load(ts_high_sec_load[p]),
+      .ts_high_sec     (ts_high_sec),
+      .ts_head_valid   (ts_head_valid[p]),
+      .ts_head_capture (ts_head_capture[p])
     );
   end
 
@@ -669,18 +669,22 @@ module elt_regs
   //
   // The seconds of the current epoch and of the one before are kept apart by
   // epoch parity, each register following the PHC while its parity is the
-  // current one. One cycle after a pop, the shadow's 10-bit seconds are
-  // extended to the value nearest the kept seconds of its epoch, the way the
-  // merger extends a capture. One datapath serves every port, because pops
-  // are at least two cycles apart.
-  logic        [    SecWidth-1:0] epoch_sec       [2];
-  logic                           rebuild_q;
-  logic        [             1:0] rebuild_port_q;
-  logic                           rebuild_parity;
-  logic        [ LowSecWidth-1:0] rebuild_low_sec;
-  logic        [    SecWidth-1:0] rebuild_ref;
-  logic signed [   LowSecWidth:0] rebuild_diff;
-  logic        [HighSecWidth-1:0] rebuild_high;
+  // current one. The popped head's 10-bit seconds are registered at the pop
+  // and extended in the next cycle to the value nearest the kept seconds of
+  // its epoch, the way the merger extends a capture. One datapath serves
+  // every port, because pops are at least two cycles apart.
+  logic [    SecWidth-1:0] epoch_sec         [2];
+  logic                    rebuild_q;
+  logic [             1:0] rebuild_port_q;
+  logic                    rebuild_valid_q;
+  logic                    rebuild_parity_q;
+  logic [ LowSecWidth-1:0] rebuild_low_sec_q;
+  logic [    SecWidth-1:0] rebuild_ref;
+  logic [ LowSecWidth-1:0] rebuild_distance;
+  logic                    rebuild_borrow;
+  logic                    rebuild_earlier;
+  logic                    rebuild_later;
+  logic [HighSecWidth-1:0] rebuild_high;
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
     logic                epoch_sec_clk;
@@ -708,32 +712,37 @@ module elt_regs
     if (!rst_n) begin
       rebuild_q <= 1'b0;
       rebuild_port_q <= '0;
+      rebuild_valid_q <= 1'b0;
+      rebuild_parity_q <= 1'b0;
+      rebuild_low_sec_q <= '0;
     end else begin
       rebuild_q <= |ts_pop;
       if (|ts_pop) begin
         rebuild_port_q <= port_select;
+        rebuild_valid_q <= ts_head_valid[port_select];
+        rebuild_parity_q <= ts_head_capture[port_select].epoch[0];
+        rebuild_low_sec_q <= ts_head_capture[port_select].sec;
       end
     end
   end
 
-  assign rebuild_parity = ts_shadow_capture[rebuild_port_q].epoch[0];
-  assign rebuild_low_sec = ts_shadow_capture[rebuild_port_q].sec;
-  assign rebuild_ref = epoch_sec[rebuild_parity];
-  assign rebuild_diff = $signed(
-      {1'b0, rebuild_low_sec}
-  ) - $signed(
-      {1'b0, rebuild_ref[LowSecWidth-1:0]}
-  );
+  // The capture lies in the kilosecond before or after the reference when its
+  // 10-bit distance from the reference is 512 or more
+  assign rebuild_ref = epoch_sec[rebuild_parity_q];
+  assign {rebuild_borrow, rebuild_distance} = {1'b0, rebuild_low_sec_q} -
+      {1'b0, rebuild_ref[LowSecWidth-1:0]};
+  assign rebuild_earlier = rebuild_distance[LowSecWidth-1] & ~rebuild_borrow;
+  assign rebuild_later = ~rebuild_distance[LowSecWidth-1] & rebuild_borrow;
 
   always_comb begin
-    rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth];
-    if (rebuild_diff > $signed(11'd511)) begin
-      rebuild_high = rebuild_high - 1'b1;
-    end else if (rebuild_diff < -$signed(11'd512)) begin
-      rebuild_high = rebuild_high + 1'b1;
-    end
-    if (!ts_shadow_valid[rebuild_port_q]) begin
+    if (!rebuild_valid_q) begin
       rebuild_high = '0;
+    end else if (rebuild_earlier) begin
+      rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth] - 1'b1;
+    end else if (rebuild_later) begin
+      rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth] + 1'b1;
+    end else begin
+      rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth];
     end
   end
 

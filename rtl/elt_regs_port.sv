@@ -43,8 +43,8 @@ module elt_regs_port
   // Seconds rebuild of the completion shadow
   input  logic                            ts_high_sec_load,
   input  logic         [HighSecWidth-1:0] ts_high_sec,
-  output logic                            ts_shadow_valid,
-  output elt_capture_t                    ts_shadow_capture
+  output logic                            ts_head_valid,
+  output elt_capture_t                    ts_head_capture
 );
 
   localparam int unsigned HoldoffWidth = $clog2(LoadSpacing);
@@ -181,12 +181,14 @@ module elt_regs_port
   assign timeout_rise = timeout & ~timeout_q;
 
   // Two-step completions
-  logic                    overflow_clear;
-  logic [FrameIdWidth-1:0] head_frame_id;
-  logic [  LevelWidth-1:0] ts_level;
-  logic                    ts_overflow;
-  logic [HighSecWidth-1:0] shadow_high_sec;
-  logic [    SecWidth-1:0] shadow_sec;
+  logic                            overflow_clear;
+  logic         [FrameIdWidth-1:0] head_frame_id;
+  logic         [  LevelWidth-1:0] ts_level;
+  logic                            ts_overflow;
+  logic         [HighSecWidth-1:0] shadow_high_sec;
+  logic                            shadow_valid;
+  elt_capture_t                    shadow_capture;
+  logic         [    SecWidth-1:0] shadow_sec;
 
   assign overflow_clear = write & (word == TsStatusWord) & byte_mask[OverflowBit] &
       wdata[OverflowBit];
@@ -205,16 +207,18 @@ module elt_regs_port
     .pop            (pop),
     .overflow_clear (overflow_clear),
     .head_frame_id  (head_frame_id),
+    .head_valid     (ts_head_valid),
+    .head_capture   (ts_head_capture),
     .level          (ts_level),
     .overflow       (ts_overflow),
     .high_sec_load  (ts_high_sec_load),
     .high_sec       (ts_high_sec),
-    .shadow_valid   (ts_shadow_valid),
-    .shadow_capture (ts_shadow_capture),
+    .shadow_valid   (shadow_valid),
+    .shadow_capture (shadow_capture),
     .shadow_high_sec(shadow_high_sec)
   );
 
-  assign shadow_sec = {shadow_high_sec, ts_shadow_capture.sec};
+  assign shadow_sec = {shadow_high_sec, shadow_capture.sec};
 
   // Read values
   always_comb begin
@@ -229,11 +233,11 @@ module elt_regs_port
       PhaseErrWord: read_value = phase_error;
       TsStatusWord: read_value = {23'b0, ts_overflow, 3'b0, ts_level};
       TsFrameIdWord: read_value = head_frame_id;
-      TsNsWord: read_value = 32'(ts_shadow_capture.ns);
+      TsNsWord: read_value = 32'(shadow_capture.ns);
       TsSecLoWord: read_value = shadow_sec[31:0];
       TsSecHiWord: begin
         read_value = {
-          ts_shadow_valid, 7'b0, ts_shadow_capture.subns, ts_shadow_capture.epoch, shadow_sec[47:32]
+          shadow_valid, 7'b0, shadow_capture.subns, shadow_capture.epoch, shadow_sec[47:32]
         };
       end
       default: ;

@@ -2,8 +2,8 @@
 //
 // Entries keep the frame ID and the capture as the ports take it (epoch,
 // 10-bit seconds, nanoseconds, sub-nanoseconds). A pop copies the head into
-// the shadow, and the register block rebuilds the seconds above bit 9 in the
-// next cycle and loads them through high_sec_load.
+// the shadow, and the register block rebuilds the seconds above bit 9 from
+// the head in the next cycle and loads them through high_sec_load.
 module elt_regs_ts_fifo
   import elt_pkg::*;
 #(
@@ -21,11 +21,13 @@ module elt_regs_ts_fifo
   output logic                            dropped,
 
   // Host side
-  input  logic                    pop,
-  input  logic                    overflow_clear,
-  output logic [FrameIdWidth-1:0] head_frame_id,
-  output logic [  LevelWidth-1:0] level,
-  output logic                    overflow,
+  input  logic                            pop,
+  input  logic                            overflow_clear,
+  output logic         [FrameIdWidth-1:0] head_frame_id,
+  output logic                            head_valid,
+  output elt_capture_t                    head_capture,
+  output logic         [  LevelWidth-1:0] level,
+  output logic                            overflow,
 
   // Read shadow
   input  logic                            high_sec_load,
@@ -158,6 +160,8 @@ module elt_regs_ts_fifo
   end
 
   assign head_frame_id = head.frame_id;
+  assign head_valid = ~empty;
+  assign head_capture = head.capture;
   assign level = level_q;
   assign overflow = overflow_q;
   assign shadow_valid = shadow_valid_q;
