@@ -34,6 +34,8 @@ module elt_regs_field
 
       // The gate is held open in reset, so the lane takes its reset value
       // even when rst_n is already low at the first clock and never falls.
+      // The lane holds the complement, because the library's flip-flops have
+      // only an inverted output and the write data is shared by every field.
       elt_clock_gate u_gate (
         .clk        (clk),
         .enable     (write[lane] | ~rst_n),
@@ -43,13 +45,13 @@ module elt_regs_field
 
       always_ff @(posedge lane_clk or negedge rst_n) begin
         if (!rst_n) begin
-          lane_q <= ResetWord[High:Low];
+          lane_q <= ~ResetWord[High:Low];
         end else begin
-          lane_q <= data[High:Low];
+          lane_q <= ~data[High:Low];
         end
       end
 
-      assign value[High:Low] = lane_q;
+      assign value[High:Low] = ~lane_q;
     end
   end
 

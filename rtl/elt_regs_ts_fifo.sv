@@ -92,6 +92,10 @@ module elt_regs_ts_fifo
   end
 
   // Entries, one clock gate each
+  //
+  // The library's flip-flops have only an inverted output, so the entries
+  // hold the complement. The inverters then sit once on the push data
+  // instead of on every stored bit.
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     localparam logic [PointerWidth-1:0] Slot = PointerWidth'(i);
 
@@ -106,10 +110,10 @@ module elt_regs_ts_fifo
     );
 
     always_ff @(posedge entry_clk) begin
-      entry_q <= '{frame_id: push_frame_id, capture: push_capture};
+      entry_q <= ~{push_frame_id, push_capture};
     end
 
-    assign entry_mem[i] = entry_q;
+    assign entry_mem[i] = ~entry_q;
   end
 
   assign head = empty ? '0 : entry_mem[read_ptr_q];
