@@ -94,7 +94,6 @@ module elt_log_engine
   logic [PosWidth-1:0] writeback_sent_pos;
   logic fail_pending;
   logic fail_writeback;
-  logic [PosWidth-2:0] fail_beat;
   logic [1:0] fail_resp;
 
   // Beat-aligned host address of a stream position: the ring base page plus the offset
@@ -174,11 +173,6 @@ module elt_log_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    plan_addr <= ring_address(ring_base[AxiAddrWidth-1:PageBytesLog2], issue_pos[PosWidth-1:1],
-                              ring_mask[PosWidth-1:1]);
-  end
-
   // Second stage: the burst is the least of the limits. issue_pos takes a loaded burst a
   // cycle late and the limits follow it a cycle after that, so they are used only when no
   // burst was loaded in the two cycles before.
@@ -216,10 +210,32 @@ module elt_log_engine
   assign load_data = can_load && !writeback_want && plan_ok && plan_fresh;
   assign aw_fire = aw_valid && aw_ready;
 
+  // The plan address is also the AW address, so it holds still while AW is
+  // valid and takes the write-back address for a write-back burst. After AW
+  // it needs a cycle to follow issue_pos again, which plan_fresh allows for.
+  logic plan_addr_clk;
+
+  elt_clock_gate u_plan_addr_gate (
+    .clk        (clk),
+    .enable     (!aw_valid),
+    .test_enable(1'b0),
+    .gated_clk  (plan_addr_clk)
+  );
+
+  always_ff @(posedge plan_addr_clk) begin
+    if (load_writeback) begin
+      plan_addr <= {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)};
+    end else begin
+      plan_addr <= ring_address(ring_base[AxiAddrWidth-1:PageBytesLog2], issue_pos[PosWidth-1:1],
+                                ring_mask[PosWidth-1:1]);
+    end
+  end
+
+  assign aw_addr = plan_addr;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid <= 1'b0;
-      aw_addr <= '0;
       aw_len <= '0;
       plan_fresh <= 1'b0;
       loaded <= 1'b0;
@@ -227,11 +243,9 @@ module elt_log_engine
     end else begin
       if (load_writeback) begin
         aw_valid <= 1'b1;
-        aw_addr  <= {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)};
         aw_len   <= '0;
       end else if (load_data) begin
         aw_valid <= 1'b1;
-        aw_addr  <= plan_addr;
         aw_len   <= plan_len;
       end else if (aw_fire) begin
         aw_valid <= 1'b0;
@@ -240,7 +254,7 @@ module elt_log_engine
       if (load_data) begin
         loaded_count <= plan_count;
       end
-      plan_fresh <= !(load_data || loaded || restart_apply);
+      plan_fresh <= !(load_data || loaded || restart_apply || aw_valid);
     end
   end
 
@@ -269,6 +283,7 @@ module elt_log_engine
   assign fail_now = b_fire && !b_okay && !halted;
   assign restart_apply = restart_pending && !aw_valid && (outstanding == '0);
   assign restart_pos = ack_pos;
+  assign writeback_value = {writeback_sent_pos, QwordBytesLog2'(0)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,11 +300,9 @@ module elt_log_engine
       writeback_outstanding <= 1'b0;
       writeback_retry <= 1'b0;
       writeback_sent_pos <= '0;
-      writeback_value <= '0;
       writeback_done <= 1'b0;
       fail_pending <= 1'b0;
       fail_writeback <= 1'b0;
-      fail_beat <= '0;
       fail_resp <= '0;
     end else begin
       b_ready <= 1'b1;
@@ -305,7 +318,6 @@ module elt_log_engine
         writeback_outstanding <= 1'b1;
         writeback_retry <= 1'b0;
         writeback_sent_pos <= ack_pos;
-        writeback_value <= {ack_pos, QwordBytesLog2'(0)};
       end
       if (burst_take) begin
         read_ptr <= read_ptr + 1'b1;
@@ -327,12 +339,12 @@ module elt_log_engine
         end
       end
 
-      // Halt on the first failed burst
+      // Halt on the first failed burst. The producer pointer stands still
+      // while halted, so it gives the failing burst's address.
       fail_pending <= fail_now;
       if (fail_now) begin
         halted <= 1'b1;
         fail_writeback <= response_writeback;
-        fail_beat <= ack_pos[PosWidth-1:1];
         fail_resp <= b_resp;
       end
 
@@ -378,7 +390,7 @@ module elt_log_engine
         dma_fail_addr <= fail_writeback ?
             {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)} :
             ring_address(
-            ring_base[AxiAddrWidth-1:PageBytesLog2], fail_beat, ring_mask[PosWidth-1:1]
+            ring_base[AxiAddrWidth-1:PageBytesLog2], ack_pos[PosWidth-1:1], ring_mask[PosWidth-1:1]
         );
       end
     end
