@@ -646,3 +646,10 @@ Requests that meet
 | FREQ_ADJ write while the rate unit is busy     | the newest word is applied after the current |
 |                                                | computation                                  |
 +------------------------------------------------+----------------------------------------------+
+| TS_FRAME_ID read in the cycle a step is        | the seconds are rebuilt against the          |
+| applied                                        | capture's own epoch, so they are exact       |
+|                                                | either way                                   |
++------------------------------------------------+----------------------------------------------+
+| SERVO_OFFSET write in a build without the      | ignored, no sample is fed                    |
+| servo                                          |                                              |
++------------------------------------------------+----------------------------------------------+

@@ -669,21 +669,25 @@ module elt_regs
   //
   // The seconds of the current epoch and of the one before are kept apart by
   // epoch parity, each register following the PHC while its parity is the
-  // current one. The popped head's 10-bit seconds are registered at the pop
-  // and extended in the next cycle to the value nearest the kept seconds of
-  // its epoch, the way the merger extends a capture. One datapath serves
-  // every port, because pops are at least two cycles apart.
+  // current one. A popped capture takes the seconds nearest those of its own
+  // epoch, the way the merger extends a capture. The pop cycle compares the
+  // low 10 bits against the value the reference register takes at that edge,
+  // and the next cycle adds the resulting -1, 0 or +1 to the upper bits, so
+  // the two cycles see one sample. One datapath serves every port, because
+  // pops are at least two cycles apart.
   logic [    SecWidth-1:0] epoch_sec         [2];
+  logic [ LowSecWidth-1:0] pop_ref_low;
+  logic [ LowSecWidth-1:0] pop_low;
+  logic [ LowSecWidth-1:0] pop_distance;
+  logic                    pop_borrow;
+  logic                    pop_parity;
   logic                    rebuild_q;
   logic [             1:0] rebuild_port_q;
   logic                    rebuild_valid_q;
   logic                    rebuild_parity_q;
-  logic [ LowSecWidth-1:0] rebuild_low_sec_q;
-  logic [    SecWidth-1:0] rebuild_ref;
-  logic [ LowSecWidth-1:0] rebuild_distance;
-  logic                    rebuild_borrow;
-  logic                    rebuild_earlier;
-  logic                    rebuild_later;
+  logic                    rebuild_earlier_q;
+  logic                    rebuild_later_q;
+  logic [HighSecWidth-1:0] rebuild_ref_high;
   logic [HighSecWidth-1:0] rebuild_high;
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
@@ -708,41 +712,45 @@ module elt_regs
     assign epoch_sec[parity] = epoch_sec_q;
   end
 
+  // Pop cycle: where the capture lies against the reference
+  assign pop_parity = ts_head_capture[port_select].epoch[0];
+  assign pop_low = ts_head_capture[port_select].sec;
+  assign pop_ref_low = (phc_epoch[0] == pop_parity) ? phc_time.sec[LowSecWidth-1:0] :
+      epoch_sec[pop_parity][LowSecWidth-1:0];
+  assign {pop_borrow, pop_distance} = {1'b0, pop_low} - {1'b0, pop_ref_low};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rebuild_q <= 1'b0;
       rebuild_port_q <= '0;
       rebuild_valid_q <= 1'b0;
       rebuild_parity_q <= 1'b0;
-      rebuild_low_sec_q <= '0;
+      rebuild_earlier_q <= 1'b0;
+      rebuild_later_q <= 1'b0;
     end else begin
       rebuild_q <= |ts_pop;
       if (|ts_pop) begin
         rebuild_port_q <= port_select;
         rebuild_valid_q <= ts_head_valid[port_select];
-        rebuild_parity_q <= ts_head_capture[port_select].epoch[0];
-        rebuild_low_sec_q <= ts_head_capture[port_select].sec;
+        rebuild_parity_q <= pop_parity;
+        rebuild_earlier_q <= pop_distance[LowSecWidth-1] & ~pop_borrow;
+        rebuild_later_q <= ~pop_distance[LowSecWidth-1] & pop_borrow;
       end
     end
   end
 
-  // The capture lies in the kilosecond before or after the reference when its
-  // 10-bit distance from the reference is 512 or more
-  assign rebuild_ref = epoch_sec[rebuild_parity_q];
-  assign {rebuild_borrow, rebuild_distance} = {1'b0, rebuild_low_sec_q} -
-      {1'b0, rebuild_ref[LowSecWidth-1:0]};
-  assign rebuild_earlier = rebuild_distance[LowSecWidth-1] & ~rebuild_borrow;
-  assign rebuild_later = ~rebuild_distance[LowSecWidth-1] & rebuild_borrow;
+  // Next cycle: the upper bits
+  assign rebuild_ref_high = epoch_sec[rebuild_parity_q][SecWidth-1:LowSecWidth];
 
   always_comb begin
     if (!rebuild_valid_q) begin
       rebuild_high = '0;
-    end else if (rebuild_earlier) begin
-      rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth] - 1'b1;
-    end else if (rebuild_later) begin
-      rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth] + 1'b1;
+    end else if (rebuild_earlier_q) begin
+      rebuild_high = rebuild_ref_high - 1'b1;
+    end else if (rebuild_later_q) begin
+      rebuild_high = rebuild_ref_high + 1'b1;
     end else begin
-      rebuild_high = rebuild_ref[SecWidth-1:LowSecWidth];
+      rebuild_high = rebuild_ref_high;
     end
   end
 

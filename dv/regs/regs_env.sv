@@ -1321,6 +1321,30 @@ module regs_env
       rebuild_case(p, 2048, -700, 0, 1'b0);
     end
     phc_count = 1000;
+
+    // With the PHC running, so that pops meet second and epoch changes; the
+    // predictor checks every read against the rule
+    phc_running = 1'b1;
+    for (int i = 0; i < 1500; i++) begin
+      elt_ts_cpl_t c;
+      logic [11:0] base;
+      logic [31:0] unused_data;
+      int p;
+      p = $urandom_range(NumPorts - 1);
+      base = 12'(12'h100 + 12'h40 * p);
+      c = random_completion(2'(p));
+      c.stamp.epoch = phc_epoch;
+      c.stamp.sec = phc_time.sec - SecWidth'($urandom_range(400));
+      @(negedge clk);
+      ts_cpl <= c;
+      @(negedge clk);
+      ts_cpl <= '0;
+      wait_cycles($urandom_range(3));
+      rd(base + 12'h18, unused_data);
+      rd(base + 12'h20, unused_data);
+      rd(base + 12'h24, unused_data);
+    end
+    phc_running = 1'b0;
     wr(12'h010, 32'hFFFF_FFFF);
   endtask
 
