@@ -1,11 +1,12 @@
-// Log buffer reads ahead of the AXI write data channel
+// Log buffer reads for the AXI write data channel, one beat at a time
 //
-// The reader walks the burst queue in issue order and reads each RAM word that a burst
-// touches once, so a word shared by two bursts is read again for the second and picks up
-// whatever the packer has added since. A word waits in the word buffer with its 4-byte
-// lane mask, and the W channel sends one or both 16-byte halves of it. When the next word
-// lands while one half is still unsent, that half moves to a one-beat buffer, which also
-// holds the write-back beat.
+// The reader walks the burst queue in issue order and reads the RAM word of
+// every 16-byte beat just before the beat is sent, so a word shared by two
+// bursts picks up whatever the packer has added since. The RAM output goes
+// straight to the W channel in the cycle after the read, and a one-beat
+// register holds it only while W is stalled. A read is issued only when that
+// register will be free, which keeps W at one beat per cycle without a word
+// buffer. The write-back beat takes the same path.
 module elt_log_reader
   import elt_pkg::*;
 #(
@@ -44,73 +45,53 @@ module elt_log_reader
 
   localparam int unsigned QwordsPerWord = 4;
   localparam int unsigned SlotWidth = $clog2(QwordsPerWord);
-  localparam int unsigned LanesPerWord = 8;
-  localparam int unsigned LanesPerBeat = LanesPerWord / 2;
+  localparam int unsigned QwordsPerBeat = 2;
+  localparam int unsigned LanesPerBeat = 4;
   localparam int unsigned LaneBytes = 4;
-  localparam int unsigned HalfCountWidth = 3;
 
   // Read cursor
-  logic [PosWidth-1:0] read_pos;
-  logic [CountWidth-1:0] read_left;
-  logic read_active;
+  logic [    PosWidth-1:0] read_pos;
+  logic [  CountWidth-1:0] read_left;
+  logic                    read_active;
 
-  // Read in flight
-  logic fetch_valid;
-  logic fetch_writeback;
-  logic [LanesPerWord-1:0] fetch_lanes;
-  logic fetch_last;
+  // Beat in flight from the RAM
+  logic                    fetch_valid;
+  logic                    fetch_writeback;
+  logic                    fetch_high;
+  logic [LanesPerBeat-1:0] fetch_lanes;
+  logic                    fetch_last;
+  logic [AxiDataWidth-1:0] fetch_data;
 
-  // Word and beat buffers
-  logic [WordWidth-1:0] word_data;
-  logic [LanesPerWord-1:0] word_lanes;
-  logic word_last;
-  logic word_low;
-  logic word_high;
-  logic [AxiDataWidth-1:0] beat_data;
-  logic [LanesPerBeat-1:0] beat_lanes;
-  logic beat_last;
-  logic beat_valid;
+  // Beat held while W is stalled
+  logic                    hold_valid;
+  logic [AxiDataWidth-1:0] hold_data;
+  logic [LanesPerBeat-1:0] hold_lanes;
+  logic                    hold_last;
 
-  logic w_fire;
-  logic [HalfCountWidth-1:0] queued_halves;
-  logic writeback_credit;
-  logic credit;
-  logic start_writeback;
-  logic start_burst;
-  logic read_go;
-  logic [SlotWidth:0] slots_left;
-  logic [CountWidth-1:0] take;
-  logic [QwordsPerWord-1:0] qword_mask;
-  logic [LanesPerWord-1:0] lane_mask;
-  logic take_last;
+  logic                    room;
+  logic                    start_writeback;
+  logic                    start_burst;
+  logic                    read_go;
+  logic [             1:0] take;
+  logic                    take_last;
+  logic [LanesPerBeat-1:0] lane_mask;
 
-  // Buffer space in halves. A word is read only if at most one half is left once this
-  // cycle's beat has gone, so it always lands. This uses w_ready in the same cycle, which
-  // keeps the W channel at one beat per cycle with a single word buffer.
-  assign w_fire = w_valid && w_ready;
-  assign queued_halves = HalfCountWidth'(beat_valid) + HalfCountWidth'(word_low) +
-      HalfCountWidth'(word_high) + (fetch_valid ? HalfCountWidth'(2) : '0);
-  assign credit = queued_halves <= HalfCountWidth'(1) + HalfCountWidth'(w_fire);
-  assign writeback_credit = queued_halves == HalfCountWidth'(w_fire);
-  assign start_writeback = !read_active && burst_pending && burst_writeback && writeback_credit;
+  // The beat slot is free next cycle unless a beat is left unsent now
+  assign room = w_ready || !(hold_valid || fetch_valid);
+  assign start_writeback = !read_active && burst_pending && burst_writeback && room;
   assign start_burst = !read_active && burst_pending && !burst_writeback;
-  assign read_go = read_active && credit && !ram_busy;
+  assign read_go = read_active && room && !ram_busy;
   assign burst_take = start_writeback || start_burst;
 
-  // Qwords of this burst inside the current word
-  assign slots_left = (SlotWidth + 1)'(QwordsPerWord) - {1'b0, read_pos[SlotWidth-1:0]};
-  assign take = (read_left < CountWidth'(slots_left)) ? read_left : CountWidth'(slots_left);
-  assign take_last = take == read_left;
+  // Qwords of this burst inside the current beat
+  assign take = (read_pos[0] || read_left == CountWidth'(1)) ? 2'd1 : 2'd2;
+  assign take_last = CountWidth'(take) == read_left;
 
   always_comb begin
-    qword_mask = '0;
-    for (int unsigned slot = 0; slot < QwordsPerWord; slot++) begin
-      if (slot >= read_pos[SlotWidth-1:0] && CountWidth'(slot) < CountWidth'(read_pos[SlotWidth-1:0]) + take) begin
-        qword_mask[slot] = 1'b1;
-      end
-    end
-    for (int unsigned lane = 0; lane < LanesPerWord; lane++) begin
-      lane_mask[lane] = qword_mask[lane/2];
+    for (int unsigned qword = 0; qword < QwordsPerBeat; qword++) begin
+      logic used;
+      used = (qword >= 32'(read_pos[0])) && (qword < 32'(read_pos[0]) + 32'(take));
+      lane_mask[2*qword+:2] = {2{used}};
     end
   end
 
@@ -124,16 +105,18 @@ module elt_log_reader
       read_active <= 1'b0;
       fetch_valid <= 1'b0;
       fetch_writeback <= 1'b0;
+      fetch_high <= 1'b0;
       fetch_lanes <= '0;
       fetch_last <= 1'b0;
     end else begin
       fetch_valid <= start_writeback || read_go;
       if (start_writeback) begin
         fetch_writeback <= 1'b1;
-        fetch_lanes <= LanesPerWord'(1) << writeback_lane;
+        fetch_lanes <= LanesPerBeat'(1) << writeback_lane;
         fetch_last <= 1'b1;
       end else if (read_go) begin
         fetch_writeback <= 1'b0;
+        fetch_high <= read_pos[1];
         fetch_lanes <= lane_mask;
         fetch_last <= take_last;
       end
@@ -146,114 +129,55 @@ module elt_log_reader
         read_active <= 1'b1;
       end else if (read_go) begin
         read_pos <= read_pos + PosWidth'(take);
-        read_left <= read_left - take;
+        read_left <= read_left - CountWidth'(take);
         read_active <= !take_last;
       end
     end
   end
 
-  // Buffer fill
-  logic send_beat;
-  logic send_low;
-  logic send_high;
-  logic word_fill;
-  logic word_spill;
-  logic beat_fill;
-  logic word_clk;
-  logic beat_clk;
-  logic [LanesPerBeat-1:0] send_lanes;
+  // The RAM output is valid only in the cycle after the read, and the
+  // write-back value holds still until that burst is answered
+  assign fetch_data = fetch_writeback ? {(AxiDataWidth / 32) {writeback_value}} :
+      fetch_high ? ram_rdata[WordWidth-1:AxiDataWidth] : ram_rdata[AxiDataWidth-1:0];
 
-  assign send_beat  = beat_valid;
-  assign send_low   = !beat_valid && word_low;
-  assign send_high  = !beat_valid && !word_low && word_high;
-  assign word_fill  = fetch_valid && !fetch_writeback;
-  assign word_spill = word_fill && (word_low || word_high) && !w_fire;
-  assign beat_fill  = (fetch_valid && fetch_writeback) || word_spill;
+  // Hold register
+  logic hold_load;
+  logic hold_clk;
 
-  elt_clock_gate u_word_gate (
+  assign hold_load = fetch_valid && !w_ready;
+
+  elt_clock_gate u_hold_gate (
     .clk        (clk),
-    .enable     (word_fill),
+    .enable     (hold_load),
     .test_enable(1'b0),
-    .gated_clk  (word_clk)
+    .gated_clk  (hold_clk)
   );
 
-  elt_clock_gate u_beat_gate (
-    .clk        (clk),
-    .enable     (beat_fill),
-    .test_enable(1'b0),
-    .gated_clk  (beat_clk)
-  );
-
-  always_ff @(posedge word_clk) begin
-    word_data <= ram_rdata;
-  end
-
-  always_ff @(posedge beat_clk) begin
-    if (fetch_writeback) begin
-      beat_data <= {(AxiDataWidth / 32) {writeback_value}};
-    end else begin
-      beat_data <= word_low ? word_data[AxiDataWidth-1:0] : word_data[WordWidth-1:AxiDataWidth];
-    end
+  always_ff @(posedge hold_clk) begin
+    hold_data <= fetch_data;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      word_lanes <= '0;
-      word_last  <= 1'b0;
-      word_low   <= 1'b0;
-      word_high  <= 1'b0;
-      beat_lanes <= '0;
-      beat_last  <= 1'b0;
-      beat_valid <= 1'b0;
+      hold_valid <= 1'b0;
+      hold_lanes <= '0;
+      hold_last  <= 1'b0;
     end else begin
-      if (word_fill) begin
-        word_lanes <= fetch_lanes;
-        word_last  <= fetch_last;
-        word_low   <= |fetch_lanes[LanesPerBeat-1:0];
-        word_high  <= |fetch_lanes[LanesPerWord-1:LanesPerBeat];
-      end else begin
-        if (w_fire && send_low) begin
-          word_low <= 1'b0;
-        end
-        if (w_fire && send_high) begin
-          word_high <= 1'b0;
-        end
-      end
-
-      if (beat_fill) begin
-        beat_valid <= 1'b1;
-        if (fetch_writeback) begin
-          beat_lanes <= fetch_lanes[LanesPerBeat-1:0];
-          beat_last  <= 1'b1;
-        end else begin
-          beat_lanes <= word_low ? word_lanes[LanesPerBeat-1:0]
-                                 : word_lanes[LanesPerWord-1:LanesPerBeat];
-          beat_last <= word_last;
-        end
-      end else if (w_fire && send_beat) begin
-        beat_valid <= 1'b0;
+      hold_valid <= (hold_valid || fetch_valid) && !w_ready;
+      if (hold_load) begin
+        hold_lanes <= fetch_lanes;
+        hold_last  <= fetch_last;
       end
     end
   end
 
   // Write data channel
-  assign w_valid = beat_valid || word_low || word_high;
+  logic [LanesPerBeat-1:0] send_lanes;
 
-  always_comb begin
-    if (send_beat) begin
-      w_data = beat_data;
-      send_lanes = beat_lanes;
-      w_last = beat_last;
-    end else if (send_low) begin
-      w_data = word_data[AxiDataWidth-1:0];
-      send_lanes = word_lanes[LanesPerBeat-1:0];
-      w_last = word_last && !word_high;
-    end else begin
-      w_data = word_data[WordWidth-1:AxiDataWidth];
-      send_lanes = word_lanes[LanesPerWord-1:LanesPerBeat];
-      w_last = word_last;
-    end
-  end
+  assign w_valid = hold_valid || fetch_valid;
+  assign w_data = hold_valid ? hold_data : fetch_data;
+  assign send_lanes = hold_valid ? hold_lanes : fetch_lanes;
+  assign w_last = hold_valid ? hold_last : fetch_last;
 
   always_comb begin
     for (int unsigned lane = 0; lane < LanesPerBeat; lane++) begin
@@ -262,25 +186,11 @@ module elt_log_reader
   end
 
 `ifndef SYNTHESIS
-  property p_buffer_no_overflow;
-    @(posedge clk) disable iff (!rst_n)
-      fetch_valid |-> (HalfCountWidth'(beat_valid) + HalfCountWidth'(word_low) +
-                       HalfCountWidth'(word_high)) <= HalfCountWidth'(1);
+  property p_one_beat_slot;
+    @(posedge clk) disable iff (!rst_n) !(hold_valid && fetch_valid);
   endproperty
-  a_buffer_no_overflow :
-  assert property (p_buffer_no_overflow);
-
-  property p_beat_free_on_fill;
-    @(posedge clk) disable iff (!rst_n) beat_fill |-> !beat_valid;
-  endproperty
-  a_beat_free_on_fill :
-  assert property (p_beat_free_on_fill);
-
-  property p_buffer_count_bound;
-    @(posedge clk) disable iff (!rst_n) queued_halves <= HalfCountWidth'(3);
-  endproperty
-  a_buffer_count_bound :
-  assert property (p_buffer_count_bound);
+  a_one_beat_slot :
+  assert property (p_one_beat_slot);
 
   property p_entry_has_lanes;
     @(posedge clk) disable iff (!rst_n) w_valid |-> send_lanes != '0;
