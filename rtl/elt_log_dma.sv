@@ -45,6 +45,11 @@ module elt_log_dma
   localparam int unsigned PosWidth = 29;
   localparam int unsigned RamWords = 512;
   localparam int unsigned RamAddrWidth = $clog2(RamWords);
+  // Qword positions: full width towards the host, and inside the buffer wide
+  // enough to order two positions one buffer apart. The reader needs only
+  // the RAM address and the qword in the word.
+  localparam int unsigned BufferPosWidth = RamAddrWidth + 4;
+  localparam int unsigned ReadPosWidth = RamAddrWidth + 2;
   localparam int unsigned WordWidth = 256;
   localparam int unsigned MaxOutstanding = 16;
   localparam int unsigned CountWidth = 8;
@@ -55,7 +60,7 @@ module elt_log_dma
   localparam logic [3:0] WriteCache = 4'b0010;
 
   logic [PosWidth-1:0] ack_pos;
-  logic [PosWidth-1:0] ram_pos;
+  logic [BufferPosWidth-1:0] ram_pos;
   logic flush_request;
   logic flush_done;
 
@@ -71,7 +76,6 @@ module elt_log_dma
   logic burst_writeback;
   logic burst_take;
   logic restart_apply;
-  logic [PosWidth-1:0] restart_pos;
   logic [31:0] writeback_value;
   logic writeback_done;
 
@@ -86,7 +90,7 @@ module elt_log_dma
 
   // Packer
   elt_log_packer #(
-    .PosWidth (PosWidth),
+    .PosWidth (BufferPosWidth),
     .RamWords (RamWords),
     .IdleFlush(IdleFlush)
   ) u_packer (
@@ -94,7 +98,7 @@ module elt_log_dma
     .rst_n         (rst_n),
     .log_rec       (log_rec),
     .log_ready     (log_ready),
-    .ack_pos       (ack_pos),
+    .ack_pos       (ack_pos[BufferPosWidth-1:0]),
     .flush_request (flush_request),
     .ram_write     (packer_write),
     .ram_write_addr(packer_addr),
@@ -119,6 +123,7 @@ module elt_log_dma
   // Burst issue and responses
   elt_log_engine #(
     .PosWidth      (PosWidth),
+    .BufferPosWidth(BufferPosWidth),
     .MaxOutstanding(MaxOutstanding)
   ) u_engine (
     .clk            (clk),
@@ -144,7 +149,6 @@ module elt_log_dma
     .burst_writeback(burst_writeback),
     .burst_take     (burst_take),
     .restart_apply  (restart_apply),
-    .restart_pos    (restart_pos),
     .writeback_value(writeback_value),
     .writeback_done (writeback_done),
     .dma_running    (dma_running),
@@ -156,7 +160,7 @@ module elt_log_dma
 
   // Read-ahead and write data
   elt_log_reader #(
-    .PosWidth(PosWidth),
+    .PosWidth(ReadPosWidth),
     .RamWords(RamWords)
   ) u_reader (
     .clk            (clk),
@@ -166,7 +170,7 @@ module elt_log_dma
     .burst_writeback(burst_writeback),
     .burst_take     (burst_take),
     .restart_apply  (restart_apply),
-    .restart_pos    (restart_pos),
+    .restart_pos    (ack_pos[ReadPosWidth-1:0]),
     .writeback_value(writeback_value),
     .writeback_lane (writeback_addr[3:2]),
     .ram_busy       (packer_write),

@@ -9,6 +9,7 @@ module elt_log_engine
   import elt_pkg::*;
 #(
   parameter int unsigned PosWidth = 29,
+  parameter int unsigned BufferPosWidth = 13,
   parameter int unsigned MaxOutstanding = 16,
   localparam int unsigned CountWidth = 8
 ) (
@@ -16,9 +17,9 @@ module elt_log_engine
   input logic rst_n,
 
   // Packer
-  input  logic [PosWidth-1:0] ram_pos,
-  input  logic                flush_done,
-  output logic [PosWidth-1:0] ack_pos,
+  input  logic [BufferPosWidth-1:0] ram_pos,
+  input  logic                      flush_done,
+  output logic [      PosWidth-1:0] ack_pos,
 
   // Ring settings
   input logic                    dma_enable,
@@ -43,7 +44,6 @@ module elt_log_engine
   output logic                  burst_writeback,
   input  logic                  burst_take,
   output logic                  restart_apply,
-  output logic [  PosWidth-1:0] restart_pos,
   output logic [          31:0] writeback_value,
 
   // Moderation
@@ -73,7 +73,7 @@ module elt_log_engine
   // Pointers in qwords
   logic [PosWidth-1:0] issue_pos;
   logic [PosWidth-1:0] read_pos;
-  logic [PosWidth-1:0] drain_pos;
+  logic [BufferPosWidth-1:0] drain_pos;
   logic drain_flag;
   logic [4:0] size_log2;
 
@@ -113,13 +113,22 @@ module elt_log_engine
     return !difference[PosWidth-1] && (difference != '0);
   endfunction
 
-  // Registered ring settings
+  // Positions inside the buffer are never more than its size apart, so their
+  // low bits are enough to order them
+  function automatic logic later_in_buffer(input logic [BufferPosWidth-1:0] a,
+                                           input logic [BufferPosWidth-1:0] b);
+    logic [BufferPosWidth-1:0] difference;
+    difference = a - b;
+    return !difference[BufferPosWidth-1] && (difference != '0);
+  endfunction
+
+  // Ring settings
+  assign read_pos = ring_read_ptr[31:QwordBytesLog2];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pos  <= '0;
       size_log2 <= 5'(RingLog2Min);
     end else begin
-      read_pos <= ring_read_ptr[31:QwordBytesLog2];
       if (ring_log2 < 5'(RingLog2Min)) begin
         size_log2 <= 5'(RingLog2Min);
       end else if (ring_log2 > 5'(RingLog2Max)) begin
@@ -135,7 +144,8 @@ module elt_log_engine
   logic [PosWidth-1:0] ring_mask;
   logic [PosWidth-1:0] ring_used;
   logic [PosWidth-1:0] ring_space;
-  logic [PosWidth-1:0] buffered;
+  logic [BufferPosWidth-1:0] issue_low;
+  logic [BufferPosWidth-1:0] buffered;
   logic [PageQwordBits:0] to_page_end;
   logic drain_active;
 
@@ -152,9 +162,10 @@ module elt_log_engine
   assign ring_mask = size_qwords - 1'b1;
   assign ring_used = issue_pos - read_pos;
   assign ring_space = (ring_used > size_qwords) ? '0 : size_qwords - ring_used;
-  assign buffered = ram_pos - issue_pos;
+  assign issue_low = issue_pos[BufferPosWidth-1:0];
+  assign buffered = ram_pos - issue_low;
   assign to_page_end = (PageQwordBits + 1)'(PageQwords) - {1'b0, issue_pos[PageQwordBits-1:0]};
-  assign drain_active = drain_flag && later_than(drain_pos, issue_pos);
+  assign drain_active = drain_flag && later_in_buffer(drain_pos, issue_low);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,7 +176,7 @@ module elt_log_engine
     end else begin
       space_limit <= (ring_space >= PosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
                                                               : CountWidth'(ring_space);
-      buffered_limit <= (buffered >= PosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
+      buffered_limit <= (buffered >= BufferPosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
                                                                 : CountWidth'(buffered);
       page_limit <= (to_page_end >= (PageQwordBits + 1)'(MaxBurstQwords)) ?
           CountWidth'(MaxBurstQwords) : CountWidth'(to_page_end);
@@ -282,7 +293,6 @@ module elt_log_engine
   assign response_writeback = queue_writeback[response_ptr[QueueIndexWidth-1:0]];
   assign fail_now = b_fire && !b_okay && !halted;
   assign restart_apply = restart_pending && !aw_valid && (outstanding == '0);
-  assign restart_pos = ack_pos;
   assign writeback_value = {writeback_sent_pos, QwordBytesLog2'(0)};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -361,10 +371,10 @@ module elt_log_engine
       // Tail drain target
       if (restart_apply) begin
         drain_flag <= 1'b1;
-        if (flush_done && later_than(ram_pos, issue_pos)) begin
+        if (flush_done && later_in_buffer(ram_pos, issue_low)) begin
           drain_pos <= ram_pos;
         end else if (!drain_active) begin
-          drain_pos <= issue_pos;
+          drain_pos <= issue_low;
         end
       end else if (flush_done) begin
         drain_flag <= 1'b1;
@@ -432,8 +442,8 @@ module elt_log_engine
   property p_ack_behind_issue;
     @(posedge clk) disable iff (!rst_n) !later_than(
         ack_pos, issue_pos
-    ) && !later_than(
-        issue_pos, ram_pos
+    ) && !later_in_buffer(
+        issue_low, ram_pos
     );
   endproperty
   a_ack_behind_issue :
