@@ -16,12 +16,17 @@ module elt_log_moderation #(
 
   localparam int unsigned QwordBytesLog2 = 3;
 
-  logic [31:0] done_ptr;
-  logic [31:0] signalled_ptr;
+  // Pointers in qwords, the unit of MOD_COUNT
+  logic [31:QwordBytesLog2] done_ptr;
+  logic [31:QwordBytesLog2] signalled_ptr;
   logic [31:0] age;
 
   logic pending;
-  logic [31:0] advance;
+  logic [31:QwordBytesLog2] advance;
+
+  // Write-back values are whole qwords
+  logic unused_low_bits;
+  assign unused_low_bits = ^writeback_value[QwordBytesLog2-1:0];
   logic count_fire;
   logic timer_fire;
   logic fire;
@@ -31,7 +36,7 @@ module elt_log_moderation #(
   assign pending = done_ptr != signalled_ptr;
   assign advance = done_ptr - signalled_ptr;
   assign count_fire = pending && (mod_count != '0) &&
-      (advance >= {13'b0, mod_count, QwordBytesLog2'(0)});
+      (advance >= (32 - QwordBytesLog2)'(mod_count));
   assign timer_fire = pending && (mod_timer != '0) && (age >= mod_timer);
   assign fire = count_fire || timer_fire;
 
@@ -44,11 +49,11 @@ module elt_log_moderation #(
       flush_request <= 1'b0;
     end else begin
       if (writeback_done) begin
-        done_ptr <= writeback_value;
+        done_ptr <= writeback_value[31:QwordBytesLog2];
       end
 
       if (fire) begin
-        signalled_ptr <= writeback_done ? writeback_value : done_ptr;
+        signalled_ptr <= writeback_done ? writeback_value[31:QwordBytesLog2] : done_ptr;
       end
 
       if (!pending) begin
