@@ -79,7 +79,7 @@ module elt_log_engine
 
   // Burst queue
   logic [CountWidth-1:0] queue_count[MaxOutstanding];
-  logic queue_writeback[MaxOutstanding];
+  logic [QueueIndexWidth-1:0] writeback_index;
   logic [QueuePtrWidth-1:0] aw_ptr;
   logic [QueuePtrWidth-1:0] read_ptr;
   logic [QueuePtrWidth-1:0] response_ptr;
@@ -269,16 +269,31 @@ module elt_log_engine
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_writeback || load_data) begin
-      queue_count[aw_ptr[QueueIndexWidth-1:0]] <= load_data ? plan_count : '0;
-      queue_writeback[aw_ptr[QueueIndexWidth-1:0]] <= load_writeback;
+  // Queue entries, one clock gate each. A write-back entry keeps no count,
+  // because at most one write-back is outstanding and its index is kept
+  // instead.
+  for (genvar i = 0; i < MaxOutstanding; i++) begin : g_queue
+    logic                  entry_clk;
+    logic [CountWidth-1:0] count_q;
+
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (load_data && aw_ptr[QueueIndexWidth-1:0] == QueueIndexWidth'(i)),
+      .test_enable(1'b0),
+      .gated_clk  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      count_q <= plan_count;
     end
+
+    assign queue_count[i] = count_q;
   end
 
   assign burst_pending = read_ptr != aw_ptr;
   assign burst_count = queue_count[read_ptr[QueueIndexWidth-1:0]];
-  assign burst_writeback = queue_writeback[read_ptr[QueueIndexWidth-1:0]];
+  assign burst_writeback = writeback_outstanding &&
+      read_ptr[QueueIndexWidth-1:0] == writeback_index;
 
   // Responses
   logic b_fire;
@@ -290,7 +305,8 @@ module elt_log_engine
   assign b_fire = b_valid && b_ready;
   assign b_okay = !b_resp[1];
   assign response_count = queue_count[response_ptr[QueueIndexWidth-1:0]];
-  assign response_writeback = queue_writeback[response_ptr[QueueIndexWidth-1:0]];
+  assign response_writeback = writeback_outstanding &&
+      response_ptr[QueueIndexWidth-1:0] == writeback_index;
   assign fail_now = b_fire && !b_okay && !halted;
   assign restart_apply = restart_pending && !aw_valid && (outstanding == '0);
   assign writeback_value = {writeback_sent_pos, QwordBytesLog2'(0)};
@@ -310,6 +326,7 @@ module elt_log_engine
       writeback_outstanding <= 1'b0;
       writeback_retry <= 1'b0;
       writeback_sent_pos <= '0;
+      writeback_index <= '0;
       writeback_done <= 1'b0;
       fail_pending <= 1'b0;
       fail_writeback <= 1'b0;
@@ -328,6 +345,7 @@ module elt_log_engine
         writeback_outstanding <= 1'b1;
         writeback_retry <= 1'b0;
         writeback_sent_pos <= ack_pos;
+        writeback_index <= aw_ptr[QueueIndexWidth-1:0];
       end
       if (burst_take) begin
         read_ptr <= read_ptr + 1'b1;
