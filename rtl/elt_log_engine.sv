@@ -325,8 +325,6 @@ module elt_log_engine
       restart_pending <= 1'b0;
       writeback_outstanding <= 1'b0;
       writeback_retry <= 1'b0;
-      writeback_sent_pos <= '0;
-      writeback_index <= '0;
       writeback_done <= 1'b0;
       fail_pending <= 1'b0;
       fail_writeback <= 1'b0;
@@ -344,8 +342,6 @@ module elt_log_engine
       if (load_writeback) begin
         writeback_outstanding <= 1'b1;
         writeback_retry <= 1'b0;
-        writeback_sent_pos <= ack_pos;
-        writeback_index <= aw_ptr[QueueIndexWidth-1:0];
       end
       if (burst_take) begin
         read_ptr <= read_ptr + 1'b1;
@@ -403,24 +399,58 @@ module elt_log_engine
     end
   end
 
+  // Write-back in flight, clocked in reset
+  logic writeback_clk;
+
+  elt_clock_gate u_writeback_gate (
+    .clk        (clk),
+    .enable     (load_writeback || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (writeback_clk)
+  );
+
+  always_ff @(posedge writeback_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_sent_pos <= '0;
+      writeback_index <= '0;
+    end else begin
+      writeback_sent_pos <= ack_pos;
+      writeback_index <= aw_ptr[QueueIndexWidth-1:0];
+    end
+  end
+
   // Status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_running <= 1'b0;
-      dma_error <= 1'b0;
-      dma_error_resp <= '0;
-      dma_fail_addr <= '0;
+      dma_error   <= 1'b0;
     end else begin
       dma_running <= dma_enable && !halted;
       dma_error   <= fail_pending;
-      if (fail_pending) begin
-        dma_error_resp <= fail_resp;
-        dma_fail_addr <= fail_writeback ?
-            {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)} :
-            ring_address(
-            ring_base[AxiAddrWidth-1:PageBytesLog2], ack_pos[PosWidth-1:1], ring_mask[PosWidth-1:1]
-        );
-      end
+    end
+  end
+
+  // Failing burst, clocked in reset
+  logic fail_clk;
+
+  elt_clock_gate u_fail_gate (
+    .clk        (clk),
+    .enable     (fail_pending || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (fail_clk)
+  );
+
+  always_ff @(posedge fail_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_error_resp <= '0;
+      dma_fail_addr  <= '0;
+    end else begin
+      dma_error_resp <= fail_resp;
+      dma_fail_addr <= fail_writeback ?
+          {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)} :
+          ring_address(
+          ring_base[AxiAddrWidth-1:PageBytesLog2], ack_pos[PosWidth-1:1], ring_mask[PosWidth-1:1]
+      );
     end
   end
 

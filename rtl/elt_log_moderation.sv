@@ -40,22 +40,47 @@ module elt_log_moderation #(
   assign timer_fire = pending && (mod_timer != '0) && (age >= mod_timer);
   assign fire = count_fire || timer_fire;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Pointers, each clocked only when it moves and in reset
+  logic done_clk;
+  logic signalled_clk;
+
+  elt_clock_gate u_done_gate (
+    .clk        (clk),
+    .enable     (writeback_done || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (done_clk)
+  );
+
+  elt_clock_gate u_signalled_gate (
+    .clk        (clk),
+    .enable     (fire || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (signalled_clk)
+  );
+
+  always_ff @(posedge done_clk or negedge rst_n) begin
     if (!rst_n) begin
       done_ptr <= '0;
+    end else begin
+      done_ptr <= writeback_value[31:QwordBytesLog2];
+    end
+  end
+
+  always_ff @(posedge signalled_clk or negedge rst_n) begin
+    if (!rst_n) begin
       signalled_ptr <= '0;
+    end else begin
+      signalled_ptr <= writeback_done ? writeback_value[31:QwordBytesLog2] : done_ptr;
+    end
+  end
+
+  // Age and outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       age <= '0;
       dma_irq <= 1'b0;
       flush_request <= 1'b0;
     end else begin
-      if (writeback_done) begin
-        done_ptr <= writeback_value[31:QwordBytesLog2];
-      end
-
-      if (fire) begin
-        signalled_ptr <= writeback_done ? writeback_value[31:QwordBytesLog2] : done_ptr;
-      end
-
       if (!pending) begin
         age <= 32'd1;
       end else if (age != '1) begin
