@@ -2,9 +2,11 @@
 //
 // Records are 8 or 16 bytes and land back to back, in 8-byte units (qwords), in a
 // register image of the current word. A completed word is written to the RAM in the
-// following cycle from that image, and the qword of a 16-byte record that spills into
-// the next word waits one cycle in a carry register. On a flush the partial image is
-// written as it is, and the same word is written again, whole, once it fills.
+// following cycle from that image. A 16-byte record that spills into the next word
+// writes the completed word in its own cycle, with its low qword taken straight from
+// the record, so that its high qword can go to the image at once. On a flush the
+// partial image is written as it is, and the same word is written again, whole, once
+// it fills.
 module elt_log_packer
   import elt_pkg::*;
 #(
@@ -40,8 +42,6 @@ module elt_log_packer
 
   logic [PosWidth-1:0] write_pos;
   logic [QwordWidth-1:0] image[QwordsPerWord];
-  logic [QwordWidth-1:0] carry;
-  logic carry_valid;
   logic write_pending;
   logic flush_pending;
   logic [IdleWidth-1:0] idle_count;
@@ -67,41 +67,38 @@ module elt_log_packer
     if (!rst_n) begin
       write_pos <= '0;
       write_pending <= 1'b0;
-      carry_valid <= 1'b0;
     end else begin
       if (accept) begin
         write_pos <= write_pos + (log_rec.long_rec ? 2 : 1);
       end
-      write_pending <= word_done;
-      carry_valid   <= straddle;
+      write_pending <= word_done && !straddle;
     end
   end
 
-  // Word image, one clock gate per qword slot and one for the carry
-  logic carry_clk;
+  // Word image, one clock gate per qword slot. The high qword of a 16-byte
+  // record goes to the slot after its low qword, wrapping to slot 0.
+  logic [SlotWidth-1:0] high_slot;
+
+  assign high_slot = fill + 1'b1;
 
   for (genvar slot = 0; slot < QwordsPerWord; slot++) begin : g_slot
-    logic from_carry;
     logic from_low;
     logic from_high;
     logic slot_clk;
     logic [QwordWidth-1:0] slot_q;
 
-    assign from_carry = carry_valid && slot == 0;
-    assign from_low   = accept && fill == SlotWidth'(slot);
-    assign from_high  = accept && log_rec.long_rec && fill_end == (SlotWidth + 1)'(slot + 1);
+    assign from_low  = accept && fill == SlotWidth'(slot);
+    assign from_high = accept && log_rec.long_rec && high_slot == SlotWidth'(slot);
 
     elt_clock_gate u_gate (
       .clk        (clk),
-      .enable     (from_carry || from_low || from_high),
+      .enable     (from_low || from_high),
       .test_enable(1'b0),
       .gated_clk  (slot_clk)
     );
 
     always_ff @(posedge slot_clk) begin
-      if (from_carry) begin
-        slot_q <= carry;
-      end else if (from_low) begin
+      if (from_low) begin
         slot_q <= log_rec.data[QwordWidth-1:0];
       end else begin
         slot_q <= log_rec.data[2*QwordWidth-1:QwordWidth];
@@ -111,21 +108,10 @@ module elt_log_packer
     assign image[slot] = slot_q;
   end
 
-  elt_clock_gate u_carry_gate (
-    .clk        (clk),
-    .enable     (straddle),
-    .test_enable(1'b0),
-    .gated_clk  (carry_clk)
-  );
-
-  always_ff @(posedge carry_clk) begin
-    carry <= log_rec.data[2*QwordWidth-1:QwordWidth];
-  end
-
   // Idle and flush
   assign idle_trigger = !accept && (idle_count == IdleWidth'(IdleFlush - 1));
-  assign flush_go = flush_pending && !write_pending && (ram_pos != write_pos);
-  assign flush_finish = flush_pending && !write_pending;
+  assign flush_go = flush_pending && !write_pending && !straddle && (ram_pos != write_pos);
+  assign flush_finish = flush_pending && !write_pending && !straddle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,13 +133,15 @@ module elt_log_packer
   end
 
   // RAM write
-  assign ram_write = write_pending || flush_go;
+  assign ram_write = write_pending || straddle || flush_go;
   assign ram_write_addr = write_pending ? RamAddrWidth'(write_pos[PosWidth-1:SlotWidth] - 1'b1)
                                         : write_pos[SlotWidth+:RamAddrWidth];
   always_comb begin
-    for (int unsigned slot = 0; slot < QwordsPerWord; slot++) begin
+    for (int unsigned slot = 0; slot < QwordsPerWord - 1; slot++) begin
       ram_write_data[slot*QwordWidth+:QwordWidth] = image[slot];
     end
+    ram_write_data[WordWidth-1-:QwordWidth] = straddle ? log_rec.data[QwordWidth-1:0]
+                                                       : image[QwordsPerWord-1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,6 +151,8 @@ module elt_log_packer
     end else begin
       if (write_pending) begin
         ram_pos <= {write_pos[PosWidth-1:SlotWidth], SlotWidth'(0)};
+      end else if (straddle) begin
+        ram_pos <= {write_pos[PosWidth-1:SlotWidth] + 1'b1, SlotWidth'(0)};
       end else if (flush_go) begin
         ram_pos <= write_pos;
       end
@@ -209,11 +199,13 @@ module elt_log_packer
   a_ram_behind_writer :
   assert property (p_ram_behind_writer);
 
-  property p_carry_with_write;
-    @(posedge clk) disable iff (!rst_n) carry_valid |-> write_pending;
+  // A spilling record needs three qwords since the last completed word, so its
+  // write never meets the delayed write of that word
+  property p_spill_alone;
+    @(posedge clk) disable iff (!rst_n) straddle |-> !write_pending;
   endproperty
-  a_carry_with_write :
-  assert property (p_carry_with_write);
+  a_spill_alone :
+  assert property (p_spill_alone);
 `endif
 
 endmodule
