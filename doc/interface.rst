@@ -590,8 +590,7 @@ Addr    Name               Access  Reset  Vol   Fields
 0x408   SERVO_KI           RW      0      no    23:0 integral gain
 0x40C   SERVO_STEP_TH      RW      0      no    29:0 step threshold, ns
 0x410   SERVO_CLAMP        RW      0      no    25:0 frequency clamp, 2^-16 ppm
-0x414   SERVO_OFFSET       RW      0      no    host offset, signed 2^-8 ns. The write
-                                                feeds one sample to the servo.
+0x414   SERVO_OFFSET       RW      0      no    host offset, signed 2^-8 ns
 0x418   SERVO_STATE        RO      0      yes   1:0 free-run, acquire, locked, holdover
 0x41C   SERVO_FREQ         RO      0      yes   frequency word in force
 0x420   SERVO_LOCK_TH      RW      0      no    15:0 lock threshold, 2^-8 ns
@@ -599,9 +598,9 @@ Addr    Name               Access  Reset  Vol   Fields
 0x428   SERVO_LAST_OFFSET  RO      0      yes   last offset sample, signed 2^-8 ns
 ======  =================  ======  =====  ====  ========================================
 
-A write to SERVO_OFFSET hands the servo the merged word in the next cycle,
-whatever the strobes. The gains, thresholds and clamp reset to 0, so the
-servo does nothing useful until software has set them.
+A write to SERVO_OFFSET feeds one sample, the merged word, to the servo in the
+next cycle, whatever the strobes. Every servo setting resets to 0, so
+software sets the gains, thresholds and clamp before it enables the servo.
 
 Reference I/O
 ~~~~~~~~~~~~~
