@@ -9,6 +9,7 @@ module elt_log_engine
   import elt_pkg::*;
 #(
   parameter int unsigned PosWidth = 29,
+  parameter int unsigned BufferPosWidth = 13,
   parameter int unsigned MaxOutstanding = 16,
   localparam int unsigned CountWidth = 8
 ) (
@@ -16,9 +17,9 @@ module elt_log_engine
   input logic rst_n,
 
   // Packer
-  input  logic [PosWidth-1:0] ram_pos,
-  input  logic                flush_done,
-  output logic [PosWidth-1:0] ack_pos,
+  input  logic [BufferPosWidth-1:0] ram_pos,
+  input  logic                      flush_done,
+  output logic [      PosWidth-1:0] ack_pos,
 
   // Ring settings
   input logic                    dma_enable,
@@ -43,7 +44,6 @@ module elt_log_engine
   output logic                  burst_writeback,
   input  logic                  burst_take,
   output logic                  restart_apply,
-  output logic [  PosWidth-1:0] restart_pos,
   output logic [          31:0] writeback_value,
 
   // Moderation
@@ -73,13 +73,13 @@ module elt_log_engine
   // Pointers in qwords
   logic [PosWidth-1:0] issue_pos;
   logic [PosWidth-1:0] read_pos;
-  logic [PosWidth-1:0] drain_pos;
+  logic [BufferPosWidth-1:0] drain_pos;
   logic drain_flag;
   logic [4:0] size_log2;
 
   // Burst queue
   logic [CountWidth-1:0] queue_count[MaxOutstanding];
-  logic queue_writeback[MaxOutstanding];
+  logic [QueueIndexWidth-1:0] writeback_index;
   logic [QueuePtrWidth-1:0] aw_ptr;
   logic [QueuePtrWidth-1:0] read_ptr;
   logic [QueuePtrWidth-1:0] response_ptr;
@@ -94,7 +94,6 @@ module elt_log_engine
   logic [PosWidth-1:0] writeback_sent_pos;
   logic fail_pending;
   logic fail_writeback;
-  logic [PosWidth-2:0] fail_beat;
   logic [1:0] fail_resp;
 
   // Beat-aligned host address of a stream position: the ring base page plus the offset
@@ -114,13 +113,22 @@ module elt_log_engine
     return !difference[PosWidth-1] && (difference != '0);
   endfunction
 
-  // Registered ring settings
+  // Positions inside the buffer are never more than its size apart, so their
+  // low bits are enough to order them
+  function automatic logic later_in_buffer(input logic [BufferPosWidth-1:0] a,
+                                           input logic [BufferPosWidth-1:0] b);
+    logic [BufferPosWidth-1:0] difference;
+    difference = a - b;
+    return !difference[BufferPosWidth-1] && (difference != '0);
+  endfunction
+
+  // Ring settings
+  assign read_pos = ring_read_ptr[31:QwordBytesLog2];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pos  <= '0;
       size_log2 <= 5'(RingLog2Min);
     end else begin
-      read_pos <= ring_read_ptr[31:QwordBytesLog2];
       if (ring_log2 < 5'(RingLog2Min)) begin
         size_log2 <= 5'(RingLog2Min);
       end else if (ring_log2 > 5'(RingLog2Max)) begin
@@ -136,7 +144,8 @@ module elt_log_engine
   logic [PosWidth-1:0] ring_mask;
   logic [PosWidth-1:0] ring_used;
   logic [PosWidth-1:0] ring_space;
-  logic [PosWidth-1:0] buffered;
+  logic [BufferPosWidth-1:0] issue_low;
+  logic [BufferPosWidth-1:0] buffered;
   logic [PageQwordBits:0] to_page_end;
   logic drain_active;
 
@@ -153,9 +162,10 @@ module elt_log_engine
   assign ring_mask = size_qwords - 1'b1;
   assign ring_used = issue_pos - read_pos;
   assign ring_space = (ring_used > size_qwords) ? '0 : size_qwords - ring_used;
-  assign buffered = ram_pos - issue_pos;
+  assign issue_low = issue_pos[BufferPosWidth-1:0];
+  assign buffered = ram_pos - issue_low;
   assign to_page_end = (PageQwordBits + 1)'(PageQwords) - {1'b0, issue_pos[PageQwordBits-1:0]};
-  assign drain_active = drain_flag && later_than(drain_pos, issue_pos);
+  assign drain_active = drain_flag && later_in_buffer(drain_pos, issue_low);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,17 +176,12 @@ module elt_log_engine
     end else begin
       space_limit <= (ring_space >= PosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
                                                               : CountWidth'(ring_space);
-      buffered_limit <= (buffered >= PosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
+      buffered_limit <= (buffered >= BufferPosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
                                                                 : CountWidth'(buffered);
       page_limit <= (to_page_end >= (PageQwordBits + 1)'(MaxBurstQwords)) ?
           CountWidth'(MaxBurstQwords) : CountWidth'(to_page_end);
       drain_limit <= drain_active;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    plan_addr <= ring_address(ring_base[AxiAddrWidth-1:PageBytesLog2], issue_pos[PosWidth-1:1],
-                              ring_mask[PosWidth-1:1]);
   end
 
   // Second stage: the burst is the least of the limits. issue_pos takes a loaded burst a
@@ -216,10 +221,32 @@ module elt_log_engine
   assign load_data = can_load && !writeback_want && plan_ok && plan_fresh;
   assign aw_fire = aw_valid && aw_ready;
 
+  // The plan address is also the AW address, so it holds still while AW is
+  // valid and takes the write-back address for a write-back burst. After AW
+  // it needs a cycle to follow issue_pos again, which plan_fresh allows for.
+  logic plan_addr_clk;
+
+  elt_clock_gate u_plan_addr_gate (
+    .clk        (clk),
+    .enable     (!aw_valid),
+    .test_enable(1'b0),
+    .gated_clk  (plan_addr_clk)
+  );
+
+  always_ff @(posedge plan_addr_clk) begin
+    if (load_writeback) begin
+      plan_addr <= {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)};
+    end else begin
+      plan_addr <= ring_address(ring_base[AxiAddrWidth-1:PageBytesLog2], issue_pos[PosWidth-1:1],
+                                ring_mask[PosWidth-1:1]);
+    end
+  end
+
+  assign aw_addr = plan_addr;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid <= 1'b0;
-      aw_addr <= '0;
       aw_len <= '0;
       plan_fresh <= 1'b0;
       loaded <= 1'b0;
@@ -227,11 +254,9 @@ module elt_log_engine
     end else begin
       if (load_writeback) begin
         aw_valid <= 1'b1;
-        aw_addr  <= {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)};
         aw_len   <= '0;
       end else if (load_data) begin
         aw_valid <= 1'b1;
-        aw_addr  <= plan_addr;
         aw_len   <= plan_len;
       end else if (aw_fire) begin
         aw_valid <= 1'b0;
@@ -240,20 +265,35 @@ module elt_log_engine
       if (load_data) begin
         loaded_count <= plan_count;
       end
-      plan_fresh <= !(load_data || loaded || restart_apply);
+      plan_fresh <= !(load_data || loaded || restart_apply || aw_valid);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load_writeback || load_data) begin
-      queue_count[aw_ptr[QueueIndexWidth-1:0]] <= load_data ? plan_count : '0;
-      queue_writeback[aw_ptr[QueueIndexWidth-1:0]] <= load_writeback;
+  // Queue entries, one clock gate each. A write-back entry keeps no count,
+  // because at most one write-back is outstanding and its index is kept
+  // instead.
+  for (genvar i = 0; i < MaxOutstanding; i++) begin : g_queue
+    logic                  entry_clk;
+    logic [CountWidth-1:0] count_q;
+
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (load_data && aw_ptr[QueueIndexWidth-1:0] == QueueIndexWidth'(i)),
+      .test_enable(1'b0),
+      .gated_clk  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      count_q <= plan_count;
     end
+
+    assign queue_count[i] = count_q;
   end
 
   assign burst_pending = read_ptr != aw_ptr;
   assign burst_count = queue_count[read_ptr[QueueIndexWidth-1:0]];
-  assign burst_writeback = queue_writeback[read_ptr[QueueIndexWidth-1:0]];
+  assign burst_writeback = writeback_outstanding &&
+      read_ptr[QueueIndexWidth-1:0] == writeback_index;
 
   // Responses
   logic b_fire;
@@ -265,10 +305,11 @@ module elt_log_engine
   assign b_fire = b_valid && b_ready;
   assign b_okay = !b_resp[1];
   assign response_count = queue_count[response_ptr[QueueIndexWidth-1:0]];
-  assign response_writeback = queue_writeback[response_ptr[QueueIndexWidth-1:0]];
+  assign response_writeback = writeback_outstanding &&
+      response_ptr[QueueIndexWidth-1:0] == writeback_index;
   assign fail_now = b_fire && !b_okay && !halted;
   assign restart_apply = restart_pending && !aw_valid && (outstanding == '0);
-  assign restart_pos = ack_pos;
+  assign writeback_value = {writeback_sent_pos, QwordBytesLog2'(0)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,12 +325,9 @@ module elt_log_engine
       restart_pending <= 1'b0;
       writeback_outstanding <= 1'b0;
       writeback_retry <= 1'b0;
-      writeback_sent_pos <= '0;
-      writeback_value <= '0;
       writeback_done <= 1'b0;
       fail_pending <= 1'b0;
       fail_writeback <= 1'b0;
-      fail_beat <= '0;
       fail_resp <= '0;
     end else begin
       b_ready <= 1'b1;
@@ -304,8 +342,6 @@ module elt_log_engine
       if (load_writeback) begin
         writeback_outstanding <= 1'b1;
         writeback_retry <= 1'b0;
-        writeback_sent_pos <= ack_pos;
-        writeback_value <= {ack_pos, QwordBytesLog2'(0)};
       end
       if (burst_take) begin
         read_ptr <= read_ptr + 1'b1;
@@ -327,12 +363,12 @@ module elt_log_engine
         end
       end
 
-      // Halt on the first failed burst
+      // Halt on the first failed burst. The producer pointer stands still
+      // while halted, so it gives the failing burst's address.
       fail_pending <= fail_now;
       if (fail_now) begin
         halted <= 1'b1;
         fail_writeback <= response_writeback;
-        fail_beat <= ack_pos[PosWidth-1:1];
         fail_resp <= b_resp;
       end
 
@@ -349,10 +385,10 @@ module elt_log_engine
       // Tail drain target
       if (restart_apply) begin
         drain_flag <= 1'b1;
-        if (flush_done && later_than(ram_pos, issue_pos)) begin
+        if (flush_done && later_in_buffer(ram_pos, issue_low)) begin
           drain_pos <= ram_pos;
         end else if (!drain_active) begin
-          drain_pos <= issue_pos;
+          drain_pos <= issue_low;
         end
       end else if (flush_done) begin
         drain_flag <= 1'b1;
@@ -363,24 +399,58 @@ module elt_log_engine
     end
   end
 
+  // Write-back in flight, clocked in reset
+  logic writeback_clk;
+
+  elt_clock_gate u_writeback_gate (
+    .clk        (clk),
+    .enable     (load_writeback || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (writeback_clk)
+  );
+
+  always_ff @(posedge writeback_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writeback_sent_pos <= '0;
+      writeback_index <= '0;
+    end else begin
+      writeback_sent_pos <= ack_pos;
+      writeback_index <= aw_ptr[QueueIndexWidth-1:0];
+    end
+  end
+
   // Status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dma_running <= 1'b0;
-      dma_error <= 1'b0;
-      dma_error_resp <= '0;
-      dma_fail_addr <= '0;
+      dma_error   <= 1'b0;
     end else begin
       dma_running <= dma_enable && !halted;
       dma_error   <= fail_pending;
-      if (fail_pending) begin
-        dma_error_resp <= fail_resp;
-        dma_fail_addr <= fail_writeback ?
-            {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)} :
-            ring_address(
-            ring_base[AxiAddrWidth-1:PageBytesLog2], fail_beat, ring_mask[PosWidth-1:1]
-        );
-      end
+    end
+  end
+
+  // Failing burst, clocked in reset
+  logic fail_clk;
+
+  elt_clock_gate u_fail_gate (
+    .clk        (clk),
+    .enable     (fail_pending || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (fail_clk)
+  );
+
+  always_ff @(posedge fail_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_error_resp <= '0;
+      dma_fail_addr  <= '0;
+    end else begin
+      dma_error_resp <= fail_resp;
+      dma_fail_addr <= fail_writeback ?
+          {writeback_addr[AxiAddrWidth-1:BeatBytesLog2], BeatBytesLog2'(0)} :
+          ring_address(
+          ring_base[AxiAddrWidth-1:PageBytesLog2], ack_pos[PosWidth-1:1], ring_mask[PosWidth-1:1]
+      );
     end
   end
 
@@ -420,8 +490,8 @@ module elt_log_engine
   property p_ack_behind_issue;
     @(posedge clk) disable iff (!rst_n) !later_than(
         ack_pos, issue_pos
-    ) && !later_than(
-        issue_pos, ram_pos
+    ) && !later_in_buffer(
+        issue_low, ram_pos
     );
   endproperty
   a_ack_behind_issue :

@@ -16,12 +16,17 @@ module elt_log_moderation #(
 
   localparam int unsigned QwordBytesLog2 = 3;
 
-  logic [31:0] done_ptr;
-  logic [31:0] signalled_ptr;
+  // Pointers in qwords, the unit of MOD_COUNT
+  logic [31:QwordBytesLog2] done_ptr;
+  logic [31:QwordBytesLog2] signalled_ptr;
   logic [31:0] age;
 
   logic pending;
-  logic [31:0] advance;
+  logic [31:QwordBytesLog2] advance;
+
+  // Write-back values are whole qwords
+  logic unused_low_bits;
+  assign unused_low_bits = ^writeback_value[QwordBytesLog2-1:0];
   logic count_fire;
   logic timer_fire;
   logic fire;
@@ -31,26 +36,51 @@ module elt_log_moderation #(
   assign pending = done_ptr != signalled_ptr;
   assign advance = done_ptr - signalled_ptr;
   assign count_fire = pending && (mod_count != '0) &&
-      (advance >= {13'b0, mod_count, QwordBytesLog2'(0)});
+      (advance >= (32 - QwordBytesLog2)'(mod_count));
   assign timer_fire = pending && (mod_timer != '0) && (age >= mod_timer);
   assign fire = count_fire || timer_fire;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Pointers, each clocked only when it moves and in reset
+  logic done_clk;
+  logic signalled_clk;
+
+  elt_clock_gate u_done_gate (
+    .clk        (clk),
+    .enable     (writeback_done || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (done_clk)
+  );
+
+  elt_clock_gate u_signalled_gate (
+    .clk        (clk),
+    .enable     (fire || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (signalled_clk)
+  );
+
+  always_ff @(posedge done_clk or negedge rst_n) begin
     if (!rst_n) begin
       done_ptr <= '0;
+    end else begin
+      done_ptr <= writeback_value[31:QwordBytesLog2];
+    end
+  end
+
+  always_ff @(posedge signalled_clk or negedge rst_n) begin
+    if (!rst_n) begin
       signalled_ptr <= '0;
+    end else begin
+      signalled_ptr <= writeback_done ? writeback_value[31:QwordBytesLog2] : done_ptr;
+    end
+  end
+
+  // Age and outputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       age <= '0;
       dma_irq <= 1'b0;
       flush_request <= 1'b0;
     end else begin
-      if (writeback_done) begin
-        done_ptr <= writeback_value;
-      end
-
-      if (fire) begin
-        signalled_ptr <= writeback_done ? writeback_value : done_ptr;
-      end
-
       if (!pending) begin
         age <= 32'd1;
       end else if (age != '1) begin
