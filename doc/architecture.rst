@@ -110,9 +110,18 @@ which serves a marker in a few cycles.
 
 A large error, after reset or a clock stop, is removed by a port-only step.
 A port is acquired below 100 ns and locked once the filtered error has stayed
-under 0.75 ns for 32 markers. It loses lock above 1.25 ns or on a marker
-timeout. No port is made acquired while a step is pending, and an acquisition
+under 0.75 ns for 32 markers. It loses lock above 1.25 ns or when a marker is
+late. No port is made acquired while a step is pending, and an acquisition
 that a step interrupts starts again from the new PHC time and epoch.
+
+One programmed bound (``TIMEOUT_BOUND``) decides when a silent port is given
+up. Each port has a counter of core cycles since its last marker. At 256 the
+port loses lock, because its clock has certainly paused and its stamps should
+be marked, but it stays acquired and its watermarks keep holding back the
+log. At the bound the port loses acquisition and raises its timeout in the
+same cycle, and the merger excludes it. We don't let the bound go under 256
+because a live port 100 ppm slow sends a marker every 236 cycles, and a
+couple more cycles of synchronizer spread would otherwise time it out.
 
 TX stamping
 -----------

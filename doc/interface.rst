@@ -172,7 +172,10 @@ Rule                      Value
 ========================  ======================================================
 acquired                  port error under 100 ns
 locked                    filtered error under 0.75 ns for 32 markers
-loses lock                filtered error above 1.25 ns, or marker timeout
+loses lock                filtered error above 1.25 ns, or no marker for
+                          256 core cycles
+loses acquisition         no marker for ``TIMEOUT_BOUND`` core cycles (at
+                          least 256), an error over 100 ns, or a port reset
 marker period             256 MAC cycles
 stamp accuracy target     1.5 ns from the true line time, after lock
 ========================  ======================================================
@@ -180,12 +183,22 @@ stamp accuracy target     1.5 ns from the true line time, after lock
 A port is not made acquired while a step is pending, and an acquisition that
 is under way when a step applies is restarted from the new PHC time and epoch.
 
-A port that has sent no marker for 256 core cycles is no longer acquired or
-locked. One that has sent none for ``TIMEOUT_BOUND`` core cycles is also
-reported as timed out (``PORT_STATUS``, ``STATUS.PORT_TIMEOUT``) until it is
-acquired again. ``TIMEOUT_BOUND`` = 0 turns the timeout off. A large error is
-removed by a port-only step applied 2,000 ns after the marker that measured
-it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit value in units
+The clock-stop bound is counted in core cycles from the cycle in which the
+core half detects a port's marker. A port whose next marker has not been
+detected 256 cycles later loses lock at once, so that stamps taken after its
+clock resumes are marked unlocked. When ``TIMEOUT_BOUND`` cycles have passed
+without a marker, the port loses acquisition and is reported as timed out
+(``PORT_STATUS``, ``STATUS.PORT_TIMEOUT``) in the same cycle, and stays timed
+out until it is acquired again. Markers arrive every 236 core cycles from a
+port 100 ppm slow, give or take two for the synchronizer, so the bound has a
+floor of 256 cycles, and a written value under 256 (0 included) acts as 256.
+For example, with ``TIMEOUT_BOUND`` = 2,000 a stopped port loses lock 256
+cycles after its last marker and is excluded 2,000 cycles after it. A port
+whose clock pauses for less than the bound stays acquired until its next
+marker shows the error.
+
+A large error is removed by a port-only step applied 2,000 ns after the
+marker that measured it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit value in units
 of 2^-16 ns, sign-extended to 32 bits.
 
 Audit log
@@ -364,9 +377,8 @@ Kind   Record          Payload
 
 Exclusion reasons are 1 (marker timeout), 2 (port reset) and 3 (the port
 is no longer acquired or has been disabled). The inclusion reason is 3
-(acquired). A port whose clock stops is normally excluded with reason 3,
-because it loses acquisition after 256 core cycles without a marker, before
-``TIMEOUT_BOUND`` runs out.
+(acquired). A port whose clock stops is excluded with reason 1, because it
+loses acquisition in the cycle its timeout is raised.
 
 Host ring
 ---------

@@ -72,9 +72,10 @@ module elt_port_time_core
   localparam logic [FilterWidth-1:0] LockEnter = 24'd49152;
   localparam logic [FilterWidth-1:0] LockExit = 24'd81920;
 
-  // Markers are due every 235.9 core cycles. The bound leaves room for the
-  // oscillator offsets and the synchronizer.
-  localparam logic [TimeoutWidth-1:0] MarkerLate = 32'd256;
+  // Markers are due every 236 core cycles at the slowest port oscillator, give
+  // or take two for the synchronizer. A written bound under the floor would
+  // time out live ports, so it acts as the floor.
+  localparam logic [TimeoutWidth-1:0] TimeoutFloor = 32'd256;
 
 
   // Per-port state
@@ -94,6 +95,7 @@ module elt_port_time_core
   logic [NumPorts-1:0]                           locked;
   logic [NumPorts-1:0]                           timed_out;
   logic [NumPorts-1:0][        TimeoutWidth-1:0] silent;
+  logic [TimeoutWidth-1:0]                       bound;
   logic [NumPorts-1:0]                           out_valid;
   logic [NumPorts-1:0]                           out_phc;
   logic [NumPorts-1:0][         LowSecWidth-1:0] out_csec;
@@ -398,6 +400,15 @@ module elt_port_time_core
   end
 
 
+  // Timeout bound, held under the floor
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound <= TimeoutFloor;
+    end else begin
+      bound <= (timeout_bound < TimeoutFloor) ? TimeoutFloor : timeout_bound;
+    end
+  end
+
   // Per-port state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,19 +576,19 @@ module elt_port_time_core
         end
 
         // Marker timeout
+        // Counted from one, so the bound is reached exactly the bound after the marker
         if (marker_in[p]) begin
-          silent[p] <= '0;
+          silent[p] <= 1;
         end else if (silent[p] != '1) begin
           silent[p] <= silent[p] + 1'b1;
         end
-        // A late marker means the port clock has paused, and the port's time
-        // can no longer be trusted, whatever the timeout bound
-        if (silent[p] >= MarkerLate) begin
-          acquired[p]   <= 1'b0;
+        // A late marker means the port clock has paused, so its stamps are
+        // marked unlocked at once even while the bound keeps it acquired
+        if (silent[p] >= TimeoutFloor) begin
           locked[p]     <= 1'b0;
           lock_count[p] <= '0;
         end
-        if (timeout_bound != '0 && silent[p] >= timeout_bound) begin
+        if (silent[p] >= bound) begin
           timed_out[p]  <= 1'b1;
           acquired[p]   <= 1'b0;
           locked[p]     <= 1'b0;

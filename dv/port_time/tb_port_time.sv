@@ -505,6 +505,78 @@ module tb_port_time;
     end
   endtask
 
+  // Clock stop against the programmed bound. Acquisition and the timeout
+  // must both fall exactly the bound after the last marker seen at the core,
+  // and a written bound under the floor acts as the floor.
+  localparam int unsigned TimeoutFloor = 256;
+  localparam int StopPort = 1;
+
+  longint unsigned core_cycle = 0;
+  longint unsigned last_marker_cycle[NumPorts];
+
+  always @(posedge clk) begin
+    core_cycle++;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (pt_up[p].marker) last_marker_cycle[p] = core_cycle;
+    end
+  end
+
+  task automatic stop_at_bound(input int unsigned written);
+    int unsigned     expected;
+    bit              dropped;
+    longint unsigned drop_cycle;
+    longint unsigned elapsed;
+    longint unsigned lock_cycle;
+    bit              timeout_with_drop;
+    bit              locked_ok;
+    real             took_us;
+
+    expected = (written < TimeoutFloor) ? TimeoutFloor : written;
+    timeout_bound = 32'(written);
+    wait_us(2.0);
+    port_run[StopPort] = 1'b0;
+
+    lock_cycle = 0;
+    fork
+      begin
+        wait (!port_locked[StopPort]);
+        lock_cycle = core_cycle;
+      end
+    join_none
+
+    dropped = 1'b0;
+    fork
+      begin
+        wait_core(int'(expected) + 1000);
+      end
+      begin
+        wait (!port_acquired[StopPort]);
+        dropped = 1'b1;
+      end
+    join_any
+    disable fork;
+    drop_cycle = core_cycle;
+    elapsed = drop_cycle - last_marker_cycle[StopPort];
+    timeout_with_drop = port_timeout[StopPort];
+    $display("bound %0d written, %0d expected: acquisition lost %0d cycles after the last marker",
+             written, expected, elapsed);
+    check(dropped && elapsed == expected, $sformatf(
+          "bound %0d: acquisition lost at the bound (after %0d cycles)", written, elapsed));
+    check(timeout_with_drop, $sformatf("bound %0d: timeout raised with the loss", written));
+    check(lock_cycle - last_marker_cycle[StopPort] == TimeoutFloor, $sformatf(
+          "bound %0d: lock lost at the floor (after %0d cycles)", written,
+          lock_cycle - last_marker_cycle[StopPort]));
+    check(port_locked[0] && port_locked[2] && port_locked[3], $sformatf(
+          "bound %0d: other ports stay locked", written));
+
+    port_run[StopPort] = 1'b1;
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok && !port_timeout[StopPort], $sformatf(
+          "bound %0d: stopped port relocks", written));
+    timeout_bound = 32'(TimeoutCycles);
+    wait_us(20.0);
+  endtask
+
   // Stimulus
   bit              ok;
   real             took;
@@ -661,6 +733,13 @@ module tb_port_time;
     $display("clock stop: relocked %0.1f us after restart", took);
     wait_us(50.0);
     report_phase("clock stop and restart");
+
+    // Clock stops against bounds of 300 and 2,000 cycles and one under the floor
+    clear_worst();
+    stop_at_bound(300);
+    stop_at_bound(2000);
+    stop_at_bound(100);
+    report_phase("clock stop at the bound");
 
     // Clock pause under the timeout bound: the error passes the acquisition
     // limit, the port drops out and is stepped back
