@@ -92,6 +92,23 @@ wrap. Every 256 MAC cycles it toggles a marker, which crosses to the core
 through the toggle synchronizer, together with an echo of the trim it has
 applied.
 
+The trim is limited to about 0.0078 ns, so the whole part of the addend is
+always 2 ns and only the 24-bit fraction is a real add. Each cycle the
+nanoseconds go up by 2 or 3, depending on the fraction's carry, and they can
+only pass a second from the last three values below it. The counter is
+therefore an incrementer with a check of its low two bits, and the rollover
+needs no lookahead.
+
+A step reaches the port as six words with T, the stepped time at T (we call
+it R) and the new epoch and high seconds. The port keeps one counter. Its
+compare of local time against T is registered, and in the cycle after it
+fires the counter loads R plus the distance it has already run past T plus
+this cycle's advance. That distance is under two addends, so three bits of
+nanoseconds give it, and because 10^9 is a multiple of 8 this holds across a
+second. Only an R in the last 16 ns of a second can wrap when the small
+distance is added, and only then can the seconds or high seconds move. The
+core half forms R, because one copy there serves four ports.
+
 The core half keeps a mirror of each port's time at each marker. The port
 changes its trim only at a marker and applies steps only at times the core
 chose, so the mirror advances by 256 times the addend in force plus any step

@@ -419,14 +419,13 @@ package elt_pkg;
   localparam int unsigned PtNsFracWidth = NsWidth + PortFracWidth;
   localparam int unsigned PtErrorWidth = 32;
 
-  // Step as sent down: the delta is already a positive add modulo 1,024 s,
-  // and result_quarter is the top two bits of the seconds of T plus delta
+  // Step as sent down: its time T and the stepped time at T (T plus delta,
+  // modulo 1,024 s), whose high seconds come with it
   typedef struct packed {
-    logic [1:0]              result_quarter;
     logic [HighSecWidth-1:0] new_high_sec;
     logic [EpochWidth-1:0]   new_epoch;
-    logic [LowSecWidth-1:0]  add_sec;
-    logic [NsWidth-1:0]      add_ns;
+    logic [LowSecWidth-1:0]  result_sec;
+    logic [NsWidth-1:0]      result_ns;
     logic [LowSecWidth-1:0]  apply_sec;
     logic [NsWidth-1:0]      apply_ns;
   } elt_pt_step_t;

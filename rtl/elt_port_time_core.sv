@@ -308,6 +308,8 @@ module elt_port_time_core
   logic         [StepWordBits-1:0] step_buf_words;
   logic         [ LowSecWidth-1:0] cmd_csec;
   logic         [     NsWidth-1:0] cmd_cns;
+  logic         [ LowSecWidth-1:0] plan_csec;
+  logic         [     NsWidth-1:0] plan_cns;
 
   assign step_buf_words = StepWordBits'(step_buf);
 
@@ -333,7 +335,9 @@ module elt_port_time_core
     .plan_commit   (plan_commit),
     .step_buf      (step_buf),
     .cmd_csec      (cmd_csec),
-    .cmd_cns       (cmd_cns)
+    .cmd_cns       (cmd_cns),
+    .plan_csec     (plan_csec),
+    .plan_cns      (plan_cns)
   );
 
   // Trim, lock state and the trim word
@@ -541,8 +545,8 @@ module elt_port_time_core
             if (!send_phc[p]) begin
               out_valid[p] <= 1'b1;
               out_phc[p]   <= 1'b0;
-              out_csec[p]  <= step_buf.add_sec;
-              out_cns[p]   <= step_buf.add_ns;
+              out_csec[p]  <= plan_csec;
+              out_cns[p]   <= plan_cns;
               out_epoch[p] <= step_buf.new_epoch;
             end
           end
