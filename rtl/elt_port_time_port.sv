@@ -258,48 +258,95 @@ module elt_port_time_port
   end
 
   // Trims, taken at the marker so that every marker interval has one addend
-  assign trim_adopt = marker_load & trim_waiting;
+  logic trim_word;
+  logic trim_clk;
+  logic pending_clk;
 
-  always_ff @(posedge port_clk or negedge local_rst_n) begin
+  assign trim_adopt = marker_load & trim_waiting;
+  assign trim_word  = word_valid && (word.tag == PtTagTrim0 || word.tag == PtTagTrim1);
+
+  elt_clock_gate u_trim_gate (
+    .clk        (port_clk),
+    .enable     (trim_adopt | ~local_rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (trim_clk)
+  );
+
+  elt_clock_gate u_pending_gate (
+    .clk        (port_clk),
+    .enable     (trim_word | ~local_rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (pending_clk)
+  );
+
+  always_ff @(posedge trim_clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      trim             <= '0;
-      trim_seq         <= 1'b0;
-      trim_pending     <= '0;
-      trim_pending_seq <= 1'b0;
-      trim_waiting     <= 1'b0;
+      trim     <= '0;
+      trim_seq <= 1'b0;
     end else begin
-      if (trim_adopt) begin
-        trim         <= trim_pending;
-        trim_seq     <= trim_pending_seq;
-        trim_waiting <= 1'b0;
-      end
-      if (word_valid && (word.tag == PtTagTrim0 || word.tag == PtTagTrim1)) begin
-        trim_pending     <= word.payload[PtTrimWidth-1:0];
-        trim_pending_seq <= word.tag == PtTagTrim1;
-        trim_waiting     <= 1'b1;
-      end
+      trim     <= trim_pending;
+      trim_seq <= trim_pending_seq;
     end
   end
 
-  // Step words
+  always_ff @(posedge pending_clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      trim_pending     <= '0;
+      trim_pending_seq <= 1'b0;
+    end else begin
+      trim_pending     <= word.payload[PtTrimWidth-1:0];
+      trim_pending_seq <= word.tag == PtTagTrim1;
+    end
+  end
+
   always_ff @(posedge port_clk or negedge local_rst_n) begin
     if (!local_rst_n) begin
-      step_bits  <= '0;
+      trim_waiting <= 1'b0;
+    end else if (trim_word) begin
+      trim_waiting <= 1'b1;
+    end else if (trim_adopt) begin
+      trim_waiting <= 1'b0;
+    end
+  end
+
+  // Step words, one clock-gated bank each
+  logic [PtStepWords-1:0] step_word;
+
+  for (genvar i = 0; i < PtStepWords; i++) begin : g_step_bank
+    localparam int unsigned BankWidth = (i == PtStepWords - 1) ? PtStepBits - i * TrimWidth
+                                                                : TrimWidth;
+    logic                 bank_clk;
+    logic [BankWidth-1:0] bank_q;
+
+    assign step_word[i] = word_valid
+                        && word.tag == elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + PtTagWidth'(i));
+
+    elt_clock_gate u_gate (
+      .clk        (port_clk),
+      .enable     (step_word[i] | ~local_rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (bank_clk)
+    );
+
+    always_ff @(posedge bank_clk or negedge local_rst_n) begin
+      if (!local_rst_n) begin
+        bank_q <= '0;
+      end else begin
+        bank_q <= word.payload[BankWidth-1:0];
+      end
+    end
+
+    assign step_bits[i*TrimWidth+:BankWidth] = bank_q;
+  end
+
+  always_ff @(posedge port_clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
       step_armed <= 1'b0;
       step_reach <= 1'b0;
       step_seq   <= 1'b0;
     end else begin
-      for (int unsigned i = 0; i < PtStepWords; i++) begin
-        if (word_valid && word.tag == elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + PtTagWidth'(i))) begin
-          for (int unsigned b = 0; b < TrimWidth; b++) begin
-            if (i * TrimWidth + b < PtStepBits) begin
-              step_bits[i*TrimWidth+b] <= word.payload[b];
-            end
-          end
-          if (i == PtStepWords - 1) begin
-            step_armed <= 1'b1;
-          end
-        end
+      if (step_word[PtStepWords-1]) begin
+        step_armed <= 1'b1;
       end
       if (step_apply) begin
         step_armed <= 1'b0;
