@@ -72,6 +72,18 @@ module elt_phc
   localparam logic [NsWidth-BlockShift-1:0] LastBlock = NsPerSec[NsWidth-1:BlockShift];
   localparam logic [BlockShift:0] LastBlockOffset = {1'b0, NsPerSec[BlockShift-1:0]};
 
+  // Seconds plus a late bit. Bit i flips when every bit below it is one, and
+  // the late bit enters only at the last gate. A plain + puts it at the
+  // start of a 48-bit carry chain.
+  function automatic logic [SecWidth-1:0] ones_below(input logic [SecWidth-1:0] value);
+    logic [SecWidth-1:0] ones;
+    ones[0] = 1'b1;
+    for (int unsigned i = 1; i < SecWidth; i++) begin
+      ones[i] = ones[i-1] & value[i-1];
+    end
+    return ones;
+  endfunction
+
   // Rate unit
   logic        [    AddendWidth-1:0] freq_addend;
   logic signed [    AdjustWidth-1:0] freq_offset;
@@ -119,7 +131,7 @@ module elt_phc
   logic                              wrap0_q;
   logic                              wrap1_q;
   logic                              wrap;
-  logic        [       SecWidth-1:0] sec_plus_one;
+  logic        [       SecWidth-1:0] sec_ones;
 
   // Rollover lookahead
   logic                              now_last_block;
@@ -140,8 +152,11 @@ module elt_phc
   logic        [        NsWidth-1:0] swap_ns_carry0;
   logic        [        NsWidth-1:0] swap_ns_carry1;
   logic        [       SecWidth-1:0] step_sec;
-  logic                              step_sec_carry;
-  logic                              sec_offset_carry;
+  logic                              step_sec_carry0;
+  logic                              step_sec_carry1;
+  logic        [       SecWidth-1:0] step_sec_ones;
+  logic                              sec_offset_carry0;
+  logic                              sec_offset_carry1;
   logic        [     EpochWidth-1:0] epoch_q;
   logic        [       SecWidth-1:0] prev_sec_offset_q;
 
@@ -275,11 +290,11 @@ module elt_phc
   assign ns_wrapped0       = time_now.ns + NsWidth'(addend_int) - NsPerSec;
   assign ns_wrapped1       = time_now.ns + NsWidth'(addend_int) + 1'b1 - NsPerSec;
   assign wrap              = carry ? wrap1_q : wrap0_q;
-  assign sec_plus_one      = time_now.sec + 1'b1;
+  assign sec_ones          = ones_below(time_now.sec);
 
   always_comb begin
     next_d.frac = frac_sum;
-    next_d.sec  = wrap ? sec_plus_one : time_now.sec;
+    next_d.sec  = time_now.sec ^ (sec_ones & {SecWidth{wrap}});
     if (carry) begin
       next_d.ns = wrap1_q ? ns_wrapped1 : ns_plain1;
     end else begin
@@ -350,7 +365,8 @@ module elt_phc
     .swap_ns_carry0 (swap_ns_carry0),
     .swap_ns_carry1 (swap_ns_carry1),
     .step_sec       (step_sec),
-    .step_sec_carry (step_sec_carry),
+    .step_sec_carry0(step_sec_carry0),
+    .step_sec_carry1(step_sec_carry1),
     .step_pending   (step_pending),
     .step_refused   (step_refused),
     .servo_step_refused(servo_step_refused),
@@ -361,8 +377,11 @@ module elt_phc
     .port_included  (port_included)
   );
 
-  // Epoch and seconds offset change with time_now, a cycle after the swap
-  assign sec_offset_carry = step_sec_carry ^ time_now.sec[0] ^ wrap;
+  // Epoch and seconds offset change with time_now, a cycle after the swap.
+  // The offset is the step's seconds or one more, chosen last by the carry.
+  assign step_sec_ones     = ones_below(step_sec);
+  assign sec_offset_carry0 = step_sec_carry0 ^ time_now.sec[0] ^ wrap0_q;
+  assign sec_offset_carry1 = step_sec_carry1 ^ time_now.sec[0] ^ wrap1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +389,8 @@ module elt_phc
       prev_sec_offset_q <= '0;
     end else if (swap) begin
       epoch_q           <= epoch_q + 1'b1;
-      prev_sec_offset_q <= sec_offset_carry ? step_sec + 1'b1 : step_sec;
+      prev_sec_offset_q <= step_sec ^ (step_sec_ones
+                                     & {SecWidth{carry ? sec_offset_carry1 : sec_offset_carry0}});
     end
   end
 

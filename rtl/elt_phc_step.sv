@@ -2,9 +2,10 @@
 //
 // A step, time write or servo step is turned into a signed step and an
 // application time T = now + 2 us, and the stepped time at T is prepared in
-// the next few cycles. While the step waits we track the integer
-// distance of the accumulator from T, so the cycle that crosses T only picks
-// the prepared time plus that cycle's small advance past T.
+// the next six cycles, with every seconds add split in two halves. While the
+// step waits we track the integer distance of the accumulator from T, so the
+// cycle that crosses T only picks the prepared time plus that cycle's small
+// advance past T.
 module elt_phc_step
   import elt_pkg::*;
 #(
@@ -36,7 +37,8 @@ module elt_phc_step
   output logic [ NsWidth-1:0] swap_ns_carry0,
   output logic [ NsWidth-1:0] swap_ns_carry1,
   output logic [SecWidth-1:0] step_sec,
-  output logic                step_sec_carry,
+  output logic                step_sec_carry0,
+  output logic                step_sec_carry1,
 
   output logic                         step_pending,
   output logic                         step_refused,
@@ -50,6 +52,8 @@ module elt_phc_step
 
   localparam int unsigned DistWidth = 16;
   localparam int unsigned NsSumWidth = NsWidth + 2;
+  localparam int unsigned HalfWidth = SecWidth / 2;
+  localparam int unsigned Stages = 5;
 
   // Request
   logic                          any_load;
@@ -59,46 +63,34 @@ module elt_phc_step
   elt_step_t                     request;
   logic                          request_is_set;
 
-  // Preparation pipeline. The request and time_now are taken as they are,
-  // then turned into T and the step, then into the stepped time at T.
-  logic                          stage_time_q;
-  logic                          stage_sec_q;
-  logic                          stage_target_q;
+  // Preparation. The request and time_now are taken as they are, then turned
+  // in place into T, the step and the stepped time at T, one stage a cycle:
+  // T.ns and the raw ns difference of a time write, then the ns difference
+  // under a second and the low seconds, then the high seconds and the
+  // stepped ns, then the stepped seconds in two halves.
+  logic        [     Stages-1:0] stage_q;
   logic                          is_set_q;
   logic                          lead_wrap_q;
   logic                          set_borrow_q;
+  logic                          half_carry_q;
+  logic                          target_carry_q;
   logic        [   SecWidth-1:0] apply_sec_q;
   logic        [    NsWidth-1:0] apply_ns_q;
   elt_step_t                     delta_q;
+  logic        [   SecWidth-1:0] target_sec_q;
+  logic        [    NsWidth-1:0] target_ns_q;
 
-  // T = now + lead
-  logic        [    NsWidth-1:0] lead_sum;
+  // Stage arithmetic
   logic        [      NsWidth:0] lead_wrapped;
-  logic                          lead_wrap;
-
-  // Time write as a step
   logic        [      NsWidth:0] set_diff;
-  logic        [    NsWidth-1:0] set_diff_wrapped;
-  logic                          set_borrow;
-
-  // Stepped time at T
-  logic        [    NsWidth-1:0] target_sum;
   logic        [      NsWidth:0] target_wrapped;
-  logic                          target_carry;
-  logic                          target_carry_q;
-  logic                          delta_negative;
-  logic                          delta_ns_zero;
-  logic        [LowSecWidth-1:0] magnitude_sec;
-  logic        [    NsWidth-1:0] magnitude_ns;
+  logic        [    HalfWidth:0] sec_low_diff;
+  logic        [    HalfWidth:0] sec_low_lead;
+  logic        [    HalfWidth:0] target_low;
 
   logic                          cmd_q;
   logic                          armed_q;
-  logic        [   SecWidth-1:0] target_sec_q;
   logic        [   SecWidth-1:0] target_sec_next;
-  logic        [    NsWidth-1:0] target_ns_q;
-  logic        [LowSecWidth-1:0] magnitude_sec_q;
-  logic        [    NsWidth-1:0] magnitude_ns_q;
-  logic                          negative_q;
 
   // Distance tracking
   logic                          tracking_q;
@@ -138,15 +130,15 @@ module elt_phc_step
     end
   end
 
-  // T = now + lead
-  assign lead_sum = apply_ns_q + StepLeadNs;
+  // Stage arithmetic, one adder each
   assign lead_wrapped = {1'b0, apply_ns_q} + (NsWidth + 1)'(StepLeadNs) - (NsWidth + 1)'(NsPerSec);
-  assign lead_wrap = !lead_wrapped[NsWidth];
-
-  // Time write becomes set - now
   assign set_diff = {1'b0, delta_q.ns} - {1'b0, apply_ns_q};
-  assign set_diff_wrapped = delta_q.ns - apply_ns_q + NsPerSec;
-  assign set_borrow = set_diff[NsWidth];
+  assign sec_low_diff = {1'b0, delta_q.sec[HalfWidth-1:0]} - {1'b0, apply_sec_q[HalfWidth-1:0]}
+                      - (HalfWidth + 1)'(set_borrow_q);
+  assign sec_low_lead = {1'b0, apply_sec_q[HalfWidth-1:0]} + (HalfWidth + 1)'(lead_wrap_q);
+  assign target_wrapped = {1'b0, apply_ns_q} + {1'b0, delta_q.ns} - (NsWidth + 1)'(NsPerSec);
+  assign target_low = {1'b0, apply_sec_q[HalfWidth-1:0]} + {1'b0, delta_q.sec[HalfWidth-1:0]}
+                    + (HalfWidth + 1)'(target_carry_q);
 
   // Distance of time_now from T, in whole ns, plus the addend of this cycle
   assign dist_init = DistWidth'(addend_int) + DistWidth'(frac_carry) + DistWidth'(addend_next_int)
@@ -163,27 +155,6 @@ module elt_phc_step
       land_d = NsSumWidth'(target_ns_q) + NsSumWidth'(dist_q) + NsSumWidth'(addend_next_int);
       land_wrapped_d = NsSumWidth'(target_ns_q) - NsSumWidth'(NsPerSec) + NsSumWidth'(dist_q)
                      + NsSumWidth'(addend_next_int);
-    end
-  end
-
-  // Stepped time at T
-  assign target_sum     = apply_ns_q + delta_q.ns;
-  assign target_wrapped = {1'b0, apply_ns_q} + {1'b0, delta_q.ns} - (NsWidth + 1)'(NsPerSec);
-  assign target_carry   = !target_wrapped[NsWidth];
-
-  // Step as sign and magnitude for the ports
-  assign delta_negative = delta_q.sec[SecWidth-1];
-  assign delta_ns_zero  = (delta_q.ns == '0);
-  always_comb begin
-    magnitude_sec = delta_q.sec[LowSecWidth-1:0];
-    magnitude_ns  = delta_q.ns;
-    if (delta_negative) begin
-      if (delta_ns_zero) begin
-        magnitude_sec = -delta_q.sec[LowSecWidth-1:0];
-      end else begin
-        magnitude_sec = ~delta_q.sec[LowSecWidth-1:0];
-        magnitude_ns  = NsPerSec - delta_q.ns;
-      end
     end
   end
 
@@ -204,110 +175,59 @@ module elt_phc_step
 
   // The stepped seconds minus the unstepped ones is the step's seconds or one
   // more. The parity of T's seconds, the two carries and the unstepped
-  // seconds tells which, so no wide subtract is needed at the swap.
+  // seconds tells which, so no wide subtract is needed at the swap. Both
+  // fraction carries are given, to keep the carry off the selects before it.
   assign step_sec        = delta_q.sec;
-  assign step_sec_carry  = target_carry_q ^ land_wrap ^ apply_sec_q[0];
+  assign step_sec_carry0 = target_carry_q ^ land_wrap0 ^ apply_sec_q[0];
+  assign step_sec_carry1 = target_carry_q ^ land_wrap1 ^ apply_sec_q[0];
 
-  // Completion
-  // A port excluded after the request (clock stopped, reset) is no longer waited for,
-  // because its reacquisition starts from the current PHC.
-  assign complete        = pending_q && passed_q && (&(echoed_q | ~(included_q & port_included)));
+  // A port excluded after the request (clock stopped, reset) is no longer
+  // waited for, because its reacquisition starts from the current PHC
+  assign complete = pending_q && passed_q && (&(echoed_q | ~(included_q & port_included)));
 
+  // Request and completion
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q       <= 1'b0;
-      step_refused    <= 1'b0;
+      pending_q          <= 1'b0;
+      step_refused       <= 1'b0;
       servo_step_refused <= 1'b0;
-      step_done       <= 1'b0;
-      stage_time_q    <= 1'b0;
-      stage_sec_q     <= 1'b0;
-      stage_target_q  <= 1'b0;
-      is_set_q        <= 1'b0;
-      lead_wrap_q     <= 1'b0;
-      set_borrow_q    <= 1'b0;
-      target_carry_q  <= 1'b0;
-      apply_sec_q     <= '0;
-      apply_ns_q      <= '0;
-      delta_q         <= '0;
-      cmd_q           <= 1'b0;
-      armed_q         <= 1'b0;
-      target_sec_q    <= '0;
-      target_ns_q     <= '0;
-      magnitude_sec_q <= '0;
-      magnitude_ns_q  <= '0;
-      negative_q      <= 1'b0;
-      tracking_q      <= 1'b0;
-      dist_q          <= '0;
-      land_q          <= '0;
-      land_wrapped_q  <= '0;
-      passed_q        <= 1'b0;
-      included_q      <= '0;
-      echoed_q        <= '0;
+      step_done          <= 1'b0;
+      stage_q            <= '0;
+      cmd_q              <= 1'b0;
+      armed_q            <= 1'b0;
+      tracking_q         <= 1'b0;
+      dist_q             <= '0;
+      land_q             <= '0;
+      land_wrapped_q     <= '0;
+      passed_q           <= 1'b0;
+      included_q         <= '0;
+      echoed_q           <= '0;
     end else begin
-      step_refused   <= (any_load && pending_q) || (accept && multiple);
+      step_refused       <= (any_load && pending_q) || (accept && multiple);
       servo_step_refused <= servo_step_load && (pending_q || step_load || set_load);
-      step_done      <= complete;
-      stage_time_q   <= accept;
-      stage_sec_q    <= stage_time_q;
-      stage_target_q <= stage_sec_q;
-      cmd_q          <= stage_target_q;
+      step_done          <= complete;
+      stage_q            <= {stage_q[Stages-2:0], accept};
+      cmd_q              <= stage_q[Stages-1];
 
       if (accept) begin
-        pending_q   <= 1'b1;
-        apply_sec_q <= now_sec;
-        apply_ns_q  <= now_ns;
-        delta_q     <= request;
-        is_set_q    <= request_is_set;
-        included_q  <= port_included;
-        echoed_q    <= '0;
-        passed_q    <= 1'b0;
-        tracking_q  <= 1'b1;
-        dist_q      <= dist_init;
+        pending_q  <= 1'b1;
+        included_q <= port_included;
+        echoed_q   <= '0;
+        passed_q   <= 1'b0;
+        tracking_q <= 1'b1;
+        dist_q     <= dist_init;
       end else begin
         if (complete) begin
           pending_q <= 1'b0;
         end
         echoed_q <= echoed_q | step_echo;
         if (swap) begin
-          passed_q <= 1'b1;
+          passed_q   <= 1'b1;
+          tracking_q <= 1'b0;
         end
         if (tracking_q) begin
           dist_q <= dist_d;
         end
-        if (swap) begin
-          tracking_q <= 1'b0;
-        end
-      end
-
-      // T and the step are formed in place over the request, ns first
-      if (stage_time_q) begin
-        apply_ns_q  <= lead_wrap ? lead_wrapped[NsWidth-1:0] : lead_sum;
-        lead_wrap_q <= lead_wrap;
-        if (is_set_q) begin
-          delta_q.ns   <= set_borrow ? set_diff_wrapped : set_diff[NsWidth-1:0];
-          delta_q.sec  <= delta_q.sec - apply_sec_q;
-          set_borrow_q <= set_borrow;
-        end
-      end
-
-      // Seconds, then the ns of the stepped time
-      if (stage_sec_q) begin
-        apply_sec_q    <= apply_sec_q + SecWidth'(lead_wrap_q);
-        target_ns_q    <= target_carry ? target_wrapped[NsWidth-1:0] : target_sum;
-        target_carry_q <= target_carry;
-        // The seconds of a time write are split over two stages to keep the
-        // borrow off the wide subtract
-        if (is_set_q && set_borrow_q) begin
-          delta_q.sec <= delta_q.sec - 1'b1;
-        end
-      end
-
-      // Seconds of the stepped time
-      if (stage_target_q) begin
-        target_sec_q    <= apply_sec_q + delta_q.sec + SecWidth'(target_carry_q);
-        magnitude_sec_q <= magnitude_sec;
-        magnitude_ns_q  <= magnitude_ns;
-        negative_q      <= delta_negative;
       end
 
       // Arm once the landing values come from the prepared time
@@ -322,6 +242,76 @@ module elt_phc_step
     end
   end
 
+  // Preparation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      is_set_q       <= 1'b0;
+      lead_wrap_q    <= 1'b0;
+      set_borrow_q   <= 1'b0;
+      half_carry_q   <= 1'b0;
+      target_carry_q <= 1'b0;
+      apply_sec_q    <= '0;
+      apply_ns_q     <= '0;
+      delta_q        <= '0;
+      target_sec_q   <= '0;
+      target_ns_q    <= '0;
+    end else begin
+      if (accept) begin
+        apply_sec_q <= now_sec;
+        apply_ns_q  <= now_ns;
+        delta_q     <= request;
+        is_set_q    <= request_is_set;
+      end
+
+      // T.ns, and the raw ns difference of a time write
+      if (stage_q[0]) begin
+        lead_wrap_q <= !lead_wrapped[NsWidth];
+        apply_ns_q  <= lead_wrapped[NsWidth] ? apply_ns_q + StepLeadNs : lead_wrapped[NsWidth-1:0];
+        if (is_set_q) begin
+          delta_q.ns   <= set_diff[NsWidth-1:0];
+          set_borrow_q <= set_diff[NsWidth];
+        end
+      end
+
+      // Time write difference under a second, low seconds of it and of T. The
+      // difference reads the seconds of the request before T overwrites them.
+      if (stage_q[1]) begin
+        {half_carry_q, apply_sec_q[HalfWidth-1:0]} <= sec_low_lead;
+        if (is_set_q) begin
+          if (set_borrow_q) begin
+            delta_q.ns <= delta_q.ns + NsPerSec;
+          end
+          delta_q.sec[HalfWidth-1:0] <= sec_low_diff[HalfWidth-1:0];
+          set_borrow_q               <= sec_low_diff[HalfWidth];
+        end
+      end
+
+      // High seconds, and the stepped ns at T
+      if (stage_q[2]) begin
+        apply_sec_q[SecWidth-1:HalfWidth] <= apply_sec_q[SecWidth-1:HalfWidth]
+                                           + HalfWidth'(half_carry_q);
+        if (is_set_q) begin
+          delta_q.sec[SecWidth-1:HalfWidth] <= delta_q.sec[SecWidth-1:HalfWidth]
+                                             - apply_sec_q[SecWidth-1:HalfWidth]
+                                             - HalfWidth'(set_borrow_q);
+        end
+        target_carry_q <= !target_wrapped[NsWidth];
+        target_ns_q    <= target_wrapped[NsWidth] ? apply_ns_q + delta_q.ns
+                                                  : target_wrapped[NsWidth-1:0];
+      end
+
+      // Stepped seconds at T
+      if (stage_q[3]) begin
+        {half_carry_q, target_sec_q[HalfWidth-1:0]} <= target_low;
+      end
+      if (stage_q[4]) begin
+        target_sec_q[SecWidth-1:HalfWidth] <= apply_sec_q[SecWidth-1:HalfWidth]
+                                            + delta_q.sec[SecWidth-1:HalfWidth]
+                                            + HalfWidth'(half_carry_q);
+      end
+    end
+  end
+
   assign step_pending   = pending_q;
   assign step_cmd_valid = cmd_q;
 
@@ -329,9 +319,8 @@ module elt_phc_step
     step_cmd              = '0;
     step_cmd.apply_sec    = apply_sec_q[LowSecWidth-1:0];
     step_cmd.apply_ns     = apply_ns_q;
-    step_cmd.delta_sec    = magnitude_sec_q;
-    step_cmd.delta_ns     = magnitude_ns_q;
-    step_cmd.negative     = negative_q;
+    step_cmd.add_sec      = delta_q.sec[LowSecWidth-1:0];
+    step_cmd.add_ns       = delta_q.ns;
     step_cmd.new_epoch    = epoch + 1'b1;
     step_cmd.new_high_sec = target_sec_q[SecWidth-1:LowSecWidth];
   end
@@ -345,6 +334,9 @@ module elt_phc_step
 
   a_swap_while_pending :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> pending_q && !passed_q && tracking_q);
+
+  a_prepared_before_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q |-> stage_q == '0);
 
   a_one_swap :
   assert property (@(posedge clk) disable iff (!rst_n) swap |=> !armed_q && !swap);

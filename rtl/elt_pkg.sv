@@ -128,13 +128,13 @@ package elt_pkg;
     logic [SubNsWidth-1:0] subns;
   } elt_stamp_t;
 
-  // Step broadcast from the PHC to the port time units
+  // Step broadcast from the PHC to the port time units: T, and the step as a
+  // positive add modulo 1,024 s
   typedef struct packed {
     logic [LowSecWidth-1:0]  apply_sec;
     logic [NsWidth-1:0]      apply_ns;
-    logic [LowSecWidth-1:0]  delta_sec;
-    logic [NsWidth-1:0]      delta_ns;
-    logic                    negative;
+    logic [LowSecWidth-1:0]  add_sec;
+    logic [NsWidth-1:0]      add_ns;
     logic [EpochWidth-1:0]   new_epoch;
     logic [HighSecWidth-1:0] new_high_sec;
   } elt_step_cmd_t;

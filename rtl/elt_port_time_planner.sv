@@ -46,18 +46,8 @@ module elt_port_time_planner
   localparam int unsigned SumWidth = NsWidth + 2;
   localparam logic [NsWidth:0] LeadNs = (NsWidth + 1)'(StepLeadNs);
 
-  always_comb begin
-    if (!step_cmd.negative) begin
-      cmd_csec = step_cmd.delta_sec;
-      cmd_cns  = step_cmd.delta_ns;
-    end else if (step_cmd.delta_ns == '0) begin
-      cmd_csec = -step_cmd.delta_sec;
-      cmd_cns  = '0;
-    end else begin
-      cmd_csec = -step_cmd.delta_sec - LowSecWidth'(1);
-      cmd_cns  = NsPerSec - step_cmd.delta_ns;
-    end
-  end
+  assign cmd_csec = step_cmd.add_sec;
+  assign cmd_cns  = step_cmd.add_ns;
 
   // T plus the add, shared by PHC steps and the planner, and brought back
   // under a second in the cycle after

@@ -12,12 +12,13 @@ module tb_phc;
   localparam wide_t SecScale = NsPerSecWide << FracWidth;
   localparam wide_t RateDenominator = 64'd65_536_000_000;
   localparam wide_t LeadNs = 2000;
+  localparam wide_t AddSpan = NsPerSecWide * 1024;
   localparam wide_t RateMax = 64'sd2147483647;
   localparam wide_t AddendMax = (wide_t'(1) <<< AddendWidth) - 1;
   localparam int unsigned RateLimitCycles = 100;
   localparam int unsigned FreqApplyLimit = 6;
   localparam int unsigned SlewStartLimit = 2 * RateLimitCycles + 10;
-  localparam int unsigned CmdLatencyLimit = 4;
+  localparam int unsigned CmdLatencyLimit = 6;
   localparam int unsigned DoneLatencyLimit = 3;
   localparam int unsigned ReplaceTail = 4;
   localparam int unsigned StartSec = 1_700_000_000;
@@ -502,7 +503,7 @@ module tb_phc;
     wide_t now_ns;
     wide_t step_ns;
     wide_t target_ns;
-    wide_t magnitude;
+    wide_t add_ns;
     wide_t stepped_sec;
 
     unique case (kind)
@@ -536,7 +537,7 @@ module tb_phc;
     end else begin
       step_ns = sec * NsPerSecWide + ns;
     end
-    magnitude       = abs_wide(step_ns);
+    add_ns          = ((step_ns % AddSpan) + AddSpan) % AddSpan;
     stepped_sec     = (target_ns + step_ns) / NsPerSecWide;
 
     m_pending       = 1'b1;
@@ -556,9 +557,8 @@ module tb_phc;
 
     m_cmd.apply_sec    = LowSecWidth'(target_ns / NsPerSecWide);
     m_cmd.apply_ns     = NsWidth'(target_ns % NsPerSecWide);
-    m_cmd.delta_sec    = LowSecWidth'(magnitude / NsPerSecWide);
-    m_cmd.delta_ns     = NsWidth'(magnitude % NsPerSecWide);
-    m_cmd.negative     = (step_ns < 0);
+    m_cmd.add_sec      = LowSecWidth'(add_ns / NsPerSecWide);
+    m_cmd.add_ns       = NsWidth'(add_ns % NsPerSecWide);
     m_cmd.new_epoch    = m_epoch + 1'b1;
     m_cmd.new_high_sec = HighSecWidth'(stepped_sec >> LowSecWidth);
   endtask

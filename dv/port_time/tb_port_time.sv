@@ -234,12 +234,14 @@ module tb_port_time;
     end
   end
 
+  localparam longint AddSpan = 64'sd1024_000_000_000;
+
   task automatic request_step(input longint delta_ns);
     longint unsigned t_sec;
     longint unsigned t_nsf;
     longint unsigned r_sec;
     longint unsigned r_nsf;
-    longint magnitude;
+    longint add;
     @(posedge clk);
     t_sec = phc_sec;
     t_nsf = phc_nsf;
@@ -248,12 +250,11 @@ module tb_port_time;
     r_sec = t_sec;
     r_nsf = t_nsf;
     time_add(r_sec, r_nsf, delta_ns);
-    magnitude = delta_ns < 0 ? -delta_ns : delta_ns;
+    add = ((delta_ns % AddSpan) + AddSpan) % AddSpan;
     step_cmd.apply_sec    <= LowSecWidth'(t_sec);
     step_cmd.apply_ns     <= NsWidth'(t_nsf >> 32);
-    step_cmd.delta_sec    <= LowSecWidth'(magnitude / 1_000_000_000);
-    step_cmd.delta_ns     <= NsWidth'(magnitude % 1_000_000_000);
-    step_cmd.negative     <= delta_ns < 0;
+    step_cmd.add_sec      <= LowSecWidth'(add / 1_000_000_000);
+    step_cmd.add_ns       <= NsWidth'(add % 1_000_000_000);
     step_cmd.new_epoch    <= EpochWidth'(epoch_model + 1);
     step_cmd.new_high_sec <= HighSecWidth'(r_sec >> LowSecWidth);
     step_cmd_valid        <= 1'b1;
