@@ -51,7 +51,7 @@ module elt_port_time_core
   // The mirror's low 8 fraction bits never change, because it only moves by
   // 256 port addends and whole nanoseconds, so we keep 2^-16 ns
   localparam int unsigned NsFracWidth = PtNsFracWidth - $clog2(MarkerPeriod);
-  localparam int unsigned TimeoutWidth = 32;
+  localparam int unsigned TimeoutWidth = 16;
   localparam int unsigned LockCountWidth = $clog2(32);
   localparam int unsigned StepWordBits = (2 ** PtTagWidth) * TrimWidth;
 
@@ -74,8 +74,10 @@ module elt_port_time_core
 
   // Markers are due every 236 core cycles at the slowest port oscillator, give
   // or take two for the synchronizer. A written bound under the floor would
-  // time out live ports, so it acts as the floor.
-  localparam logic [TimeoutWidth-1:0] TimeoutFloor = 32'd256;
+  // time out live ports, so it acts as the floor. Bounds past 65,535 cycles
+  // (182 us) act as that ceiling, which any event FIFO overflows long before.
+  localparam logic [TimeoutWidth-1:0] TimeoutFloor = 16'd256;
+  localparam logic [TimeoutWidth-1:0] TimeoutCeiling = '1;
 
 
   // Per-port state
@@ -101,6 +103,10 @@ module elt_port_time_core
   logic [NumPorts-1:0][         LowSecWidth-1:0] out_csec;
   logic [NumPorts-1:0][             NsWidth-1:0] out_cns;
   logic [NumPorts-1:0][          EpochWidth-1:0] out_epoch;
+  logic [         LowSecWidth-1:0]               phc_csec;
+  logic [             NsWidth-1:0]               phc_cns;
+  logic [          EpochWidth-1:0]               phc_step_epoch;
+  logic                                          port_step_out;
   logic [NumPorts-1:0]                           send_active;
   logic [NumPorts-1:0]                           send_phc;
   logic [NumPorts-1:0][          PtTagWidth-1:0] send_index;
@@ -251,8 +257,9 @@ module elt_port_time_core
     err_loop = err_valid & acquired[err_port] & err_good;
     err_acquire = err_good & err_current & ~acquired[err_port] & ~port_planning[err_port] &
         ~step_pending & ~step_cmd_valid;
+    port_step_out = |(out_valid & ~out_phc);
     plan_start = err_valid & ~err_good & err_current & ~port_planning[err_port] & ~plan_busy &
-        ~buf_busy & ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
+        ~buf_busy & ~port_step_out & ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
   end
 
   // Filter and integrator
@@ -310,6 +317,7 @@ module elt_port_time_core
   logic         [     NsWidth-1:0] cmd_cns;
   logic         [ LowSecWidth-1:0] plan_csec;
   logic         [     NsWidth-1:0] plan_cns;
+  logic         [  EpochWidth-1:0] plan_epoch;
 
   assign step_buf_words = StepWordBits'(step_buf);
 
@@ -337,7 +345,8 @@ module elt_port_time_core
     .cmd_csec      (cmd_csec),
     .cmd_cns       (cmd_cns),
     .plan_csec     (plan_csec),
-    .plan_cns      (plan_cns)
+    .plan_cns      (plan_cns),
+    .plan_epoch    (plan_epoch)
   );
 
   // Trim, lock state and the trim word
@@ -404,12 +413,38 @@ module elt_port_time_core
   end
 
 
-  // Timeout bound, held under the floor
+  // Step adds. A PHC step is the same for every port, and only one port-only
+  // step is outstanding at a time, so one copy of each serves all ports.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_csec       <= '0;
+      phc_cns        <= '0;
+      phc_step_epoch <= '0;
+    end else if (step_cmd_valid) begin
+      phc_csec       <= cmd_csec;
+      phc_cns        <= cmd_cns;
+      phc_step_epoch <= step_cmd.new_epoch;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_out
+    assign out_csec[p]  = out_phc[p] ? phc_csec : plan_csec;
+    assign out_cns[p]   = out_phc[p] ? phc_cns : plan_cns;
+    assign out_epoch[p] = out_phc[p] ? phc_step_epoch : plan_epoch;
+  end
+
+  // Timeout bound, held between the floor and the ceiling
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bound <= TimeoutFloor;
     end else begin
-      bound <= (timeout_bound < TimeoutFloor) ? TimeoutFloor : timeout_bound;
+      if (timeout_bound < 32'(TimeoutFloor)) begin
+        bound <= TimeoutFloor;
+      end else if (timeout_bound > 32'(TimeoutCeiling)) begin
+        bound <= TimeoutCeiling;
+      end else begin
+        bound <= timeout_bound[TimeoutWidth-1:0];
+      end
     end
   end
 
@@ -434,9 +469,6 @@ module elt_port_time_core
       silent        <= '0;
       out_valid     <= '0;
       out_phc       <= '0;
-      out_csec      <= '0;
-      out_cns       <= '0;
-      out_epoch     <= '0;
       send_active   <= '0;
       send_phc      <= '0;
       send_index    <= '0;
@@ -545,9 +577,6 @@ module elt_port_time_core
             if (!send_phc[p]) begin
               out_valid[p] <= 1'b1;
               out_phc[p]   <= 1'b0;
-              out_csec[p]  <= plan_csec;
-              out_cns[p]   <= plan_cns;
-              out_epoch[p] <= step_buf.new_epoch;
             end
           end
         end
@@ -564,12 +593,14 @@ module elt_port_time_core
           if (send_active[p] && !send_phc[p]) begin
             send_active[p] <= 1'b0;
           end
+          // An older PHC step still outstanding at a port that dropped out
+          // is forgotten, because its add is replaced below
+          if (out_valid[p] && out_phc[p]) begin
+            out_valid[p] <= 1'b0;
+          end
           if (acquired[p] && !out_valid[p] && !in_reset[p]) begin
             out_valid[p]   <= 1'b1;
             out_phc[p]     <= 1'b1;
-            out_csec[p]    <= cmd_csec;
-            out_cns[p]     <= cmd_cns;
-            out_epoch[p]   <= step_cmd.new_epoch;
             send_active[p] <= 1'b1;
             send_phc[p]    <= 1'b1;
             send_index[p]  <= '0;
@@ -593,6 +624,8 @@ module elt_port_time_core
           lock_count[p] <= '0;
         end
         if (silent[p] >= bound) begin
+          out_valid[p]   <= 1'b0;
+          send_active[p] <= 1'b0;
           timed_out[p]  <= 1'b1;
           acquired[p]   <= 1'b0;
           locked[p]     <= 1'b0;
@@ -673,6 +706,9 @@ module elt_port_time_core
 
   assert property (@(posedge clk) disable iff (!rst_n) plan_commit |-> !buf_busy)
   else $error("port-only step planned over a step being sent");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_valid & ~out_phc))
+  else $error("more than one port-only step outstanding");
 `endif
 
 endmodule
