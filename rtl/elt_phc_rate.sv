@@ -76,20 +76,22 @@ module elt_phc_rate
   assign start_slew = !freq_req_q;
   assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : freq_adj;
 
-  // Shift-add step, the top bit of each multiplier has negative weight
+  // Shift-add step, the top bit of each multiplier has negative weight. The
+  // multiplier bit selects after the adder instead of gating the term, which
+  // keeps its fanout of 43 off the front of the carry chain.
   always_comb begin
     if (scale_q) begin
       term = AccWidth'(Recip);
     end else begin
       term = AccWidth'(addend_base);
     end
-    if (!mult_q[0]) begin
-      term = '0;
-    end
     if (last_q) begin
       sum = acc_q - term;
     end else begin
       sum = acc_q + term;
+    end
+    if (!mult_q[0]) begin
+      sum = acc_q;
     end
   end
 

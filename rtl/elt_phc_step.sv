@@ -90,7 +90,7 @@ module elt_phc_step
 
   logic                          cmd_q;
   logic                          armed_q;
-  logic        [   SecWidth-1:0] target_sec_next;
+  logic        [   SecWidth-1:0] target_sec_ones;
 
   // Distance tracking
   logic                          tracking_q;
@@ -112,6 +112,17 @@ module elt_phc_step
   logic        [   NumPorts-1:0] included_q;
   logic        [   NumPorts-1:0] echoed_q;
   logic                          complete;
+
+  // Seconds plus a late bit: bit i flips when every bit below it is one, so
+  // the late bit enters at the last gate instead of the start of a carry chain
+  function automatic logic [SecWidth-1:0] ones_below(input logic [SecWidth-1:0] value);
+    logic [SecWidth-1:0] ones;
+    ones[0] = 1'b1;
+    for (int unsigned i = 1; i < SecWidth; i++) begin
+      ones[i] = ones[i-1] & value[i-1];
+    end
+    return ones;
+  endfunction
 
   // Request select, step first, then time write, then servo
   assign any_load = step_load || set_load || servo_step_load;
@@ -169,8 +180,8 @@ module elt_phc_step
   assign swap_ns_carry1  = land_wrap1 ? NsWidth'(land_wrapped_q + 1'b1) : NsWidth'(land_q + 1'b1);
   assign land_wrap       = frac_carry ? land_wrap1 : land_wrap0;
   assign swap            = crossing;
-  assign target_sec_next = target_sec_q + 1'b1;
-  assign swap_sec        = land_wrap ? target_sec_next : target_sec_q;
+  assign target_sec_ones = ones_below(target_sec_q);
+  assign swap_sec        = target_sec_q ^ (target_sec_ones & {SecWidth{land_wrap}});
   assign swap_ns         = frac_carry ? swap_ns_carry1 : swap_ns_carry0;
 
   // The stepped seconds minus the unstepped ones is the step's seconds or one

@@ -109,7 +109,11 @@ module elt_port_time_core
   logic                                          port_step_out;
   logic [NumPorts-1:0]                           send_active;
   logic [NumPorts-1:0]                           send_phc;
-  logic [NumPorts-1:0][          PtTagWidth-1:0] send_index;
+  logic [NumPorts-1:0]                           word_taken;
+  logic [          PtTagWidth-1:0]               word_index;
+  logic                                          word_done;
+  elt_pt_tag_e                                   step_tag;
+  logic [           TrimWidth-1:0]               step_word;
   logic [NumPorts-1:0]                           down_load;
   logic [NumPorts-1:0]                           load_last;
   logic [NumPorts-1:0][$bits(elt_pt_word_t)-1:0] down_word;
@@ -398,20 +402,33 @@ module elt_port_time_core
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      step_go[p]   = send_active[p] & ~down_busy[p] & ~load_last[p] & ~in_reset[p];
+      step_go[p]   = send_active[p] & ~word_taken[p] & ~down_busy[p] & ~load_last[p] &
+          ~in_reset[p];
       trim_go[p]   = send_trim_now & (trim_port == PortIdWidth'(p));
       down_load[p] = step_go[p] | trim_go[p];
       if (step_go[p]) begin
-        down_word[p] = {
-          elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + send_index[p]),
-          step_buf_words[send_index[p]*TrimWidth+:TrimWidth]
-        };
+        down_word[p] = {step_tag, step_word};
       end else begin
         down_word[p] = {sent_seq[p] ? PtTagTrim0 : PtTagTrim1, TrimWidth'($signed(send_trim))};
       end
     end
   end
 
+
+  // Step word offered to the ports
+  assign step_tag  = elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + word_index);
+  assign step_word = step_buf_words[word_index*TrimWidth+:TrimWidth];
+  assign word_done = buf_busy && ((word_taken | step_go) & send_active) == send_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_index <= '0;
+    end else if (step_cmd_valid || plan_commit || !buf_busy) begin
+      word_index <= '0;
+    end else if (word_done) begin
+      word_index <= word_index + PtTagWidth'(1);
+    end
+  end
 
   // Step adds. A PHC step is the same for every port, and only one port-only
   // step is outstanding at a time, so one copy of each serves all ports.
@@ -471,7 +488,7 @@ module elt_port_time_core
       out_phc       <= '0;
       send_active   <= '0;
       send_phc      <= '0;
-      send_index    <= '0;
+      word_taken    <= '0;
       load_last     <= '0;
       waiting       <= '0;
       wait_age      <= '0;
@@ -569,12 +586,16 @@ module elt_port_time_core
           sent_seq[p]  <= ~sent_seq[p];
         end
 
-        // Step words have the link first
+        // Step words have the link first, and every port takes a word
+        // before the next one is offered
         if (step_go[p]) begin
-          send_index[p] <= send_index[p] + PtTagWidth'(1);
-          if (send_index[p] == PtTagWidth'(PtStepWords - 1)) begin
+          word_taken[p] <= 1'b1;
+        end
+        if (word_done) begin
+          word_taken[p] <= 1'b0;
+          if (word_index == PtTagWidth'(PtStepWords - 1)) begin
             send_active[p] <= 1'b0;
-            if (!send_phc[p]) begin
+            if (send_active[p] && !send_phc[p]) begin
               out_valid[p] <= 1'b1;
               out_phc[p]   <= 1'b0;
             end
@@ -584,7 +605,7 @@ module elt_port_time_core
         if (plan_commit && plan_port == PortIdWidth'(p)) begin
           send_active[p] <= 1'b1;
           send_phc[p]    <= 1'b0;
-          send_index[p]  <= '0;
+          word_taken[p]  <= 1'b0;
         end
 
         // PHC step: forwarded to every acquired port. A port-only step still
@@ -603,7 +624,7 @@ module elt_port_time_core
             out_phc[p]     <= 1'b1;
             send_active[p] <= 1'b1;
             send_phc[p]    <= 1'b1;
-            send_index[p]  <= '0;
+            word_taken[p]  <= 1'b0;
           end else if (acquired[p]) begin
             acquired[p] <= 1'b0;
             locked[p]   <= 1'b0;
