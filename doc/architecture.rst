@@ -82,6 +82,23 @@ reacquisition always starts from the current PHC. At most two epochs are in
 flight, and the merger keeps the seconds difference of the last step to
 extend captures of the previous epoch.
 
+The step scheduler has 2 us to get ready, so it works in small pieces. Over
+five cycles after the request it forms T, the signed step (for a time write,
+the written time minus now) and the stepped time at T, with one adder a stage
+and every 48-bit seconds add done as two 24-bit halves. The command goes to
+the port time core in the sixth cycle, with the step as a positive add modulo
+1,024 s, which is all a port needs. While the step waits, the scheduler
+tracks how far time_now is from T in whole nanoseconds, so the crossing
+cycle only adds a small distance to the prepared time.
+
+Synthesis maps a plain adder as a ripple chain of about 55 ps a bit, so we
+keep late signals away from the start of long chains. Where a fraction carry
+decides whether the seconds go up by one (the second rollover, the stepped
+seconds and the seconds offset of a step), the increment is written as a
+prefix of ones from the early operand that the carry only masks at the last
+gate. Written as a select between x and x + 1, synthesis folds the carry back
+into the incrementer's carry-in.
+
 Port time transfer
 ------------------
 
@@ -117,6 +134,14 @@ the PHC, removes the mean synchronizer delay and takes the difference in the
 marker's own epoch. The marker period is 235.9 core cycles, so the detection
 phase sweeps the core cycle and an average over at least 21 markers removes
 the quantization.
+
+A PHC step has the same add for every port, and only one port-only step is
+outstanding at a time, so the core half keeps one copy of each instead of one
+per port. Port-only steps are planned in the step buffer itself. A port that
+needs one while another port's step is outstanding waits for its next marker.
+Step words go down from one index: every port that is sent the step takes the
+current word before the next one is offered. After a core reset the four
+ports therefore acquire one after another, about 3 us apart.
 
 The trim is a feed-forward of the PHC rate offset scaled by 2.56 / 2.7778
 (0.9216, a shift-add) plus the output of a PI loop with power-of-two gains.

@@ -142,7 +142,10 @@ A step command, a time write and a servo step are all scheduled. The request
 picks the application time T = now + 2,000 ns. The PHC applies the step in the
 first cycle its time reaches T, and the epoch increments (modulo 16) in that
 cycle. Each included port applies the same step when its own local time
-reaches T. A time write is converted to the step equal to the written time
+reaches T. Its local time shows the stepped value and the new epoch two MAC
+cycles after the first cycle in which it is at or past T, and that value is
+the unstepped time of the cycle plus the step, so the port's time is
+continuous in either epoch. A time write is converted to the step equal to the written time
 minus the PHC time when the request takes effect, so the PHC reads as the
 written time plus the time elapsed since then once the step applies.
 
@@ -192,6 +195,8 @@ without a marker, the port loses acquisition and is reported as timed out
 out until it is acquired again. Markers arrive every 236 core cycles from a
 port 100 ppm slow, give or take two for the synchronizer, so the bound has a
 floor of 256 cycles, and a written value under 256 (0 included) acts as 256.
+A value over 65,535 acts as 65,535 (182 us), far longer than any event FIFO
+can wait.
 For example, with ``TIMEOUT_BOUND`` = 2,000 a stopped port loses lock 256
 cycles after its last marker and is excluded 2,000 cycles after it. A port
 whose clock pauses for less than the bound stays acquired until its next

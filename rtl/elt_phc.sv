@@ -111,7 +111,7 @@ module elt_phc
   logic        [    AddendWidth-1:0] addend_ahead_q;
   logic        [    AddendWidth-1:0] addend_next_q;
   logic        [    AddendWidth-1:0] addend_q;
-  logic signed [      RateWidth-1:0] rate_next_q;
+  logic signed [ OffsetSumWidth-1:0] offset_sum_q;
   logic                              freq_valid;
   logic                              freq_valid_q;
   logic        [    AddendWidth-1:0] freq_q;
@@ -246,10 +246,10 @@ module elt_phc
                     + OffsetSumWidth'(slew_ahead_negative);
 
   always_comb begin
-    offset_clamped = RateWidth'(offset_sum);
-    if (offset_sum > OffsetSumWidth'(RateMax)) begin
+    offset_clamped = RateWidth'(offset_sum_q);
+    if (offset_sum_q > OffsetSumWidth'(RateMax)) begin
       offset_clamped = RateMax;
-    end else if (offset_sum < OffsetSumWidth'(RateMin)) begin
+    end else if (offset_sum_q < OffsetSumWidth'(RateMin)) begin
       offset_clamped = RateMin;
     end
   end
@@ -262,7 +262,7 @@ module elt_phc
       addend_q       <= '0;
       freq_valid_q   <= 1'b0;
       freq_q         <= CoreAddendNominal;
-      rate_next_q    <= '0;
+      offset_sum_q   <= '0;
       rate_offset    <= '0;
       rate_change    <= 1'b0;
     end else begin
@@ -273,9 +273,9 @@ module elt_phc
       if (freq_valid_q) begin
         freq_q <= freq_addend;
       end
-      rate_next_q <= offset_clamped;
-      rate_offset <= rate_next_q;
-      rate_change <= (rate_next_q != rate_offset);
+      offset_sum_q <= offset_sum;
+      rate_offset  <= offset_clamped;
+      rate_change  <= (offset_clamped != rate_offset);
     end
   end
 

@@ -45,6 +45,7 @@ module elt_phc_rate
   typedef enum logic [2:0] {
     StIdle,
     StScale,
+    StLoad,
     StApply,
     StRound,
     StSum,
@@ -58,13 +59,17 @@ module elt_phc_rate
   logic        [ CountWidth-1:0] count_q;
   logic                          scale_q;
   logic                          last_q;
+  logic signed [   AccWidth-1:0] term_q;
+  logic                          negate_q;
   logic signed [   AccWidth-1:0] acc_q;
   logic        [  QuotWidth-1:0] mult_q;
 
   logic                          start;
   logic                          start_slew;
   logic        [  FreqWidth-1:0] start_word;
-  logic signed [   AccWidth-1:0] term;
+  logic signed [   AccWidth-1:0] next_term;
+  logic                          next_bit;
+  logic                          next_last;
   logic signed [   AccWidth-1:0] sum;
   logic signed [   AccWidth-1:0] rounded;
   logic signed [   AccWidth-1:0] truncated;
@@ -77,22 +82,17 @@ module elt_phc_rate
   assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : freq_adj;
 
   // Shift-add step, the top bit of each multiplier has negative weight. The
-  // multiplier bit selects after the adder instead of gating the term, which
-  // keeps its fanout of 43 off the front of the carry chain.
+  // term of each step is registered the cycle before, so the multiplier bit
+  // and its fanout of 43 stay off the carry chain.
   always_comb begin
-    if (scale_q) begin
-      term = AccWidth'(Recip);
-    end else begin
-      term = AccWidth'(addend_base);
+    next_bit  = mult_q[1];
+    next_last = (state_q == StScale) ? count_q == CountWidth'(FreqWidth - 2)
+                                     : count_q == CountWidth'(QuotWidth - 2);
+    next_term = scale_q ? AccWidth'(Recip) : AccWidth'(addend_base);
+    if (next_last) begin
+      next_term = ~next_term;
     end
-    if (last_q) begin
-      sum = acc_q - term;
-    end else begin
-      sum = acc_q + term;
-    end
-    if (!mult_q[0]) begin
-      sum = acc_q;
-    end
+    sum = acc_q + term_q + AccWidth'(negate_q);
   end
 
   // Result
@@ -114,6 +114,8 @@ module elt_phc_rate
       count_q     <= '0;
       scale_q     <= 1'b0;
       last_q      <= 1'b0;
+      term_q      <= '0;
+      negate_q    <= 1'b0;
       acc_q       <= '0;
       mult_q      <= '0;
       freq_addend <= CoreAddendNominal;
@@ -150,16 +152,20 @@ module elt_phc_rate
               last_q     <= 1'b0;
               acc_q      <= '0;
               mult_q     <= QuotWidth'(start_word);
+              term_q     <= start_word[0] ? AccWidth'(Recip) : '0;
+              negate_q   <= 1'b0;
             end
           end
 
           StScale: begin
-            count_q <= count_q + 1'b1;
-            last_q  <= (count_q == CountWidth'(FreqWidth - 2));
-            acc_q   <= sum >>> 1;
-            mult_q  <= mult_q >> 1;
+            count_q  <= count_q + 1'b1;
+            last_q   <= next_last;
+            acc_q    <= sum >>> 1;
+            mult_q   <= mult_q >> 1;
+            term_q   <= next_bit ? next_term : '0;
+            negate_q <= next_bit & next_last;
             if (last_q) begin
-              state_q <= StApply;
+              state_q <= StLoad;
               count_q <= '0;
               scale_q <= 1'b0;
               last_q  <= 1'b0;
@@ -168,11 +174,20 @@ module elt_phc_rate
             end
           end
 
+          // First term of the second pass, from the quotient just formed
+          StLoad: begin
+            state_q  <= StApply;
+            term_q   <= mult_q[0] ? AccWidth'(addend_base) : '0;
+            negate_q <= 1'b0;
+          end
+
           StApply: begin
-            count_q <= count_q + 1'b1;
-            last_q  <= (count_q == CountWidth'(QuotWidth - 2));
-            acc_q   <= sum >>> 1;
-            mult_q  <= mult_q >> 1;
+            count_q  <= count_q + 1'b1;
+            last_q   <= next_last;
+            acc_q    <= sum >>> 1;
+            mult_q   <= mult_q >> 1;
+            term_q   <= next_bit ? next_term : '0;
+            negate_q <= next_bit & next_last;
             if (last_q) begin
               state_q <= StRound;
               last_q  <= 1'b0;
@@ -218,7 +233,7 @@ module elt_phc_rate
   assign busy = (state_q != StIdle) || freq_req_q || slew_req_q;
 
 `ifndef SYNTHESIS
-  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 3;
+  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 4;
   logic [CountWidth+1:0] job_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -106,6 +106,7 @@ module elt_port_time_error
     SeqAge4,
     SeqAge5,
     SeqMirror,
+    SeqSpan,
     SeqWrap,
     SeqStep,
     SeqStepWrap,
@@ -156,7 +157,9 @@ module elt_port_time_error
   logic [    WideWidth:0] add_sum;
   logic                   add_borrow;
 
-  // Mirror advanced by 256 addends, from zero on a port's first marker
+  // Mirror advanced by 256 addends, from zero on a port's first marker. The
+  // trim goes in first and the nominal addend in the next step, to keep two
+  // wide adds out of one cycle.
   logic [NsFracWidth-1:0] mirror_start;
   logic [LowSecWidth-1:0] mirror_start_sec;
   logic [  WideWidth-1:0] span;
@@ -164,12 +167,13 @@ module elt_port_time_error
   always_comb begin
     mirror_start = echo.first ? '0 : mirror_nsf[port];
     mirror_start_sec = echo.first ? '0 : mirror_sec[port];
-    span = WideWidth'(PortAddendNominal) + WideWidth'($signed(echo.first ? '0 : trim_force[port]));
+    span = WideWidth'($signed(echo.first ? '0 : trim_force[port]));
   end
 
   // A PHC step counts in the comparison once the PHC has applied it, and a
   // port-only step once the port has
   logic                   compare_step;
+  logic                   compare_step_q;
   logic [ EpochWidth-1:0] epoch_before;
   logic [NsFracWidth-1:0] compare_nsf;
   logic [LowSecWidth-1:0] compare_sec;
@@ -185,9 +189,9 @@ module elt_port_time_error
     store_nsf     = applied ? acc[NsFracWidth-1:0] : base_nsf;
     store_sec     = applied ? acc_sec[LowSecWidth-1:0] : base_sec;
     store_epoch   = applied ? out_epoch[port] : epoch_before;
-    compare_nsf   = compare_step ? acc[NsFracWidth-1:0] : base_nsf;
-    compare_sec   = compare_step ? acc_sec[LowSecWidth-1:0] : base_sec;
-    compare_epoch = compare_step ? out_epoch[port] : epoch_before;
+    compare_nsf   = compare_step_q ? acc[NsFracWidth-1:0] : base_nsf;
+    compare_sec   = compare_step_q ? acc_sec[LowSecWidth-1:0] : base_sec;
+    compare_epoch = compare_step_q ? out_epoch[port] : epoch_before;
   end
 
   // Operands of each step
@@ -220,6 +224,10 @@ module elt_port_time_error
       SeqMirror: begin
         add_a   = WideWidth'(mirror_start);
         add_b   = span;
+        add_sub = 1'b0;
+      end
+      SeqSpan: begin
+        add_b   = WideWidth'(PortAddendNominal);
         add_sub = 1'b0;
       end
       SeqStep: begin
@@ -264,6 +272,7 @@ module elt_port_time_error
       base_nsf     <= '0;
       base_sec     <= '0;
       applied      <= 1'b0;
+      compare_step_q <= 1'b0;
       epoch_ok     <= 1'b0;
       feed_forward <= '0;
     end else begin
@@ -298,7 +307,15 @@ module elt_port_time_error
           acc     <= add_sum[WideWidth-1:0];
           acc_sec <= SecAccWidth'(mirror_start_sec);
           applied <= ~echo.first & (echo.step_seq != step_seq[port]);
-          state   <= SeqWrap;
+          state   <= SeqSpan;
+        end
+
+        // The compare select is registered here, to keep the port's step
+        // state off the adder's operand path
+        SeqSpan: begin
+          acc            <= add_sum[WideWidth-1:0];
+          compare_step_q <= compare_step;
+          state          <= SeqWrap;
         end
 
         // Second wrap of the advanced mirror, kept as the base

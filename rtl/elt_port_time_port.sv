@@ -167,12 +167,17 @@ module elt_port_time_port
 
   assign step = elt_pt_step_t'(step_bits);
 
-  // Fraction, with the carry into ns
-  logic [PortFracWidth-1:0] frac_sum;
-  logic                     carry;
+  // Fraction, one cycle ahead with the addend of the next cycle, so that its
+  // carry into ns leaves a flop
+  logic signed [PtTrimWidth-1:0] trim_next;
+  logic        [PortFracWidth-1:0] frac_ahead;
+  logic        [PortFracWidth-1:0] frac_ahead_sum;
+  logic                            carry;
+  logic                            carry_next;
 
-  assign {carry, frac_sum} = {1'b0, time_frac} + {1'b0, AddendFrac}
-                           + (PortFracWidth + 1)'(trim);
+  assign trim_next = trim_adopt ? trim_pending : trim;
+  assign {carry_next, frac_ahead_sum} = {1'b0, frac_ahead} + {1'b0, AddendFrac}
+                                      + (PortFracWidth + 1)'(trim_next);
 
   // Plain advance: ns + 2 + carry, wrapping only from the last four ns
   logic [RollLow:0]              roll_low;
@@ -239,12 +244,16 @@ module elt_port_time_port
       time_high <= '0;
       time_sec  <= '0;
       time_ns   <= '0;
-      time_frac <= '0;
-      epoch     <= '0;
+      time_frac  <= '0;
+      frac_ahead <= AddendFrac;
+      carry      <= 1'b0;
+      epoch      <= '0;
       count     <= '0;
     end else begin
-      count     <= count + CountWidth'(1);
-      time_frac <= frac_sum;
+      count      <= count + CountWidth'(1);
+      time_frac  <= frac_ahead;
+      frac_ahead <= frac_ahead_sum;
+      carry      <= carry_next;
       time_high <= high_base + HighSecWidth'(high_inc);
       if (step_apply) begin
         time_sec <= land_sec;
