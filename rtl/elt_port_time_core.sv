@@ -88,7 +88,6 @@ module elt_port_time_core
   logic [NumPorts-1:0]                           step_seq;
   logic [NumPorts-1:0]                           echo_trim_seq;
   logic [NumPorts-1:0][         PtTrimWidth-1:0] trim_force;
-  logic [NumPorts-1:0][         PtTrimWidth-1:0] trim_sent;
   logic [NumPorts-1:0]                           sent_seq;
   logic [NumPorts-1:0][         FilterWidth-1:0] filtered;
   logic [NumPorts-1:0][            IntWidth-1:0] integral;
@@ -469,16 +468,7 @@ module elt_port_time_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mirror_valid  <= '0;
-      mirror_sec    <= '0;
-      mirror_nsf    <= '0;
-      mirror_epoch  <= '0;
-      step_seq      <= '0;
-      echo_trim_seq <= '0;
-      trim_force    <= '0;
-      trim_sent     <= '0;
       sent_seq      <= '0;
-      filtered      <= '0;
-      integral      <= '0;
       lock_count    <= '0;
       acquired      <= '0;
       locked        <= '0;
@@ -517,25 +507,12 @@ module elt_port_time_core
           lock_count[p]  <= '0;
           out_valid[p]   <= 1'b0;
           send_active[p] <= 1'b0;
-          trim_sent[p]   <= '0;
           sent_seq[p]    <= 1'b0;
-          filtered[p]    <= '0;
-          integral[p]    <= '0;
         end
 
         // Mirror update
         if (diff_valid && diff_port == PortIdWidth'(p)) begin
-          mirror_valid[p]  <= 1'b1;
-          mirror_sec[p]    <= store_sec;
-          mirror_nsf[p]    <= store_nsf;
-          mirror_epoch[p]  <= store_epoch;
-          step_seq[p]      <= diff_step_seq;
-          echo_trim_seq[p] <= diff_trim_seq;
-          if (diff_first) begin
-            trim_force[p] <= '0;
-          end else if (diff_trim_seq == sent_seq[p]) begin
-            trim_force[p] <= trim_sent[p];
-          end
+          mirror_valid[p] <= 1'b1;
           if (diff_applied) begin
             out_valid[p] <= 1'b0;
             step_echo[p] <= out_phc[p];
@@ -556,11 +533,6 @@ module elt_port_time_core
           end
         end
 
-        // Loop state
-        if (loop_valid && loop_port == PortIdWidth'(p)) begin
-          filtered[p] <= loop_filter;
-          integral[p] <= loop_integral;
-        end
 
         // Lock on the filtered error
         if (trim_valid && trim_port == PortIdWidth'(p) && acquired[p]) begin
@@ -582,8 +554,7 @@ module elt_port_time_core
         // Trim word
         load_last[p] <= down_load[p];
         if (trim_go[p]) begin
-          trim_sent[p] <= send_trim;
-          sent_seq[p]  <= ~sent_seq[p];
+          sent_seq[p] <= ~sent_seq[p];
         end
 
         // Step words have the link first, and every port takes a word
@@ -656,14 +627,7 @@ module elt_port_time_core
         // Port in reset
         if (in_reset[p]) begin
           mirror_valid[p]  <= 1'b0;
-          mirror_epoch[p]  <= '0;
-          step_seq[p]      <= 1'b0;
-          echo_trim_seq[p] <= 1'b0;
-          trim_force[p]    <= '0;
-          trim_sent[p]     <= '0;
           sent_seq[p]      <= 1'b0;
-          filtered[p]      <= '0;
-          integral[p]      <= '0;
           lock_count[p]    <= '0;
           acquired[p]      <= 1'b0;
           locked[p]        <= 1'b0;
@@ -674,6 +638,128 @@ module elt_port_time_core
         end
       end
     end
+  end
+
+  // Wide per-port state, in clock-gated groups. A port in reset, or at its
+  // first marker after one, clears its groups through the same gate.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_state
+    logic mirror_load;
+    logic force_load;
+    logic sent_load;
+    logic loop_load;
+    logic clear;
+    logic mirror_clk;
+    logic force_clk;
+    logic sent_clk;
+    logic loop_clk;
+
+    assign clear = in_reset[p] | (cap_first && cap_port == PortIdWidth'(p));
+    assign mirror_load = diff_valid && diff_port == PortIdWidth'(p);
+    assign force_load = mirror_load && (diff_first || diff_trim_seq == sent_seq[p]);
+    assign sent_load = trim_go[p];
+    assign loop_load = loop_valid && loop_port == PortIdWidth'(p);
+
+    elt_clock_gate u_mirror_gate (
+      .clk        (clk),
+      .enable     (mirror_load | in_reset[p] | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (mirror_clk)
+    );
+
+    elt_clock_gate u_force_gate (
+      .clk        (clk),
+      .enable     (force_load | in_reset[p] | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (force_clk)
+    );
+
+    elt_clock_gate u_sent_gate (
+      .clk        (clk),
+      .enable     (sent_load | clear | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (sent_clk)
+    );
+
+    elt_clock_gate u_loop_gate (
+      .clk        (clk),
+      .enable     (loop_load | clear | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (loop_clk)
+    );
+
+    logic [LowSecWidth-1:0] mirror_sec_q;
+    logic [NsFracWidth-1:0] mirror_nsf_q;
+    logic [ EpochWidth-1:0] mirror_epoch_q;
+    logic                   step_seq_q;
+    logic                   echo_trim_seq_q;
+    logic [PtTrimWidth-1:0] trim_force_q;
+    logic [PtTrimWidth-1:0] trim_sent_q;
+    logic [FilterWidth-1:0] filtered_q;
+    logic [   IntWidth-1:0] integral_q;
+
+    always_ff @(posedge mirror_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mirror_sec_q    <= '0;
+        mirror_nsf_q    <= '0;
+        mirror_epoch_q  <= '0;
+        step_seq_q      <= 1'b0;
+        echo_trim_seq_q <= 1'b0;
+      end else if (in_reset[p]) begin
+        mirror_sec_q    <= '0;
+        mirror_nsf_q    <= '0;
+        mirror_epoch_q  <= '0;
+        step_seq_q      <= 1'b0;
+        echo_trim_seq_q <= 1'b0;
+      end else begin
+        mirror_sec_q    <= store_sec;
+        mirror_nsf_q    <= store_nsf;
+        mirror_epoch_q  <= store_epoch;
+        step_seq_q      <= diff_step_seq;
+        echo_trim_seq_q <= diff_trim_seq;
+      end
+    end
+
+    always_ff @(posedge force_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trim_force_q <= '0;
+      end else if (in_reset[p] || diff_first) begin
+        trim_force_q <= '0;
+      end else begin
+        trim_force_q <= trim_sent_q;
+      end
+    end
+
+    always_ff @(posedge sent_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trim_sent_q <= '0;
+      end else if (in_reset[p] || !sent_load) begin
+        trim_sent_q <= '0;
+      end else begin
+        trim_sent_q <= send_trim;
+      end
+    end
+
+    always_ff @(posedge loop_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        filtered_q <= '0;
+        integral_q <= '0;
+      end else if (in_reset[p] || !loop_load) begin
+        filtered_q <= '0;
+        integral_q <= '0;
+      end else begin
+        filtered_q <= loop_filter;
+        integral_q <= loop_integral;
+      end
+    end
+
+    assign mirror_sec[p]    = mirror_sec_q;
+    assign mirror_nsf[p]    = mirror_nsf_q;
+    assign mirror_epoch[p]  = mirror_epoch_q;
+    assign step_seq[p]      = step_seq_q;
+    assign echo_trim_seq[p] = echo_trim_seq_q;
+    assign trim_force[p]    = trim_force_q;
+    assign filtered[p]      = filtered_q;
+    assign integral[p]      = integral_q;
   end
 
   assign port_acquired = acquired;
