@@ -72,12 +72,12 @@ module elt_phc_step
   logic                          is_set_q;
   logic                          lead_wrap_q;
   logic                          set_borrow_q;
-  logic                          half_carry_q;
+  logic        [            1:0] half_carry_q;
   logic                          target_carry_q;
-  logic        [   SecWidth-1:0] apply_sec_q;
+  logic        [   SecWidth-1:0] sec_q;
+  logic        [LowSecWidth-1:0] apply_low_q;
   logic        [    NsWidth-1:0] apply_ns_q;
   elt_step_t                     delta_q;
-  logic        [   SecWidth-1:0] target_sec_q;
   logic        [    NsWidth-1:0] target_ns_q;
 
   // Stage arithmetic
@@ -85,8 +85,7 @@ module elt_phc_step
   logic        [      NsWidth:0] set_diff;
   logic        [      NsWidth:0] target_wrapped;
   logic        [    HalfWidth:0] sec_low_diff;
-  logic        [    HalfWidth:0] sec_low_lead;
-  logic        [    HalfWidth:0] target_low;
+  logic        [  HalfWidth+1:0] target_low;
 
   logic                          cmd_q;
   logic                          armed_q;
@@ -144,12 +143,11 @@ module elt_phc_step
   // Stage arithmetic, one adder each
   assign lead_wrapped = {1'b0, apply_ns_q} + (NsWidth + 1)'(StepLeadNs) - (NsWidth + 1)'(NsPerSec);
   assign set_diff = {1'b0, delta_q.ns} - {1'b0, apply_ns_q};
-  assign sec_low_diff = {1'b0, delta_q.sec[HalfWidth-1:0]} - {1'b0, apply_sec_q[HalfWidth-1:0]}
+  assign sec_low_diff = {1'b0, delta_q.sec[HalfWidth-1:0]} - {1'b0, sec_q[HalfWidth-1:0]}
                       - (HalfWidth + 1)'(set_borrow_q);
-  assign sec_low_lead = {1'b0, apply_sec_q[HalfWidth-1:0]} + (HalfWidth + 1)'(lead_wrap_q);
   assign target_wrapped = {1'b0, apply_ns_q} + {1'b0, delta_q.ns} - (NsWidth + 1)'(NsPerSec);
-  assign target_low = {1'b0, apply_sec_q[HalfWidth-1:0]} + {1'b0, delta_q.sec[HalfWidth-1:0]}
-                    + (HalfWidth + 1)'(target_carry_q);
+  assign target_low = (HalfWidth + 2)'(sec_q[HalfWidth-1:0]) + (HalfWidth + 2)'(delta_q.sec[HalfWidth-1:0])
+                    + (HalfWidth + 2)'(lead_wrap_q) + (HalfWidth + 2)'(target_carry_q);
 
   // Distance of time_now from T, in whole ns, plus the addend of this cycle
   assign dist_init = DistWidth'(addend_int) + DistWidth'(frac_carry) + DistWidth'(addend_next_int)
@@ -180,8 +178,8 @@ module elt_phc_step
   assign swap_ns_carry1  = land_wrap1 ? NsWidth'(land_wrapped_q + 1'b1) : NsWidth'(land_q + 1'b1);
   assign land_wrap       = frac_carry ? land_wrap1 : land_wrap0;
   assign swap            = crossing;
-  assign target_sec_ones = ones_below(target_sec_q);
-  assign swap_sec        = target_sec_q ^ (target_sec_ones & {SecWidth{land_wrap}});
+  assign target_sec_ones = ones_below(sec_q);
+  assign swap_sec        = sec_q ^ (target_sec_ones & {SecWidth{land_wrap}});
   assign swap_ns         = frac_carry ? swap_ns_carry1 : swap_ns_carry0;
 
   // The stepped seconds minus the unstepped ones is the step's seconds or one
@@ -189,8 +187,8 @@ module elt_phc_step
   // seconds tells which, so no wide subtract is needed at the swap. Both
   // fraction carries are given, to keep the carry off the selects before it.
   assign step_sec        = delta_q.sec;
-  assign step_sec_carry0 = target_carry_q ^ land_wrap0 ^ apply_sec_q[0];
-  assign step_sec_carry1 = target_carry_q ^ land_wrap1 ^ apply_sec_q[0];
+  assign step_sec_carry0 = target_carry_q ^ land_wrap0 ^ apply_low_q[0];
+  assign step_sec_carry1 = target_carry_q ^ land_wrap1 ^ apply_low_q[0];
 
   // A port excluded after the request (clock stopped, reset) is no longer
   // waited for, because its reacquisition starts from the current PHC
@@ -259,16 +257,16 @@ module elt_phc_step
       is_set_q       <= 1'b0;
       lead_wrap_q    <= 1'b0;
       set_borrow_q   <= 1'b0;
-      half_carry_q   <= 1'b0;
+      half_carry_q   <= '0;
       target_carry_q <= 1'b0;
-      apply_sec_q    <= '0;
+      sec_q          <= '0;
+      apply_low_q    <= '0;
       apply_ns_q     <= '0;
       delta_q        <= '0;
-      target_sec_q   <= '0;
       target_ns_q    <= '0;
     end else begin
       if (accept) begin
-        apply_sec_q <= now_sec;
+        sec_q       <= now_sec;
         apply_ns_q  <= now_ns;
         delta_q     <= request;
         is_set_q    <= request_is_set;
@@ -284,10 +282,10 @@ module elt_phc_step
         end
       end
 
-      // Time write difference under a second, low seconds of it and of T. The
-      // difference reads the seconds of the request before T overwrites them.
+      // Time write difference under a second and its low seconds, and the low
+      // seconds of T for the ports
       if (stage_q[1]) begin
-        {half_carry_q, apply_sec_q[HalfWidth-1:0]} <= sec_low_lead;
+        apply_low_q <= sec_q[LowSecWidth-1:0] + LowSecWidth'(lead_wrap_q);
         if (is_set_q) begin
           if (set_borrow_q) begin
             delta_q.ns <= delta_q.ns + NsPerSec;
@@ -297,13 +295,11 @@ module elt_phc_step
         end
       end
 
-      // High seconds, and the stepped ns at T
+      // High seconds of a time write, and the stepped ns at T
       if (stage_q[2]) begin
-        apply_sec_q[SecWidth-1:HalfWidth] <= apply_sec_q[SecWidth-1:HalfWidth]
-                                           + HalfWidth'(half_carry_q);
         if (is_set_q) begin
           delta_q.sec[SecWidth-1:HalfWidth] <= delta_q.sec[SecWidth-1:HalfWidth]
-                                             - apply_sec_q[SecWidth-1:HalfWidth]
+                                             - sec_q[SecWidth-1:HalfWidth]
                                              - HalfWidth'(set_borrow_q);
         end
         target_carry_q <= !target_wrapped[NsWidth];
@@ -311,14 +307,15 @@ module elt_phc_step
                                                   : target_wrapped[NsWidth-1:0];
       end
 
-      // Stepped seconds at T
+      // Stepped seconds at T, over the request's own seconds. Both carries into
+      // the low half can be one, so its carry out can be two.
       if (stage_q[3]) begin
-        {half_carry_q, target_sec_q[HalfWidth-1:0]} <= target_low;
+        {half_carry_q, sec_q[HalfWidth-1:0]} <= target_low;
       end
       if (stage_q[4]) begin
-        target_sec_q[SecWidth-1:HalfWidth] <= apply_sec_q[SecWidth-1:HalfWidth]
-                                            + delta_q.sec[SecWidth-1:HalfWidth]
-                                            + HalfWidth'(half_carry_q);
+        sec_q[SecWidth-1:HalfWidth] <= sec_q[SecWidth-1:HalfWidth]
+                                     + delta_q.sec[SecWidth-1:HalfWidth]
+                                     + HalfWidth'(half_carry_q);
       end
     end
   end
@@ -328,12 +325,12 @@ module elt_phc_step
 
   always_comb begin
     step_cmd              = '0;
-    step_cmd.apply_sec    = apply_sec_q[LowSecWidth-1:0];
+    step_cmd.apply_sec    = apply_low_q;
     step_cmd.apply_ns     = apply_ns_q;
     step_cmd.add_sec      = delta_q.sec[LowSecWidth-1:0];
     step_cmd.add_ns       = delta_q.ns;
     step_cmd.new_epoch    = epoch + 1'b1;
-    step_cmd.new_high_sec = target_sec_q[SecWidth-1:LowSecWidth];
+    step_cmd.new_high_sec = sec_q[SecWidth-1:LowSecWidth];
   end
 
 `ifndef SYNTHESIS
