@@ -99,6 +99,7 @@ module elt_port_time_error
 
   typedef enum logic [3:0] {
     SeqIdle,
+    SeqCapture,
     SeqAge0,
     SeqAge1,
     SeqAge2,
@@ -201,20 +202,19 @@ module elt_port_time_error
     add_sub = 1'b1;
     case (state)
       SeqIdle: begin
-        if (serve_valid) begin
-          add_a = DelayUnits;
-          add_b = WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
-        end else begin
-          case (feed_step)
-            FeedStepWidth'(0): begin
-              add_a = rate_wide;
-              add_b = rate_wide >>> 4;
-            end
-            FeedStepWidth'(1): add_b = rate_wide >>> 6;
-            FeedStepWidth'(2): add_b = rate_wide >>> 12;
-            default: add_b = rate_wide >>> 15;
-          endcase
-        end
+        case (feed_step)
+          FeedStepWidth'(0): begin
+            add_a = rate_wide;
+            add_b = rate_wide >>> 4;
+          end
+          FeedStepWidth'(1): add_b = rate_wide >>> 6;
+          FeedStepWidth'(2): add_b = rate_wide >>> 12;
+          default: add_b = rate_wide >>> 15;
+        endcase
+      end
+      SeqCapture: begin
+        add_a = DelayUnits;
+        add_b = cap_neg;
       end
       SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
         add_a   = cap_neg;
@@ -279,13 +279,13 @@ module elt_port_time_error
       case (state)
         SeqIdle: begin
           if (serve_valid && !in_reset[serve_port]) begin
-            state     <= (serve_age == '0) ? SeqMirror : SeqAge0;
+            state     <= SeqCapture;
             port      <= serve_port;
             echo      <= serve_echo;
             age       <= serve_age;
             cap_epoch <= phc_epoch;
             cap_sec   <= phc_time.sec[LowSecWidth-1:0];
-            cap_neg   <= add_sum[WideWidth-1:0];
+            cap_neg   <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
           end
           if (serve_valid) begin
             feed_step <= '0;
@@ -296,6 +296,13 @@ module elt_port_time_error
             acc       <= add_sum[WideWidth-1:0];
             feed_step <= feed_step + FeedStepWidth'(1);
           end
+        end
+
+        // The capture is negated less the synchronizer delay a cycle after it
+        // is taken, so that the arbiter stays off the adder's operands
+        SeqCapture: begin
+          cap_neg <= add_sum[WideWidth-1:0];
+          state   <= (age == '0) ? SeqMirror : SeqAge0;
         end
 
         SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
