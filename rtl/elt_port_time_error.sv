@@ -75,6 +75,8 @@ module elt_port_time_error
 );
 
   localparam int unsigned WideWidth = NsFracWidth + 2;
+  // The shared adder is carry-selected at half width to stay inside a cycle
+  localparam int unsigned HalfWidth = WideWidth / 2;
   localparam int unsigned UnitShift = NsFracWidth - NsWidth;
   localparam int unsigned SecAccWidth = LowSecWidth + 1;
 
@@ -155,8 +157,12 @@ module elt_port_time_error
   logic [  WideWidth-1:0] add_a;
   logic [  WideWidth-1:0] add_b;
   logic                   add_sub;
-  logic [    WideWidth:0] add_sum;
-  logic                   add_borrow;
+  logic [  WideWidth-1:0] add_sum;
+  logic [  WideWidth-1:0] add_b_signed;
+  logic                   add_carry;
+  logic [WideWidth-HalfWidth-1:0] add_high0;
+  logic [WideWidth-HalfWidth-1:0] add_high1;
+  logic                   over_second;
 
   // Mirror advanced by 256 addends, from zero on a port's first marker. The
   // trim goes in first and the nominal addend in the next step, to keep two
@@ -243,9 +249,19 @@ module elt_port_time_error
       SeqNorm: add_sub = ~acc[WideWidth-1];
       default: ;
     endcase
-    add_sum    = {1'b0, add_a} + {1'b0, add_sub ? ~add_b : add_b} + (WideWidth + 1)'(add_sub);
-    add_borrow = add_sub & ~add_sum[WideWidth];
+    add_b_signed = add_sub ? ~add_b : add_b;
+    {add_carry, add_sum[HalfWidth-1:0]} = (HalfWidth + 1)'(add_a[HalfWidth-1:0])
+                                        + (HalfWidth + 1)'(add_b_signed[HalfWidth-1:0])
+                                        + (HalfWidth + 1)'(add_sub);
+    add_high0 = add_a[WideWidth-1:HalfWidth] + add_b_signed[WideWidth-1:HalfWidth];
+    add_high1 = add_a[WideWidth-1:HalfWidth] + add_b_signed[WideWidth-1:HalfWidth]
+              + (WideWidth - HalfWidth)'(1);
+    add_sum[WideWidth-1:HalfWidth] = add_carry ? add_high1 : add_high0;
   end
+
+  // A second or more, from the accumulator itself rather than the adder's
+  // borrow, which would put the whole carry chain in front of every select
+  assign over_second = acc >= SecondUnits;
 
   // Sequence. Wait steps are skipped once the rest of the age is zero, and
   // idle cycles refresh the feed-forward in the accumulator.
@@ -293,7 +309,7 @@ module elt_port_time_error
             feed_forward <= FeedWidth'($signed(acc) >>> FeedShift);
             feed_step    <= '0;
           end else begin
-            acc       <= add_sum[WideWidth-1:0];
+            acc       <= add_sum;
             feed_step <= feed_step + FeedStepWidth'(1);
           end
         end
@@ -301,17 +317,17 @@ module elt_port_time_error
         // The capture is negated less the synchronizer delay a cycle after it
         // is taken, so that the arbiter stays off the adder's operands
         SeqCapture: begin
-          cap_neg <= add_sum[WideWidth-1:0];
+          cap_neg <= add_sum;
           state   <= (age == '0) ? SeqMirror : SeqAge0;
         end
 
         SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
-          cap_neg <= add_sum[WideWidth-1:0];
+          cap_neg <= add_sum;
           state   <= (age_left == '0) ? SeqMirror : seq_e'(state + 1'b1);
         end
 
         SeqMirror: begin
-          acc     <= add_sum[WideWidth-1:0];
+          acc     <= add_sum;
           acc_sec <= SecAccWidth'(mirror_start_sec);
           applied <= ~echo.first & (echo.step_seq != step_seq[port]);
           state   <= SeqSpan;
@@ -320,15 +336,15 @@ module elt_port_time_error
         // The compare select is registered here, to keep the port's step
         // state off the adder's operand path
         SeqSpan: begin
-          acc            <= add_sum[WideWidth-1:0];
+          acc            <= add_sum;
           compare_step_q <= compare_step;
           state          <= SeqWrap;
         end
 
         // Second wrap of the advanced mirror, kept as the base
         SeqWrap: begin
-          if (!add_borrow) begin
-            acc      <= add_sum[WideWidth-1:0];
+          if (over_second) begin
+            acc      <= add_sum;
             acc_sec  <= acc_sec + SecAccWidth'(1);
             base_nsf <= add_sum[NsFracWidth-1:0];
             base_sec <= acc_sec[LowSecWidth-1:0] + LowSecWidth'(1);
@@ -341,14 +357,14 @@ module elt_port_time_error
 
         // Base plus the port's outstanding step
         SeqStep: begin
-          acc     <= add_sum[WideWidth-1:0];
+          acc     <= add_sum;
           acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + out_csec[port]);
           state   <= SeqStepWrap;
         end
 
         SeqStepWrap: begin
-          if (!add_borrow) begin
-            acc     <= add_sum[WideWidth-1:0];
+          if (over_second) begin
+            acc     <= add_sum;
             acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + LowSecWidth'(1));
           end
           state <= SeqDiff;
@@ -356,7 +372,7 @@ module elt_port_time_error
 
         // Mirror minus capture, seconds as a signed difference
         SeqDiff: begin
-          acc      <= add_sum[WideWidth-1:0];
+          acc      <= add_sum;
           acc_sec  <= SecAccWidth'(compare_sec - cap_sec);
           epoch_ok <= compare_epoch == cap_epoch;
           state    <= SeqNorm;
@@ -364,10 +380,10 @@ module elt_port_time_error
 
         SeqNorm: begin
           if (acc[WideWidth-1]) begin
-            acc     <= add_sum[WideWidth-1:0];
+            acc     <= add_sum;
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]} - SecAccWidth'(1);
-          end else if (!add_borrow) begin
-            acc     <= add_sum[WideWidth-1:0];
+          end else if (over_second) begin
+            acc     <= add_sum;
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]} + SecAccWidth'(1);
           end else begin
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]};
