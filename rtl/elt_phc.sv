@@ -101,6 +101,8 @@ module elt_phc
   logic        [  SlewLeftWidth-1:0] slew_left_after;
   logic                              slew_last_next;
   logic        [SlewOffsetWidth-1:0] slew_magnitude;
+  logic        [      FracWidth:0]   slew_frac_after;
+  logic        [SlewOffsetWidth-1:0] slew_whole_less;
 
   // Addend pipeline, the rate unit and slew outputs are three stages ahead
   logic                              slew_last_q;
@@ -193,14 +195,11 @@ module elt_phc
     .busy       (rate_busy)
   );
 
-  // Slew consumption. The last-cycle test runs one cycle ahead, because the
+  // Slew consumption. The extra only reaches the fraction, so the whole ns
+  // take the fraction's borrow through a select between a ready decrement
+  // and no change. The last-cycle test runs one cycle ahead, because the
   // remainder after this cycle's extra is at most one extra exactly when the
   // remainder before it is at most two.
-  // The extra only reaches the fraction, so the whole ns take the fraction's
-  // borrow through a select between a ready decrement and no change
-  logic [FracWidth:0] slew_frac_after;
-  logic [SlewOffsetWidth-1:0] slew_whole_less;
-
   assign slew_frac_after = {1'b0, slew_left_q[FracWidth-1:0]} - (FracWidth + 1)'(slew_extra);
   assign slew_whole_less = slew_left_q[SlewLeftWidth-1:FracWidth] - 1'b1;
   assign slew_left_after = {slew_frac_after[FracWidth] ? slew_whole_less

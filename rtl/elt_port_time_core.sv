@@ -603,7 +603,8 @@ module elt_port_time_core
         end
 
         // Marker timeout
-        // Counted from one, so the bound is reached exactly the bound after the marker
+        // Counted from one, so that the bound is reached exactly that many
+        // cycles after the marker
         if (marker_in[p]) begin
           silent[p] <= 1;
         end else if (silent[p] != '1) begin
