@@ -269,7 +269,6 @@ module elt_phc
       addend_next_q  <= CoreAddendNominal;
       addend_q       <= '0;
       freq_valid_q   <= 1'b0;
-      freq_q         <= CoreAddendNominal;
       offset_sum_q   <= '0;
       rate_offset    <= '0;
       rate_change    <= 1'b0;
@@ -278,12 +277,27 @@ module elt_phc
       addend_next_q  <= addend_ahead_q;
       addend_q       <= addend_next_q;
       freq_valid_q   <= freq_valid;
-      if (freq_valid_q) begin
-        freq_q <= freq_addend;
-      end
       offset_sum_q <= offset_sum;
       rate_offset  <= offset_clamped;
       rate_change  <= (offset_clamped != rate_offset);
+    end
+  end
+
+  // Addend readback, in step with the addend pipeline
+  logic freq_clk;
+
+  elt_clock_gate u_freq_gate (
+    .clk        (clk),
+    .enable     (freq_valid_q | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (freq_clk)
+  );
+
+  always_ff @(posedge freq_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_q <= CoreAddendNominal;
+    end else begin
+      freq_q <= freq_addend;
     end
   end
 

@@ -118,11 +118,8 @@ module elt_phc_rate
       negate_q    <= 1'b0;
       acc_q       <= '0;
       mult_q      <= '0;
-      freq_addend <= CoreAddendNominal;
-      freq_offset <= '0;
       freq_valid  <= 1'b0;
       slew_valid  <= 1'b0;
-      slew_extra  <= '0;
     end else begin
       freq_valid <= 1'b0;
       slew_valid <= 1'b0;
@@ -209,24 +206,62 @@ module elt_phc_rate
             state_q <= StIdle;
             if (job_slew_q) begin
               slew_valid <= 1'b1;
-              // A zero extra would never finish the slew, so take one LSB
-              slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
             end else begin
               freq_valid <= 1'b1;
-              // The adjustment is below 3.3% of the base, so only the top can overflow
-              if (acc_q[AddendWidth]) begin
-                freq_addend <= '1;
-                freq_offset <= AdjustWidth'({AddendWidth{1'b1}}) - AdjustWidth'(addend_base);
-              end else begin
-                freq_addend <= acc_q[AddendWidth-1:0];
-                freq_offset <= AdjustWidth'(mult_q);
-              end
             end
           end
 
           default: state_q <= StIdle;
         endcase
       end
+    end
+  end
+
+  // Results, each in its own clock-gated bank
+  logic finish;
+  logic freq_done;
+  logic slew_done;
+  logic freq_clk;
+  logic slew_clk;
+
+  assign finish    = (state_q == StFinish) && !abort;
+  assign freq_done = finish && !job_slew_q;
+  assign slew_done = finish && job_slew_q;
+
+  elt_clock_gate u_freq_gate (
+    .clk        (clk),
+    .enable     (freq_done | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (freq_clk)
+  );
+
+  elt_clock_gate u_slew_gate (
+    .clk        (clk),
+    .enable     (slew_done | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (slew_clk)
+  );
+
+  // The adjustment is below 3.3% of the base, so only the top can overflow
+  always_ff @(posedge freq_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_addend <= CoreAddendNominal;
+      freq_offset <= '0;
+    end else if (acc_q[AddendWidth]) begin
+      freq_addend <= '1;
+      freq_offset <= AdjustWidth'({AddendWidth{1'b1}}) - AdjustWidth'(addend_base);
+    end else begin
+      freq_addend <= acc_q[AddendWidth-1:0];
+      freq_offset <= AdjustWidth'(mult_q);
+    end
+  end
+
+  // A zero extra would never finish the slew, so take one LSB
+  always_ff @(posedge slew_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_extra <= '0;
+    end else begin
+      slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
     end
   end
 

@@ -75,6 +75,11 @@ module elt_phc_step
   logic        [            1:0] half_carry_q;
   logic                          target_carry_q;
   logic        [   SecWidth-1:0] sec_q;
+  logic        [  HalfWidth-1:0] sec_low_q;
+  logic        [  HalfWidth-1:0] sec_high_q;
+  logic        [    NsWidth-1:0] delta_ns_q;
+  logic        [  HalfWidth-1:0] delta_low_q;
+  logic        [  HalfWidth-1:0] delta_high_q;
   logic        [LowSecWidth-1:0] apply_low_q;
   logic        [    NsWidth-1:0] apply_ns_q;
   elt_step_t                     delta_q;
@@ -251,7 +256,7 @@ module elt_phc_step
     end
   end
 
-  // Preparation
+  // Preparation flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       is_set_q       <= 1'b0;
@@ -259,25 +264,16 @@ module elt_phc_step
       set_borrow_q   <= 1'b0;
       half_carry_q   <= '0;
       target_carry_q <= 1'b0;
-      sec_q          <= '0;
       apply_low_q    <= '0;
-      apply_ns_q     <= '0;
-      delta_q        <= '0;
-      target_ns_q    <= '0;
     end else begin
       if (accept) begin
-        sec_q       <= now_sec;
-        apply_ns_q  <= now_ns;
-        delta_q     <= request;
-        is_set_q    <= request_is_set;
+        is_set_q <= request_is_set;
       end
 
       // T.ns, and the raw ns difference of a time write
       if (stage_q[0]) begin
         lead_wrap_q <= !lead_wrapped[NsWidth];
-        apply_ns_q  <= lead_wrapped[NsWidth] ? apply_ns_q + StepLeadNs : lead_wrapped[NsWidth-1:0];
         if (is_set_q) begin
-          delta_q.ns   <= set_diff[NsWidth-1:0];
           set_borrow_q <= set_diff[NsWidth];
         end
       end
@@ -287,36 +283,117 @@ module elt_phc_step
       if (stage_q[1]) begin
         apply_low_q <= sec_q[LowSecWidth-1:0] + LowSecWidth'(lead_wrap_q);
         if (is_set_q) begin
-          if (set_borrow_q) begin
-            delta_q.ns <= delta_q.ns + NsPerSec;
-          end
-          delta_q.sec[HalfWidth-1:0] <= sec_low_diff[HalfWidth-1:0];
-          set_borrow_q               <= sec_low_diff[HalfWidth];
+          set_borrow_q <= sec_low_diff[HalfWidth];
         end
       end
 
-      // High seconds of a time write, and the stepped ns at T
       if (stage_q[2]) begin
-        if (is_set_q) begin
-          delta_q.sec[SecWidth-1:HalfWidth] <= delta_q.sec[SecWidth-1:HalfWidth]
-                                             - sec_q[SecWidth-1:HalfWidth]
-                                             - HalfWidth'(set_borrow_q);
-        end
         target_carry_q <= !target_wrapped[NsWidth];
-        target_ns_q    <= target_wrapped[NsWidth] ? apply_ns_q + delta_q.ns
-                                                  : target_wrapped[NsWidth-1:0];
       end
 
-      // Stepped seconds at T, over the request's own seconds. Both carries into
-      // the low half can be one, so its carry out can be two.
+      // Both carries into the low half of the stepped seconds can be one, so
+      // its carry out can be two
       if (stage_q[3]) begin
-        {half_carry_q, sec_q[HalfWidth-1:0]} <= target_low;
+        half_carry_q <= target_low[HalfWidth+1:HalfWidth];
       end
-      if (stage_q[4]) begin
-        sec_q[SecWidth-1:HalfWidth] <= sec_q[SecWidth-1:HalfWidth]
-                                     + delta_q.sec[SecWidth-1:HalfWidth]
-                                     + HalfWidth'(half_carry_q);
-      end
+    end
+  end
+
+  assign sec_q   = {sec_high_q, sec_low_q};
+  assign delta_q = '{sec: {delta_high_q, delta_low_q}, ns: delta_ns_q};
+
+  // Preparation values, each written in its own stages through a clock gate
+  logic [5:0] bank_load;
+  logic [5:0] bank_clk;
+
+  assign bank_load[0] = accept | stage_q[0];
+  assign bank_load[1] = accept | (is_set_q & (stage_q[0] | (stage_q[1] & set_borrow_q)));
+  assign bank_load[2] = accept | (is_set_q & stage_q[1]);
+  assign bank_load[3] = accept | (is_set_q & stage_q[2]);
+  assign bank_load[4] = accept | stage_q[3];
+  assign bank_load[5] = accept | stage_q[4];
+
+  for (genvar b = 0; b < 6; b++) begin : g_bank_gate
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (bank_load[b] | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (bank_clk[b])
+    );
+  end
+
+  // T.ns
+  always_ff @(posedge bank_clk[0] or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_ns_q <= '0;
+    end else if (accept) begin
+      apply_ns_q <= now_ns;
+    end else begin
+      apply_ns_q <= lead_wrapped[NsWidth] ? apply_ns_q + StepLeadNs : lead_wrapped[NsWidth-1:0];
+    end
+  end
+
+  // Step ns, a time write's under a second a cycle after its raw difference
+  always_ff @(posedge bank_clk[1] or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_ns_q <= '0;
+    end else if (accept) begin
+      delta_ns_q <= request.ns;
+    end else if (stage_q[0]) begin
+      delta_ns_q <= set_diff[NsWidth-1:0];
+    end else begin
+      delta_ns_q <= delta_ns_q + NsPerSec;
+    end
+  end
+
+  // Step seconds, a time write's in two halves
+  always_ff @(posedge bank_clk[2] or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_low_q <= '0;
+    end else if (accept) begin
+      delta_low_q <= request.sec[HalfWidth-1:0];
+    end else begin
+      delta_low_q <= sec_low_diff[HalfWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge bank_clk[3] or negedge rst_n) begin
+    if (!rst_n) begin
+      delta_high_q <= '0;
+    end else if (accept) begin
+      delta_high_q <= request.sec[SecWidth-1:HalfWidth];
+    end else begin
+      delta_high_q <= delta_high_q - sec_high_q - HalfWidth'(set_borrow_q);
+    end
+  end
+
+  // Seconds of the request, then of the stepped time at T, in two halves
+  always_ff @(posedge bank_clk[4] or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_low_q <= '0;
+    end else if (accept) begin
+      sec_low_q <= now_sec[HalfWidth-1:0];
+    end else begin
+      sec_low_q <= target_low[HalfWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge bank_clk[5] or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_high_q <= '0;
+    end else if (accept) begin
+      sec_high_q <= now_sec[SecWidth-1:HalfWidth];
+    end else begin
+      sec_high_q <= sec_high_q + delta_high_q + HalfWidth'(half_carry_q);
+    end
+  end
+
+  // Stepped ns at T
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_ns_q <= '0;
+    end else if (stage_q[2]) begin
+      target_ns_q <= target_wrapped[NsWidth] ? apply_ns_q + delta_q.ns : target_wrapped[NsWidth-1:0];
     end
   end
 

@@ -1,4 +1,5 @@
 rtl/elt_pkg.sv
+rtl/elt_clock_gate.sv
 rtl/elt_phc_rate.sv
 rtl/elt_phc_step.sv
 rtl/elt_phc.sv
