@@ -145,9 +145,10 @@ cycle. Each included port applies the same step when its own local time
 reaches T. Its local time shows the stepped value and the new epoch two MAC
 cycles after the first cycle in which it is at or past T, and that value is
 the unstepped time of the cycle plus the step, so the port's time is
-continuous in either epoch. A time write is converted to the step equal to the written time
-minus the PHC time when the request takes effect, so the PHC reads as the
-written time plus the time elapsed since then once the step applies.
+continuous in either epoch. A time write is converted to the step equal to the
+written time minus the PHC time when the request takes effect, so the PHC
+reads as the written time plus the time elapsed since then once the step
+applies.
 
 The request takes effect two core cycles after the access phase of the
 write to STEP_SEC_HI or SET_SEC_HI. T is the PHC's seconds and nanoseconds in
@@ -194,17 +195,16 @@ without a marker, the port loses acquisition and is reported as timed out
 (``PORT_STATUS``, ``STATUS.PORT_TIMEOUT``) in the same cycle, and stays timed
 out until it is acquired again. Markers arrive every 236 core cycles from a
 port 100 ppm slow, give or take two for the synchronizer, so the bound has a
-floor of 256 cycles, and a written value under 256 (0 included) acts as 256.
-A value over 65,535 acts as 65,535 (182 us), far longer than any event FIFO
-can wait.
-For example, with ``TIMEOUT_BOUND`` = 2,000 a stopped port loses lock 256
-cycles after its last marker and is excluded 2,000 cycles after it. A port
+floor of 256 cycles, and a written value under 256 (0 included) acts as 256. A
+value over 65,535 acts as 65,535 (182 us), far longer than any event FIFO can
+wait. For example, with ``TIMEOUT_BOUND`` = 2,000 a stopped port loses lock
+256 cycles after its last marker and is excluded 2,000 cycles after it. A port
 whose clock pauses for less than the bound stays acquired until its next
 marker shows the error.
 
-A large error is removed by a port-only step applied 2,000 ns after the
-marker that measured it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit value in units
-of 2^-16 ns, sign-extended to 32 bits.
+A large error is removed by a port-only step applied 2,000 ns after the marker
+that measured it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit
+value in units of 2^-16 ns, sign-extended to 32 bits.
 
 Audit log
 ---------
