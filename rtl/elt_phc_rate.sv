@@ -42,6 +42,9 @@ module elt_phc_rate
   localparam int unsigned CountWidth = 6;
   localparam int unsigned PpmScaleShift = 16;
 
+  // The accumulate is carry-selected at this bit to stay inside a cycle
+  localparam int unsigned SumLow = 22;
+
   typedef enum logic [2:0] {
     StIdle,
     StScale,
@@ -71,6 +74,9 @@ module elt_phc_rate
   logic                          next_bit;
   logic                          next_last;
   logic signed [   AccWidth-1:0] sum;
+  logic                          sum_carry;
+  logic        [AccWidth-SumLow-1:0] sum_high0;
+  logic        [AccWidth-SumLow-1:0] sum_high1;
   logic signed [   AccWidth-1:0] rounded;
   logic signed [   AccWidth-1:0] truncated;
   logic signed [AddendWidth+1:0] new_addend;
@@ -83,7 +89,8 @@ module elt_phc_rate
 
   // Shift-add step, the top bit of each multiplier has negative weight. The
   // term of each step is registered the cycle before, so the multiplier bit
-  // and its fanout of 43 stay off the carry chain.
+  // and its fanout of 43 stay off the carry chain, and the sum is
+  // carry-selected.
   always_comb begin
     next_bit  = mult_q[1];
     next_last = (state_q == StScale) ? count_q == CountWidth'(FreqWidth - 2)
@@ -92,7 +99,11 @@ module elt_phc_rate
     if (next_last) begin
       next_term = ~next_term;
     end
-    sum = acc_q + term_q + AccWidth'(negate_q);
+    {sum_carry, sum[SumLow-1:0]} = (SumLow + 1)'(acc_q[SumLow-1:0])
+                                 + (SumLow + 1)'(term_q[SumLow-1:0]) + (SumLow + 1)'(negate_q);
+    sum_high0 = acc_q[AccWidth-1:SumLow] + term_q[AccWidth-1:SumLow];
+    sum_high1 = acc_q[AccWidth-1:SumLow] + term_q[AccWidth-1:SumLow] + (AccWidth - SumLow)'(1);
+    sum[AccWidth-1:SumLow] = sum_carry ? sum_high1 : sum_high0;
   end
 
   // Result

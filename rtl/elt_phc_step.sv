@@ -151,7 +151,7 @@ module elt_phc_step
   assign sec_low_diff = {1'b0, delta_q.sec[HalfWidth-1:0]} - {1'b0, sec_q[HalfWidth-1:0]}
                       - (HalfWidth + 1)'(set_borrow_q);
   assign target_wrapped = {1'b0, apply_ns_q} + {1'b0, delta_q.ns} - (NsWidth + 1)'(NsPerSec);
-  assign target_low = (HalfWidth + 2)'(sec_q[HalfWidth-1:0]) + (HalfWidth + 2)'(delta_q.sec[HalfWidth-1:0])
+  assign target_low = (HalfWidth + 2)'(sec_low_q) + (HalfWidth + 2)'(delta_low_q)
                     + (HalfWidth + 2)'(lead_wrap_q) + (HalfWidth + 2)'(target_carry_q);
 
   // Distance of time_now from T, in whole ns, plus the addend of this cycle
@@ -393,7 +393,8 @@ module elt_phc_step
     if (!rst_n) begin
       target_ns_q <= '0;
     end else if (stage_q[2]) begin
-      target_ns_q <= target_wrapped[NsWidth] ? apply_ns_q + delta_q.ns : target_wrapped[NsWidth-1:0];
+      target_ns_q <= target_wrapped[NsWidth] ? apply_ns_q + delta_ns_q
+                                             : target_wrapped[NsWidth-1:0];
     end
   end
 

@@ -259,6 +259,76 @@ module elt_port_time_error
     add_sum[WideWidth-1:HalfWidth] = add_carry ? add_high1 : add_high0;
   end
 
+  // Marker taken, base and feed-forward, each in a clock-gated bank
+  logic take;
+  logic feed_done;
+  logic take_clk;
+  logic base_clk;
+  logic feed_clk;
+
+  assign take      = (state == SeqIdle) && serve_valid && !in_reset[serve_port];
+  assign feed_done = (state == SeqIdle) && !serve_valid
+                   && feed_step == FeedStepWidth'(FeedSteps - 1);
+
+  elt_clock_gate u_take_gate (
+    .clk        (clk),
+    .enable     (take | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (take_clk)
+  );
+
+  elt_clock_gate u_base_gate (
+    .clk        (clk),
+    .enable     ((state == SeqWrap) | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (base_clk)
+  );
+
+  elt_clock_gate u_feed_gate (
+    .clk        (clk),
+    .enable     (feed_done | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (feed_clk)
+  );
+
+  always_ff @(posedge take_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port      <= '0;
+      echo      <= '0;
+      age       <= '0;
+      cap_epoch <= '0;
+      cap_sec   <= '0;
+    end else begin
+      port      <= serve_port;
+      echo      <= serve_echo;
+      age       <= serve_age;
+      cap_epoch <= phc_epoch;
+      cap_sec   <= phc_time.sec[LowSecWidth-1:0];
+    end
+  end
+
+  // Second wrap of the advanced mirror, kept as the base
+  always_ff @(posedge base_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_nsf <= '0;
+      base_sec <= '0;
+    end else if (over_second) begin
+      base_nsf <= add_sum[NsFracWidth-1:0];
+      base_sec <= acc_sec[LowSecWidth-1:0] + LowSecWidth'(1);
+    end else begin
+      base_nsf <= acc[NsFracWidth-1:0];
+      base_sec <= acc_sec[LowSecWidth-1:0];
+    end
+  end
+
+  always_ff @(posedge feed_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_forward <= '0;
+    end else begin
+      feed_forward <= FeedWidth'($signed(acc) >>> FeedShift);
+    end
+  end
+
   // A second or more, from the accumulator itself rather than the adder's
   // borrow, which would put the whole carry chain in front of every select
   assign over_second = acc >= SecondUnits;
@@ -277,37 +347,23 @@ module elt_port_time_error
     if (!rst_n) begin
       state        <= SeqIdle;
       feed_step    <= '0;
-      port         <= '0;
-      echo         <= '0;
-      age          <= '0;
-      cap_epoch    <= '0;
-      cap_sec      <= '0;
       cap_neg      <= '0;
       acc          <= '0;
       acc_sec      <= '0;
-      base_nsf     <= '0;
-      base_sec     <= '0;
       applied      <= 1'b0;
       compare_step_q <= 1'b0;
       epoch_ok     <= 1'b0;
-      feed_forward <= '0;
     end else begin
       case (state)
         SeqIdle: begin
           if (serve_valid && !in_reset[serve_port]) begin
-            state     <= SeqCapture;
-            port      <= serve_port;
-            echo      <= serve_echo;
-            age       <= serve_age;
-            cap_epoch <= phc_epoch;
-            cap_sec   <= phc_time.sec[LowSecWidth-1:0];
-            cap_neg   <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
+            state   <= SeqCapture;
+            cap_neg <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
           end
           if (serve_valid) begin
             feed_step <= '0;
-          end else if (feed_step == FeedStepWidth'(FeedSteps - 1)) begin
-            feed_forward <= FeedWidth'($signed(acc) >>> FeedShift);
-            feed_step    <= '0;
+          end else if (feed_done) begin
+            feed_step <= '0;
           end else begin
             acc       <= add_sum;
             feed_step <= feed_step + FeedStepWidth'(1);
@@ -341,16 +397,11 @@ module elt_port_time_error
           state          <= SeqWrap;
         end
 
-        // Second wrap of the advanced mirror, kept as the base
+        // Second wrap of the advanced mirror
         SeqWrap: begin
           if (over_second) begin
-            acc      <= add_sum;
-            acc_sec  <= acc_sec + SecAccWidth'(1);
-            base_nsf <= add_sum[NsFracWidth-1:0];
-            base_sec <= acc_sec[LowSecWidth-1:0] + LowSecWidth'(1);
-          end else begin
-            base_nsf <= acc[NsFracWidth-1:0];
-            base_sec <= acc_sec[LowSecWidth-1:0];
+            acc     <= add_sum;
+            acc_sec <= acc_sec + SecAccWidth'(1);
           end
           state <= SeqStep;
         end

@@ -188,7 +188,8 @@ module elt_port_time_port
   logic                          plain_high_inc;
 
   always_comb begin
-    roll_low = (RollLow + 1)'(time_ns[RollLow-1:0]) + (RollLow + 1)'(AddendNs) + (RollLow + 1)'(carry);
+    roll_low = (RollLow + 1)'(time_ns[RollLow-1:0]) + (RollLow + 1)'(AddendNs)
+             + (RollLow + 1)'(carry);
     roll = roll_low[RollLow] && (time_ns[NsWidth-1:RollLow] == RollBlock);
     roll_high = time_ns[NsWidth-1:RollLow] + (NsWidth - RollLow)'(roll_low[RollLow]);
     plain_ns = {roll ? '0 : roll_high, roll_low[RollLow-1:0]};
