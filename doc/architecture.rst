@@ -82,6 +82,23 @@ reacquisition always starts from the current PHC. At most two epochs are in
 flight, and the merger keeps the seconds difference of the last step to
 extend captures of the previous epoch.
 
+The step scheduler has 2 us to get ready, so it works in small pieces. Over
+five cycles after the request it forms T, the signed step (for a time write,
+the written time minus now) and the stepped time at T, with one adder a stage
+and every 48-bit seconds add done as two 24-bit halves. The command goes to
+the port time core in the sixth cycle, with the step as a positive add modulo
+1,024 s, which is all a port needs. While the step waits, the scheduler
+tracks how far time_now is from T in whole nanoseconds, so the crossing
+cycle only adds a small distance to the prepared time.
+
+Synthesis maps a plain adder as a ripple chain of about 55 ps a bit, so we
+keep late signals away from the start of long chains. Where a fraction carry
+decides whether the seconds go up by one (the second rollover, the stepped
+seconds and the seconds offset of a step), the increment is written as a
+prefix of ones from the early operand that the carry only masks at the last
+gate. Written as a select between x and x + 1, synthesis folds the carry back
+into the incrementer's carry-in.
+
 Port time transfer
 ------------------
 
@@ -92,6 +109,23 @@ wrap. Every 256 MAC cycles it toggles a marker, which crosses to the core
 through the toggle synchronizer, together with an echo of the trim it has
 applied.
 
+The trim is limited to about 0.0078 ns, so the whole part of the addend is
+always 2 ns and only the 24-bit fraction is a real add. Each cycle the
+nanoseconds go up by 2 or 3, depending on the fraction's carry, and they can
+only pass a second from the last three values below it. The counter is
+therefore an incrementer with a check of its low two bits, and the rollover
+needs no lookahead.
+
+A step reaches the port as six words with T, the stepped time at T (we call
+it R) and the new epoch and high seconds. The port keeps one counter. Its
+compare of local time against T is registered, and in the cycle after it
+fires the counter loads R plus the distance it has already run past T plus
+this cycle's advance. That distance is under two addends, so three bits of
+nanoseconds give it, and because 10^9 is a multiple of 8 this holds across a
+second. Only an R in the last 16 ns of a second can wrap when the small
+distance is added, and only then can the seconds or high seconds move. The
+core half forms R, because one copy there serves four ports.
+
 The core half keeps a mirror of each port's time at each marker. The port
 changes its trim only at a marker and applies steps only at times the core
 chose, so the mirror advances by 256 times the addend in force plus any step
@@ -100,6 +134,14 @@ the PHC, removes the mean synchronizer delay and takes the difference in the
 marker's own epoch. The marker period is 235.9 core cycles, so the detection
 phase sweeps the core cycle and an average over at least 21 markers removes
 the quantization.
+
+A PHC step has the same add for every port, and only one port-only step is
+outstanding at a time, so the core half keeps one copy of each instead of one
+per port. Port-only steps are planned in the step buffer itself. A port that
+needs one while another port's step is outstanding waits for its next marker.
+Step words go down from one index: every port that is sent the step takes the
+current word before the next one is offered. After a core reset the four
+ports therefore acquire one after another, about 3 us apart.
 
 The trim is a feed-forward of the PHC rate offset scaled by 2.56 / 2.7778
 (0.9216, a shift-add) plus the output of a PI loop with power-of-two gains.
@@ -110,9 +152,18 @@ which serves a marker in a few cycles.
 
 A large error, after reset or a clock stop, is removed by a port-only step.
 A port is acquired below 100 ns and locked once the filtered error has stayed
-under 0.75 ns for 32 markers. It loses lock above 1.25 ns or on a marker
-timeout. No port is made acquired while a step is pending, and an acquisition
+under 0.75 ns for 32 markers. It loses lock above 1.25 ns or when a marker is
+late. No port is made acquired while a step is pending, and an acquisition
 that a step interrupts starts again from the new PHC time and epoch.
+
+One programmed bound (``TIMEOUT_BOUND``) decides when a silent port is given
+up. Each port has a counter of core cycles since its last marker. At 256 the
+port loses lock, because its clock has certainly paused and its stamps should
+be marked, but it stays acquired and its watermarks keep holding back the
+log. At the bound the port loses acquisition and raises its timeout in the
+same cycle, and the merger excludes it. We don't let the bound go under 256
+because a live port 100 ppm slow sends a marker every 236 cycles, and a
+couple more cycles of synchronizer spread would otherwise time it out.
 
 Port data path
 --------------

@@ -72,6 +72,18 @@ module elt_phc
   localparam logic [NsWidth-BlockShift-1:0] LastBlock = NsPerSec[NsWidth-1:BlockShift];
   localparam logic [BlockShift:0] LastBlockOffset = {1'b0, NsPerSec[BlockShift-1:0]};
 
+  // Seconds plus a late bit. Bit i flips when every bit below it is one, and
+  // the late bit enters only at the last gate. A plain + puts it at the
+  // start of a 48-bit carry chain.
+  function automatic logic [SecWidth-1:0] ones_below(input logic [SecWidth-1:0] value);
+    logic [SecWidth-1:0] ones;
+    ones[0] = 1'b1;
+    for (int unsigned i = 1; i < SecWidth; i++) begin
+      ones[i] = ones[i-1] & value[i-1];
+    end
+    return ones;
+  endfunction
+
   // Rate unit
   logic        [    AddendWidth-1:0] freq_addend;
   logic signed [    AdjustWidth-1:0] freq_offset;
@@ -89,6 +101,8 @@ module elt_phc
   logic        [  SlewLeftWidth-1:0] slew_left_after;
   logic                              slew_last_next;
   logic        [SlewOffsetWidth-1:0] slew_magnitude;
+  logic        [      FracWidth:0]   slew_frac_after;
+  logic        [SlewOffsetWidth-1:0] slew_whole_less;
 
   // Addend pipeline, the rate unit and slew outputs are three stages ahead
   logic                              slew_last_q;
@@ -99,7 +113,7 @@ module elt_phc
   logic        [    AddendWidth-1:0] addend_ahead_q;
   logic        [    AddendWidth-1:0] addend_next_q;
   logic        [    AddendWidth-1:0] addend_q;
-  logic signed [      RateWidth-1:0] rate_next_q;
+  logic signed [ OffsetSumWidth-1:0] offset_sum_q;
   logic                              freq_valid;
   logic                              freq_valid_q;
   logic        [    AddendWidth-1:0] freq_q;
@@ -119,7 +133,7 @@ module elt_phc
   logic                              wrap0_q;
   logic                              wrap1_q;
   logic                              wrap;
-  logic        [       SecWidth-1:0] sec_plus_one;
+  logic        [       SecWidth-1:0] sec_ones;
 
   // Rollover lookahead
   logic                              now_last_block;
@@ -140,8 +154,11 @@ module elt_phc
   logic        [        NsWidth-1:0] swap_ns_carry0;
   logic        [        NsWidth-1:0] swap_ns_carry1;
   logic        [       SecWidth-1:0] step_sec;
-  logic                              step_sec_carry;
-  logic                              sec_offset_carry;
+  logic                              step_sec_carry0;
+  logic                              step_sec_carry1;
+  logic        [       SecWidth-1:0] step_sec_ones;
+  logic                              sec_offset_carry0;
+  logic                              sec_offset_carry1;
   logic        [     EpochWidth-1:0] epoch_q;
   logic        [       SecWidth-1:0] prev_sec_offset_q;
 
@@ -178,10 +195,16 @@ module elt_phc
     .busy       (rate_busy)
   );
 
-  // Slew consumption. The last-cycle test runs one cycle ahead, because the
+  // Slew consumption. The extra only reaches the fraction, so the whole ns
+  // take the fraction's borrow through a select between a ready decrement
+  // and no change. The last-cycle test runs one cycle ahead, because the
   // remainder after this cycle's extra is at most one extra exactly when the
   // remainder before it is at most two.
-  assign slew_left_after = slew_left_q - SlewLeftWidth'(slew_extra);
+  assign slew_frac_after = {1'b0, slew_left_q[FracWidth-1:0]} - (FracWidth + 1)'(slew_extra);
+  assign slew_whole_less = slew_left_q[SlewLeftWidth-1:FracWidth] - 1'b1;
+  assign slew_left_after = {slew_frac_after[FracWidth] ? slew_whole_less
+                                                       : slew_left_q[SlewLeftWidth-1:FracWidth],
+                            slew_frac_after[FracWidth-1:0]};
   assign slew_last_next  = (slew_left_q[SlewLeftWidth-1:FracWidth] == '0)
                         && (slew_left_q[FracWidth-1:0] <= {slew_extra, 1'b0});
 
@@ -231,10 +254,10 @@ module elt_phc
                     + OffsetSumWidth'(slew_ahead_negative);
 
   always_comb begin
-    offset_clamped = RateWidth'(offset_sum);
-    if (offset_sum > OffsetSumWidth'(RateMax)) begin
+    offset_clamped = RateWidth'(offset_sum_q);
+    if (offset_sum_q > OffsetSumWidth'(RateMax)) begin
       offset_clamped = RateMax;
-    end else if (offset_sum < OffsetSumWidth'(RateMin)) begin
+    end else if (offset_sum_q < OffsetSumWidth'(RateMin)) begin
       offset_clamped = RateMin;
     end
   end
@@ -246,8 +269,7 @@ module elt_phc
       addend_next_q  <= CoreAddendNominal;
       addend_q       <= '0;
       freq_valid_q   <= 1'b0;
-      freq_q         <= CoreAddendNominal;
-      rate_next_q    <= '0;
+      offset_sum_q   <= '0;
       rate_offset    <= '0;
       rate_change    <= 1'b0;
     end else begin
@@ -255,12 +277,27 @@ module elt_phc
       addend_next_q  <= addend_ahead_q;
       addend_q       <= addend_next_q;
       freq_valid_q   <= freq_valid;
-      if (freq_valid_q) begin
-        freq_q <= freq_addend;
-      end
-      rate_next_q <= offset_clamped;
-      rate_offset <= rate_next_q;
-      rate_change <= (rate_next_q != rate_offset);
+      offset_sum_q <= offset_sum;
+      rate_offset  <= offset_clamped;
+      rate_change  <= (offset_clamped != rate_offset);
+    end
+  end
+
+  // Addend readback, in step with the addend pipeline
+  logic freq_clk;
+
+  elt_clock_gate u_freq_gate (
+    .clk        (clk),
+    .enable     (freq_valid_q | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (freq_clk)
+  );
+
+  always_ff @(posedge freq_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_q <= CoreAddendNominal;
+    end else begin
+      freq_q <= freq_addend;
     end
   end
 
@@ -275,11 +312,11 @@ module elt_phc
   assign ns_wrapped0       = time_now.ns + NsWidth'(addend_int) - NsPerSec;
   assign ns_wrapped1       = time_now.ns + NsWidth'(addend_int) + 1'b1 - NsPerSec;
   assign wrap              = carry ? wrap1_q : wrap0_q;
-  assign sec_plus_one      = time_now.sec + 1'b1;
+  assign sec_ones          = ones_below(time_now.sec);
 
   always_comb begin
     next_d.frac = frac_sum;
-    next_d.sec  = wrap ? sec_plus_one : time_now.sec;
+    next_d.sec  = time_now.sec ^ (sec_ones & {SecWidth{wrap}});
     if (carry) begin
       next_d.ns = wrap1_q ? ns_wrapped1 : ns_plain1;
     end else begin
@@ -350,7 +387,8 @@ module elt_phc
     .swap_ns_carry0 (swap_ns_carry0),
     .swap_ns_carry1 (swap_ns_carry1),
     .step_sec       (step_sec),
-    .step_sec_carry (step_sec_carry),
+    .step_sec_carry0(step_sec_carry0),
+    .step_sec_carry1(step_sec_carry1),
     .step_pending   (step_pending),
     .step_refused   (step_refused),
     .servo_step_refused(servo_step_refused),
@@ -361,8 +399,11 @@ module elt_phc
     .port_included  (port_included)
   );
 
-  // Epoch and seconds offset change with time_now, a cycle after the swap
-  assign sec_offset_carry = step_sec_carry ^ time_now.sec[0] ^ wrap;
+  // Epoch and seconds offset change with time_now, a cycle after the swap.
+  // The offset is the step's seconds or one more, chosen last by the carry.
+  assign step_sec_ones     = ones_below(step_sec);
+  assign sec_offset_carry0 = step_sec_carry0 ^ time_now.sec[0] ^ wrap0_q;
+  assign sec_offset_carry1 = step_sec_carry1 ^ time_now.sec[0] ^ wrap1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,7 +411,8 @@ module elt_phc
       prev_sec_offset_q <= '0;
     end else if (swap) begin
       epoch_q           <= epoch_q + 1'b1;
-      prev_sec_offset_q <= sec_offset_carry ? step_sec + 1'b1 : step_sec;
+      prev_sec_offset_q <= step_sec ^ (step_sec_ones
+                                     & {SecWidth{carry ? sec_offset_carry1 : sec_offset_carry0}});
     end
   end
 

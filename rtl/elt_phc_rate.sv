@@ -42,9 +42,13 @@ module elt_phc_rate
   localparam int unsigned CountWidth = 6;
   localparam int unsigned PpmScaleShift = 16;
 
+  // The accumulate is carry-selected at this bit to stay inside a cycle
+  localparam int unsigned SumLow = 22;
+
   typedef enum logic [2:0] {
     StIdle,
     StScale,
+    StLoad,
     StApply,
     StRound,
     StSum,
@@ -58,14 +62,21 @@ module elt_phc_rate
   logic        [ CountWidth-1:0] count_q;
   logic                          scale_q;
   logic                          last_q;
+  logic signed [   AccWidth-1:0] term_q;
+  logic                          negate_q;
   logic signed [   AccWidth-1:0] acc_q;
   logic        [  QuotWidth-1:0] mult_q;
 
   logic                          start;
   logic                          start_slew;
   logic        [  FreqWidth-1:0] start_word;
-  logic signed [   AccWidth-1:0] term;
+  logic signed [   AccWidth-1:0] next_term;
+  logic                          next_bit;
+  logic                          next_last;
   logic signed [   AccWidth-1:0] sum;
+  logic                          sum_carry;
+  logic        [AccWidth-SumLow-1:0] sum_high0;
+  logic        [AccWidth-SumLow-1:0] sum_high1;
   logic signed [   AccWidth-1:0] rounded;
   logic signed [   AccWidth-1:0] truncated;
   logic signed [AddendWidth+1:0] new_addend;
@@ -76,21 +87,23 @@ module elt_phc_rate
   assign start_slew = !freq_req_q;
   assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : freq_adj;
 
-  // Shift-add step, the top bit of each multiplier has negative weight
+  // Shift-add step, the top bit of each multiplier has negative weight. The
+  // term of each step is registered the cycle before, so the multiplier bit
+  // and its fanout of 43 stay off the carry chain, and the sum is
+  // carry-selected.
   always_comb begin
-    if (scale_q) begin
-      term = AccWidth'(Recip);
-    end else begin
-      term = AccWidth'(addend_base);
+    next_bit  = mult_q[1];
+    next_last = (state_q == StScale) ? count_q == CountWidth'(FreqWidth - 2)
+                                     : count_q == CountWidth'(QuotWidth - 2);
+    next_term = scale_q ? AccWidth'(Recip) : AccWidth'(addend_base);
+    if (next_last) begin
+      next_term = ~next_term;
     end
-    if (!mult_q[0]) begin
-      term = '0;
-    end
-    if (last_q) begin
-      sum = acc_q - term;
-    end else begin
-      sum = acc_q + term;
-    end
+    {sum_carry, sum[SumLow-1:0]} = (SumLow + 1)'(acc_q[SumLow-1:0])
+                                 + (SumLow + 1)'(term_q[SumLow-1:0]) + (SumLow + 1)'(negate_q);
+    sum_high0 = acc_q[AccWidth-1:SumLow] + term_q[AccWidth-1:SumLow];
+    sum_high1 = acc_q[AccWidth-1:SumLow] + term_q[AccWidth-1:SumLow] + (AccWidth - SumLow)'(1);
+    sum[AccWidth-1:SumLow] = sum_carry ? sum_high1 : sum_high0;
   end
 
   // Result
@@ -112,13 +125,12 @@ module elt_phc_rate
       count_q     <= '0;
       scale_q     <= 1'b0;
       last_q      <= 1'b0;
+      term_q      <= '0;
+      negate_q    <= 1'b0;
       acc_q       <= '0;
       mult_q      <= '0;
-      freq_addend <= CoreAddendNominal;
-      freq_offset <= '0;
       freq_valid  <= 1'b0;
       slew_valid  <= 1'b0;
-      slew_extra  <= '0;
     end else begin
       freq_valid <= 1'b0;
       slew_valid <= 1'b0;
@@ -148,16 +160,20 @@ module elt_phc_rate
               last_q     <= 1'b0;
               acc_q      <= '0;
               mult_q     <= QuotWidth'(start_word);
+              term_q     <= start_word[0] ? AccWidth'(Recip) : '0;
+              negate_q   <= 1'b0;
             end
           end
 
           StScale: begin
-            count_q <= count_q + 1'b1;
-            last_q  <= (count_q == CountWidth'(FreqWidth - 2));
-            acc_q   <= sum >>> 1;
-            mult_q  <= mult_q >> 1;
+            count_q  <= count_q + 1'b1;
+            last_q   <= next_last;
+            acc_q    <= sum >>> 1;
+            mult_q   <= mult_q >> 1;
+            term_q   <= next_bit ? next_term : '0;
+            negate_q <= next_bit & next_last;
             if (last_q) begin
-              state_q <= StApply;
+              state_q <= StLoad;
               count_q <= '0;
               scale_q <= 1'b0;
               last_q  <= 1'b0;
@@ -166,11 +182,20 @@ module elt_phc_rate
             end
           end
 
+          // First term of the second pass, from the quotient just formed
+          StLoad: begin
+            state_q  <= StApply;
+            term_q   <= mult_q[0] ? AccWidth'(addend_base) : '0;
+            negate_q <= 1'b0;
+          end
+
           StApply: begin
-            count_q <= count_q + 1'b1;
-            last_q  <= (count_q == CountWidth'(QuotWidth - 2));
-            acc_q   <= sum >>> 1;
-            mult_q  <= mult_q >> 1;
+            count_q  <= count_q + 1'b1;
+            last_q   <= next_last;
+            acc_q    <= sum >>> 1;
+            mult_q   <= mult_q >> 1;
+            term_q   <= next_bit ? next_term : '0;
+            negate_q <= next_bit & next_last;
             if (last_q) begin
               state_q <= StRound;
               last_q  <= 1'b0;
@@ -192,18 +217,8 @@ module elt_phc_rate
             state_q <= StIdle;
             if (job_slew_q) begin
               slew_valid <= 1'b1;
-              // A zero extra would never finish the slew, so take one LSB
-              slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
             end else begin
               freq_valid <= 1'b1;
-              // The adjustment is below 3.3% of the base, so only the top can overflow
-              if (acc_q[AddendWidth]) begin
-                freq_addend <= '1;
-                freq_offset <= AdjustWidth'({AddendWidth{1'b1}}) - AdjustWidth'(addend_base);
-              end else begin
-                freq_addend <= acc_q[AddendWidth-1:0];
-                freq_offset <= AdjustWidth'(mult_q);
-              end
             end
           end
 
@@ -213,10 +228,58 @@ module elt_phc_rate
     end
   end
 
+  // Results, each in its own clock-gated bank
+  logic finish;
+  logic freq_done;
+  logic slew_done;
+  logic freq_clk;
+  logic slew_clk;
+
+  assign finish    = (state_q == StFinish) && !abort;
+  assign freq_done = finish && !job_slew_q;
+  assign slew_done = finish && job_slew_q;
+
+  elt_clock_gate u_freq_gate (
+    .clk        (clk),
+    .enable     (freq_done | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (freq_clk)
+  );
+
+  elt_clock_gate u_slew_gate (
+    .clk        (clk),
+    .enable     (slew_done | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (slew_clk)
+  );
+
+  // The adjustment is below 3.3% of the base, so only the top can overflow
+  always_ff @(posedge freq_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freq_addend <= CoreAddendNominal;
+      freq_offset <= '0;
+    end else if (acc_q[AddendWidth]) begin
+      freq_addend <= '1;
+      freq_offset <= AdjustWidth'({AddendWidth{1'b1}}) - AdjustWidth'(addend_base);
+    end else begin
+      freq_addend <= acc_q[AddendWidth-1:0];
+      freq_offset <= AdjustWidth'(mult_q);
+    end
+  end
+
+  // A zero extra would never finish the slew, so take one LSB
+  always_ff @(posedge slew_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_extra <= '0;
+    end else begin
+      slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
+    end
+  end
+
   assign busy = (state_q != StIdle) || freq_req_q || slew_req_q;
 
 `ifndef SYNTHESIS
-  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 3;
+  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 4;
   logic [CountWidth+1:0] job_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
