@@ -2,6 +2,7 @@
 // Testbench reference model, register model and scoreboard
 package elt_tb_pkg;
   import elt_pkg::*;
+  import elt_servo_model_pkg::*;
 
   // Check accounting
   int checks_passed;
@@ -991,6 +992,7 @@ package elt_tb_pkg;
   elt_reg_model regs;
   elt_phc_model phc;
   elt_scoreboard sb;
+  elt_servo_model servo_model;
 
   // Per-port stimulus settings
   bit traffic_on[MaxPorts];
@@ -1126,6 +1128,7 @@ package elt_tb_pkg;
     regs = new(minimal);
     phc = new(regs);
     sb = new(phc, regs);
+    servo_model = new();
     for (int p = 0; p < MaxPorts; p++) begin
       traffic_on[p]  = 0;
       port_locked[p] = 0;

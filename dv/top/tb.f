@@ -1,5 +1,7 @@
 --timescale 1ns/1fs
++incdir+dv/top
 -f rtl/elt_tsu.f
+dv/common/elt_servo_model.sv
 dv/common/elt_tb_pkg.sv
 dv/common/elt_osc.sv
 dv/common/elt_ref_source.sv

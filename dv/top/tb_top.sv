@@ -1158,7 +1158,7 @@ module tb_top;
     wait (test_started);
     test_known = test_name inside {"main", "audit", "accuracy", "rollover", "neg_step",
                                    "clock_stop", "resets", "axi_error", "regs", "overload",
-                                   "ring_full"};
+                                   "ring_full"} || servo_test_known(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
@@ -1303,5 +1303,7 @@ module tb_top;
     if (checks_failed > 0) $fatal(1, "tb_top: test %s failed", test);
     $finish;
   end
+
+  `include "tests_servo.svh"
 
 endmodule

@@ -1,0 +1,749 @@
+// Servo, reference input and periodic output tests of the top-level bench
+
+  import elt_servo_model_pkg::*;
+
+  localparam int unsigned RegServoKp = 'h404;
+  localparam int unsigned RegServoKi = 'h408;
+  localparam int unsigned RegServoStepTh = 'h40C;
+  localparam int unsigned RegServoClamp = 'h410;
+  localparam int unsigned RegServoState = 'h418;
+  localparam int unsigned RegServoFreq = 'h41C;
+  localparam int unsigned RegServoLockTh = 'h420;
+  localparam int unsigned RegServoLockCount = 'h424;
+  localparam int unsigned RegServoLastOffset = 'h428;
+  localparam int unsigned RegRefPeriod = 'h504;
+  localparam int unsigned RegRefWindow = 'h508;
+  localparam int unsigned RegRefMinWidth = 'h50C;
+  localparam int unsigned RegRefOffset = 'h510;
+  localparam int unsigned RegRefDiscardLimit = 'h514;
+  localparam int unsigned RegOutStartNs = 'h520;
+  localparam int unsigned RegOutPeriod = 'h524;
+  localparam int unsigned RegOutWidth = 'h528;
+  localparam int StatusRefGlitch = 10;
+  localparam int StatusRefMissing = 11;
+  localparam int StatusServoState = 12;
+
+  // Defaults of the specification for the 100 us reference
+  localparam int ServoKpDefault = 'h30_0000;
+  localparam int ServoKiDefault = 'h80_0000;
+  localparam int ServoStepThDefault = 1000;
+  localparam int ServoClampDefault = 6_553_600;
+  localparam int ServoLockThDefault = 2048;
+  localparam int ServoLockCountDefault = 8;
+  localparam int RefWindowDefault = 100;
+  localparam int RefMinWidthDefault = 100;
+  localparam int RefDiscardDefault = 4;
+
+  // Targets of the requirements
+  localparam int LockSamplesTarget = 32;
+  localparam real HeldOffsetTarget = 4.0;
+
+  // The capture is quantized to one core cycle (+/-1.39 ns); the rest covers
+  // the rate between the edge and the time read
+  localparam real CaptureTolerance = 1.6;
+
+  // Observation of every reference pulse, 1 us after its edge: the sample
+  // has been taken and its word applied, and a step it asks for is pending
+  localparam real ObserveDelayNs = 1000.0;
+
+  bit                 servo_watch;
+  bit                 servo_model_on;
+  real                servo_period_ns;
+  int                 servo_pulses;
+  int                 servo_taken;
+  int                 servo_lock_pulse;
+  int                 servo_lock_samples;
+  real                servo_worst_held;
+  real                servo_worst_capture;
+  real                servo_worst_lsb;
+  int                 servo_words_checked;
+  int                 servo_captures_checked;
+  int                 servo_held_checked;
+  bit          [31:0] servo_last_seen_offset;
+  bit          [31:0] servo_last_seen_freq;
+  bit          [ 1:0] servo_last_seen_state;
+  bit          [ 3:0] servo_last_seen_epoch;
+  real                servo_last_true;
+  bit                 servo_hold_check;
+  int                 servo_state_log  [$];
+
+  function automatic real wrap_period(real value, real period);
+    return value - period * $floor(value / period + 0.5);
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // PHC through the read shadow, with the core edge it belongs to
+  task automatic servo_phc_read(output real phc_ns, output realtime at);
+    bit [31:0] ns_word;
+    bit [31:0] sec_low;
+    bit [31:0] frac;
+    read_reg(RegTimeNs, ns_word);
+    at = phc.edge_time;
+    read_reg(RegTimeSecLo, sec_low);
+    read_reg(RegTimeFrac, frac);
+    phc_ns = real'(sec_low) * 1.0e9 + real'(ns_word[29:0]) + real'(frac) / 4294967296.0;
+  endtask
+
+  // PHC rate against true time, from the core oscillator and the word in force
+  function automatic real phc_rate(int word);
+    return (1.0 + u_core_osc.ppm * 1.0e-6) * (1.0 + real'(word) / 65536.0 * 1.0e-6);
+  endfunction
+
+  // Offset of the PHC from the reference's true edges at a real time
+  task automatic servo_true_offset(output real offset_ns);
+    real       phc_ns;
+    realtime   at;
+    bit [31:0] word;
+    read_reg(RegServoFreq, word);
+    servo_phc_read(phc_ns, at);
+    offset_ns = wrap_period(phc_ns - (at - u_ref.nearest_nominal(at)) * phc_rate(int'(word)),
+                            servo_period_ns);
+  endtask
+
+  function automatic elt_servo_cfg_t servo_cfg_from_regs();
+    elt_servo_cfg_t value;
+    bit [31:0] ctrl;
+    ctrl = regs.mirror_of(RegServoCtrl);
+    value.enable = ctrl[0];
+    value.host_source = ctrl[1];
+    value.kp = GainWidth'(regs.mirror_of(RegServoKp));
+    value.ki = GainWidth'(regs.mirror_of(RegServoKi));
+    value.step_threshold = NsWidth'(regs.mirror_of(RegServoStepTh));
+    value.clamp = ClampWidth'(regs.mirror_of(RegServoClamp));
+    value.lock_threshold = ServoLockThresholdWidth'(regs.mirror_of(RegServoLockTh));
+    value.lock_count = ServoLockCountWidth'(regs.mirror_of(RegServoLockCount));
+    return value;
+  endfunction
+
+  task automatic servo_program(bit enable, bit host, int kp = ServoKpDefault,
+                               int ki = ServoKiDefault, int step_th = ServoStepThDefault,
+                               int clamp = ServoClampDefault);
+    write_reg(RegServoKp, kp);
+    write_reg(RegServoKi, ki);
+    write_reg(RegServoStepTh, step_th);
+    write_reg(RegServoClamp, clamp);
+    write_reg(RegServoLockTh, ServoLockThDefault);
+    write_reg(RegServoLockCount, ServoLockCountDefault);
+    write_reg(RegServoCtrl, {30'h0, host, enable});
+    servo_model.host_freq(int'(regs.mirror_of(RegFreqAdj)));
+    servo_model.configure(servo_cfg_from_regs());
+    servo_pulses = 0;
+    servo_taken = 0;
+    servo_lock_pulse = -1;
+  endtask
+
+  task automatic ref_program(real period_ns, bit output_on = 0);
+    servo_period_ns = period_ns;
+    write_reg(RegRefPeriod, $rtoi(period_ns));
+    write_reg(RegRefWindow, RefWindowDefault);
+    write_reg(RegRefMinWidth, RefMinWidthDefault);
+    write_reg(RegRefDiscardLimit, RefDiscardDefault);
+    write_reg(RegRefCtrl, {30'h0, output_on, 1'b1});
+  endtask
+
+  // Start-up without ports: core at +50 ppm, reference at a chosen initial
+  // offset from the PHC, in phase with true time
+  task automatic servo_bring_up(real core_ppm, real initial_offset_ns, real period_ns = 100_000.0);
+    real phc_ns;
+    realtime at;
+    for (int p = 0; p < NumPorts; p++) run_port_clock(p, 0);
+    u_core_osc.set_ppm(core_ppm);
+    reset_all();
+    servo_model.reset();
+    servo_period_ns = period_ns;
+    u_ref.set_period(period_ns);
+    u_ref.jitter_rms_ns = 1.0;
+    u_ref.width_ns = 1000.0;
+
+    // Put the reference edges initial_offset_ns before the PHC's expected edges
+    servo_phc_read(phc_ns, at);
+    u_ref.offset_ns = wrap_period(at - phc_ns + initial_offset_ns, period_ns);
+    if (u_ref.offset_ns < 0.0) u_ref.offset_ns += period_ns;
+    u_ref.enable = 1;
+    servo_worst_held = 0.0;
+    servo_worst_capture = 0.0;
+    servo_worst_lsb = 0.0;
+    servo_lock_samples = -1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pulse monitor: true offset, capture, arithmetic and state against the model
+  // ---------------------------------------------------------------------------
+
+  task automatic servo_observe(realtime actual, real nominal);
+    bit [31:0] state_word;
+    bit [31:0] freq_word;
+    bit [31:0] offset_word;
+    bit [31:0] phc_status;
+    real       phc_ns;
+    realtime   at;
+    real       rate;
+    real       true_offset;
+    real       expected;
+    real       seen;
+    bit        taken;
+    read_reg(RegServoState, state_word);
+    read_reg(RegServoFreq, freq_word);
+    read_reg(RegServoLastOffset, offset_word);
+    read_reg(RegPhcStatus, phc_status);
+    servo_phc_read(phc_ns, at);
+    rate = phc_rate(int'(freq_word));
+    true_offset = wrap_period(phc_ns - (at - nominal) * rate, servo_period_ns);
+    expected = wrap_period(phc_ns - (at - actual) * rate, servo_period_ns);
+    servo_pulses++;
+    servo_last_true = true_offset;
+    servo_state_log.push_back(state_word[1:0]);
+    if (trace_stamps)
+      $display("SERVO pulse %0d state %0d freq %0d last %.3f true %.3f capture %.3f", servo_pulses,
+               state_word[1:0], int'(freq_word), real'(int'(offset_word)) / 256.0, true_offset,
+               expected);
+
+    // A sample was taken when the servo shows a new offset, word or state
+    taken = offset_word != servo_last_seen_offset || freq_word != servo_last_seen_freq ||
+        state_word[1:0] != servo_last_seen_state;
+    if (taken && state_word[1:0] != ServoHoldover) begin
+      servo_taken++;
+      seen = real'(int'(offset_word)) / 256.0;
+      if (phc_status[3:0] == servo_last_seen_epoch && magnitude(expected) < 0.4 * servo_period_ns)
+      begin
+        servo_captures_checked++;
+        if (magnitude(seen - expected) > servo_worst_capture)
+          servo_worst_capture = magnitude(seen - expected);
+        check(magnitude(seen - expected) <= CaptureTolerance, $sformatf(
+              "reference offset %.3f ns, the edge was %.3f ns from its expected edge", seen,
+              expected));
+      end
+      if (servo_model_on) servo_model_step(longint'(int'(offset_word)), freq_word, state_word[1:0]);
+    end
+
+    // Holdover entered or left, as the reference unit decides
+    if (servo_model_on && state_word[1:0] == ServoHoldover && servo_model.state == ServoLocked)
+    begin
+      servo_model.reference_lost(1);
+      servo_check_word("holdover entry", freq_word);
+    end
+    if (servo_model_on && state_word[1:0] == ServoAcquire && servo_model.state == ServoHoldover)
+      servo_model.reference_lost(0);
+    if (servo_model_on)
+      check(state_word[1:0] == servo_model.state, $sformatf(
+            "pulse %0d: SERVO_STATE %0d, model %s", servo_pulses, state_word[1:0],
+            servo_model.state.name()));
+
+    // Lock and held offset
+    if (servo_lock_pulse < 0 && state_word[1:0] == ServoLocked) begin
+      servo_lock_pulse   = servo_pulses;
+      servo_lock_samples = servo_pulses;
+    end else if (servo_hold_check && servo_lock_pulse >= 0 && state_word[1:0] == ServoLocked) begin
+      servo_held_checked++;
+      if (magnitude(true_offset) > servo_worst_held) servo_worst_held = magnitude(true_offset);
+      check(magnitude(true_offset) < HeldOffsetTarget, $sformatf(
+            "pulse %0d: locked with the PHC %.3f ns from true time", servo_pulses, true_offset));
+    end
+    servo_last_seen_offset = offset_word;
+    servo_last_seen_freq   = freq_word;
+    servo_last_seen_state  = state_word[1:0];
+    servo_last_seen_epoch  = phc_status[3:0];
+  endtask
+
+  task automatic servo_check_word(string what, bit [31:0] word);
+    real error;
+    error = servo_model.addend_error(longint'(CoreAddendNominal), int'(word));
+    servo_words_checked++;
+    if (error > servo_worst_lsb) servo_worst_lsb = error;
+    check(error <= 1.0, $sformatf(
+          "%s: SERVO_FREQ %0d is %.3f addend LSB from the model's %.3f", what, int'(word), error,
+          servo_model.freq));
+  endtask
+
+  task automatic servo_model_step(longint offset, bit [31:0] word, bit [1:0] state);
+    servo_result_e result;
+    result = servo_model.sample(offset, servo_model.host_source, 0);
+    if (result == ServoUpdated) servo_check_word($sformatf("pulse %0d", servo_pulses), word);
+  endtask
+
+  initial begin
+    servo_watch = 0;
+    servo_model_on = 1;
+    servo_hold_check = 1;
+    forever begin
+      @(posedge ref_in);
+      #0.001;
+      if (servo_watch && rst_n && u_ref.actual_edges.size() > 0 &&
+          u_ref.actual_edges[$] > $realtime - 0.01) begin
+        realtime actual;
+        real nominal;
+        actual  = u_ref.actual_edges[$];
+        nominal = u_ref.nominal_edges[$];
+        wait_ns(ObserveDelayNs);
+        if (servo_watch && rst_n) servo_observe(actual, nominal);
+      end
+    end
+  end
+
+  task automatic wait_pulses(int count, real timeout_pulses = 0);
+    int target;
+    realtime limit;
+    target = servo_pulses + count;
+    limit  = $realtime + (count + 2) * servo_period_ns + 1.0e5;
+    while (servo_pulses < target && $realtime < limit) wait_ns(1000.0);
+  endtask
+
+  task automatic wait_servo_locked(int max_pulses);
+    while (servo_lock_pulse < 0 && servo_pulses < max_pulses) wait_pulses(1);
+  endtask
+
+  task automatic servo_report(string tag);
+    figure($sformatf("%s.lock_samples", tag), $sformatf("%0d", servo_lock_samples));
+    figure($sformatf("%s.worst_held_offset_ns", tag), $sformatf("%.3f", servo_worst_held));
+    figure($sformatf("%s.held_samples", tag), $sformatf("%0d", servo_held_checked));
+    figure($sformatf("%s.worst_capture_error_ns", tag), $sformatf("%.3f", servo_worst_capture));
+    figure($sformatf("%s.worst_addend_error_lsb", tag), $sformatf("%.3f", servo_worst_lsb));
+    figure($sformatf("%s.words_checked", tag), $sformatf("%0d", servo_words_checked));
+    check(servo_words_checked > 0, $sformatf("%s: no servo word was checked", tag));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // The requirement's case: 100 us reference, core 50 ppm fast, 1 ns jitter
+  task automatic servo_lock_case(string tag, real initial_offset_ns);
+    servo_bring_up(50.0, initial_offset_ns);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_servo_locked(80);
+    check(servo_lock_samples > 0 && servo_lock_samples <= LockSamplesTarget, $sformatf(
+          "%s: locked after %0d samples from a %.0f ns offset, target %0d", tag,
+          servo_lock_samples, initial_offset_ns, LockSamplesTarget));
+    wait_pulses(30);
+    servo_watch = 0;
+    servo_report(tag);
+  endtask
+
+  task automatic test_servo_lock();
+    servo_lock_case("servo_lock", 60.0);
+  endtask
+
+  task automatic test_servo_lock_phase();
+    servo_lock_case("servo_lock_phase", 500.0);
+  endtask
+
+  // A 37 us offset takes the step path, then the loop locks
+  task automatic test_servo_step();
+    bit [31:0] value;
+    real offset;
+    servo_bring_up(50.0, 37_000.0);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_pulses(1);
+    check(servo_model.steps == 1, $sformatf("%0d steps in the model after the first pulse",
+                                            servo_model.steps));
+    read_reg(RegPhcStatus, value);
+    check(value[4] || value[3:0] == 1, $sformatf("PHC_STATUS %08h: no step after a 37 us offset",
+                                                 value));
+    wait_ns(3000.0);
+    read_reg(RegPhcStatus, value);
+    check(value[3:0] == 1 && !value[4], $sformatf("PHC_STATUS %08h after the servo step", value));
+    servo_true_offset(offset);
+    figure("servo_step.offset_after_step_ns", $sformatf("%.3f", offset));
+    check(magnitude(offset) < 3.0, $sformatf("PHC %.3f ns from true time after the step", offset));
+    wait_servo_locked(60);
+    check(servo_lock_samples > 0 && servo_lock_samples <= LockSamplesTarget, $sformatf(
+          "servo_step: locked after %0d samples, target %0d", servo_lock_samples,
+          LockSamplesTarget));
+    wait_pulses(10);
+    servo_watch = 0;
+    read_reg(RegStatus, value);
+    check(value[StatusServoState] && value[StatusStepDone], $sformatf(
+          "STATUS %08h after a servo step and lock", value));
+    servo_report("servo_step");
+  endtask
+
+  // Host-fed offsets: the bench plays a PTP stack that measures the PHC
+  // against true time with 1 ns of noise, once every 100 us
+  task automatic test_servo_host();
+    real offset;
+    real noisy;
+    int  samples;
+    int  lock_at;
+    bit [31:0] state_word;
+    bit [31:0] freq_word;
+    servo_bring_up(50.0, 60.0);
+    u_ref.enable = 0;
+    write_reg(RegRefCtrl, 0);
+    servo_program(1, 1);
+    lock_at = -1;
+    servo_worst_held = 0.0;
+    for (samples = 1; samples <= 70; samples++) begin
+      servo_true_offset(offset);
+      noisy = offset + u_ref.normal();
+      write_reg(RegServoOffset, $rtoi($floor(noisy * 256.0)));
+      void'(servo_model.sample(longint'($rtoi($floor(noisy * 256.0))), 1, 0));
+      wait_ns(1000.0);
+      read_reg(RegServoFreq, freq_word);
+      read_reg(RegServoState, state_word);
+      servo_check_word($sformatf("host sample %0d", samples), freq_word);
+      check(state_word[1:0] == servo_model.state, $sformatf(
+            "host sample %0d: SERVO_STATE %0d, model %s", samples, state_word[1:0],
+            servo_model.state.name()));
+      if (lock_at < 0 && state_word[1:0] == ServoLocked) lock_at = samples;
+      else if (lock_at > 0 && magnitude(offset) > servo_worst_held)
+        servo_worst_held = magnitude(offset);
+      wait_ns(99_000.0);
+    end
+    servo_lock_samples = lock_at;
+    check(lock_at > 0 && lock_at <= LockSamplesTarget, $sformatf(
+          "servo_host: locked after %0d host samples", lock_at));
+    check(servo_worst_held < HeldOffsetTarget, $sformatf(
+          "servo_host: locked offset reached %.3f ns", servo_worst_held));
+    servo_report("servo_host");
+  endtask
+
+  // Reference lost: holdover on the average word, then back to lock
+  task automatic test_servo_holdover();
+    bit [31:0] value;
+    bit [31:0] held_word;
+    real drift_start;
+    real drift_end;
+    int  pulses_before;
+    realtime lost_at;
+    servo_bring_up(50.0, 60.0);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_servo_locked(60);
+    wait_pulses(12);
+    clear_status(32'h1FFF);
+
+    // Loss: holdover after the fourth missing pulse
+    u_ref.enable = 0;
+    lost_at = $realtime;
+    servo_watch = 0;
+    do begin
+      wait_ns(5000.0);
+      read_reg(RegServoState, value);
+    end while (value[1:0] != ServoHoldover && $realtime < lost_at + 1.0e6);
+    figure("servo_holdover.loss_to_holdover_us", $sformatf("%.1f", ($realtime - lost_at) / 1000.0));
+    check(value[1:0] == ServoHoldover, "no holdover after the reference was lost");
+    check($realtime - lost_at > (RefDiscardDefault - 0.5) * servo_period_ns &&
+          $realtime - lost_at < (RefDiscardDefault + 1.5) * servo_period_ns, $sformatf(
+          "holdover %.1f us after the last pulse, limit %0d discards", ($realtime - lost_at) / 1000.0,
+          RefDiscardDefault));
+    read_reg(RegStatus, value);
+    check(value[StatusRefMissing] && value[StatusServoState], $sformatf(
+          "STATUS %08h after the reference was lost", value));
+    servo_model.reference_lost(1);
+    read_reg(RegServoFreq, held_word);
+    servo_check_word("holdover", held_word);
+
+    // The word is held while the reference is away
+    servo_true_offset(drift_start);
+    wait_ns(800_000.0);
+    read_reg(RegServoFreq, value);
+    check(value == held_word, $sformatf("SERVO_FREQ moved from %0d to %0d in holdover",
+                                        int'(held_word), int'(value)));
+    read_reg(RegServoState, value);
+    check(value[1:0] == ServoHoldover, $sformatf("SERVO_STATE %0d during the loss", value[1:0]));
+    servo_true_offset(drift_end);
+    figure("servo_holdover.drift_ns_per_ms", $sformatf("%.3f", (drift_end - drift_start) / 0.8));
+
+    // Return: acquire and lock again
+    servo_last_seen_state = ServoHoldover;
+    servo_lock_pulse = -1;
+    pulses_before = servo_pulses;
+    servo_watch = 1;
+    u_ref.enable = 1;
+    wait_servo_locked(servo_pulses + 60);
+    figure("servo_holdover.relock_samples", $sformatf("%0d", servo_pulses - pulses_before));
+    check(servo_lock_pulse > 0, "no lock after the reference returned");
+    wait_pulses(10);
+    servo_watch = 0;
+    servo_report("servo_holdover");
+  endtask
+
+  // Glitches and missing pulses while locked, then a run that reaches the limit
+  task automatic test_servo_glitch();
+    bit [31:0] value;
+    bit [31:0] word_before;
+    servo_bring_up(50.0, 60.0);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_servo_locked(60);
+    wait_pulses(10);
+    clear_status(32'h1FFF);
+
+    // A short pulse 20 us after an edge
+    u_ref.glitch(20_000.0, 30.0);
+    wait_pulses(1);
+    wait_ns(30_000.0);
+    read_reg(RegStatus, value);
+    check(value[StatusRefGlitch] && !value[StatusRefMissing], $sformatf(
+          "STATUS %08h after a short pulse", value));
+    clear_status(32'h1FFF);
+    wait_pulses(1);
+
+    // A missing pulse
+    read_reg(RegServoFreq, word_before);
+    u_ref.skip(1);
+    wait_ns(servo_period_ns * 1.2);
+    read_reg(RegStatus, value);
+    check(value[StatusRefMissing], $sformatf("STATUS %08h after a missing pulse", value));
+    read_reg(RegServoFreq, value);
+    check(value == word_before, "SERVO_FREQ changed across a missing pulse");
+    read_reg(RegServoState, value);
+    check(value[1:0] == ServoLocked, $sformatf("SERVO_STATE %0d after one missing pulse",
+                                               value[1:0]));
+    clear_status(32'h1FFF);
+    wait_pulses(2);
+
+    // An edge 500 ns early: a glitch, and its expected edge is missing
+    u_ref.shift_next(-500.0);
+    wait_ns(servo_period_ns * 1.2);
+    read_reg(RegStatus, value);
+    check(value[StatusRefGlitch] && value[StatusRefMissing], $sformatf(
+          "STATUS %08h after an early pulse", value));
+    clear_status(32'h1FFF);
+    wait_pulses(2);
+
+    // Three missing pulses stay under the limit of four
+    u_ref.skip(RefDiscardDefault - 1);
+    wait_ns(servo_period_ns * (RefDiscardDefault + 0.5));
+    read_reg(RegServoState, value);
+    check(value[1:0] == ServoLocked, $sformatf(
+          "SERVO_STATE %0d after %0d discards, limit %0d", value[1:0], RefDiscardDefault - 1,
+          RefDiscardDefault));
+    wait_pulses(2);
+
+    // Four in a row reach it
+    servo_watch = 0;
+    u_ref.skip(RefDiscardDefault);
+    wait_ns(servo_period_ns * (RefDiscardDefault + 0.5));
+    read_reg(RegServoState, value);
+    check(value[1:0] == ServoHoldover, $sformatf(
+          "SERVO_STATE %0d after %0d discards in a row", value[1:0], RefDiscardDefault));
+    figure("servo_glitch.glitches_sent", $sformatf("%0d", u_ref.glitches));
+    figure("servo_glitch.pulses_skipped", $sformatf("%0d", u_ref.skipped));
+    servo_report("servo_glitch");
+  endtask
+
+  // Period change from 100 us to 50 us while locked
+  task automatic test_servo_period();
+    bit [31:0] value;
+    servo_bring_up(50.0, 60.0);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_servo_locked(60);
+    wait_pulses(10);
+    @(posedge ref_in);
+    wait_ns(5000.0);
+    u_ref.set_period(50_000.0);
+    servo_period_ns = 50_000.0;
+    write_reg(RegRefPeriod, 50_000);
+    wait_pulses(4);
+    read_reg(RegServoState, value);
+    check(value[1:0] == ServoLocked, $sformatf("SERVO_STATE %0d after the period change",
+                                               value[1:0]));
+    read_reg(RegStatus, value);
+    check(!value[StatusRefGlitch] && !value[StatusRefMissing], $sformatf(
+          "STATUS %08h after the period change", value));
+    wait_pulses(30);
+    servo_watch = 0;
+    servo_report("servo_period");
+  endtask
+
+  // Periodic output against the PHC and against true time
+  task automatic test_ref_output();
+    real     rises        [$];
+    real     falls        [$];
+    real     phc_ns;
+    realtime at;
+    real     phc_offset;
+    real     worst_phase;
+    real     worst_phc;
+    real     worst_width;
+    real     worst_period;
+    real     start_ns;
+    real     period_ns;
+    real     width_ns;
+    bit      [31:0] word;
+    servo_bring_up(50.0, 60.0);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_servo_locked(60);
+    wait_pulses(4);
+    servo_hold_check = 0;
+    start_ns  = 250.0;
+    period_ns = 10_000.0;
+    width_ns  = 1_000.0;
+    write_reg(RegOutStartNs, $rtoi(start_ns));
+    write_reg(RegOutPeriod, $rtoi(period_ns));
+    write_reg(RegOutWidth, $rtoi(width_ns));
+    write_reg(RegRefCtrl, 32'h3);
+    fork
+      begin
+        realtime limit;
+        limit = $realtime + 30 * period_ns;
+        while (rises.size() < 24 && $realtime < limit) begin
+          @(pps_out or posedge clk);
+          if (pps_out === 1'b1 && (rises.size() == falls.size())) rises.push_back($realtime);
+          if (pps_out === 1'b0 && (rises.size() > falls.size())) falls.push_back($realtime);
+        end
+      end
+      begin
+        wait_ns(5.0 * period_ns);
+        read_reg(RegServoFreq, word);
+        servo_phc_read(phc_ns, at);
+        phc_offset = phc_ns - at;
+      end
+    join
+    check(rises.size() >= 20, $sformatf("%0d rises of pps_out in 30 periods", rises.size()));
+    worst_phase = 0.0;
+    worst_phc = 0.0;
+    worst_width = 0.0;
+    worst_period = 0.0;
+    for (int i = 1; i < rises.size() && i < falls.size(); i++) begin
+      real phc_at_rise;
+      real into_period;
+      real true_phase;
+      // The PHC at the rise must be at or past the rise time, by under a cycle
+      phc_at_rise = phc_offset + rises[i] + (rises[i] - at) * (phc_rate(int'(word)) - 1.0);
+      into_period = phc_at_rise - start_ns - period_ns * $floor((phc_at_rise - start_ns) / period_ns);
+      if (into_period > period_ns / 2.0) into_period -= period_ns;
+      if (magnitude(into_period - 1.4) > worst_phc) worst_phc = magnitude(into_period - 1.4);
+      check(into_period >= -0.3 && into_period < 3.1, $sformatf(
+            "pps_out rose with the PHC %.3f ns past its rise time", into_period));
+      true_phase = wrap_period(rises[i] - u_ref.offset_ns - start_ns, period_ns);
+      if (magnitude(true_phase) > worst_phase) worst_phase = magnitude(true_phase);
+      check(true_phase > -HeldOffsetTarget && true_phase < HeldOffsetTarget + 2.8, $sformatf(
+            "pps_out rose %.3f ns from its time in true time", true_phase));
+      if (magnitude(falls[i] - rises[i] - width_ns) > worst_width)
+        worst_width = magnitude(falls[i] - rises[i] - width_ns);
+      check(magnitude(falls[i] - rises[i] - width_ns) < 2.9, $sformatf(
+            "pps_out high for %.3f ns, width %.0f", falls[i] - rises[i], width_ns));
+      if (magnitude(rises[i] - rises[i-1] - period_ns) > worst_period)
+        worst_period = magnitude(rises[i] - rises[i-1] - period_ns);
+      check(magnitude(rises[i] - rises[i-1] - period_ns) < 2.9, $sformatf(
+            "pps_out period %.3f ns, programmed %.0f", rises[i] - rises[i-1], period_ns));
+    end
+    servo_watch = 0;
+    figure("ref_output.pulses", $sformatf("%0d", rises.size()));
+    figure("ref_output.worst_phase_to_true_ns", $sformatf("%.3f", worst_phase));
+    figure("ref_output.worst_width_error_ns", $sformatf("%.3f", worst_width));
+    figure("ref_output.worst_period_error_ns", $sformatf("%.3f", worst_period));
+    servo_report("ref_output");
+  endtask
+
+  // Core reset while locked, with an APB read in the first cycle after it
+  task automatic test_servo_core_reset();
+    bit   [31:0] value;
+    bit          err;
+    logic [31:0] data;
+    servo_bring_up(50.0, 60.0);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_servo_locked(60);
+    wait_pulses(3);
+    servo_watch = 0;
+    wait_ns(40_000.0);
+    @(posedge clk);
+    rst_n = 1'b0;
+    cycles(20);
+    @(negedge clk);
+    rst_n = 1'b1;
+    regs.reset_mirror();
+    phc.reset();
+    servo_model.reset();
+    @(posedge clk);
+    u_apb.transfer(1'b0, ApbAddrWidth'(RegServoState), 32'h0, 4'h0, data, err, 1'b1);
+    check(data == 0 && !err, $sformatf("SERVO_STATE read %08h in the first cycle after reset",
+                                       data));
+    foreach (regs.list[i]) begin
+      if (regs.list[i].addr >= 'h400 && regs.list[i].addr < 'h600 &&
+          regs.list[i].volatile_mask != 32'hFFFF_FFFF)
+        read_reg(regs.list[i].addr, value);
+    end
+    read_reg(RegServoFreq, value);
+    check(value == 0, $sformatf("SERVO_FREQ %08h after the core reset", value));
+    read_reg(RegAddendCurFrac, value);
+    check(value == 32'hC71C_71C7, $sformatf("ADDEND_CUR_FRAC %08h after the core reset", value));
+
+    // Lock again from the reset PHC
+    servo_last_seen_state = ServoFreeRun;
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_worst_held = 0.0;
+    servo_watch = 1;
+    wait_servo_locked(80);
+    check(servo_lock_pulse > 0, "no lock after the core reset");
+    wait_pulses(5);
+    servo_watch = 0;
+    servo_report("servo_core_reset");
+  endtask
+
+  // Minimal build: the servo's registers read 0 and ignore writes, and its
+  // offset writes leave the PHC alone; the reference unit is still there
+  task automatic test_servo_minimal();
+    bit [31:0] value;
+    bit [31:0] addend_before;
+    int unsigned servo_addresses[$];
+    servo_addresses = '{RegServoCtrl, RegServoKp, RegServoKi, RegServoStepTh, RegServoClamp,
+                        RegServoOffset, RegServoState, RegServoFreq, RegServoLockTh,
+                        RegServoLockCount, RegServoLastOffset};
+    for (int p = 0; p < NumPorts; p++) run_port_clock(p, 0);
+    reset_all();
+    ref_program(10_000.0);
+    u_ref.set_period(10_000.0);
+    u_ref.enable = 1;
+    read_reg(RegAddendCurFrac, addend_before);
+    foreach (servo_addresses[i]) write_reg(servo_addresses[i], 32'hFFFF_FFFF);
+    write_reg(RegServoCtrl, 32'h1);
+    for (int i = 0; i < 5; i++) begin
+      write_reg(RegServoOffset, 32'h0100_0000);
+      wait_ns(1000.0);
+    end
+    foreach (servo_addresses[i]) begin
+      read_reg(servo_addresses[i], value);
+      check(value == 0, $sformatf("servo register %03h reads %08h in the minimal build",
+                                  servo_addresses[i], value));
+    end
+    read_reg(RegAddendCurFrac, value);
+    check(value == addend_before, $sformatf("servo offsets moved the addend to %08h", value));
+    wait_ns(50_000.0);
+    read_reg(RegRefOffset, value);
+    figure("servo_minimal.ref_offset_ns", $sformatf("%0d", int'(value)));
+    check(value != 0, "REF_OFFSET still 0 with pulses arriving in the minimal build");
+    figure("servo_minimal.registers_checked", $sformatf("%0d", servo_addresses.size()));
+  endtask
+
+  function automatic bit servo_test_known(string name);
+    return name inside {"servo_lock", "servo_lock_phase", "servo_step", "servo_host",
+                        "servo_holdover", "servo_glitch", "servo_period", "ref_output",
+                        "servo_core_reset", "servo_minimal"};
+  endfunction
+
+  initial begin
+    wait (test_started);
+    case (test_name)
+      "servo_lock": test_servo_lock();
+      "servo_lock_phase": test_servo_lock_phase();
+      "servo_step": test_servo_step();
+      "servo_host": test_servo_host();
+      "servo_holdover": test_servo_holdover();
+      "servo_glitch": test_servo_glitch();
+      "servo_period": test_servo_period();
+      "ref_output": test_ref_output();
+      "servo_core_reset": test_servo_core_reset();
+      "servo_minimal": test_servo_minimal();
+      default: ;
+    endcase
+    if (servo_test_known(test_name)) test_finished = 1;
+  end
