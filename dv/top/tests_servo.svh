@@ -430,7 +430,7 @@
     end while (value[1:0] != ServoHoldover && $realtime < lost_at + 1.0e6);
     figure("servo_holdover.loss_to_holdover_us", $sformatf("%.1f", ($realtime - lost_at) / 1000.0));
     check(value[1:0] == ServoHoldover, "no holdover after the reference was lost");
-    check($realtime - lost_at > (RefDiscardDefault - 0.5) * servo_period_ns &&
+    check($realtime - lost_at > (RefDiscardDefault + 0.5) * servo_period_ns &&
           $realtime - lost_at < (RefDiscardDefault + 1.5) * servo_period_ns, $sformatf(
           "holdover %.1f us after the last pulse, limit %0d discards", ($realtime - lost_at) / 1000.0,
           RefDiscardDefault));
@@ -491,7 +491,7 @@
     // A missing pulse
     read_reg(RegServoFreq, word_before);
     u_ref.skip(1);
-    wait_ns(servo_period_ns * 1.2);
+    wait_ns(servo_period_ns * 2.2);
     read_reg(RegStatus, value);
     check(value[StatusRefMissing], $sformatf("STATUS %08h after a missing pulse", value));
     read_reg(RegServoFreq, value);
@@ -504,7 +504,7 @@
 
     // An edge 500 ns early: a glitch, and its expected edge is missing
     u_ref.shift_next(-500.0);
-    wait_ns(servo_period_ns * 1.2);
+    wait_ns(servo_period_ns * 2.2);
     read_reg(RegStatus, value);
     check(value[StatusRefGlitch] && value[StatusRefMissing], $sformatf(
           "STATUS %08h after an early pulse", value));
@@ -513,7 +513,7 @@
 
     // Three missing pulses stay under the limit of four
     u_ref.skip(RefDiscardDefault - 1);
-    wait_ns(servo_period_ns * (RefDiscardDefault + 0.5));
+    wait_ns(servo_period_ns * (RefDiscardDefault + 1.5));
     read_reg(RegServoState, value);
     check(value[1:0] == ServoLocked, $sformatf(
           "SERVO_STATE %0d after %0d discards, limit %0d", value[1:0], RefDiscardDefault - 1,
@@ -523,7 +523,7 @@
     // Four in a row reach it
     servo_watch = 0;
     u_ref.skip(RefDiscardDefault);
-    wait_ns(servo_period_ns * (RefDiscardDefault + 0.5));
+    wait_ns(servo_period_ns * (RefDiscardDefault + 1.5));
     read_reg(RegServoState, value);
     check(value[1:0] == ServoHoldover, $sformatf(
           "SERVO_STATE %0d after %0d discards in a row", value[1:0], RefDiscardDefault));
