@@ -12,7 +12,8 @@ module elt_ref_source (
   real jitter_rms_ns;
   real offset_ns;
 
-  // Faults, each taken by the pulses that follow
+  // Faults, each taken by the pulses that follow; a shift is set at least a
+  // quarter period ahead of its edge and stays under a quarter period
   int skip_count;
   real shift_next_ns;
   real glitch_after_ns;
@@ -94,6 +95,8 @@ module elt_ref_source (
       // Next edge on the grid, never before the last one plus a width
       nominal = next_nominal($realtime + 5.0 * jitter_rms_ns);
       if (nominal < last_nominal_ns + width_ns) nominal = next_nominal(last_nominal_ns + width_ns);
+      wait_ns = nominal - 0.25 * period_ns - $realtime;
+      if (wait_ns > 0.0) #(wait_ns);
       wait_ns = nominal + ((shift_next_ns < 0.0) ? shift_next_ns : 0.0) - 6.0 * jitter_rms_ns -
           $realtime;
       if (wait_ns > 0.0) #(wait_ns);

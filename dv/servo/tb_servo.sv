@@ -88,6 +88,7 @@ module tb_servo;
   int              ignored_checked;
   int              clamped_updates;
   int              lock_samples;
+  int              pairs_sent;
   real             worst_held_ns;
 
   task automatic check(input bit ok, input string what);
@@ -150,16 +151,27 @@ module tb_servo;
   // Monitors
   // ---------------------------------------------------------------------------
 
-  int        word_loads   [$];
-  elt_step_t step_loads   [$];
+  int        word_loads         [$];
+  elt_step_t step_loads         [$];
+  longint    word_cycles        [$];
+  longint    step_cycles        [$];
+  longint    sample_cycle;
+  int        worst_word_latency;
+  int        worst_step_latency;
   int        state_pulses;
 
   always @(posedge clk) begin
     cycle++;
     if (cycle > CycleBudget) $fatal(1, "tb_servo: still running after %0d cycles", CycleBudget);
     if (rst_n) begin
-      if (freq_load) word_loads.push_back(int'(freq_adj));
-      if (step_load) step_loads.push_back(step_value);
+      if (freq_load) begin
+        word_loads.push_back(int'(freq_adj));
+        word_cycles.push_back(cycle);
+      end
+      if (step_load) begin
+        step_loads.push_back(step_value);
+        step_cycles.push_back(cycle);
+      end
       if (state_change) state_pulses++;
     end
   end
@@ -202,6 +214,8 @@ module tb_servo;
   task automatic clear_seen();
     word_loads.delete();
     step_loads.delete();
+    word_cycles.delete();
+    step_cycles.delete();
   endtask
 
   // Word in force against the model after any change
@@ -291,6 +305,7 @@ module tb_servo;
     clear_seen();
     @(negedge clk);
     busy = step_pending;
+    sample_cycle = cycle + 1;
     if (from_host) begin
       host_offset = HostOffsetWidth'(offset);
       host_offset_load = 1'b1;
@@ -310,7 +325,10 @@ module tb_servo;
         check(word_loads.size() == 1, $sformatf(
               "sample %0d: %0d words loaded, expected one", offset, word_loads.size()));
         check(step_loads.size() == 0, $sformatf("sample %0d: step requested on an update", offset));
-        if (word_loads.size() > 0) check_word($sformatf("sample %0d", offset), word_loads[$]);
+        if (word_loads.size() > 0) begin
+          check_word($sformatf("sample %0d", offset), word_loads[$]);
+          latency_check("word", int'(word_cycles[0] - sample_cycle), UpdateCycles);
+        end
         if (model.freq * InternalPerLsb >= model.clamp ||
             model.freq * InternalPerLsb <= -model.clamp)
           clamped_updates++;
@@ -324,6 +342,8 @@ module tb_servo;
               step_loads.size(),
               word_loads.size()
               ));
+        if (step_loads.size() > 0)
+          latency_check("step", int'(step_cycles[0] - sample_cycle), StepCycles);
         if (step_loads.size() > 0)
           check(step_loads[0] == expected_step, $sformatf(
                 "sample %0d: step %0d s %0d ns, expected %0d s %0d ns",
@@ -352,6 +372,59 @@ module tb_servo;
       check(status.last_offset == 32'(saturated), $sformatf(
             "SERVO_LAST_OFFSET %0d after sample %0d", int'(status.last_offset), offset));
     check_state($sformatf("after sample %0d", offset));
+  endtask
+
+  // Latency from the cycle that takes the sample to the cycle of the load
+  task automatic latency_check(string what, int latency, int limit);
+    if (what == "word" && latency > worst_word_latency) worst_word_latency = latency;
+    if (what == "step" && latency > worst_step_latency) worst_step_latency = latency;
+    check(latency <= limit + 1, $sformatf(
+          "%s request %0d cycles after the sample, limit %0d", what, latency, limit));
+  endtask
+
+  // A second sample while the first is being processed is ignored
+  task automatic send_pair(longint first, longint second, bit from_host);
+    servo_result_e result;
+    int spacing;
+    spacing = $urandom_range(6, 2);
+    clear_seen();
+    @(negedge clk);
+    drive_sample(first, from_host);
+    result = model.sample(first, from_host, step_pending);
+    @(negedge clk);
+    release_sample();
+    repeat (spacing - 1) @(negedge clk);
+    drive_sample(second, from_host);
+    @(negedge clk);
+    release_sample();
+    cycles(UpdateCycles + 4);
+    check(word_loads.size() + step_loads.size() == (result == ServoIgnored ? 0 : 1), $sformatf(
+          "samples %0d and %0d, %0d cycles apart: %0d words and %0d steps",
+          first,
+          second,
+          spacing,
+          word_loads.size(),
+          step_loads.size()
+          ));
+    if (result == ServoUpdated && word_loads.size() > 0)
+      check_word("first of a pair", word_loads[$]);
+    pairs_sent++;
+    wait_step_idle();
+  endtask
+
+  task automatic drive_sample(longint offset, bit from_host);
+    if (from_host) begin
+      host_offset = HostOffsetWidth'(offset);
+      host_offset_load = 1'b1;
+    end else begin
+      ref_sample.valid  = 1'b1;
+      ref_sample.offset = OffsetWidth'(offset);
+    end
+  endtask
+
+  task automatic release_sample();
+    host_offset_load = 1'b0;
+    ref_sample.valid = 1'b0;
   endtask
 
   task automatic gap();
@@ -452,6 +525,10 @@ module tb_servo;
         wait_step_idle();
         if ($urandom_range(29) == 0) write_host_freq(int'($urandom) >>> 8);
         gap();
+        if ($urandom_range(9) == 0) begin
+          send_pair(longint'($urandom_range(8000)) - 4000, random_offset(), host);
+          gap();
+        end
       end
     end
   endtask
@@ -666,6 +743,9 @@ module tb_servo;
           model.state_changes
           ));
     $display("FIGURE servo.%s.worst_addend_error_lsb %.3f", test, worst_error);
+    $display("FIGURE servo.%s.worst_word_latency_cycles %0d", test, worst_word_latency);
+    $display("FIGURE servo.%s.worst_step_latency_cycles %0d", test, worst_step_latency);
+    if (pairs_sent > 0) $display("FIGURE servo.%s.sample_pairs %0d", test, pairs_sent);
     if (lock_samples > 0) $display("FIGURE servo.%s.lock_samples %0d", test, lock_samples);
     if (worst_held_ns > 0.0)
       $display("FIGURE servo.%s.worst_held_offset_ns %.3f", test, worst_held_ns);
