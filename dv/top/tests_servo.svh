@@ -63,6 +63,7 @@
   int                 servo_words_checked;
   int                 servo_captures_checked;
   int                 servo_held_checked;
+  int                 servo_addends_checked;
   bit          [31:0] servo_last_seen_offset;
   bit          [31:0] servo_last_seen_freq;
   bit          [ 1:0] servo_last_seen_state;
@@ -194,6 +195,7 @@
     read_reg(RegServoFreq, freq_word);
     read_reg(RegServoLastOffset, offset_word);
     read_reg(RegPhcStatus, phc_status);
+    servo_check_addend(freq_word);
     servo_phc_read(phc_ns, at);
     rate = phc_rate(int'(freq_word));
     true_offset = wrap_period(phc_ns - (at - nominal) * rate, servo_period_ns);
@@ -206,9 +208,8 @@
                state_word[1:0], int'(freq_word), real'(int'(offset_word)) / 256.0, true_offset,
                expected);
 
-    // A sample was taken when the servo shows a new offset, word or state
-    taken = offset_word != servo_last_seen_offset || freq_word != servo_last_seen_freq ||
-        state_word[1:0] != servo_last_seen_state;
+    // A sample was taken when the servo shows a new offset or word
+    taken = offset_word != servo_last_seen_offset || freq_word != servo_last_seen_freq;
     if (taken && state_word[1:0] != ServoHoldover) begin
       servo_taken++;
       seen = real'(int'(offset_word)) / 256.0;
@@ -265,6 +266,21 @@
           servo_model.freq));
   endtask
 
+  // The PHC's addend in force follows the servo's word by the rate rule
+  task automatic servo_check_addend(bit [31:0] word);
+    bit [31:0] frac;
+    bit [31:0] whole;
+    real       error;
+    read_reg(RegAddendCurFrac, frac);
+    read_reg(RegAddendCurInt, whole);
+    error = real'({whole[7:0], frac}) -
+        elt_servo_model::addend_exact(longint'(CoreAddendNominal), real'(int'(word)));
+    servo_addends_checked++;
+    check(magnitude(error) <= 1.0, $sformatf(
+          "addend %02h_%08h is %.3f LSB from the rate rule for SERVO_FREQ %0d", whole[7:0], frac,
+          error, int'(word)));
+  endtask
+
   task automatic servo_model_step(longint offset, bit [31:0] word, bit [1:0] state);
     servo_result_e result;
     result = servo_model.sample(offset, servo_model.host_source, 0);
@@ -310,6 +326,7 @@
     figure($sformatf("%s.worst_capture_error_ns", tag), $sformatf("%.3f", servo_worst_capture));
     figure($sformatf("%s.worst_addend_error_lsb", tag), $sformatf("%.3f", servo_worst_lsb));
     figure($sformatf("%s.words_checked", tag), $sformatf("%0d", servo_words_checked));
+    figure($sformatf("%s.addends_checked", tag), $sformatf("%0d", servo_addends_checked));
     check(servo_words_checked > 0, $sformatf("%s: no servo word was checked", tag));
   endtask
 
@@ -397,6 +414,7 @@
       read_reg(RegServoFreq, freq_word);
       read_reg(RegServoState, state_word);
       servo_check_word($sformatf("host sample %0d", samples), freq_word);
+      servo_check_addend(freq_word);
       check(state_word[1:0] == servo_model.state, $sformatf(
             "host sample %0d: SERVO_STATE %0d, model %s", samples, state_word[1:0],
             servo_model.state.name()));
@@ -408,6 +426,25 @@
     servo_lock_samples = lock_at;
     check(lock_at > 0 && lock_at <= LockSamplesTarget, $sformatf(
           "servo_host: locked after %0d host samples", lock_at));
+
+    // FREQ_ADJ is stored while the servo runs and applied when it stops
+    write_reg(RegFreqAdj, 32'h0001_0000);
+    wait_ns(1000.0);
+    read_reg(RegServoFreq, state_word);
+    check(state_word == freq_word, $sformatf("FREQ_ADJ write moved SERVO_FREQ to %0d while locked",
+                                             int'(state_word)));
+    servo_check_addend(freq_word);
+    servo_model.host_freq(32'h0001_0000);
+    write_reg(RegServoCtrl, 32'h2);
+    servo_model.configure(servo_cfg_from_regs());
+    wait_ns(1000.0);
+    read_reg(RegServoState, state_word);
+    check(state_word[1:0] == ServoFreeRun, $sformatf("SERVO_STATE %0d after disable",
+                                                     state_word[1:0]));
+    read_reg(RegServoFreq, freq_word);
+    check(freq_word == 32'h0001_0000, $sformatf("SERVO_FREQ %08h after disable, FREQ_ADJ 00010000",
+                                                freq_word));
+    servo_check_addend(32'h0001_0000);
     check(servo_worst_held < HeldOffsetTarget, $sformatf(
           "servo_host: locked offset reached %.3f ns", servo_worst_held));
     servo_report("servo_host");
@@ -442,8 +479,8 @@
     check(value[1:0] == ServoHoldover, "no holdover after the reference was lost");
     check($realtime - lost_at > (RefDiscardDefault + 0.5) * servo_period_ns &&
           $realtime - lost_at < (RefDiscardDefault + 1.5) * servo_period_ns, $sformatf(
-          "holdover %.1f us after the last pulse, limit %0d discards", ($realtime - lost_at) / 1000.0,
-          RefDiscardDefault));
+          "holdover %.1f us after the last pulse, limit %0d discards",
+          ($realtime - lost_at) / 1000.0, RefDiscardDefault));
     read_reg(RegStatus, value);
     check(value[StatusRefMissing] && value[StatusServoState], $sformatf(
           "STATUS %08h after the reference was lost", value));
@@ -474,6 +511,61 @@
     wait_pulses(10);
     servo_watch = 0;
     servo_report("servo_holdover");
+  endtask
+
+  // A host step during holdover moves the PHC 10 us away from the reference:
+  // the pulses come back at the right spacing outside the window, the servo
+  // returns to acquire and steps back
+  task automatic test_servo_return();
+    bit [31:0] value;
+    realtime   limit;
+    real       offset;
+    int        steps_before;
+    servo_accuracy_checks = 0;
+    servo_bring_up(50.0, 60.0);
+    ref_program(100_000.0);
+    servo_program(1, 0);
+    servo_watch = 1;
+    wait_servo_locked(60);
+    wait_pulses(5);
+    servo_watch = 0;
+    u_ref.enable = 0;
+    limit = $realtime + 1.0e6;
+    do begin
+      wait_ns(5000.0);
+      read_reg(RegServoState, value);
+    end while (value[1:0] != ServoHoldover && $realtime < limit);
+    check(value[1:0] == ServoHoldover, "no holdover after the reference was lost");
+    servo_model.reference_lost(1);
+    step_request(0, 32'd10_000);
+    wait_ns(5000.0);
+    servo_true_offset(offset);
+    figure("servo_return.offset_after_host_step_ns", $sformatf("%.1f", offset));
+    check(offset > 9_990.0 && offset < 10_010.0, $sformatf(
+          "PHC %.1f ns from true time after a 10 us host step", offset));
+
+    // Return at the old phase
+    clear_status(32'h1FFF);
+    steps_before = servo_model.steps;
+    servo_last_seen_state = ServoHoldover;
+    servo_lock_pulse = -1;
+    servo_watch = 1;
+    u_ref.enable = 1;
+    wait_servo_locked(servo_pulses + 60);
+    check(servo_model.steps == steps_before + 1, $sformatf(
+          "%0d servo steps after the moved reference returned, expected one",
+          servo_model.steps - steps_before));
+    check(servo_lock_pulse > 0, "no lock after the moved reference returned");
+    wait_pulses(3);
+    servo_watch = 0;
+    servo_true_offset(offset);
+    figure("servo_return.offset_after_relock_ns", $sformatf("%.3f", offset));
+    check(magnitude(offset) < HeldOffsetTarget + 2.8, $sformatf(
+          "PHC %.3f ns from true time after the return", offset));
+    read_reg(RegStatus, value);
+    check(value[StatusServoState] && value[StatusStepDone], $sformatf(
+          "STATUS %08h after the return", value));
+    servo_report("servo_return");
   endtask
 
   // Glitches and missing pulses while locked, then a run that reaches the limit
@@ -573,7 +665,8 @@
     realtime at;
     real     phc_offset;
     real     worst_phase;
-    real     worst_phc;
+    real     past_min;
+    real     past_max;
     real     worst_width;
     real     worst_period;
     real     start_ns;
@@ -624,7 +717,8 @@
     join
     check(rises.size() >= 20, $sformatf("%0d rises of pps_out in 30 periods", rises.size()));
     worst_phase = 0.0;
-    worst_phc = 0.0;
+    past_min = 1.0e9;
+    past_max = -1.0e9;
     worst_width = 0.0;
     worst_period = 0.0;
     for (int i = 1; i < rises.size() && i < falls.size(); i++) begin
@@ -633,9 +727,11 @@
       real true_phase;
       // The PHC at the rise must be at or past the rise time, by under a cycle
       phc_at_rise = phc_offset + rises[i] + (rises[i] - at) * (phc_rate(int'(word)) - 1.0);
-      into_period = phc_at_rise - start_ns - period_ns * $floor((phc_at_rise - start_ns) / period_ns);
+      into_period = phc_at_rise - start_ns -
+          period_ns * $floor((phc_at_rise - start_ns) / period_ns);
       if (into_period > period_ns / 2.0) into_period -= period_ns;
-      if (magnitude(into_period - 1.4) > worst_phc) worst_phc = magnitude(into_period - 1.4);
+      if (into_period < past_min) past_min = into_period;
+      if (into_period > past_max) past_max = into_period;
       check(into_period >= -0.3 && into_period < 3.1, $sformatf(
             "pps_out rose with the PHC %.3f ns past its rise time", into_period));
       true_phase = wrap_period(rises[i] - u_ref.offset_ns - start_ns, period_ns);
@@ -653,6 +749,7 @@
     end
     servo_watch = 0;
     figure("ref_output.pulses", $sformatf("%0d", rises.size()));
+    figure("ref_output.phc_past_rise_time_ns", $sformatf("%.3f to %.3f", past_min, past_max));
     figure("ref_output.worst_phase_to_true_ns", $sformatf("%.3f", worst_phase));
     figure("ref_output.worst_width_error_ns", $sformatf("%.3f", worst_width));
     figure("ref_output.worst_period_error_ns", $sformatf("%.3f", worst_period));
@@ -747,8 +844,8 @@
 
   function automatic bit servo_test_known(string name);
     return name inside {"servo_lock", "servo_lock_phase", "servo_step", "servo_host",
-                        "servo_holdover", "servo_glitch", "servo_period", "ref_output",
-                        "servo_core_reset", "servo_minimal"};
+                        "servo_holdover", "servo_return", "servo_glitch", "servo_period",
+                        "ref_output", "servo_core_reset", "servo_minimal"};
   endfunction
 
   initial begin
@@ -759,6 +856,7 @@
       "servo_step": test_servo_step();
       "servo_host": test_servo_host();
       "servo_holdover": test_servo_holdover();
+      "servo_return": test_servo_return();
       "servo_glitch": test_servo_glitch();
       "servo_period": test_servo_period();
       "ref_output": test_ref_output();
