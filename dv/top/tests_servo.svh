@@ -34,6 +34,10 @@
   localparam int RefMinWidthDefault = 100;
   localparam int RefDiscardDefault = 4;
 
+  // At 10 us: kp = 0.15 and ki = 0.0099, near the largest the registers hold
+  localparam int FastKp = 15_728_640;
+  localparam int FastKi = 16_609_443;
+
   // Targets of the requirements
   localparam int LockSamplesTarget = 32;
   localparam real HeldOffsetTarget = 4.0;
@@ -184,6 +188,7 @@
     bit [31:0] freq_word;
     bit [31:0] offset_word;
     bit [31:0] phc_status;
+    bit [31:0] ref_word;
     real       phc_ns;
     realtime   at;
     real       rate;
@@ -194,6 +199,7 @@
     read_reg(RegServoState, state_word);
     read_reg(RegServoFreq, freq_word);
     read_reg(RegServoLastOffset, offset_word);
+    read_reg(RegRefOffset, ref_word);
     read_reg(RegPhcStatus, phc_status);
     servo_check_addend(freq_word);
     servo_phc_read(phc_ns, at);
@@ -212,6 +218,8 @@
     taken = offset_word != servo_last_seen_offset || freq_word != servo_last_seen_freq;
     if (taken && state_word[1:0] != ServoHoldover) begin
       servo_taken++;
+      check(ref_word == 32'($signed(offset_word) >>> 8), $sformatf(
+            "REF_OFFSET %0d ns with SERVO_LAST_OFFSET %0d", int'(ref_word), int'(offset_word)));
       seen = real'(int'(offset_word)) / 256.0;
       if (phc_status[3:0] == servo_last_seen_epoch && magnitude(expected) < 0.4 * servo_period_ns)
       begin
@@ -568,6 +576,20 @@
     servo_report("servo_return");
   endtask
 
+  // The shortest period, with gains scaled for it, from a 7 us offset
+  task automatic test_servo_fast();
+    servo_accuracy_checks = 0;
+    servo_bring_up(50.0, 7_000.0, 10_000.0);
+    ref_program(10_000.0);
+    servo_program(1, 0, FastKp, FastKi);
+    servo_watch = 1;
+    wait_servo_locked(200);
+    check(servo_lock_pulse > 0, "no lock with a 10 us reference");
+    wait_pulses(50);
+    servo_watch = 0;
+    servo_report("servo_fast");
+  endtask
+
   // Glitches and missing pulses while locked, then a run that reaches the limit
   task automatic test_servo_glitch();
     bit [31:0] value;
@@ -845,7 +867,7 @@
   function automatic bit servo_test_known(string name);
     return name inside {"servo_lock", "servo_lock_phase", "servo_step", "servo_host",
                         "servo_holdover", "servo_return", "servo_glitch", "servo_period",
-                        "ref_output", "servo_core_reset", "servo_minimal"};
+                        "ref_output", "servo_core_reset", "servo_minimal", "servo_fast"};
   endfunction
 
   initial begin
@@ -862,6 +884,7 @@
       "ref_output": test_ref_output();
       "servo_core_reset": test_servo_core_reset();
       "servo_minimal": test_servo_minimal();
+      "servo_fast": test_servo_fast();
       default: ;
     endcase
     if (servo_test_known(test_name)) test_finished = 1;
