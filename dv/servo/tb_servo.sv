@@ -89,6 +89,7 @@ module tb_servo;
   int              clamped_updates;
   int              lock_samples;
   int              pairs_sent;
+  int              holdovers;
   real             worst_held_ns;
 
   task automatic check(input bit ok, input string what);
@@ -287,6 +288,7 @@ module tb_servo;
     model.reference_lost(lost);
     cycles(WordCycles);
     if (model.state == ServoHoldover && previous != ServoHoldover) begin
+      holdovers++;
       check(word_loads.size() == 1, $sformatf(
             "holdover entry loaded %0d words, expected the average", word_loads.size()));
       if (word_loads.size() > 0) check_word("holdover entry", word_loads[$]);
@@ -524,6 +526,12 @@ module tb_servo;
         end
         wait_step_idle();
         if ($urandom_range(29) == 0) write_host_freq(int'($urandom) >>> 8);
+        if ($urandom_range(14) == 0 && model.state == ServoLocked) begin
+          set_lost(1);
+          send(random_offset(), from_host, result);
+          gap();
+          set_lost(0);
+        end
         gap();
         if ($urandom_range(9) == 0) begin
           send_pair(longint'($urandom_range(8000)) - 4000, random_offset(), host);
@@ -746,6 +754,7 @@ module tb_servo;
     $display("FIGURE servo.%s.worst_word_latency_cycles %0d", test, worst_word_latency);
     $display("FIGURE servo.%s.worst_step_latency_cycles %0d", test, worst_step_latency);
     if (pairs_sent > 0) $display("FIGURE servo.%s.sample_pairs %0d", test, pairs_sent);
+    if (holdovers > 0) $display("FIGURE servo.%s.holdovers %0d", test, holdovers);
     if (lock_samples > 0) $display("FIGURE servo.%s.lock_samples %0d", test, lock_samples);
     if (worst_held_ns > 0.0)
       $display("FIGURE servo.%s.worst_held_offset_ns %.3f", test, worst_held_ns);
