@@ -656,6 +656,7 @@
   // Period change from 100 us to 50 us while locked
   task automatic test_servo_period();
     bit [31:0] value;
+    bit [31:0] word;
     servo_bring_up(50.0, 60.0);
     ref_program(100_000.0);
     servo_program(1, 0);
@@ -675,6 +676,25 @@
     check(!value[StatusRefGlitch] && !value[StatusRefMissing], $sformatf(
           "STATUS %08h after the period change", value));
     wait_pulses(30);
+
+    // With the input disabled the servo keeps its state and word
+    clear_status(32'h1FFF);
+    read_reg(RegServoFreq, word);
+    write_reg(RegRefCtrl, 0);
+    wait_ns(6.0 * servo_period_ns);
+    read_reg(RegServoState, value);
+    check(value[1:0] == ServoLocked, $sformatf("SERVO_STATE %0d with the reference disabled",
+                                               value[1:0]));
+    read_reg(RegServoFreq, value);
+    check(value == word, "SERVO_FREQ moved with the reference disabled");
+    read_reg(RegStatus, value);
+    check(!value[StatusRefMissing] && !value[StatusRefGlitch], $sformatf(
+          "STATUS %08h with the reference disabled", value));
+    write_reg(RegRefCtrl, 1);
+    wait_pulses(10);
+    read_reg(RegServoState, value);
+    check(value[1:0] == ServoLocked, $sformatf("SERVO_STATE %0d after the reference is enabled",
+                                               value[1:0]));
     servo_watch = 0;
     servo_report("servo_period");
   endtask
