@@ -333,7 +333,7 @@ Timing
 
 An update writes its word to the PHC (the ``freq_load`` of ``FREQ_ADJ``) at
 most 100 core cycles after the sample, and the PHC applies it within 100 more.
-A step request leaves at most 8 core cycles after the sample. A sample is
+A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
 must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles.
@@ -354,16 +354,16 @@ Expected edges
 
 The reference is expected at whole multiples of ``REF_PERIOD`` after every
 second boundary of the PHC: at n x ``REF_PERIOD`` ns for every n >= 0 with
-n x ``REF_PERIOD`` < 10^9. ``REF_PERIOD`` should divide 10^9. If it does not,
-the sequence restarts at every second and the last interval of a second is
-shorter. The offset of an edge is its capture minus the nearest expected edge.
-With E the last expected edge at or before the capture cycle, E' the next one
-(or the next second boundary) and D the capture minus E:
+n x ``REF_PERIOD`` < 10^9. ``REF_PERIOD`` must divide 10^9 (10 us, 100 us,
+1 ms and 1 s all do), so the expected edges are evenly spaced across the
+second boundary. The offset of an edge is its capture minus the nearest
+expected edge. With E the last expected edge at or before the capture cycle,
+P the period in 2^-8 ns and D the capture minus E:
 
 .. code-block:: text
 
-   X = D                    if D < (E' - E) / 2
-   X = D - (E' - E)         otherwise
+   X = D                    if D < P / 2
+   X = D - P                otherwise
 
 D can be slightly negative when the edge came just before E. ``REF_OFFSET``
 reads floor(X / 256), the offset in whole ns.
@@ -380,23 +380,25 @@ Pulses
 
 A pulse is valid when the synchronized input stays high for n core cycles,
 counting the first, where n is the smallest number >= 1 with
-25 n >= 9 x ``REF_MIN_WIDTH`` (the minimum width in nominal core time).
+11 n >= 4 x ``REF_MIN_WIDTH``. The width is thus counted at 2.75 ns a cycle,
+just under the nominal 2.778 ns, which keeps the threshold a shift.
 Counting the first high cycle as cycle 1, the sample reaches the servo in
-cycle max(n, 3) + 2 of the pulse. A pulse whose epoch changes before it is
+cycle max(n, 4) + 2 of the pulse. A pulse whose epoch changes before it is
 valid is dropped without a status.
 
-How a pulse is taken depends on the servo's state.
+How a pulse is taken depends on the servo's state. The window is judged in
+whole nanoseconds on Xn = floor(X / 256), the value ``REF_OFFSET`` shows, with
+W = ``REF_WINDOW``.
 
 - In free-run and acquire, and for the first valid pulse after a change of
   ``REF_PERIOD``, every valid pulse gives a sample, with the offset to the
   nearest expected edge. A short pulse is ignored.
 - In locked and holdover the window applies. A valid pulse with
-  \|X\| <= ``REF_WINDOW`` x 256 gives a sample. A pulse shorter than the
-  minimum width, and a valid pulse with X < -``REF_WINDOW`` x 256, are
-  glitches. A valid pulse with X > ``REF_WINDOW`` x 256 is late and is
-  ignored, because its expected edge will be reported missing.
+  -W <= Xn <= W gives a sample. A pulse shorter than the minimum width, and
+  a valid pulse with Xn < -W, are glitches. A valid pulse with Xn > W is late
+  and is ignored, because its expected edge will be reported missing.
 - In locked and holdover, an expected edge E is missing when no rising edge
-  has been seen within ``REF_WINDOW`` of E. This is found, and reported,
+  with -W <= Xn <= W has been nearest to it. This is found, and reported,
   when the PHC reaches the expected edge after E.
 
 Every valid pulse, whether it gave a sample or not, sets ``REF_OFFSET``.
@@ -411,11 +413,11 @@ and the servo goes to holdover. A limit of 0 never reports the reference lost.
 
 A lost reference returns when ``REF_DISCARD_LIMIT`` valid pulses in a row
 arrive at the right spacing, each one with its nearest expected edge the one
-after the previous pulse's and with an offset within ``REF_WINDOW`` ns of the
-previous pulse's offset. The offsets themselves may be outside the window, so
-a reference that has moved (after a host step, for example) brings the servo
-back to acquire, where the next valid pulse is taken to the nearest expected
-edge and the servo steps to it. The discard count and the lost state are
+after the previous pulse's and with its Xn within W of the previous pulse's
+Xn. The offsets themselves may be outside the window, so a reference that has
+moved (after a host step, for example) brings the servo back to acquire,
+where the next valid pulse is taken to the nearest expected edge and the
+servo steps to it. The discard count and the lost state are
 cleared while the servo is in free-run or acquire and while the reference is
 disabled.
 

@@ -37,22 +37,25 @@ module elt_ref_io
   localparam int unsigned SubNsBits = 8;
   localparam int unsigned TimeWidth = NsWidth + 1;
   localparam int unsigned FineWidth = NsWidth + SubNsBits + 1;
-  localparam int unsigned WidthCountWidth = RefWindowWidth + 4;
+  localparam int unsigned WidthCountWidth = RefWindowWidth + 3;
   localparam int unsigned AdvanceWidth = 3;
 
   // Mean synchronizer delay, 1.5 nominal core cycles in 2^-8 ns
   localparam logic [SubNsBits-1:0] SyncDelayFrac = 8'd43;
   localparam logic [NsWidth-1:0] SyncDelayNs = 30'd4;
 
-  // Width counter: 25 per core cycle against 9 per ns of the minimum width
-  localparam logic [WidthCountWidth-1:0] WidthStep = 25;
+  // The width is counted at 2.75 ns a cycle, 11 quarter ns against four times
+  // the minimum width, so the threshold is a shift and not a multiply. A pulse
+  // must then be 1% longer than the minimum.
+  localparam logic [WidthCountWidth-1:0] WidthStep = 11;
 
   localparam logic [TimeWidth-1:0] SecondNs = TimeWidth'(NsPerSec);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CapIdle,
     CapDiff,
     CapServe,
+    CapSpace,
     CapDone
   } capture_e;
 
@@ -65,6 +68,8 @@ module elt_ref_io
   logic        [       EpochWidth-1:0] epoch_q;
   logic                                epoch_change;
   logic                                rollover;
+  logic                                rollover_next;
+  logic                                sec_low_q;
   logic        [          NsWidth-1:0] now_ns;
   logic        [          NsWidth-1:0] next_ns;
 
@@ -72,10 +77,8 @@ module elt_ref_io
   logic        [          NsWidth-1:0] period_q;
   logic        [        TimeWidth-1:0] period_step;
   logic        [          NsWidth-1:0] edge_prev_q;
-  logic        [        TimeWidth-1:0] edge_next_q;
+  logic        [        TimeWidth-1:0] edge_next;
   logic        [          NsWidth-1:0] edge_prev_d;
-  logic        [        TimeWidth-1:0] edge_next_d;
-  logic        [        TimeWidth-1:0] edge_next_capped;
   logic                                edge_write;
   logic                                edge_clk;
   logic                                advance;
@@ -92,7 +95,6 @@ module elt_ref_io
   logic signed [        FineWidth-1:0] edge_fine;
   logic signed [      OffsetWidth-1:0] offset_q;
   logic signed [      OffsetWidth-1:0] offset_d;
-  logic        [          NsWidth-1:0] gap_q;
   logic                                near_next_q;
   logic                                near_next;
   logic                                capture_write;
@@ -108,9 +110,14 @@ module elt_ref_io
   logic                                pulse_valid;
   logic                                free_mode;
   logic                                check_mode;
-  logic signed [      OffsetWidth-1:0] window_fine;
   logic                                in_window;
   logic                                early;
+  logic                                early_q;
+  logic                                late_q;
+  logic signed [                 31:0] judge;
+  logic                                judge_low;
+  logic                                judge_high;
+  logic signed [                 31:0] window_ns;
 
   // Missing pulses
   logic                                served_prev_q;
@@ -128,8 +135,8 @@ module elt_ref_io
   logic                                near_prev_q;
   logic        [     AdvanceWidth+1:0] index_step;
   logic signed [                 31:0] offset_ns_new;
-  logic signed [                 32:0] offset_ns_diff;
-  logic                                spacing_right;
+  logic signed [                 31:0] offset_ns_diff;
+  logic                                spacing_right_q;
   logic                                status_write;
   logic        [                 31:0] offset_ns_q;
   logic                                glitch_q;
@@ -150,7 +157,12 @@ module elt_ref_io
   logic                                level_q;
   logic                                level_d;
   logic                                rise_due;
+  logic                                fall_due;
   logic                                start_due;
+  logic                                out_busy;
+  logic                                out_search;
+  logic                                rise_hit_q;
+  logic                                start_hit_q;
 
   // Synchronizer
   elt_sync_bit u_sync (
@@ -160,29 +172,25 @@ module elt_ref_io
     .q    (ref_sync)
   );
 
-  // PHC events, judged on the next cycle's time so registers match phc_time
+  // PHC events. The PHC's next-cycle time comes straight from its adder, so
+  // only the output's compares use it and everything else follows phc_time.
+  // A second boundary flips the seconds LSB.
   assign now_ns = phc_time.ns;
   assign next_ns = phc_time_next.ns;
   assign epoch_change = (phc_epoch != epoch_q);
-  assign rollover = (next_ns < now_ns);
+  assign rollover = (phc_time.sec[0] != sec_low_q);
+  assign rollover_next = (phc_time_next.sec[0] != phc_time.sec[0]);
 
   // Expected edges
   assign period_step = (cfg.period == '0) ? SecondNs : TimeWidth'(cfg.period);
   assign refind      = epoch_change || start_q || (cfg.period != period_q)
                     || (cfg.ref_enable && !ref_enable_q);
   assign restart = refind || rollover;
-  assign advance = !restart && (TimeWidth'(next_ns) >= edge_next_q);
+  assign edge_next = TimeWidth'(edge_prev_q) + period_step;
+  assign advance = !restart && (TimeWidth'(now_ns) >= edge_next);
   assign edge_write = restart || advance;
 
-  always_comb begin
-    if (restart) begin
-      edge_prev_d = '0;
-      edge_next_d = period_step;
-    end else begin
-      edge_prev_d = edge_next_q[NsWidth-1:0];
-      edge_next_d = edge_next_q + period_step;
-    end
-  end
+  assign edge_prev_d = restart ? '0 : edge_next[NsWidth-1:0];
 
   elt_clock_gate u_edge_gate (
     .clk        (clk),
@@ -194,26 +202,25 @@ module elt_ref_io
   always_ff @(posedge edge_clk or negedge rst_n) begin
     if (!rst_n) begin
       edge_prev_q <= '0;
-      edge_next_q <= SecondNs;
     end else begin
       edge_prev_q <= edge_prev_d;
-      edge_next_q <= edge_next_d;
     end
   end
 
   // Capture: the offset to the last edge, then to the nearest one
   assign rise = ref_sync && !ref_prev_q;
   assign capture_fine = FineWidth'({now_ns, phc_time.frac[FracWidth-1-:SubNsBits]});
-  assign edge_fine = FineWidth'({edge_prev_q + SyncDelayNs, SyncDelayFrac});
-  assign edge_next_capped = (edge_next_q > SecondNs) ? SecondNs : edge_next_q;
-  assign near_next = (offset_q >= $signed(OffsetWidth'({gap_q, 7'd0})));
+  assign edge_fine = FineWidth'({
+    (rollover ? NsWidth'(0) : edge_prev_q) + SyncDelayNs, SyncDelayFrac
+  });
+  assign near_next = (offset_q >= $signed(OffsetWidth'({period_step, 7'd0})));
   assign capture_write = (cap_q == CapIdle && rise) || (cap_q == CapDiff);
 
   always_comb begin
     if (cap_q == CapIdle) begin
       offset_d = OffsetWidth'(capture_fine - edge_fine);
     end else begin
-      offset_d = near_next ? offset_q - OffsetWidth'({gap_q, SubNsBits'(0)}) : offset_q;
+      offset_d = near_next ? offset_q - OffsetWidth'({period_step, SubNsBits'(0)}) : offset_q;
     end
   end
 
@@ -227,17 +234,13 @@ module elt_ref_io
   always_ff @(posedge capture_clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q <= '0;
-      gap_q    <= '0;
     end else begin
       offset_q <= offset_d;
-      if (cap_q == CapIdle) begin
-        gap_q <= NsWidth'(edge_next_capped - TimeWidth'(edge_prev_q));
-      end
     end
   end
 
   // Width
-  assign width_needed = WidthCountWidth'({cfg.min_width, 3'd0}) + WidthCountWidth'(cfg.min_width);
+  assign width_needed = WidthCountWidth'({cfg.min_width, 2'd0});
   assign width_valid = (width_count_q >= width_needed);
   assign pulse_valid = pulse_q && (cap_q == CapDone) && width_valid;
   assign pulse_short = pulse_q && !width_valid && !ref_sync;
@@ -245,34 +248,36 @@ module elt_ref_io
   // Window rules
   assign free_mode = (servo_state == ServoFreeRun) || (servo_state == ServoAcquire) || free_take_q;
   assign check_mode = cfg.ref_enable && !free_mode && !refinding_q;
-  assign window_fine = OffsetWidth'({cfg.window, SubNsBits'(0)});
-  assign in_window = (offset_q <= window_fine) && (offset_q >= -window_fine);
-  assign early = (offset_q < -window_fine);
-  assign glitch = check_mode && !epoch_change && (pulse_short || (pulse_valid && early));
+  assign glitch = check_mode && !refind && (pulse_short || (pulse_valid && early));
   assign missing = check_mode && (advance || rollover) && !served_prev_q;
   assign discard = glitch || missing;
 
-  // Spacing against the previous valid pulse
+  // One pair of window compares judges the offset, then the spacing a cycle later
   assign offset_ns_new = 32'(offset_q >>> SubNsBits);
-  assign offset_ns_diff = 33'(offset_ns_new) - 33'($signed(offset_ns_q));
+  assign offset_ns_diff = offset_ns_new - $signed(offset_ns_q);
   assign index_step     = (AdvanceWidth + 2)'(advance_snap_q) + (AdvanceWidth + 2)'(near_next_q)
                         - (AdvanceWidth + 2)'(near_prev_q);
-  assign spacing_right = (index_step == 1) && (offset_ns_diff <= $signed(
-    33'(cfg.window)
-  )) && (offset_ns_diff >= -$signed(
-    33'(cfg.window)
-  ));
+  assign window_ns = 32'(cfg.window);
+  assign judge = (cap_q == CapServe) ? offset_ns_new : offset_ns_diff;
+  assign judge_low = (judge < -window_ns);
+  assign judge_high = (judge > window_ns);
+  assign early = early_q;
+  assign in_window = !early_q && !late_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ref_prev_q      <= 1'b0;
       start_q         <= 1'b1;
       epoch_q         <= '0;
+      sec_low_q       <= 1'b0;
       period_q        <= '0;
       ref_enable_q    <= 1'b0;
       refinding_q     <= 1'b1;
       free_take_q     <= 1'b0;
       cap_q           <= CapIdle;
+      early_q         <= 1'b0;
+      late_q          <= 1'b0;
+      spacing_right_q <= 1'b0;
       near_next_q     <= 1'b0;
       advanced_q      <= 1'b0;
       pulse_q         <= 1'b0;
@@ -292,6 +297,7 @@ module elt_ref_io
       ref_prev_q     <= ref_sync;
       start_q        <= 1'b0;
       epoch_q        <= phc_epoch;
+      sec_low_q      <= phc_time.sec[0];
       period_q       <= cfg.period;
       ref_enable_q   <= cfg.ref_enable;
       sample_valid_q <= 1'b0;
@@ -328,7 +334,7 @@ module elt_ref_io
             pulse_q        <= 1'b1;
             width_count_q  <= WidthStep;
             advanced_q     <= 1'b0;
-            advance_snap_q <= advance_count_q;
+            advance_snap_q <= advance_count_q + AdvanceWidth'(rollover && advance_count_q != '1);
           end
         end
         CapDiff: begin
@@ -336,17 +342,25 @@ module elt_ref_io
           near_next_q <= near_next;
         end
         CapServe: begin
-          cap_q <= CapDone;
+          cap_q   <= CapSpace;
+          early_q <= judge_low;
+          late_q  <= judge_high;
+        end
+        CapSpace: begin
+          cap_q           <= CapDone;
+          spacing_right_q <= (index_step == 1) && !judge_low && !judge_high;
         end
         default: ;
       endcase
 
-      if (advance || rollover) begin
+      // A capture in the first cycle of a second is already taken against the
+      // new second's edges, so that boundary does not count as a move
+      if ((advance || rollover) && !(cap_q == CapIdle && rise && rollover)) begin
         advanced_q <= 1'b1;
       end
 
       // An edge within the window serves its expected edge
-      if (cap_q == CapServe && in_window) begin
+      if (cap_q == CapServe && !judge_low && !judge_high) begin
         if (near_next_q && !advanced_q && !(advance || rollover)) begin
           served_next_q <= 1'b1;
         end else if (near_next_q || (!advanced_q && !(advance || rollover))) begin
@@ -360,12 +374,12 @@ module elt_ref_io
       end
 
       // End of a pulse
-      if (pulse_q && (pulse_short || pulse_valid || epoch_change)) begin
+      if (pulse_q && (pulse_short || pulse_valid || refind)) begin
         pulse_q <= 1'b0;
         cap_q   <= CapIdle;
       end
 
-      if (pulse_valid && !epoch_change) begin
+      if (pulse_valid && !refind) begin
         near_prev_q     <= near_next_q;
         advance_count_q <= advance_count_q - advance_snap_q + AdvanceWidth'(advance || rollover);
         if (free_mode) begin
@@ -392,8 +406,8 @@ module elt_ref_io
         end else if (check_mode && pulse_valid && in_window) begin
           discard_count_q <= '0;
         end
-        if (lost_q && pulse_valid && !epoch_change) begin
-          if (spacing_right) begin
+        if (lost_q && pulse_valid && !refind) begin
+          if (spacing_right_q) begin
             if (good_count_q + 1'b1 >= cfg.discard_limit) begin
               lost_q          <= 1'b0;
               discard_count_q <= '0;
@@ -410,7 +424,7 @@ module elt_ref_io
   end
 
   // Offset of the last valid pulse
-  assign status_write = pulse_valid && !epoch_change;
+  assign status_write = pulse_valid && !refind;
 
   elt_clock_gate u_status_gate (
     .clk        (clk),
@@ -430,40 +444,64 @@ module elt_ref_io
   assign sample = '{valid: sample_valid_q, offset: offset_q};
   assign status = '{offset_ns: offset_ns_q, glitch: glitch_q, missing: missing_q, lost: lost_q};
 
-  // Periodic output
+  // Periodic output, first stage: the level from the next-cycle time. It
+  // skips the cycle in which the second stage moves the rise and fall times.
   assign out_step = (cfg.out_period == '0) ? SecondNs : TimeWidth'(cfg.out_period);
-  assign rise_due = (TimeWidth'(next_ns) >= rise_q);
-  assign start_due = (next_ns >= cfg.out_start);
+  assign out_busy = rise_hit_q || start_hit_q || rollover || out_refind_q || epoch_change || start_q;
+  assign rise_due = !out_busy && !rollover_next && (TimeWidth'(next_ns) >= rise_q);
+  assign fall_due = !out_busy && (TimeWidth'(next_ns) >= fall_q);
+  // In the two cycles after a second boundary the rise time is not yet loaded.
+  // The nanoseconds are then below 4 and 8, so a few low bits of the start
+  // decide whether it is due.
+  assign start_due = !out_refind_q && !epoch_change && !start_q
+                  && ((rollover_next && (cfg.out_start[NsWidth-1:2] == '0)
+                       && (cfg.out_start[1:0] <= next_ns[1:0]))
+                   || (rollover && !start_hit_q && (cfg.out_start[NsWidth-1:3] == '0)
+                       && (cfg.out_start[2:0] <= next_ns[2:0])));
 
-  assign out_base = rollover ? TimeWidth'(cfg.out_start) : rise_q;
+  always_comb begin
+    level_d = level_q;
+    if (epoch_change || start_q) begin
+      level_d = 1'b0;
+    end else if (rise_due || start_due) begin
+      level_d = 1'b1;
+    end else if (fall_due) begin
+      level_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q     <= 1'b0;
+      pps_out     <= 1'b0;
+      rise_hit_q  <= 1'b0;
+      start_hit_q <= 1'b0;
+    end else begin
+      level_q     <= level_d;
+      pps_out     <= level_d && cfg.out_enable;
+      rise_hit_q  <= rise_due;
+      start_hit_q <= start_due;
+    end
+  end
+
+  // Second stage: the next rise and this pulse's fall
+  assign out_base   = start_hit_q ? TimeWidth'(cfg.out_start) : rise_q;
+  assign out_search = out_refind_q && (TimeWidth'(now_ns) >= rise_q);
 
   always_comb begin
     out_write = 1'b1;
     rise_d    = out_base + out_step;
     fall_d    = out_base + TimeWidth'(cfg.out_width);
-    level_d   = level_q;
     if (epoch_change || start_q) begin
-      rise_d  = TimeWidth'(cfg.out_start);
-      fall_d  = '0;
-      level_d = 1'b0;
-    end else if (rollover) begin
-      if (start_due && !out_refind_q) begin
-        level_d = 1'b1;
-      end else begin
-        rise_d = TimeWidth'(cfg.out_start);
-        fall_d = (fall_q >= SecondNs) ? fall_q - SecondNs : '0;
-      end
-    end else if (rise_due) begin
-      level_d = !out_refind_q;
-      if (out_refind_q) begin
-        fall_d = '0;
-      end
-    end else begin
+      rise_d = TimeWidth'(cfg.out_start);
+      fall_d = '0;
+    end else if (rollover && !start_hit_q) begin
+      rise_d = TimeWidth'(cfg.out_start);
+      fall_d = (fall_q >= SecondNs) ? fall_q - SecondNs : '0;
+    end else if (out_search) begin
+      fall_d = '0;
+    end else if (!rise_hit_q && !start_hit_q) begin
       out_write = 1'b0;
-      fall_d    = fall_q;
-      if (TimeWidth'(next_ns) >= fall_q) begin
-        level_d = 1'b0;
-      end
     end
   end
 
@@ -484,30 +522,25 @@ module elt_ref_io
     end
   end
 
+  // After a step the rise times are found again before the output resumes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_refind_q <= 1'b1;
-      level_q      <= 1'b0;
-      pps_out      <= 1'b0;
-    end else begin
-      level_q <= level_d;
-      pps_out <= level_d && cfg.out_enable;
-      if (epoch_change || start_q) begin
-        out_refind_q <= 1'b1;
-      end else if (!rise_due && !rollover) begin
-        out_refind_q <= 1'b0;
-      end
+    end else if (epoch_change || start_q) begin
+      out_refind_q <= 1'b1;
+    end else if (!out_search && !rollover) begin
+      out_refind_q <= 1'b0;
     end
   end
 
   logic unused;
-  assign unused = ^{Cfg.NumPorts, phc_time.sec, phc_time_next.sec, phc_time_next.frac,
+  assign unused = ^{Cfg.NumPorts, phc_time.sec[SecWidth-1:1], phc_time_next.sec[SecWidth-1:1], phc_time_next.frac,
                     phc_time.frac[FracWidth-SubNsBits-1:0]};
 
 `ifndef SYNTHESIS
   // Expected edges never run behind the PHC once found
   assert property (@(posedge clk) disable iff (!rst_n)
-    !refinding_q && !edge_write |-> (TimeWidth'(now_ns) < edge_next_q));
+    !refinding_q && !edge_write |-> (TimeWidth'(now_ns) < edge_next));
 
   // A sample carries an offset within half a gap
   assert property (@(posedge clk) disable iff (!rst_n) sample_valid_q |-> (offset_q <= $signed(
