@@ -590,24 +590,43 @@ module elt_regs
   assign unused_ref_lost = ref_status.lost;
 
   // Port blocks
-  logic                                    port_write_block;
-  logic                                    port_read_block;
-  logic [              1:0]                port_select;
-  logic [PortWordWidth-1:0]                port_word;
-  logic [     MaxPorts-1:0][DataWidth-1:0] port_read_value;
-  logic [     NumPorts-1:0]                ts_accepted;
-  logic [     NumPorts-1:0]                ts_dropped;
-  logic [     NumPorts-1:0]                locked_rise;
-  logic [     NumPorts-1:0]                locked_fall;
-  logic [     NumPorts-1:0]                timeout_rise;
+  logic                                            port_write_block;
+  logic                                            port_read_block;
+  logic         [              1:0]                port_select;
+  logic         [PortWordWidth-1:0]                port_word;
+  logic         [     MaxPorts-1:0][DataWidth-1:0] port_read_value;
+  logic         [     NumPorts-1:0]                ts_accepted;
+  logic         [     NumPorts-1:0]                ts_dropped;
+  logic         [     NumPorts-1:0]                locked_rise;
+  logic         [     NumPorts-1:0]                locked_fall;
+  logic         [     NumPorts-1:0]                timeout_rise;
+  logic         [     NumPorts-1:0]                ts_pop;
+  logic         [     NumPorts-1:0]                ts_high_sec_load;
+  logic         [ HighSecWidth-1:0]                ts_high_sec;
+  logic         [     NumPorts-1:0]                ts_head_valid;
+  elt_capture_t [     NumPorts-1:0]                ts_head_capture;
+  elt_capture_t                                    ts_capture;
 
   assign port_write_block = write_valid & (address[11:8] == PortBlock);
   assign port_read_block = read_decode & (address[11:8] == PortBlock);
   assign port_select = address[7:6];
   assign port_word = address[5:2];
 
+  // Completions keep the capture's own 10-bit seconds
+  assign ts_capture = '{
+          epoch: ts_cpl.stamp.epoch,
+          sec: ts_cpl.stamp.sec[LowSecWidth-1:0],
+          ns: ts_cpl.stamp.ns,
+          subns: ts_cpl.stamp.subns
+      };
+
+  logic unused_cpl_high_sec;
+  assign unused_cpl_high_sec = ^ts_cpl.stamp.sec[SecWidth-1:LowSecWidth];
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     localparam logic [1:0] PortIndex = 2'(p);
+
+    assign ts_pop[p] = port_read_block && port_select == PortIndex && port_word == TsFrameIdWord;
 
     elt_regs_port #(
       .Cfg        (Cfg),
@@ -615,31 +634,130 @@ module elt_regs
       .LevelWidth (TsLevelWidth),
       .LoadSpacing(LoadSpacing)
     ) u_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .write          (port_write_block && port_select == PortIndex),
-      .pop            (port_read_block && port_select == PortIndex && port_word == TsFrameIdWord),
-      .word           (port_word),
-      .wdata          (wdata),
-      .byte_mask      (byte_mask),
-      .read_value     (port_read_value[p]),
-      .port_cfg       (port_cfg[p]),
-      .port_cfg_load  (port_cfg_load[p]),
-      .acquired       (port_acquired[p]),
-      .locked         (port_locked[p]),
-      .timeout        (port_timeout[p]),
-      .included       (port_included[p]),
-      .stream_included(stream_included[2*p+:2]),
-      .phase_error    (port_phase_error[p]),
-      .locked_rise    (locked_rise[p]),
-      .locked_fall    (locked_fall[p]),
-      .timeout_rise   (timeout_rise[p]),
-      .ts_push        (ts_cpl.valid && ts_cpl.port == PortIndex),
-      .ts_frame_id    (ts_cpl.frame_id),
-      .ts_stamp       (ts_cpl.stamp),
-      .ts_accepted    (ts_accepted[p]),
-      .ts_dropped     (ts_dropped[p])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write           (port_write_block && port_select == PortIndex),
+      .pop             (ts_pop[p]),
+      .word            (port_word),
+      .wdata           (wdata),
+      .byte_mask       (byte_mask),
+      .read_value      (port_read_value[p]),
+      .port_cfg        (port_cfg[p]),
+      .port_cfg_load   (port_cfg_load[p]),
+      .acquired        (port_acquired[p]),
+      .locked          (port_locked[p]),
+      .timeout         (port_timeout[p]),
+      .included        (port_included[p]),
+      .stream_included (stream_included[2*p+:2]),
+      .phase_error     (port_phase_error[p]),
+      .locked_rise     (locked_rise[p]),
+      .locked_fall     (locked_fall[p]),
+      .timeout_rise    (timeout_rise[p]),
+      .ts_push         (ts_cpl.valid && ts_cpl.port == PortIndex),
+      .ts_frame_id     (ts_cpl.frame_id),
+      .ts_capture      (ts_capture),
+      .ts_accepted     (ts_accepted[p]),
+      .ts_dropped      (ts_dropped[p]),
+      .ts_high_sec_load(ts_high_sec_load[p]),
+      .ts_high_sec     (ts_high_sec),
+      .ts_head_valid   (ts_head_valid[p]),
+      .ts_head_capture (ts_head_capture[p])
     );
+  end
+
+  // Completion seconds rebuild
+  //
+  // The seconds of the current epoch and of the one before are kept apart by
+  // epoch parity, each register following the PHC while its parity is the
+  // current one. A popped capture takes the seconds nearest those of its own
+  // epoch, the way the merger extends a capture. The pop cycle compares the
+  // low 10 bits against the value the reference register takes at that edge,
+  // and the next cycle adds the resulting -1, 0 or +1 to the upper bits, so
+  // the two cycles see one sample. One datapath serves every port, because
+  // pops are at least two cycles apart.
+  logic [    SecWidth-1:0] epoch_sec         [2];
+  logic [ LowSecWidth-1:0] pop_ref_low;
+  logic [ LowSecWidth-1:0] pop_low;
+  logic [ LowSecWidth-1:0] pop_distance;
+  logic                    pop_borrow;
+  logic                    pop_parity;
+  logic                    rebuild_q;
+  logic [             1:0] rebuild_port_q;
+  logic                    rebuild_valid_q;
+  logic                    rebuild_parity_q;
+  logic                    rebuild_earlier_q;
+  logic                    rebuild_later_q;
+  logic [HighSecWidth-1:0] rebuild_ref_high;
+  logic [HighSecWidth-1:0] rebuild_high;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
+    logic                epoch_sec_clk;
+    logic [SecWidth-1:0] epoch_sec_q;
+
+    elt_clock_gate u_gate (
+      .clk        (clk),
+      .enable     (phc_epoch[0] == 1'(parity) || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (epoch_sec_clk)
+    );
+
+    always_ff @(posedge epoch_sec_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_sec_q <= '0;
+      end else begin
+        epoch_sec_q <= phc_time.sec;
+      end
+    end
+
+    assign epoch_sec[parity] = epoch_sec_q;
+  end
+
+  // Pop cycle: where the capture lies against the reference
+  assign pop_parity = ts_head_capture[port_select].epoch[0];
+  assign pop_low = ts_head_capture[port_select].sec;
+  assign pop_ref_low = (phc_epoch[0] == pop_parity) ? phc_time.sec[LowSecWidth-1:0] :
+      epoch_sec[pop_parity][LowSecWidth-1:0];
+  assign {pop_borrow, pop_distance} = {1'b0, pop_low} - {1'b0, pop_ref_low};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_q <= 1'b0;
+      rebuild_port_q <= '0;
+      rebuild_valid_q <= 1'b0;
+      rebuild_parity_q <= 1'b0;
+      rebuild_earlier_q <= 1'b0;
+      rebuild_later_q <= 1'b0;
+    end else begin
+      rebuild_q <= |ts_pop;
+      if (|ts_pop) begin
+        rebuild_port_q <= port_select;
+        rebuild_valid_q <= ts_head_valid[port_select];
+        rebuild_parity_q <= pop_parity;
+        rebuild_earlier_q <= pop_distance[LowSecWidth-1] & ~pop_borrow;
+        rebuild_later_q <= ~pop_distance[LowSecWidth-1] & pop_borrow;
+      end
+    end
+  end
+
+  // Next cycle: the upper bits
+  assign rebuild_ref_high = epoch_sec[rebuild_parity_q][SecWidth-1:LowSecWidth];
+
+  always_comb begin
+    if (!rebuild_valid_q) begin
+      rebuild_high = '0;
+    end else if (rebuild_earlier_q) begin
+      rebuild_high = rebuild_ref_high - 1'b1;
+    end else if (rebuild_later_q) begin
+      rebuild_high = rebuild_ref_high + 1'b1;
+    end else begin
+      rebuild_high = rebuild_ref_high;
+    end
+  end
+
+  assign ts_high_sec = rebuild_high;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_rebuild_load
+    assign ts_high_sec_load[p] = rebuild_q && rebuild_port_q == 2'(p);
   end
 
   for (genvar p = NumPorts; p < MaxPorts; p++) begin : g_absent_port
