@@ -9,7 +9,7 @@ module tb_servo;
   localparam longint Base = longint'(CoreAddendNominal);
   localparam int StepLeadCycles = 720;
   localparam int UpdateCycles = 100;
-  localparam int StepCycles = 8;
+  localparam int StepCycles = 10;
   localparam int WordCycles = 16;
   localparam int SampleGapMin = 120;
   localparam longint unsigned CycleBudget = 20_000_000;
