@@ -55,7 +55,6 @@
   localparam real ObserveDelayNs = 1000.0;
 
   bit                 servo_watch;
-  bit                 servo_model_on;
   real                servo_period_ns;
   int                 servo_pulses;
   int                 servo_taken;
@@ -75,7 +74,6 @@
   real                servo_last_true;
   bit                 servo_hold_check;
   bit                 servo_accuracy_checks;
-  int                 servo_state_log  [$];
 
   function automatic real wrap_period(real value, real period);
     return value - period * $floor(value / period + 0.5);
@@ -208,7 +206,6 @@
     expected = wrap_period(phc_ns - (at - actual) * rate, servo_period_ns);
     servo_pulses++;
     servo_last_true = true_offset;
-    servo_state_log.push_back(state_word[1:0]);
     if (trace_stamps)
       $display("SERVO pulse %0d state %0d freq %0d last %.3f true %.3f capture %.3f", servo_pulses,
                state_word[1:0], int'(freq_word), real'(int'(offset_word)) / 256.0, true_offset,
@@ -231,21 +228,19 @@
               "reference offset %.3f ns, the edge was %.3f ns from its expected edge", seen,
               expected));
       end
-      if (servo_model_on) servo_model_step(longint'(int'(offset_word)), freq_word, state_word[1:0]);
+      servo_model_step(longint'(int'(offset_word)), freq_word);
     end
 
     // Holdover entered or left, as the reference unit decides
-    if (servo_model_on && state_word[1:0] == ServoHoldover && servo_model.state == ServoLocked)
-    begin
+    if (state_word[1:0] == ServoHoldover && servo_model.state == ServoLocked) begin
       servo_model.reference_lost(1);
       servo_check_word("holdover entry", freq_word);
     end
-    if (servo_model_on && state_word[1:0] == ServoAcquire && servo_model.state == ServoHoldover)
+    if (state_word[1:0] == ServoAcquire && servo_model.state == ServoHoldover)
       servo_model.reference_lost(0);
-    if (servo_model_on)
-      check(state_word[1:0] == servo_model.state, $sformatf(
-            "pulse %0d: SERVO_STATE %0d, model %s", servo_pulses, state_word[1:0],
-            servo_model.state.name()));
+    check(state_word[1:0] == servo_model.state, $sformatf(
+          "pulse %0d: SERVO_STATE %0d, model %s", servo_pulses, state_word[1:0],
+          servo_model.state.name()));
 
     // Lock and held offset
     if (servo_lock_pulse < 0 && state_word[1:0] == ServoLocked) begin
@@ -289,7 +284,7 @@
           error, int'(word)));
   endtask
 
-  task automatic servo_model_step(longint offset, bit [31:0] word, bit [1:0] state);
+  task automatic servo_model_step(longint offset, bit [31:0] word);
     servo_result_e result;
     result = servo_model.sample(offset, servo_model.host_source, 0);
     if (result == ServoUpdated) servo_check_word($sformatf("pulse %0d", servo_pulses), word);
@@ -297,7 +292,6 @@
 
   initial begin
     servo_watch = 0;
-    servo_model_on = 1;
     servo_hold_check = 1;
     servo_accuracy_checks = 1;
     forever begin
@@ -315,7 +309,7 @@
     end
   end
 
-  task automatic wait_pulses(int count, real timeout_pulses = 0);
+  task automatic wait_pulses(int count);
     int target;
     realtime limit;
     target = servo_pulses + count;
@@ -333,6 +327,7 @@
     figure($sformatf("%s.held_samples", tag), $sformatf("%0d", servo_held_checked));
     figure($sformatf("%s.worst_capture_error_ns", tag), $sformatf("%.3f", servo_worst_capture));
     figure($sformatf("%s.worst_addend_error_lsb", tag), $sformatf("%.3f", servo_worst_lsb));
+    figure($sformatf("%s.samples_taken", tag), $sformatf("%0d", servo_taken));
     figure($sformatf("%s.words_checked", tag), $sformatf("%0d", servo_words_checked));
     figure($sformatf("%s.addends_checked", tag), $sformatf("%0d", servo_addends_checked));
     check(servo_words_checked > 0, $sformatf("%s: no servo word was checked", tag));
