@@ -627,6 +627,27 @@
     clear_status(32'h1FFF);
     wait_pulses(2);
 
+    // An edge 500 ns late is ignored, and its expected edge is missing
+    u_ref.shift_next(500.0);
+    wait_ns(servo_period_ns * 2.2);
+    read_reg(RegStatus, value);
+    check(!value[StatusRefGlitch] && value[StatusRefMissing], $sformatf(
+          "STATUS %08h after a late pulse", value));
+    clear_status(32'h1FFF);
+    wait_pulses(2);
+
+    // A pulse a little under the minimum width is a glitch. Whether its
+    // expected edge is also missing is left open by the specification.
+    u_ref.width_ns = 0.9 * RefMinWidthDefault;
+    wait_pulses(1);
+    u_ref.width_ns = 1000.0;
+    wait_ns(servo_period_ns * 1.5);
+    read_reg(RegStatus, value);
+    check(value[StatusRefGlitch], $sformatf(
+          "STATUS %08h after a %.0f ns pulse", value, 0.9 * RefMinWidthDefault));
+    clear_status(32'h1FFF);
+    wait_pulses(2);
+
     // Three missing pulses stay under the limit of four
     u_ref.skip(RefDiscardDefault - 1);
     wait_ns(servo_period_ns * (RefDiscardDefault + 1.5));
@@ -783,6 +804,20 @@
         worst_period = magnitude(rises[i] - rises[i-1] - period_ns);
       check(magnitude(rises[i] - rises[i-1] - period_ns) < 2.9, $sformatf(
             "pps_out period %.3f ns, programmed %.0f", rises[i] - rises[i-1], period_ns));
+    end
+
+    // A width past the period keeps the output high
+    write_reg(RegOutWidth, $rtoi(1.2 * period_ns));
+    wait_ns(2.0 * period_ns);
+    begin
+      int low_cycles;
+      low_cycles = 0;
+      repeat ($rtoi(3.0 * period_ns / 2.7777)) begin
+        @(posedge clk);
+        if (pps_out !== 1'b1) low_cycles++;
+      end
+      check(low_cycles == 0, $sformatf(
+            "pps_out low for %0d cycles with OUT_WIDTH past OUT_PERIOD", low_cycles));
     end
     servo_watch = 0;
     figure("ref_output.pulses", $sformatf("%0d", rises.size()));
