@@ -1,4 +1,6 @@
 --timescale 1ns/1fs
--f rtl/elt_tsu.f
+rtl/elt_pkg.sv
+rtl/elt_clock_gate.sv
+rtl/elt_servo.sv
 dv/common/elt_servo_model.sv
 dv/servo/tb_servo.sv
