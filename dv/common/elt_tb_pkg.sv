@@ -2,6 +2,7 @@
 // Testbench reference model, register model and scoreboard
 package elt_tb_pkg;
   import elt_pkg::*;
+  import elt_servo_model_pkg::*;
 
   // Check accounting
   int checks_passed;
@@ -275,22 +276,26 @@ package elt_tb_pkg;
       add("FAIL_ADDR_LO", RegFailAddrLo, 0, 0, '1);
       add("FAIL_ADDR_HI", RegFailAddrHi, 0, 0, '1);
       servo_rw = minimal ? 32'h0 : 32'hFFFF_FFFF;
-      add("SERVO_CTRL", RegServoCtrl, 0, minimal ? 32'h0 : 32'h3, 0, 1);
-      add("SERVO_KP", 'h404, 0, servo_rw);
-      add("SERVO_KI", 'h408, 0, servo_rw);
-      add("SERVO_STEP_TH", 'h40C, 0, servo_rw);
-      add("SERVO_CLAMP", 'h410, 0, servo_rw);
+      add("SERVO_CTRL", RegServoCtrl, 0, servo_rw & 32'h3, 0, 1);
+      add("SERVO_KP", 'h404, 0, servo_rw & 32'hFF_FFFF);
+      add("SERVO_KI", 'h408, 0, servo_rw & 32'hFF_FFFF);
+      add("SERVO_STEP_TH", 'h40C, 0, servo_rw & 32'h3FFF_FFFF);
+      add("SERVO_CLAMP", 'h410, 0, servo_rw & 32'h3FF_FFFF);
       add("SERVO_OFFSET", RegServoOffset, 0, servo_rw, 0, 1);
       add("SERVO_STATE", 'h418, 0, 0, '1);
       add("SERVO_FREQ", 'h41C, 0, 0, '1);
+      add("SERVO_LOCK_TH", 'h420, 0, servo_rw & 32'hFFFF);
+      add("SERVO_LOCK_COUNT", 'h424, 0, servo_rw & 32'hFF);
+      add("SERVO_LAST_OFFSET", 'h428, 0, 0, '1);
       add("REF_CTRL", RegRefCtrl, 0, 32'h3, 0, 1);
-      add("REF_PERIOD", 'h504, 0, '1);
-      add("REF_WINDOW", 'h508, 0, '1);
-      add("REF_MIN_WIDTH", 'h50C, 0, '1);
+      add("REF_PERIOD", 'h504, 0, 32'h3FFF_FFFF);
+      add("REF_WINDOW", 'h508, 0, 32'hFF_FFFF);
+      add("REF_MIN_WIDTH", 'h50C, 0, 32'hFF_FFFF);
       add("REF_OFFSET", 'h510, 0, 0, '1);
-      add("OUT_START_NS", 'h520, 0, '1);
-      add("OUT_PERIOD", 'h524, 0, '1);
-      add("OUT_WIDTH", 'h528, 0, '1);
+      add("REF_DISCARD_LIMIT", 'h514, 0, 32'hF);
+      add("OUT_START_NS", 'h520, 0, 32'h3FFF_FFFF);
+      add("OUT_PERIOD", 'h524, 0, 32'h3FFF_FFFF);
+      add("OUT_WIDTH", 'h528, 0, 32'h3FFF_FFFF);
     endfunction
 
     function bit mapped(int unsigned addr);
@@ -992,6 +997,7 @@ package elt_tb_pkg;
   elt_reg_model regs;
   elt_phc_model phc;
   elt_scoreboard sb;
+  elt_servo_model servo_model;
 
   // Per-port stimulus settings
   bit traffic_on[MaxPorts];
@@ -1127,6 +1133,7 @@ package elt_tb_pkg;
     regs = new(minimal);
     phc = new(regs);
     sb = new(phc, regs);
+    servo_model = new();
     for (int p = 0; p < MaxPorts; p++) begin
       traffic_on[p]  = 0;
       port_locked[p] = 0;

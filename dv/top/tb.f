@@ -1,5 +1,7 @@
 --timescale 1ns/1fs
++incdir+dv/top
 -f rtl/elt_tsu.f
+dv/common/elt_servo_model.sv
 dv/common/elt_tb_pkg.sv
 dv/common/elt_osc.sv
 dv/common/elt_ref_source.sv
@@ -8,4 +10,6 @@ dv/common/elt_order_engine.sv
 dv/common/elt_mac_tx_sink.sv
 dv/common/elt_mac_rx_source.sv
 dv/common/elt_axi_mem.sv
+dv/common/fakeram7_256x256.sv
+dv/common/ICGx1_ASAP7_75t_R.sv
 dv/top/tb_top.sv
