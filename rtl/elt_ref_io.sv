@@ -192,9 +192,12 @@ module elt_ref_io
 
   assign edge_prev_d = restart ? '0 : edge_next[NsWidth-1:0];
 
+  // The gates also open while rst_n is low, so these banks reset on a clock
+  // edge even when rst_n is low from power-up with no falling edge.
+
   elt_clock_gate u_edge_gate (
     .clk        (clk),
-    .enable     (edge_write),
+    .enable     (edge_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (edge_clk)
   );
@@ -226,7 +229,7 @@ module elt_ref_io
 
   elt_clock_gate u_capture_gate (
     .clk        (clk),
-    .enable     (capture_write),
+    .enable     (capture_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (capture_clk)
   );
@@ -428,7 +431,7 @@ module elt_ref_io
 
   elt_clock_gate u_status_gate (
     .clk        (clk),
-    .enable     (status_write),
+    .enable     (status_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (status_clk)
   );
@@ -507,7 +510,7 @@ module elt_ref_io
 
   elt_clock_gate u_out_gate (
     .clk        (clk),
-    .enable     (out_write),
+    .enable     (out_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (out_clk)
   );

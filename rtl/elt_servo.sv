@@ -286,9 +286,12 @@ module elt_servo
     end
   end
 
+  // Every bank's gate also opens while rst_n is low, so a bank takes its reset
+  // value on a clock edge even when rst_n is low from power-up with no falling
+  // edge to trigger the asynchronous reset.
   elt_clock_gate u_low_gate (
     .clk        (clk),
-    .enable     (alu_low_write),
+    .enable     (alu_low_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (alu_low_clk)
   );
@@ -569,7 +572,7 @@ module elt_servo
 
   elt_clock_gate u_work_gate (
     .clk        (clk),
-    .enable     (work_write),
+    .enable     (work_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (work_clk)
   );
@@ -603,7 +606,7 @@ module elt_servo
 
   elt_clock_gate u_mult_gate (
     .clk        (clk),
-    .enable     (mult_write),
+    .enable     (mult_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (mult_clk)
   );
@@ -627,7 +630,7 @@ module elt_servo
 
   elt_clock_gate u_offset_gate (
     .clk        (clk),
-    .enable     (offset_write),
+    .enable     (offset_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (offset_clk)
   );
@@ -649,7 +652,7 @@ module elt_servo
 
   elt_clock_gate u_integral_gate (
     .clk        (clk),
-    .enable     (integral_write),
+    .enable     (integral_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (integral_clk)
   );
@@ -668,7 +671,7 @@ module elt_servo
 
   elt_clock_gate u_average_gate (
     .clk        (clk),
-    .enable     (average_write),
+    .enable     (average_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (average_clk)
   );
@@ -687,7 +690,7 @@ module elt_servo
 
   elt_clock_gate u_freq_gate (
     .clk        (clk),
-    .enable     (freq_write),
+    .enable     (freq_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (freq_clk)
   );
