@@ -387,7 +387,7 @@ Register               Value           Meaning
 =====================  ==============  ========================================
 ``SERVO_KP``           0x300000        kp = 0.3
 ``SERVO_KI``           0x800000        ki = 0.05
-``SERVO_STEP_TH``      1000            step beyond 1 us
+``SERVO_STEP_TH``      50              step beyond 50 ns
 ``SERVO_CLAMP``        6553600         100 ppm
 ``SERVO_LOCK_TH``      2048            8 ns
 ``SERVO_LOCK_COUNT``   8               samples
@@ -396,6 +396,15 @@ Register               Value           Meaning
 ``REF_MIN_WIDTH``      100             ns
 ``REF_DISCARD_LIMIT``  4               discards
 =====================  ==============  ========================================
+
+The step threshold sits just above the offsets that the loop pulls in
+without reaching its clamp. With kp = 0.3 the proportional term alone asks for
+the 100 ppm clamp at about 33 ns, and the clamp moves the PHC by only 10 ns a
+sample at 100 us, so a 500 ns start offset left to the loop would take about
+50 samples. With the threshold at 50 ns every larger start offset is stepped
+out by the first sample, and a smaller one is pulled in without the clamp,
+both well inside the 32 samples of the target. A locked loop holds the offset
+under 4 ns, far below the threshold.
 
 The largest gains the registers hold are kp = 1.6 and ki = 0.1 at 100 us.
 At a 10 us period ki is limited to 0.01.
@@ -476,6 +485,16 @@ synchronized input is first seen high. The capture is the PHC time
 core cycles (1,067 in units of 2^-8 ns, 4.168 ns), which is the mean
 synchronizer delay. The capture is therefore quantized to one core cycle,
 uniformly within +/-1.39 ns, because nothing is interpolated.
+
+Here and for the periodic output, the PHC time of a cycle is the value the
+PHC register holds during that cycle, which is its time at the rising edge of
+``clk`` that starts the cycle. A ``TIME_NS`` read returns the PHC time of its
+setup-phase cycle, so it belongs to the edge at which ``psel`` rises, one
+cycle before the access phase. For example, when ``ref_in`` rises half a
+cycle before a rising edge of ``clk``, the first flop takes it at that edge
+and the synchronized input is first seen high in the cycle that starts at the
+next one. The PHC time of that cycle is 1.5 cycles past the true edge, which
+is the delay the capture takes off.
 
 Expected edges
 ~~~~~~~~~~~~~~

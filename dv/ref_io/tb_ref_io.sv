@@ -298,7 +298,7 @@ module tb_ref_io;
       host_source: 1'b0,
       kp: Kp,
       ki: Ki,
-      step_threshold: 1000,
+      step_threshold: 50,
       clamp: 6_553_600,
       lock_threshold: 2048,
       lock_count: 8
