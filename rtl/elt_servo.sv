@@ -152,8 +152,10 @@ module elt_servo
   alu_sel_t                                     alu_sel_d;
   phase_e                                       phase_d;
   work_t                                        clamp_value;
-  logic                                         above_clamp;
-  logic                                         below_clamp;
+  logic                                         work_negative;
+  work_t                                        work_folded;
+  logic                                         outside_clamp;
+  logic signed      [             ClampWidth:0] clamp_negated;
   work_t                                        work_clamped;
   work_t                                        host_scaled;
 
@@ -226,16 +228,19 @@ module elt_servo
   end
 
   // Clamp of the working register
-  assign clamp_value = work_t'({cfg.clamp, FracBits'(0)});
-  assign above_clamp = work_q > clamp_value;
-  assign below_clamp = work_q < -clamp_value;
+  // One compare serves both limits. A negative value is folded to its ones'
+  // complement, -v - 1, and the appended sign bit turns "-v - 1 >= C" into a
+  // strict compare.
+  assign clamp_value   = work_t'({cfg.clamp, FracBits'(0)});
+  assign work_negative = work_q[WorkWidth-1];
+  assign work_folded   = work_q ^ {WorkWidth{work_negative}};
+  assign outside_clamp = {work_folded, work_negative} > {clamp_value, 1'b0};
+  assign clamp_negated = -$signed({1'b0, cfg.clamp});
 
   always_comb begin
     work_clamped = work_q;
-    if (above_clamp) begin
-      work_clamped = clamp_value;
-    end else if (below_clamp) begin
-      work_clamped = -clamp_value;
+    if (outside_clamp) begin
+      work_clamped = work_negative ? work_t'($signed({clamp_negated, FracBits'(0)})) : clamp_value;
     end
   end
 
@@ -491,7 +496,7 @@ module elt_servo
         end
 
         PhClampOutput: begin
-          clamped_q <= above_clamp || below_clamp;
+          clamped_q <= outside_clamp;
         end
 
         PhRound, PhHoldover: begin
