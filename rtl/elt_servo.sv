@@ -137,7 +137,7 @@ module elt_servo
   work_t                                        alu_a;
   work_t                                        alu_b;
   work_t                                        alu_sum;
-  alu_sel_t                                     alu_sel_q;
+  alu_sel_t                                     alu_sel;
   work_t                                        alu_b_eff;
   logic             [          AluLowWidth-1:0] alu_low;
   logic                                         alu_low_carry;
@@ -149,7 +149,6 @@ module elt_servo
   logic                                         alu_low_write;
   logic                                         alu_low_clk;
   phase_e                                       phase_act;
-  alu_sel_t                                     alu_sel_d;
   phase_e                                       phase_d;
   work_t                                        clamp_value;
   logic                                         work_negative;
@@ -255,28 +254,28 @@ module elt_servo
     end
   end
 
-  // Shared adder, operands picked by one-hot selects registered a cycle ahead
+  // Shared adder, operands picked by one-hot selects decoded from the phase
   always_comb begin
     alu_a = '0;
     alu_b = '0;
-    if (alu_sel_q.a_work) alu_a |= work_q;
-    if (alu_sel_q.a_integral) alu_a |= work_t'(integral_q);
-    if (alu_sel_q.a_average) alu_a |= work_t'(average_q);
-    if (alu_sel_q.a_second) alu_a |= work_t'(NsPerSec);
-    if (alu_sel_q.b_offset) alu_b |= work_t'(offset_q);
-    if (alu_sel_q.b_product) alu_b |= product_sat;
-    if (alu_sel_q.b_average) alu_b |= work_t'(average_q);
-    if (alu_sel_q.b_step) alu_b |= work_q >>> StepRoundShift;
-    if (alu_sel_q.b_fraction) alu_b |= work_q >>> AverageShift;
-    if (alu_sel_q.b_half_ns) alu_b |= work_t'(1) <<< (StepRoundShift - 1);
-    if (alu_sel_q.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
+    if (alu_sel.a_work) alu_a |= work_q;
+    if (alu_sel.a_integral) alu_a |= work_t'(integral_q);
+    if (alu_sel.a_average) alu_a |= work_t'(average_q);
+    if (alu_sel.a_second) alu_a |= work_t'(NsPerSec);
+    if (alu_sel.b_offset) alu_b |= work_t'(offset_q);
+    if (alu_sel.b_product) alu_b |= product_sat;
+    if (alu_sel.b_average) alu_b |= work_t'(average_q);
+    if (alu_sel.b_step) alu_b |= work_q >>> StepRoundShift;
+    if (alu_sel.b_fraction) alu_b |= work_q >>> AverageShift;
+    if (alu_sel.b_half_ns) alu_b |= work_t'(1) <<< (StepRoundShift - 1);
+    if (alu_sel.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
   end
 
   // The add takes two cycles, low half first, because a 45-bit ripple add does
   // not fit in one core cycle at the slow corner
-  assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel_q.sub}};
+  assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel.sub}};
   assign {alu_low_carry, alu_low} = {1'b0, alu_a[AluLowWidth-1:0]}
-                                  + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel_q.sub);
+                                  + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel.sub);
   assign alu_high = alu_a[WorkWidth-1:AluLowWidth] + alu_b_eff[WorkWidth-1:AluLowWidth]
                   + (WorkWidth - AluLowWidth)'(alu_carry_q);
   assign alu_sum = {alu_high, alu_low_q};
@@ -397,57 +396,56 @@ module elt_servo
     end
   end
 
-  // Adder operands for the next phase
+  // Adder operands of the current phase
   always_comb begin
-    alu_sel_d = '0;
-    case (phase_d)
+    alu_sel = '0;
+    case (phase_q)
       PhMagnitude: begin
-        alu_sel_d.b_offset = 1'b1;
-        alu_sel_d.sub = (phase_q == PhMagnitude) ? offset_q[OffsetWidth-1]
-                                                 : sample_offset[OffsetWidth-1];
+        alu_sel.b_offset = 1'b1;
+        alu_sel.sub = offset_q[OffsetWidth-1];
       end
       PhStepRound: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_half_ns = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_half_ns = 1'b1;
       end
       PhStepValue: begin
-        alu_sel_d.a_second = offset_positive;
-        alu_sel_d.b_step   = 1'b1;
-        alu_sel_d.sub      = offset_positive;
+        alu_sel.a_second = offset_positive;
+        alu_sel.b_step   = 1'b1;
+        alu_sel.sub      = offset_positive;
       end
       PhSubIntegral: begin
-        alu_sel_d.a_integral = 1'b1;
-        alu_sel_d.b_product  = 1'b1;
-        alu_sel_d.sub        = 1'b1;
+        alu_sel.a_integral = 1'b1;
+        alu_sel.b_product  = 1'b1;
+        alu_sel.sub        = 1'b1;
       end
       PhSubProportional: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_product = 1'b1;
-        alu_sel_d.sub       = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_product = 1'b1;
+        alu_sel.sub       = 1'b1;
       end
       PhWriteBack: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_product = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_product = 1'b1;
       end
       PhRound: begin
-        alu_sel_d.a_work     = 1'b1;
-        alu_sel_d.b_half_lsb = 1'b1;
+        alu_sel.a_work     = 1'b1;
+        alu_sel.b_half_lsb = 1'b1;
       end
       PhAverageDiff: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_average = 1'b1;
-        alu_sel_d.sub       = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_average = 1'b1;
+        alu_sel.sub       = 1'b1;
       end
       PhAverageAdd: begin
-        alu_sel_d.a_average  = 1'b1;
-        alu_sel_d.b_fraction = 1'b1;
+        alu_sel.a_average  = 1'b1;
+        alu_sel.b_fraction = 1'b1;
       end
       PhHoldover: begin
-        alu_sel_d.a_average  = 1'b1;
-        alu_sel_d.b_half_lsb = 1'b1;
+        alu_sel.a_average  = 1'b1;
+        alu_sel.b_half_lsb = 1'b1;
       end
-      PhAverageSet, PhInitStore: alu_sel_d.a_work = 1'b1;
-      PhResume: alu_sel_d.a_average = 1'b1;
+      PhAverageSet, PhInitStore: alu_sel.a_work = 1'b1;
+      PhResume: alu_sel.a_average = 1'b1;
       default: ;
     endcase
   end
@@ -456,7 +454,6 @@ module elt_servo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q        <= PhIdle;
-      alu_sel_q      <= '0;
       state_q        <= ServoFreeRun;
       enable_q       <= 1'b0;
       count_q        <= '0;
@@ -477,7 +474,6 @@ module elt_servo
       enable_q       <= enabled;
 
       phase_q        <= phase_d;
-      alu_sel_q      <= alu_sel_d;
 
       case (phase_act)
         PhDecide: begin
