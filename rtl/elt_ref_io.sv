@@ -39,6 +39,9 @@ module elt_ref_io
   localparam int unsigned FineWidth = NsWidth + SubNsBits + 1;
   localparam int unsigned WidthCountWidth = RefWindowWidth + 3;
   localparam int unsigned AdvanceWidth = 3;
+  // Offsets stay within half a period, so 30 bits hold them in whole ns
+  localparam int unsigned OffsetNsWidth = NsWidth;
+  localparam int unsigned JudgeWidth = OffsetNsWidth + 1;
 
   // Mean synchronizer delay, 1.5 nominal core cycles in 2^-8 ns
   localparam logic [SubNsBits-1:0] SyncDelayFrac = 8'd43;
@@ -114,10 +117,10 @@ module elt_ref_io
   logic                                early;
   logic                                early_q;
   logic                                late_q;
-  logic signed [                 31:0] judge;
+  logic signed [       JudgeWidth-1:0] judge;
   logic                                judge_low;
   logic                                judge_high;
-  logic signed [                 31:0] window_ns;
+  logic signed [       JudgeWidth-1:0] window_ns;
 
   // Missing pulses
   logic                                served_prev_q;
@@ -134,11 +137,11 @@ module elt_ref_io
   logic        [     AdvanceWidth-1:0] advance_snap_q;
   logic                                near_prev_q;
   logic        [     AdvanceWidth+1:0] index_step;
-  logic signed [                 31:0] offset_ns_new;
-  logic signed [                 31:0] offset_ns_diff;
+  logic signed [    OffsetNsWidth-1:0] offset_ns_new;
+  logic signed [       JudgeWidth-1:0] offset_ns_diff;
   logic                                spacing_right_q;
   logic                                status_write;
-  logic        [                 31:0] offset_ns_q;
+  logic signed [    OffsetNsWidth-1:0] offset_ns_q;
   logic                                glitch_q;
   logic                                missing_q;
   logic                                sample_valid_q;
@@ -256,12 +259,12 @@ module elt_ref_io
   assign discard = glitch || missing;
 
   // One pair of window compares judges the offset, then the spacing a cycle later
-  assign offset_ns_new = 32'(offset_q >>> SubNsBits);
-  assign offset_ns_diff = offset_ns_new - $signed(offset_ns_q);
+  assign offset_ns_new = OffsetNsWidth'(offset_q >>> SubNsBits);
+  assign offset_ns_diff = JudgeWidth'(offset_ns_new) - JudgeWidth'(offset_ns_q);
   assign index_step     = (AdvanceWidth + 2)'(advance_snap_q) + (AdvanceWidth + 2)'(near_next_q)
                         - (AdvanceWidth + 2)'(near_prev_q);
-  assign window_ns = 32'(cfg.window);
-  assign judge = (cap_q == CapServe) ? offset_ns_new : offset_ns_diff;
+  assign window_ns = JudgeWidth'(cfg.window);
+  assign judge = (cap_q == CapServe) ? JudgeWidth'(offset_ns_new) : offset_ns_diff;
   assign judge_low = (judge < -window_ns);
   assign judge_high = (judge > window_ns);
   assign early = early_q;
@@ -445,7 +448,12 @@ module elt_ref_io
   end
 
   assign sample = '{valid: sample_valid_q, offset: offset_q};
-  assign status = '{offset_ns: offset_ns_q, glitch: glitch_q, missing: missing_q, lost: lost_q};
+  assign status = '{
+      offset_ns: 32'(offset_ns_q),
+      glitch: glitch_q,
+      missing: missing_q,
+      lost: lost_q
+    };
 
   // Periodic output, first stage: the level from the next-cycle time. It
   // skips the cycle in which the second stage moves the rise and fall times.
