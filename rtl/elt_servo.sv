@@ -137,7 +137,7 @@ module elt_servo
   work_t                                        alu_a;
   work_t                                        alu_b;
   work_t                                        alu_sum;
-  alu_sel_t                                     alu_sel_q;
+  alu_sel_t                                     alu_sel;
   work_t                                        alu_b_eff;
   logic             [          AluLowWidth-1:0] alu_low;
   logic                                         alu_low_carry;
@@ -149,11 +149,12 @@ module elt_servo
   logic                                         alu_low_write;
   logic                                         alu_low_clk;
   phase_e                                       phase_act;
-  alu_sel_t                                     alu_sel_d;
   phase_e                                       phase_d;
   work_t                                        clamp_value;
-  logic                                         above_clamp;
-  logic                                         below_clamp;
+  logic                                         work_negative;
+  work_t                                        work_folded;
+  logic                                         outside_clamp;
+  logic signed      [             ClampWidth:0] clamp_negated;
   work_t                                        work_clamped;
   work_t                                        host_scaled;
 
@@ -226,16 +227,19 @@ module elt_servo
   end
 
   // Clamp of the working register
-  assign clamp_value = work_t'({cfg.clamp, FracBits'(0)});
-  assign above_clamp = work_q > clamp_value;
-  assign below_clamp = work_q < -clamp_value;
+  // One compare serves both limits. A negative value is folded to its ones'
+  // complement, -v - 1, and the appended sign bit turns "-v - 1 >= C" into a
+  // strict compare.
+  assign clamp_value   = work_t'({cfg.clamp, FracBits'(0)});
+  assign work_negative = work_q[WorkWidth-1];
+  assign work_folded   = work_q ^ {WorkWidth{work_negative}};
+  assign outside_clamp = {work_folded, work_negative} > {clamp_value, 1'b0};
+  assign clamp_negated = -$signed({1'b0, cfg.clamp});
 
   always_comb begin
     work_clamped = work_q;
-    if (above_clamp) begin
-      work_clamped = clamp_value;
-    end else if (below_clamp) begin
-      work_clamped = -clamp_value;
+    if (outside_clamp) begin
+      work_clamped = work_negative ? work_t'($signed({clamp_negated, FracBits'(0)})) : clamp_value;
     end
   end
 
@@ -250,28 +254,28 @@ module elt_servo
     end
   end
 
-  // Shared adder, operands picked by one-hot selects registered a cycle ahead
+  // Shared adder, operands picked by one-hot selects decoded from the phase
   always_comb begin
     alu_a = '0;
     alu_b = '0;
-    if (alu_sel_q.a_work) alu_a |= work_q;
-    if (alu_sel_q.a_integral) alu_a |= work_t'(integral_q);
-    if (alu_sel_q.a_average) alu_a |= work_t'(average_q);
-    if (alu_sel_q.a_second) alu_a |= work_t'(NsPerSec);
-    if (alu_sel_q.b_offset) alu_b |= work_t'(offset_q);
-    if (alu_sel_q.b_product) alu_b |= product_sat;
-    if (alu_sel_q.b_average) alu_b |= work_t'(average_q);
-    if (alu_sel_q.b_step) alu_b |= work_q >>> StepRoundShift;
-    if (alu_sel_q.b_fraction) alu_b |= work_q >>> AverageShift;
-    if (alu_sel_q.b_half_ns) alu_b |= work_t'(1) <<< (StepRoundShift - 1);
-    if (alu_sel_q.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
+    if (alu_sel.a_work) alu_a |= work_q;
+    if (alu_sel.a_integral) alu_a |= work_t'(integral_q);
+    if (alu_sel.a_average) alu_a |= work_t'(average_q);
+    if (alu_sel.a_second) alu_a |= work_t'(NsPerSec);
+    if (alu_sel.b_offset) alu_b |= work_t'(offset_q);
+    if (alu_sel.b_product) alu_b |= product_sat;
+    if (alu_sel.b_average) alu_b |= work_t'(average_q);
+    if (alu_sel.b_step) alu_b |= work_q >>> StepRoundShift;
+    if (alu_sel.b_fraction) alu_b |= work_q >>> AverageShift;
+    if (alu_sel.b_half_ns) alu_b |= work_t'(1) <<< (StepRoundShift - 1);
+    if (alu_sel.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
   end
 
   // The add takes two cycles, low half first, because a 45-bit ripple add does
   // not fit in one core cycle at the slow corner
-  assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel_q.sub}};
+  assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel.sub}};
   assign {alu_low_carry, alu_low} = {1'b0, alu_a[AluLowWidth-1:0]}
-                                  + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel_q.sub);
+                                  + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel.sub);
   assign alu_high = alu_a[WorkWidth-1:AluLowWidth] + alu_b_eff[WorkWidth-1:AluLowWidth]
                   + (WorkWidth - AluLowWidth)'(alu_carry_q);
   assign alu_sum = {alu_high, alu_low_q};
@@ -286,9 +290,12 @@ module elt_servo
     end
   end
 
+  // Every bank's gate also opens while rst_n is low, so a bank takes its reset
+  // value on a clock edge even when rst_n is low from power-up with no falling
+  // edge to trigger the asynchronous reset.
   elt_clock_gate u_low_gate (
     .clk        (clk),
-    .enable     (alu_low_write),
+    .enable     (alu_low_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (alu_low_clk)
   );
@@ -389,57 +396,56 @@ module elt_servo
     end
   end
 
-  // Adder operands for the next phase
+  // Adder operands of the current phase
   always_comb begin
-    alu_sel_d = '0;
-    case (phase_d)
+    alu_sel = '0;
+    case (phase_q)
       PhMagnitude: begin
-        alu_sel_d.b_offset = 1'b1;
-        alu_sel_d.sub = (phase_q == PhMagnitude) ? offset_q[OffsetWidth-1]
-                                                 : sample_offset[OffsetWidth-1];
+        alu_sel.b_offset = 1'b1;
+        alu_sel.sub = offset_q[OffsetWidth-1];
       end
       PhStepRound: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_half_ns = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_half_ns = 1'b1;
       end
       PhStepValue: begin
-        alu_sel_d.a_second = offset_positive;
-        alu_sel_d.b_step   = 1'b1;
-        alu_sel_d.sub      = offset_positive;
+        alu_sel.a_second = offset_positive;
+        alu_sel.b_step   = 1'b1;
+        alu_sel.sub      = offset_positive;
       end
       PhSubIntegral: begin
-        alu_sel_d.a_integral = 1'b1;
-        alu_sel_d.b_product  = 1'b1;
-        alu_sel_d.sub        = 1'b1;
+        alu_sel.a_integral = 1'b1;
+        alu_sel.b_product  = 1'b1;
+        alu_sel.sub        = 1'b1;
       end
       PhSubProportional: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_product = 1'b1;
-        alu_sel_d.sub       = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_product = 1'b1;
+        alu_sel.sub       = 1'b1;
       end
       PhWriteBack: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_product = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_product = 1'b1;
       end
       PhRound: begin
-        alu_sel_d.a_work     = 1'b1;
-        alu_sel_d.b_half_lsb = 1'b1;
+        alu_sel.a_work     = 1'b1;
+        alu_sel.b_half_lsb = 1'b1;
       end
       PhAverageDiff: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_average = 1'b1;
-        alu_sel_d.sub       = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_average = 1'b1;
+        alu_sel.sub       = 1'b1;
       end
       PhAverageAdd: begin
-        alu_sel_d.a_average  = 1'b1;
-        alu_sel_d.b_fraction = 1'b1;
+        alu_sel.a_average  = 1'b1;
+        alu_sel.b_fraction = 1'b1;
       end
       PhHoldover: begin
-        alu_sel_d.a_average  = 1'b1;
-        alu_sel_d.b_half_lsb = 1'b1;
+        alu_sel.a_average  = 1'b1;
+        alu_sel.b_half_lsb = 1'b1;
       end
-      PhAverageSet, PhInitStore: alu_sel_d.a_work = 1'b1;
-      PhResume: alu_sel_d.a_average = 1'b1;
+      PhAverageSet, PhInitStore: alu_sel.a_work = 1'b1;
+      PhResume: alu_sel.a_average = 1'b1;
       default: ;
     endcase
   end
@@ -448,7 +454,6 @@ module elt_servo
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q        <= PhIdle;
-      alu_sel_q      <= '0;
       state_q        <= ServoFreeRun;
       enable_q       <= 1'b0;
       count_q        <= '0;
@@ -469,7 +474,6 @@ module elt_servo
       enable_q       <= enabled;
 
       phase_q        <= phase_d;
-      alu_sel_q      <= alu_sel_d;
 
       case (phase_act)
         PhDecide: begin
@@ -488,7 +492,7 @@ module elt_servo
         end
 
         PhClampOutput: begin
-          clamped_q <= above_clamp || below_clamp;
+          clamped_q <= outside_clamp;
         end
 
         PhRound, PhHoldover: begin
@@ -569,7 +573,7 @@ module elt_servo
 
   elt_clock_gate u_work_gate (
     .clk        (clk),
-    .enable     (work_write),
+    .enable     (work_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (work_clk)
   );
@@ -603,7 +607,7 @@ module elt_servo
 
   elt_clock_gate u_mult_gate (
     .clk        (clk),
-    .enable     (mult_write),
+    .enable     (mult_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (mult_clk)
   );
@@ -627,7 +631,7 @@ module elt_servo
 
   elt_clock_gate u_offset_gate (
     .clk        (clk),
-    .enable     (offset_write),
+    .enable     (offset_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (offset_clk)
   );
@@ -649,7 +653,7 @@ module elt_servo
 
   elt_clock_gate u_integral_gate (
     .clk        (clk),
-    .enable     (integral_write),
+    .enable     (integral_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (integral_clk)
   );
@@ -668,7 +672,7 @@ module elt_servo
 
   elt_clock_gate u_average_gate (
     .clk        (clk),
-    .enable     (average_write),
+    .enable     (average_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (average_clk)
   );
@@ -687,7 +691,7 @@ module elt_servo
 
   elt_clock_gate u_freq_gate (
     .clk        (clk),
-    .enable     (freq_write),
+    .enable     (freq_write | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (freq_clk)
   );
