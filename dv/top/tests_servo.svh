@@ -187,6 +187,7 @@
     bit [31:0] offset_word;
     bit [31:0] phc_status;
     bit [31:0] ref_word;
+    int        whole_ns;
     real       phc_ns;
     realtime   at;
     real       rate;
@@ -215,7 +216,8 @@
     taken = offset_word != servo_last_seen_offset || freq_word != servo_last_seen_freq;
     if (taken && state_word[1:0] != ServoHoldover) begin
       servo_taken++;
-      check(ref_word == 32'($signed(offset_word) >>> 8), $sformatf(
+      whole_ns = int'(offset_word) >>> 8;
+      check(int'(ref_word) == whole_ns, $sformatf(
             "REF_OFFSET %0d ns with SERVO_LAST_OFFSET %0d", int'(ref_word), int'(offset_word)));
       seen = real'(int'(offset_word)) / 256.0;
       if (phc_status[3:0] == servo_last_seen_epoch && magnitude(expected) < 0.4 * servo_period_ns)
