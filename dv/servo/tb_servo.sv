@@ -724,6 +724,13 @@ module tb_servo;
     host_freq = '0;
     host_freq_load = 1'b0;
     refuse_next = 0;
+
+    // A short release before the first edge gives the random start state a
+    // falling reset edge, as the level-sensitive reset would in silicon
+    rst_n = 1'b0;
+    #0.5;
+    rst_n = 1'b1;
+    #0.1;
     rst_n = 1'b0;
     cycles(3);
     reset_dut();
