@@ -74,6 +74,7 @@
   real                servo_last_true;
   bit                 servo_hold_check;
   bit                 servo_accuracy_checks;
+  bit                 servo_read_setup_edge;
 
   function automatic real wrap_period(real value, real period);
     return value - period * $floor(value / period + 0.5);
@@ -90,6 +91,7 @@
     bit [31:0] frac;
     read_reg(RegTimeNs, ns_word);
     at = phc.edge_time;
+    if (servo_read_setup_edge) at = phc.prev_edge_time;
     read_reg(RegTimeSecLo, sec_low);
     read_reg(RegTimeFrac, frac);
     phc_ns = real'(sec_low) * 1.0e9 + real'(ns_word[29:0]) + real'(frac) / 4294967296.0;
@@ -296,6 +298,7 @@
     servo_watch = 0;
     servo_hold_check = 1;
     servo_accuracy_checks = 1;
+    servo_read_setup_edge = $test$plusargs("phc_read_setup_edge");
     forever begin
       @(posedge ref_in);
       #0.001;
