@@ -74,6 +74,7 @@
   real                servo_last_true;
   bit                 servo_hold_check;
   bit                 servo_accuracy_checks;
+  bit                 servo_read_setup_edge;
 
   function automatic real wrap_period(real value, real period);
     return value - period * $floor(value / period + 0.5);
@@ -90,6 +91,7 @@
     bit [31:0] frac;
     read_reg(RegTimeNs, ns_word);
     at = phc.edge_time;
+    if (servo_read_setup_edge) at = phc.prev_edge_time;
     read_reg(RegTimeSecLo, sec_low);
     read_reg(RegTimeFrac, frac);
     phc_ns = real'(sec_low) * 1.0e9 + real'(ns_word[29:0]) + real'(frac) / 4294967296.0;
@@ -187,6 +189,7 @@
     bit [31:0] offset_word;
     bit [31:0] phc_status;
     bit [31:0] ref_word;
+    int        whole_ns;
     real       phc_ns;
     realtime   at;
     real       rate;
@@ -215,7 +218,8 @@
     taken = offset_word != servo_last_seen_offset || freq_word != servo_last_seen_freq;
     if (taken && state_word[1:0] != ServoHoldover) begin
       servo_taken++;
-      check(ref_word == 32'($signed(offset_word) >>> 8), $sformatf(
+      whole_ns = int'(offset_word) >>> 8;
+      check(int'(ref_word) == whole_ns, $sformatf(
             "REF_OFFSET %0d ns with SERVO_LAST_OFFSET %0d", int'(ref_word), int'(offset_word)));
       seen = real'(int'(offset_word)) / 256.0;
       if (phc_status[3:0] == servo_last_seen_epoch && magnitude(expected) < 0.4 * servo_period_ns)
@@ -294,6 +298,7 @@
     servo_watch = 0;
     servo_hold_check = 1;
     servo_accuracy_checks = 1;
+    servo_read_setup_edge = $test$plusargs("phc_read_setup_edge");
     forever begin
       @(posedge ref_in);
       #0.001;
