@@ -51,7 +51,7 @@ module elt_port_time_core
   // The mirror's low 8 fraction bits never change, because it only moves by
   // 256 port addends and whole nanoseconds, so we keep 2^-16 ns
   localparam int unsigned NsFracWidth = PtNsFracWidth - $clog2(MarkerPeriod);
-  localparam int unsigned TimeoutWidth = 32;
+  localparam int unsigned TimeoutWidth = 16;
   localparam int unsigned LockCountWidth = $clog2(32);
   localparam int unsigned StepWordBits = (2 ** PtTagWidth) * TrimWidth;
 
@@ -72,9 +72,12 @@ module elt_port_time_core
   localparam logic [FilterWidth-1:0] LockEnter = 24'd49152;
   localparam logic [FilterWidth-1:0] LockExit = 24'd81920;
 
-  // Markers are due every 235.9 core cycles. The bound leaves room for the
-  // oscillator offsets and the synchronizer.
-  localparam logic [TimeoutWidth-1:0] MarkerLate = 32'd256;
+  // Markers are due every 236 core cycles at the slowest port oscillator, give
+  // or take two for the synchronizer. A written bound under the floor would
+  // time out live ports, so it acts as the floor. Bounds past 65,535 cycles
+  // (182 us) act as that ceiling, which any event FIFO overflows long before.
+  localparam logic [TimeoutWidth-1:0] TimeoutFloor = 16'd256;
+  localparam logic [TimeoutWidth-1:0] TimeoutCeiling = '1;
 
 
   // Per-port state
@@ -85,7 +88,6 @@ module elt_port_time_core
   logic [NumPorts-1:0]                           step_seq;
   logic [NumPorts-1:0]                           echo_trim_seq;
   logic [NumPorts-1:0][         PtTrimWidth-1:0] trim_force;
-  logic [NumPorts-1:0][         PtTrimWidth-1:0] trim_sent;
   logic [NumPorts-1:0]                           sent_seq;
   logic [NumPorts-1:0][         FilterWidth-1:0] filtered;
   logic [NumPorts-1:0][            IntWidth-1:0] integral;
@@ -94,14 +96,23 @@ module elt_port_time_core
   logic [NumPorts-1:0]                           locked;
   logic [NumPorts-1:0]                           timed_out;
   logic [NumPorts-1:0][        TimeoutWidth-1:0] silent;
+  logic [TimeoutWidth-1:0]                       bound;
   logic [NumPorts-1:0]                           out_valid;
   logic [NumPorts-1:0]                           out_phc;
   logic [NumPorts-1:0][         LowSecWidth-1:0] out_csec;
   logic [NumPorts-1:0][             NsWidth-1:0] out_cns;
   logic [NumPorts-1:0][          EpochWidth-1:0] out_epoch;
+  logic [         LowSecWidth-1:0]               phc_csec;
+  logic [             NsWidth-1:0]               phc_cns;
+  logic [          EpochWidth-1:0]               phc_step_epoch;
+  logic                                          port_step_out;
   logic [NumPorts-1:0]                           send_active;
   logic [NumPorts-1:0]                           send_phc;
-  logic [NumPorts-1:0][          PtTagWidth-1:0] send_index;
+  logic [NumPorts-1:0]                           word_taken;
+  logic [          PtTagWidth-1:0]               word_index;
+  logic                                          word_done;
+  elt_pt_tag_e                                   step_tag;
+  logic [           TrimWidth-1:0]               step_word;
   logic [NumPorts-1:0]                           down_load;
   logic [NumPorts-1:0]                           load_last;
   logic [NumPorts-1:0][$bits(elt_pt_word_t)-1:0] down_word;
@@ -249,8 +260,9 @@ module elt_port_time_core
     err_loop = err_valid & acquired[err_port] & err_good;
     err_acquire = err_good & err_current & ~acquired[err_port] & ~port_planning[err_port] &
         ~step_pending & ~step_cmd_valid;
+    port_step_out = |(out_valid & ~out_phc);
     plan_start = err_valid & ~err_good & err_current & ~port_planning[err_port] & ~plan_busy &
-        ~buf_busy & ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
+        ~buf_busy & ~port_step_out & ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
   end
 
   // Filter and integrator
@@ -306,6 +318,9 @@ module elt_port_time_core
   logic         [StepWordBits-1:0] step_buf_words;
   logic         [ LowSecWidth-1:0] cmd_csec;
   logic         [     NsWidth-1:0] cmd_cns;
+  logic         [ LowSecWidth-1:0] plan_csec;
+  logic         [     NsWidth-1:0] plan_cns;
+  logic         [  EpochWidth-1:0] plan_epoch;
 
   assign step_buf_words = StepWordBits'(step_buf);
 
@@ -331,7 +346,10 @@ module elt_port_time_core
     .plan_commit   (plan_commit),
     .step_buf      (step_buf),
     .cmd_csec      (cmd_csec),
-    .cmd_cns       (cmd_cns)
+    .cmd_cns       (cmd_cns),
+    .plan_csec     (plan_csec),
+    .plan_cns      (plan_cns),
+    .plan_epoch    (plan_epoch)
   );
 
   // Trim, lock state and the trim word
@@ -383,14 +401,12 @@ module elt_port_time_core
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      step_go[p]   = send_active[p] & ~down_busy[p] & ~load_last[p] & ~in_reset[p];
+      step_go[p]   = send_active[p] & ~word_taken[p] & ~down_busy[p] & ~load_last[p] &
+          ~in_reset[p];
       trim_go[p]   = send_trim_now & (trim_port == PortIdWidth'(p));
       down_load[p] = step_go[p] | trim_go[p];
       if (step_go[p]) begin
-        down_word[p] = {
-          elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + send_index[p]),
-          step_buf_words[send_index[p]*TrimWidth+:TrimWidth]
-        };
+        down_word[p] = {step_tag, step_word};
       end else begin
         down_word[p] = {sent_seq[p] ? PtTagTrim0 : PtTagTrim1, TrimWidth'($signed(send_trim))};
       end
@@ -398,20 +414,61 @@ module elt_port_time_core
   end
 
 
+  // Step word offered to the ports
+  assign step_tag  = elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + word_index);
+  assign step_word = step_buf_words[word_index*TrimWidth+:TrimWidth];
+  assign word_done = buf_busy && ((word_taken | step_go) & send_active) == send_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_index <= '0;
+    end else if (step_cmd_valid || plan_commit || !buf_busy) begin
+      word_index <= '0;
+    end else if (word_done) begin
+      word_index <= word_index + PtTagWidth'(1);
+    end
+  end
+
+  // Step adds. A PHC step is the same for every port, and only one port-only
+  // step is outstanding at a time, so one copy of each serves all ports.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_csec       <= '0;
+      phc_cns        <= '0;
+      phc_step_epoch <= '0;
+    end else if (step_cmd_valid) begin
+      phc_csec       <= cmd_csec;
+      phc_cns        <= cmd_cns;
+      phc_step_epoch <= step_cmd.new_epoch;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_out
+    assign out_csec[p]  = out_phc[p] ? phc_csec : plan_csec;
+    assign out_cns[p]   = out_phc[p] ? phc_cns : plan_cns;
+    assign out_epoch[p] = out_phc[p] ? phc_step_epoch : plan_epoch;
+  end
+
+  // Timeout bound, held between the floor and the ceiling
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound <= TimeoutFloor;
+    end else begin
+      if (timeout_bound < 32'(TimeoutFloor)) begin
+        bound <= TimeoutFloor;
+      end else if (timeout_bound > 32'(TimeoutCeiling)) begin
+        bound <= TimeoutCeiling;
+      end else begin
+        bound <= timeout_bound[TimeoutWidth-1:0];
+      end
+    end
+  end
+
   // Per-port state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mirror_valid  <= '0;
-      mirror_sec    <= '0;
-      mirror_nsf    <= '0;
-      mirror_epoch  <= '0;
-      step_seq      <= '0;
-      echo_trim_seq <= '0;
-      trim_force    <= '0;
-      trim_sent     <= '0;
       sent_seq      <= '0;
-      filtered      <= '0;
-      integral      <= '0;
       lock_count    <= '0;
       acquired      <= '0;
       locked        <= '0;
@@ -419,12 +476,9 @@ module elt_port_time_core
       silent        <= '0;
       out_valid     <= '0;
       out_phc       <= '0;
-      out_csec      <= '0;
-      out_cns       <= '0;
-      out_epoch     <= '0;
       send_active   <= '0;
       send_phc      <= '0;
-      send_index    <= '0;
+      word_taken    <= '0;
       load_last     <= '0;
       waiting       <= '0;
       wait_age      <= '0;
@@ -453,25 +507,12 @@ module elt_port_time_core
           lock_count[p]  <= '0;
           out_valid[p]   <= 1'b0;
           send_active[p] <= 1'b0;
-          trim_sent[p]   <= '0;
           sent_seq[p]    <= 1'b0;
-          filtered[p]    <= '0;
-          integral[p]    <= '0;
         end
 
         // Mirror update
         if (diff_valid && diff_port == PortIdWidth'(p)) begin
-          mirror_valid[p]  <= 1'b1;
-          mirror_sec[p]    <= store_sec;
-          mirror_nsf[p]    <= store_nsf;
-          mirror_epoch[p]  <= store_epoch;
-          step_seq[p]      <= diff_step_seq;
-          echo_trim_seq[p] <= diff_trim_seq;
-          if (diff_first) begin
-            trim_force[p] <= '0;
-          end else if (diff_trim_seq == sent_seq[p]) begin
-            trim_force[p] <= trim_sent[p];
-          end
+          mirror_valid[p] <= 1'b1;
           if (diff_applied) begin
             out_valid[p] <= 1'b0;
             step_echo[p] <= out_phc[p];
@@ -492,11 +533,6 @@ module elt_port_time_core
           end
         end
 
-        // Loop state
-        if (loop_valid && loop_port == PortIdWidth'(p)) begin
-          filtered[p] <= loop_filter;
-          integral[p] <= loop_integral;
-        end
 
         // Lock on the filtered error
         if (trim_valid && trim_port == PortIdWidth'(p) && acquired[p]) begin
@@ -518,21 +554,21 @@ module elt_port_time_core
         // Trim word
         load_last[p] <= down_load[p];
         if (trim_go[p]) begin
-          trim_sent[p] <= send_trim;
-          sent_seq[p]  <= ~sent_seq[p];
+          sent_seq[p] <= ~sent_seq[p];
         end
 
-        // Step words have the link first
+        // Step words have the link first, and every port takes a word
+        // before the next one is offered
         if (step_go[p]) begin
-          send_index[p] <= send_index[p] + PtTagWidth'(1);
-          if (send_index[p] == PtTagWidth'(PtStepWords - 1)) begin
+          word_taken[p] <= 1'b1;
+        end
+        if (word_done) begin
+          word_taken[p] <= 1'b0;
+          if (word_index == PtTagWidth'(PtStepWords - 1)) begin
             send_active[p] <= 1'b0;
-            if (!send_phc[p]) begin
+            if (send_active[p] && !send_phc[p]) begin
               out_valid[p] <= 1'b1;
               out_phc[p]   <= 1'b0;
-              out_csec[p]  <= step_buf.add_sec;
-              out_cns[p]   <= step_buf.add_ns;
-              out_epoch[p] <= step_buf.new_epoch;
             end
           end
         end
@@ -540,7 +576,7 @@ module elt_port_time_core
         if (plan_commit && plan_port == PortIdWidth'(p)) begin
           send_active[p] <= 1'b1;
           send_phc[p]    <= 1'b0;
-          send_index[p]  <= '0;
+          word_taken[p]  <= 1'b0;
         end
 
         // PHC step: forwarded to every acquired port. A port-only step still
@@ -549,15 +585,17 @@ module elt_port_time_core
           if (send_active[p] && !send_phc[p]) begin
             send_active[p] <= 1'b0;
           end
+          // An older PHC step still outstanding at a port that dropped out
+          // is forgotten, because its add is replaced below
+          if (out_valid[p] && out_phc[p]) begin
+            out_valid[p] <= 1'b0;
+          end
           if (acquired[p] && !out_valid[p] && !in_reset[p]) begin
             out_valid[p]   <= 1'b1;
             out_phc[p]     <= 1'b1;
-            out_csec[p]    <= cmd_csec;
-            out_cns[p]     <= cmd_cns;
-            out_epoch[p]   <= step_cmd.new_epoch;
             send_active[p] <= 1'b1;
             send_phc[p]    <= 1'b1;
-            send_index[p]  <= '0;
+            word_taken[p]  <= 1'b0;
           end else if (acquired[p]) begin
             acquired[p] <= 1'b0;
             locked[p]   <= 1'b0;
@@ -565,19 +603,21 @@ module elt_port_time_core
         end
 
         // Marker timeout
+        // Counted from one, so the bound is reached exactly the bound after the marker
         if (marker_in[p]) begin
-          silent[p] <= '0;
+          silent[p] <= 1;
         end else if (silent[p] != '1) begin
           silent[p] <= silent[p] + 1'b1;
         end
-        // A late marker means the port clock has paused, and the port's time
-        // can no longer be trusted, whatever the timeout bound
-        if (silent[p] >= MarkerLate) begin
-          acquired[p]   <= 1'b0;
+        // A late marker means the port clock has paused, so its stamps are
+        // marked unlocked at once even while the bound keeps it acquired
+        if (silent[p] >= TimeoutFloor) begin
           locked[p]     <= 1'b0;
           lock_count[p] <= '0;
         end
-        if (timeout_bound != '0 && silent[p] >= timeout_bound) begin
+        if (silent[p] >= bound) begin
+          out_valid[p]   <= 1'b0;
+          send_active[p] <= 1'b0;
           timed_out[p]  <= 1'b1;
           acquired[p]   <= 1'b0;
           locked[p]     <= 1'b0;
@@ -587,14 +627,7 @@ module elt_port_time_core
         // Port in reset
         if (in_reset[p]) begin
           mirror_valid[p]  <= 1'b0;
-          mirror_epoch[p]  <= '0;
-          step_seq[p]      <= 1'b0;
-          echo_trim_seq[p] <= 1'b0;
-          trim_force[p]    <= '0;
-          trim_sent[p]     <= '0;
           sent_seq[p]      <= 1'b0;
-          filtered[p]      <= '0;
-          integral[p]      <= '0;
           lock_count[p]    <= '0;
           acquired[p]      <= 1'b0;
           locked[p]        <= 1'b0;
@@ -605,6 +638,128 @@ module elt_port_time_core
         end
       end
     end
+  end
+
+  // Wide per-port state, in clock-gated groups. A port in reset, or at its
+  // first marker after one, clears its groups through the same gate.
+  for (genvar p = 0; p < NumPorts; p++) begin : g_state
+    logic mirror_load;
+    logic force_load;
+    logic sent_load;
+    logic loop_load;
+    logic clear;
+    logic mirror_clk;
+    logic force_clk;
+    logic sent_clk;
+    logic loop_clk;
+
+    assign clear = in_reset[p] | (cap_first && cap_port == PortIdWidth'(p));
+    assign mirror_load = diff_valid && diff_port == PortIdWidth'(p);
+    assign force_load = mirror_load && (diff_first || diff_trim_seq == sent_seq[p]);
+    assign sent_load = trim_go[p];
+    assign loop_load = loop_valid && loop_port == PortIdWidth'(p);
+
+    elt_clock_gate u_mirror_gate (
+      .clk        (clk),
+      .enable     (mirror_load | in_reset[p] | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (mirror_clk)
+    );
+
+    elt_clock_gate u_force_gate (
+      .clk        (clk),
+      .enable     (force_load | in_reset[p] | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (force_clk)
+    );
+
+    elt_clock_gate u_sent_gate (
+      .clk        (clk),
+      .enable     (sent_load | clear | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (sent_clk)
+    );
+
+    elt_clock_gate u_loop_gate (
+      .clk        (clk),
+      .enable     (loop_load | clear | ~rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (loop_clk)
+    );
+
+    logic [LowSecWidth-1:0] mirror_sec_q;
+    logic [NsFracWidth-1:0] mirror_nsf_q;
+    logic [ EpochWidth-1:0] mirror_epoch_q;
+    logic                   step_seq_q;
+    logic                   echo_trim_seq_q;
+    logic [PtTrimWidth-1:0] trim_force_q;
+    logic [PtTrimWidth-1:0] trim_sent_q;
+    logic [FilterWidth-1:0] filtered_q;
+    logic [   IntWidth-1:0] integral_q;
+
+    always_ff @(posedge mirror_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mirror_sec_q    <= '0;
+        mirror_nsf_q    <= '0;
+        mirror_epoch_q  <= '0;
+        step_seq_q      <= 1'b0;
+        echo_trim_seq_q <= 1'b0;
+      end else if (in_reset[p]) begin
+        mirror_sec_q    <= '0;
+        mirror_nsf_q    <= '0;
+        mirror_epoch_q  <= '0;
+        step_seq_q      <= 1'b0;
+        echo_trim_seq_q <= 1'b0;
+      end else begin
+        mirror_sec_q    <= store_sec;
+        mirror_nsf_q    <= store_nsf;
+        mirror_epoch_q  <= store_epoch;
+        step_seq_q      <= diff_step_seq;
+        echo_trim_seq_q <= diff_trim_seq;
+      end
+    end
+
+    always_ff @(posedge force_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trim_force_q <= '0;
+      end else if (in_reset[p] || diff_first) begin
+        trim_force_q <= '0;
+      end else begin
+        trim_force_q <= trim_sent_q;
+      end
+    end
+
+    always_ff @(posedge sent_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        trim_sent_q <= '0;
+      end else if (in_reset[p] || !sent_load) begin
+        trim_sent_q <= '0;
+      end else begin
+        trim_sent_q <= send_trim;
+      end
+    end
+
+    always_ff @(posedge loop_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        filtered_q <= '0;
+        integral_q <= '0;
+      end else if (in_reset[p] || !loop_load) begin
+        filtered_q <= '0;
+        integral_q <= '0;
+      end else begin
+        filtered_q <= loop_filter;
+        integral_q <= loop_integral;
+      end
+    end
+
+    assign mirror_sec[p]    = mirror_sec_q;
+    assign mirror_nsf[p]    = mirror_nsf_q;
+    assign mirror_epoch[p]  = mirror_epoch_q;
+    assign step_seq[p]      = step_seq_q;
+    assign echo_trim_seq[p] = echo_trim_seq_q;
+    assign trim_force[p]    = trim_force_q;
+    assign filtered[p]      = filtered_q;
+    assign integral[p]      = integral_q;
   end
 
   assign port_acquired = acquired;
@@ -658,6 +813,9 @@ module elt_port_time_core
 
   assert property (@(posedge clk) disable iff (!rst_n) plan_commit |-> !buf_busy)
   else $error("port-only step planned over a step being sent");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_valid & ~out_phc))
+  else $error("more than one port-only step outstanding");
 `endif
 
 endmodule
