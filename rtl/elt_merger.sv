@@ -1,10 +1,11 @@
 // Audit merger
 //
 // Every port has a TX stream and, with RX stamping, an RX stream, each crossing into the
-// core clock through its own event FIFO. The read side rebuilds each stream's head, and a
-// precedence matrix releases the smallest head once no gating stream's frontier is below
-// it, one record per core cycle. Records are then extended, compacted and written to the
-// log buffer, with gap, exclusion and inclusion records where the streams call for them.
+// core clock through its own event FIFO. The read side rebuilds each stream head, merges
+// the two streams of a port into one port source, and a precedence matrix over the four
+// sources releases the smallest head once no gating port's frontier is below it, one
+// record per core cycle. Records are then extended, compacted and written to the log
+// buffer, with gap, exclusion and inclusion records where the ports call for them.
 module elt_merger
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -52,39 +53,58 @@ module elt_merger
   localparam int unsigned Streams = Cfg.HasRx ? 2 * NumPorts : NumPorts;
 
   // Core reset in each port clock
-  logic            [NumPorts-1:0]                   ptr_rst_n;
-  logic            [NumPorts-1:0]                   writer_rst_n;
+  logic            [  NumPorts-1:0]                   ptr_rst_n;
+  logic            [  NumPorts-1:0]                   writer_rst_n;
 
   // Read side of every stream
-  logic            [ Streams-1:0]                   fifo_valid;
-  logic            [ Streams-1:0]                   fifo_take;
-  logic            [ Streams-1:0]                   succ_valid;
-  elt_merger_rec_t [ Streams-1:0]                   succ;
-  logic            [ Streams-1:0]                   succ_take;
-  logic            [ Streams-1:0]                   head_valid;
-  logic            [ Streams-1:0]                   frontier_valid;
-  elt_capture_t    [ Streams-1:0]                   frontier;
-  logic            [ Streams-1:0]                   gating;
-  logic            [ Streams-1:0][EntryLossWidth:0] stream_lost;
+  logic            [   Streams-1:0]                   fifo_valid;
+  logic            [   Streams-1:0]                   fifo_take;
+  logic            [   Streams-1:0]                   restart_waiting;
+  logic            [   Streams-1:0]                   head_valid;
+  logic            [   Streams-1:0]                   head_live;
+  elt_merger_rec_t [   Streams-1:0]                   head;
+  logic            [   Streams-1:0]                   head_take;
+  logic            [   Streams-1:0]                   stream_frontier_valid;
+  elt_capture_t    [   Streams-1:0]                   stream_frontier;
+  logic            [   Streams-1:0][EntryLossWidth:0] stream_lost;
 
-  logic                                             last_valid;
-  elt_capture_t                                     last_key;
-  logic                                             release_enable;
-  logic                                             pop_valid;
-  elt_merger_rec_t                                  pop_rec;
+  // Port sources
+  logic            [  NumPorts-1:0]                   open;
+  logic            [  NumPorts-1:0]                   hold;
+  logic            [  NumPorts-1:0]                   succ_offer;
+  elt_merger_rec_t [  NumPorts-1:0]                   succ;
+  logic            [  NumPorts-1:0]                   succ_take;
+  logic            [  NumPorts-1:0]                   succ_lost;
+  logic            [  NumPorts-1:0]                   source_head_valid;
+  logic            [  NumPorts-1:0]                   source_pop;
+  logic            [  NumPorts-1:0]                   frontier_valid;
+  elt_capture_t    [  NumPorts-1:0]                   frontier;
+  logic            [  NumPorts-1:0]                   gating;
+
+  logic                                               last_valid;
+  elt_capture_t                                       last_key;
+  logic                                               release_enable;
+  logic                                               pop_valid;
+  elt_merger_rec_t                                    pop_rec;
 
   // Port state
-  logic            [NumPorts-1:0]                   port_ok_q;
-  elt_reason_e     [NumPorts-1:0]                   reason_q;
-  logic                                             step_pending_q;
+  logic            [  NumPorts-1:0]                   port_ok_q;
+  elt_reason_e     [  NumPorts-1:0]                   reason_q;
+  logic            [  NumPorts-1:0]                   acquired_q;
+  logic                                               step_pending_q;
+  logic            [EpochWidth-1:0]                   epoch_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_ok_q      <= '0;
+      acquired_q     <= '0;
       reason_q       <= {NumPorts{ReasonTimeout}};
       step_pending_q <= 1'b0;
+      epoch_q        <= '0;
     end else begin
       step_pending_q <= step_pending;
+      epoch_q        <= phc_epoch;
+      acquired_q     <= port_acquired;
       for (int p = 0; p < NumPorts; p++) begin
         port_ok_q[p] <= port_acquired[p] && port_enable[p] && !port_timeout[p] && !port_in_reset[p];
         if (port_timeout[p]) begin
@@ -171,27 +191,25 @@ module elt_merger
 
     elt_merger_reader #(
         .EventPayloadWidth(TxPayloadWidth),
-        .IsRx             (1'b0),
-        .Port             (2'(p))
+        .IsRx             (1'b0)
     ) u_tx_reader (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .rd_valid      (fifo_valid[p]),
-        .rd_data       (tx_rd_data),
-        .rd_en         (fifo_take[p]),
-        .port_ok       (port_ok_q[p]),
-        .exclude_reason(reason_q[p]),
-        .step_pending  (step_pending_q),
-        .last_valid    (last_valid),
-        .last_key      (last_key),
-        .succ_valid    (succ_valid[p]),
-        .succ          (succ[p]),
-        .succ_take     (succ_take[p]),
-        .head_valid    (head_valid[p]),
-        .frontier_valid(frontier_valid[p]),
-        .frontier      (frontier[p]),
-        .gating        (gating[p]),
-        .lost_inc      (stream_lost[p])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .rd_valid       (fifo_valid[p]),
+        .rd_data        (tx_rd_data),
+        .rd_en          (fifo_take[p]),
+        .open           (open[p]),
+        .hold           (hold[p]),
+        .restart_waiting(restart_waiting[p]),
+        .cur_epoch      (epoch_q),
+        .step_pending   (step_pending_q),
+        .head_valid     (head_valid[p]),
+        .head_live      (head_live[p]),
+        .head           (head[p]),
+        .head_take      (head_take[p]),
+        .frontier_valid (stream_frontier_valid[p]),
+        .frontier       (stream_frontier[p]),
+        .lost_inc       (stream_lost[p])
     );
 
     // RX stream
@@ -248,28 +266,79 @@ module elt_merger
 
       elt_merger_reader #(
           .EventPayloadWidth(RxPayloadWidth),
-          .IsRx             (1'b1),
-          .Port             (2'(p))
+          .IsRx             (1'b1)
       ) u_rx_reader (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .rd_valid      (fifo_valid[S]),
-          .rd_data       (rx_rd_data),
-          .rd_en         (fifo_take[S]),
-          .port_ok       (port_ok_q[p]),
-          .exclude_reason(reason_q[p]),
-          .step_pending  (step_pending_q),
-          .last_valid    (last_valid),
-          .last_key      (last_key),
-          .succ_valid    (succ_valid[S]),
-          .succ          (succ[S]),
-          .succ_take     (succ_take[S]),
-          .head_valid    (head_valid[S]),
-          .frontier_valid(frontier_valid[S]),
-          .frontier      (frontier[S]),
-          .gating        (gating[S]),
-          .lost_inc      (stream_lost[S])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .rd_valid       (fifo_valid[S]),
+          .rd_data        (rx_rd_data),
+          .rd_en          (fifo_take[S]),
+          .open           (open[p]),
+          .hold           (hold[p]),
+          .restart_waiting(restart_waiting[S]),
+          .cur_epoch      (epoch_q),
+          .step_pending   (step_pending_q),
+          .head_valid     (head_valid[S]),
+          .head_live      (head_live[S]),
+          .head           (head[S]),
+          .head_take      (head_take[S]),
+          .frontier_valid (stream_frontier_valid[S]),
+          .frontier       (stream_frontier[S]),
+          .lost_inc       (stream_lost[S])
       );
+    end
+
+    // Port source
+    localparam int unsigned R = Cfg.HasRx ? NumPorts + p : p;
+
+    logic rx_take;
+
+    elt_merger_premerge #(
+        .HasRx(Cfg.HasRx)
+    ) u_premerge (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .tx_fifo_valid     (fifo_valid[p]),
+        .tx_restart_waiting(restart_waiting[p]),
+        .tx_head_valid     (head_valid[p]),
+        .tx_head_live      (head_live[p]),
+        .tx_head           (head[p]),
+        .tx_frontier_valid (stream_frontier_valid[p]),
+        .tx_frontier       (stream_frontier[p]),
+        .tx_take           (head_take[p]),
+        .rx_fifo_valid     (fifo_valid[R]),
+        .rx_restart_waiting(restart_waiting[R]),
+        .rx_head_valid     (head_valid[R]),
+        .rx_head_live      (head_live[R]),
+        .rx_head           (head[R]),
+        .rx_frontier_valid (stream_frontier_valid[R]),
+        .rx_frontier       (stream_frontier[R]),
+        .rx_take           (rx_take),
+        .open              (open[p]),
+        .hold              (hold[p]),
+        .port_ok           (port_ok_q[p]),
+        .port_acquired     (acquired_q[p]),
+        .exclude_reason    (reason_q[p]),
+        .step_pending      (step_pending_q),
+        .last_valid        (last_valid),
+        .last_key          (last_key),
+        .succ_offer        (succ_offer[p]),
+        .succ              (succ[p]),
+        .succ_take         (succ_take[p]),
+        .head_valid        (source_head_valid[p]),
+        .head_pop          (source_pop[p]),
+        .frontier_valid    (frontier_valid[p]),
+        .frontier          (frontier[p]),
+        .gating            (gating[p]),
+        .succ_lost         (succ_lost[p])
+    );
+
+    if (Cfg.HasRx) begin : g_rx_take
+      assign head_take[R] = rx_take;
+    end else begin : g_no_rx_take
+      logic unused_rx_take;
+
+      assign unused_rx_take = rx_take;
     end
   end
 
@@ -280,18 +349,19 @@ module elt_merger
   end
 
   // Ordered release
-  elt_merger_matrix #(
-      .Streams(Streams)
-  ) u_matrix (
+  elt_merger_release #(
+      .Sources(NumPorts)
+  ) u_release (
       .clk           (clk),
       .rst_n         (rst_n),
-      .succ_valid    (succ_valid),
+      .succ_offer    (succ_offer),
       .succ          (succ),
       .succ_take     (succ_take),
       .frontier_valid(frontier_valid),
       .frontier      (frontier),
       .gating        (gating),
-      .head_valid    (head_valid),
+      .head_valid    (source_head_valid),
+      .head_pop      (source_pop),
       .release_enable(release_enable),
       .pop_valid     (pop_valid),
       .pop_rec       (pop_rec)
@@ -299,7 +369,8 @@ module elt_merger
 
   // Records to the log
   elt_merger_output #(
-      .Streams(Streams)
+      .Streams(Streams),
+      .Sources(NumPorts)
   ) u_output (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -309,6 +380,7 @@ module elt_merger
       .last_valid     (last_valid),
       .last_key       (last_key),
       .stream_lost    (stream_lost),
+      .source_lost    (succ_lost),
       .phc_epoch      (phc_epoch),
       .phc_sec        (phc_sec),
       .prev_sec_offset(prev_sec_offset),
@@ -319,12 +391,12 @@ module elt_merger
       .gap_written    (gap_written)
   );
 
-  // Status
-  assign port_included                 = gating[NumPorts-1:0];
-  assign stream_included[NumPorts-1:0] = gating[NumPorts-1:0];
+  // Status: both streams of a port are included together
+  assign port_included                 = gating;
+  assign stream_included[NumPorts-1:0] = gating;
 
   if (Cfg.HasRx) begin : g_rx_status
-    assign stream_included[2*NumPorts-1:NumPorts] = gating[2*NumPorts-1:NumPorts];
+    assign stream_included[2*NumPorts-1:NumPorts] = gating;
   end else begin : g_no_rx_status
     assign stream_included[2*NumPorts-1:NumPorts] = '0;
   end
@@ -337,8 +409,9 @@ module elt_merger
   a_ts_cpl_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ts_cpl.valid));
 
-  a_port_included_follows_tx :
-  assert property (@(posedge clk) disable iff (!rst_n) port_included == gating[NumPorts-1:0]);
+  a_streams_together :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !Cfg.HasRx || stream_included[2*NumPorts-1:NumPorts] == stream_included[NumPorts-1:0]);
 `endif
 
 endmodule

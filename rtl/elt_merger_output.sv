@@ -9,36 +9,38 @@ module elt_merger_output
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-  parameter int unsigned Streams = 8,
-  parameter int unsigned QueueDepth = 6,
-  parameter int unsigned GapFlushCycles = 16
+    parameter int unsigned Streams = 8,
+    parameter int unsigned Sources = 4,
+    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned GapFlushCycles = 16
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Released record from the matrix
-  input  logic            pop_valid,
-  input  elt_merger_rec_t pop_rec,
-  output logic            release_enable,
+    // Released record from the matrix
+    input  logic            pop_valid,
+    input  elt_merger_rec_t pop_rec,
+    output logic            release_enable,
 
-  // Last released key, for the readers
-  output logic         last_valid,
-  output elt_capture_t last_key,
+    // Last released key, for the readers
+    output logic         last_valid,
+    output elt_capture_t last_key,
 
-  // Losses reported by the readers
-  input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
+    // Losses reported by the readers and the port sources
+    input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
+    input logic [Sources-1:0]                   source_lost,
 
-  // PHC
-  input logic [EpochWidth-1:0] phc_epoch,
-  input logic [  SecWidth-1:0] phc_sec,
-  input logic [  SecWidth-1:0] prev_sec_offset,
+    // PHC
+    input logic [EpochWidth-1:0] phc_epoch,
+    input logic [  SecWidth-1:0] phc_sec,
+    input logic [  SecWidth-1:0] prev_sec_offset,
 
-  // Log buffer and completions
-  output elt_log_rec_t        log_rec,
-  input  logic                log_ready,
-  output elt_ts_cpl_t         ts_cpl,
-  output logic         [31:0] lost_count,
-  output logic                gap_written
+    // Log buffer and completions
+    output elt_log_rec_t        log_rec,
+    input  logic                log_ready,
+    output elt_ts_cpl_t         ts_cpl,
+    output logic         [31:0] lost_count,
+    output logic                gap_written
 );
 
   localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
@@ -47,22 +49,23 @@ module elt_merger_output
   localparam int unsigned StreamSumWidth = EntryLossWidth + 1 + $clog2(Streams);
   localparam logic [FineWidth+1:0] CompactLimit = 1 << DeltaWidth;
 
-  // Order check against the last released key
-  logic            check_valid_q;
-  elt_merger_rec_t check_q;
+  // Order check of the released record against the last released key
   logic            check_below;
   logic            check_drop;
   elt_merger_rec_t check_rec;
 
+  // An inclusion takes the last released time. Before any release that is the reset
+  // value, epoch 0 and time 0, which at_last carries on to the extension.
   always_comb begin
-    check_below = last_valid && capture_before(check_q.key, last_key);
-    check_rec   = check_q;
+    check_below = last_valid && capture_before(pop_rec.key, last_key);
+    check_rec   = pop_rec;
     check_drop  = 1'b0;
-    if (check_q.kind == KindIncl) begin
+    if (pop_rec.at_last) begin
       if (last_valid) begin
-        check_rec.key = last_key;
+        check_rec.key     = last_key;
+        check_rec.at_last = 1'b0;
       end
-    end else if (check_q.kind == KindExcl) begin
+    end else if (pop_rec.kind == KindExcl) begin
       if (check_below) begin
         check_rec.key = last_key;
       end
@@ -74,17 +77,13 @@ module elt_merger_output
   logic check_push;
   logic last_load;
 
-  assign check_push = check_valid_q && !check_drop;
-  assign last_load  = check_push && !check_rec.two_step;
+  assign check_push = pop_valid && !check_drop;
+  assign last_load  = check_push && !check_rec.two_step && !check_rec.at_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_valid_q <= 1'b0;
-      check_q       <= '0;
-      last_valid    <= 1'b0;
+      last_valid <= 1'b0;
     end else begin
-      check_valid_q <= pop_valid;
-      check_q       <= pop_rec;
       if (last_load) begin
         last_valid <= 1'b1;
       end
@@ -96,10 +95,10 @@ module elt_merger_output
   logic last_clk;
 
   elt_clock_gate u_last_gate (
-    .clk        (clk),
-    .enable     (last_load || !rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (last_clk)
+      .clk        (clk),
+      .enable     (last_load || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (last_clk)
   );
 
   always_ff @(posedge last_clk or negedge rst_n) begin
@@ -122,10 +121,10 @@ module elt_merger_output
     elt_merger_rec_t entry_q;
 
     elt_clock_gate u_gate (
-      .clk        (clk),
-      .enable     ((check_push && queue_tail_q == QueueIndexWidth'(entry)) || !rst_n),
-      .test_enable(1'b0),
-      .gated_clk  (entry_clk)
+        .clk        (clk),
+        .enable     ((check_push && queue_tail_q == QueueIndexWidth'(entry)) || !rst_n),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk)
     );
 
     always_ff @(posedge entry_clk or negedge rst_n) begin
@@ -162,8 +161,7 @@ module elt_merger_output
   logic [QueueCountWidth:0] in_flight;
 
   assign in_flight = (QueueCountWidth + 1)'(queue_count_q) +
-                     (QueueCountWidth + 1)'(pop_valid) +
-                     (QueueCountWidth + 1)'(check_valid_q) + 1'b1;
+                     (QueueCountWidth + 1)'(pop_valid) + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,58 +171,116 @@ module elt_merger_output
     end
   end
 
-  // Extension: nearest 48-bit seconds in the epoch of the capture
+  // Extension: nearest 48-bit seconds in the epoch of the capture. The previous epoch's
+  // seconds are a 48-bit subtraction, split over two cycles at bit 24. The queue waits two
+  // cycles after the epoch or the seconds change, so no capture meets a half-updated value.
+  localparam int unsigned SplitWidth = SecWidth / 2;
+  localparam int unsigned SettleCycles = 2;
+
   logic [EpochWidth-1:0] cur_epoch_q;
+  logic [EpochWidth-1:0] seen_epoch_q;
+  logic                  seen_sec_odd_q;
+  logic [           1:0] settle_q;
   logic [  SecWidth-1:0] cur_sec_q;
+  logic [  SecWidth-1:0] sec_offset_q;
+  logic [SplitWidth-1:0] prev_low_q;
+  logic                  prev_borrow_q;
   logic [  SecWidth-1:0] prev_sec_q;
+  logic                  ref_changed;
+
+  assign ref_changed = cur_epoch_q != seen_epoch_q || cur_sec_q[0] != seen_sec_odd_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_epoch_q <= '0;
-      cur_sec_q   <= '0;
-      prev_sec_q  <= '0;
+      cur_epoch_q    <= '0;
+      seen_epoch_q   <= '0;
+      seen_sec_odd_q <= 1'b0;
+      settle_q       <= '0;
+      cur_sec_q      <= '0;
+      sec_offset_q   <= '0;
+      prev_low_q     <= '0;
+      prev_borrow_q  <= 1'b0;
+      prev_sec_q     <= '0;
     end else begin
       cur_epoch_q <= phc_epoch;
-      cur_sec_q   <= phc_sec;
-      prev_sec_q  <= phc_sec - prev_sec_offset;
+      seen_epoch_q <= cur_epoch_q;
+      cur_sec_q <= phc_sec;
+      seen_sec_odd_q <= cur_sec_q[0];
+      sec_offset_q <= prev_sec_offset;
+      {prev_borrow_q, prev_low_q} <= {1'b0, cur_sec_q[SplitWidth-1:0]} -
+                                     {1'b0, sec_offset_q[SplitWidth-1:0]};
+      prev_sec_q <= {
+        cur_sec_q[SecWidth-1:SplitWidth] - sec_offset_q[SecWidth-1:SplitWidth] -
+            SplitWidth'(prev_borrow_q),
+        prev_low_q
+      };
+      if (ref_changed) begin
+        settle_q <= 2'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
     end
   end
 
-  logic                              ext_valid_q;
-  elt_merger_out_t                   ext_q;
-  logic                              ext_take;
-  logic                              ext_free;
+  logic                               ext_valid_q;
+  logic                               cpl_valid_q;
+  elt_merger_out_t                    ext_q;
+  logic                               ext_take;
+  logic                               ext_free;
 
-  elt_merger_rec_t                   queue_head;
-  logic                              queue_valid;
-  logic                              head_current;
-  logic                              head_previous;
-  logic                              head_stale;
-  logic            [   SecWidth-1:0] ref_sec;
-  logic            [LowSecWidth-1:0] sec_step;
-  elt_merger_out_t                   extended;
+  elt_merger_rec_t                    queue_head;
+  logic                               queue_valid;
+  logic                               head_current;
+  logic                               head_previous;
+  logic                               head_stale;
+  logic            [    SecWidth-1:0] ref_sec;
+  logic            [ LowSecWidth-1:0] ref_low;
+  logic            [ LowSecWidth-1:0] sec_step;
+  logic                               sec_up;
+  logic                               sec_down;
+  logic            [HighSecWidth-1:0] sec_high;
+  elt_merger_out_t                    extended;
 
   assign queue_head    = queue_q[queue_head_q];
-  assign queue_valid   = queue_count_q != '0;
+  assign queue_valid   = queue_count_q != '0 && !ref_changed && settle_q == '0;
   assign head_current  = queue_head.key.epoch == cur_epoch_q;
   assign head_previous = queue_head.key.epoch == cur_epoch_q - 1'b1;
-  assign head_stale    = !head_current && !head_previous;
+  assign head_stale    = !head_current && !head_previous && !queue_head.at_last;
   assign ref_sec       = head_current ? cur_sec_q : prev_sec_q;
-  assign sec_step      = queue_head.key.sec - ref_sec[LowSecWidth-1:0];
+  assign ref_low       = ref_sec[LowSecWidth-1:0];
+  assign sec_step      = queue_head.key.sec - ref_low;
   assign ext_free      = !ext_valid_q || ext_take;
   assign queue_pop     = queue_valid && ext_free;
 
+  // The low seconds are the capture's own. The high part moves by one when the nearest
+  // value lies across a wrap of the low seconds.
+  assign sec_up        = !sec_step[LowSecWidth-1] && queue_head.key.sec < ref_low;
+  assign sec_down      = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
+
   always_comb begin
-    extended = '0;
-    extended.kind = queue_head.kind;
-    extended.port = queue_head.port;
+    if (sec_up) begin
+      sec_high = ref_sec[SecWidth-1:LowSecWidth] + 1'b1;
+    end else if (sec_down) begin
+      sec_high = ref_sec[SecWidth-1:LowSecWidth] - 1'b1;
+    end else begin
+      sec_high = ref_sec[SecWidth-1:LowSecWidth];
+    end
+  end
+
+  always_comb begin
+    extended             = '0;
+    extended.kind        = queue_head.kind;
+    extended.port        = queue_head.port;
     extended.speculative = queue_head.speculative;
-    extended.unlocked = queue_head.unlocked;
+    extended.unlocked    = queue_head.unlocked;
     extended.stamp.epoch = queue_head.key.epoch;
-    extended.stamp.sec = ref_sec + {{(SecWidth - LowSecWidth) {sec_step[LowSecWidth-1]}}, sec_step};
-    extended.stamp.ns = queue_head.key.ns;
+    extended.stamp.sec   = {sec_high, queue_head.key.sec};
+    extended.stamp.ns    = queue_head.key.ns;
     extended.stamp.subns = queue_head.key.subns;
-    extended.payload = queue_head.payload;
+    extended.payload     = queue_head.payload;
+    if (queue_head.at_last) begin
+      extended.stamp = '0;
+    end
   end
 
   logic ext_load;
@@ -236,13 +292,15 @@ module elt_merger_output
   assign cpl_load = queue_pop && !head_stale && queue_head.two_step && queue_head.kind == KindTxSof;
   assign ext_load = queue_pop && !head_stale && !cpl_load;
 
+  // A two-step completion passes through the extension register for one cycle and
+  // leaves it empty for the log
   logic ext_clk;
 
   elt_clock_gate u_ext_gate (
-    .clk        (clk),
-    .enable     (ext_load || !rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (ext_clk)
+      .clk        (clk),
+      .enable     (ext_load || cpl_load || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (ext_clk)
   );
 
   always_ff @(posedge ext_clk or negedge rst_n) begin
@@ -256,19 +314,21 @@ module elt_merger_output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ext_valid_q <= 1'b0;
-      ts_cpl      <= '0;
+      cpl_valid_q <= 1'b0;
     end else begin
       if (ext_load) begin
         ext_valid_q <= 1'b1;
       end else if (ext_take) begin
         ext_valid_q <= 1'b0;
       end
-      ts_cpl.valid    <= cpl_load;
-      ts_cpl.port     <= queue_head.port;
-      ts_cpl.frame_id <= queue_head.payload;
-      ts_cpl.stamp    <= extended.stamp;
+      cpl_valid_q <= cpl_load;
     end
   end
+
+  assign ts_cpl.valid    = cpl_valid_q;
+  assign ts_cpl.port     = ext_q.port;
+  assign ts_cpl.frame_id = ext_q.payload;
+  assign ts_cpl.stamp    = ext_q.stamp;
 
   // Output register: what is offered to the log buffer this cycle
   logic               out_valid_q;
@@ -318,9 +378,10 @@ module elt_merger_output
     for (int s = 0; s < Streams; s++) begin
       stream_sum = stream_sum + StreamSumWidth'(stream_lost[s]);
     end
+    stream_sum = stream_sum + StreamSumWidth'($countones(source_lost));
   end
 
-  assign local_lost = 2'(check_valid_q && check_drop) + 2'(stale_drop) + 2'(record_lost);
+  assign local_lost = 2'(pop_valid && check_drop) + 2'(stale_drop) + 2'(record_lost);
 
   always_comb begin
     pending_add  = {1'b0, (written && out_gap_q) ? pending_q - out_count_q : pending_q} +
@@ -342,7 +403,7 @@ module elt_merger_output
   assign gap_time = prev;
   // Stale drops of this cycle are left out of the decision, to keep the queue pop out of it
   assign losses_known   = pending_q != '0 || stream_sum_q != '0 || record_lost ||
-                          (check_valid_q && check_drop);
+                          (pop_valid && check_drop);
   assign gap_due        = losses_known && log_ready && !(out_valid_q && out_gap_q) &&
                           (ext_valid_q || flush_q == GapFlushCycles[FlushWidth-1:0]);
   assign next_gap = gap_due;
@@ -429,10 +490,10 @@ module elt_merger_output
   logic prev_clk;
 
   elt_clock_gate u_prev_gate (
-    .clk        (clk),
-    .enable     (written || !rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (prev_clk)
+      .clk        (clk),
+      .enable     (written || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (prev_clk)
   );
 
   always_ff @(posedge prev_clk or negedge rst_n) begin

@@ -42,13 +42,15 @@ package elt_merger_pkg;
   localparam int unsigned TxEntryWidth = EntryTagWidth + entry_body_width(TxPayloadWidth);
   localparam int unsigned RxEntryWidth = EntryTagWidth + entry_body_width(RxPayloadWidth);
 
-  // Record on the read side, before extension
+  // Record on the read side, before extension. An inclusion record is marked at_last
+  // and takes the time of the last released record at the output.
   typedef struct packed {
     elt_kind_e               kind;
     logic [1:0]              port;
     logic                    speculative;
     logic                    unlocked;
     logic                    two_step;
+    logic                    at_last;
     elt_capture_t            key;
     logic [PayloadWidth-1:0] payload;
   } elt_merger_rec_t;
@@ -81,6 +83,33 @@ package elt_merger_pkg;
       return sec_diff[LowSecWidth-1];
     end
     return {a.ns, a.subns} < {b.ns, b.subns};
+  endfunction
+
+  // Release order on the narrowed key: the epoch modulo 16, the parity of the second and
+  // the time within the second. Two keys of one epoch must be less than a second apart,
+  // which holds for everything at or above the last released record. With the parities
+  // different, the key with the larger fine time is in the earlier second.
+  function automatic logic key_before(elt_capture_t a, elt_capture_t b);
+    logic [EpochWidth-1:0] epoch_diff;
+    logic                  fine_less;
+    logic                  fine_equal;
+    epoch_diff = a.epoch - b.epoch;
+    fine_less  = {a.ns, a.subns} < {b.ns, b.subns};
+    fine_equal = {a.ns, a.subns} == {b.ns, b.subns};
+    if (epoch_diff != '0) begin
+      return epoch_diff[EpochWidth-1];
+    end
+    if (a.sec[0] == b.sec[0]) begin
+      return fine_less;
+    end
+    return !fine_less && !fine_equal;
+  endfunction
+
+  // Epochs that may meet in release: the current, the previous and, while a step is
+  // pending, the next one, which a port can reach up to 100 ns before the PHC
+  function automatic logic epoch_live(logic [EpochWidth-1:0] epoch, logic [EpochWidth-1:0] current,
+                                      logic step_pending);
+    return epoch == current || epoch == current - 1'b1 || (step_pending && epoch == current + 1'b1);
   endfunction
 
 endpackage

@@ -23,7 +23,8 @@ rtl/elt_tx_stamp.sv
 rtl/elt_port.sv
 rtl/elt_merger_writer.sv
 rtl/elt_merger_reader.sv
-rtl/elt_merger_matrix.sv
+rtl/elt_merger_premerge.sv
+rtl/elt_merger_release.sv
 rtl/elt_merger_output.sv
 rtl/elt_merger.sv
 rtl/elt_log_packer.sv

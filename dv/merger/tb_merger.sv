@@ -198,6 +198,29 @@ module tb_merger;
     end
   end
 
+  // Release cases that the order checks need to have seen
+  int unsigned cover_fill_pop = 0;
+  int unsigned cover_two_fills = 0;
+  int unsigned cover_tx_held = 0;
+
+  always @(posedge clk) begin
+    logic [NumPorts-1:0] fill;
+    if (rst_n) begin
+      fill = u_full.u_release.change & ~u_full.u_release.pop;
+      if (u_full.u_release.pop != '0 && fill != '0) cover_fill_pop++;
+      if ($countones(fill) >= 2) cover_two_fills++;
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_cover
+    always @(posedge clk) begin
+      if (rst_n && u_full.g_port[p].u_premerge.gating && u_full.g_port[p].u_premerge.tx_ready &&
+          !u_full.g_port[p].u_premerge.tx_first && !u_full.head_valid[NumPorts+p]) begin
+        cover_tx_held++;
+      end
+    end
+  end
+
   // Traffic control
   typedef enum int {
     ModeIdle,
@@ -209,6 +232,8 @@ module tb_merger;
   logic  [NumPorts-1:0] burst = '0;
   logic  [NumPorts-1:0] single = '0;
   logic  [NumPorts-1:0] garbage = '0;
+  logic  [NumPorts-1:0] stale_epoch = '0;
+  logic  [NumPorts-1:0] quiet_rx = '0;
   logic  [NumPorts-1:0] may_lose = '0;
   logic                 global_may_lose = 1'b0;
   logic                 coarse = 1'b0;
@@ -222,7 +247,7 @@ module tb_merger;
   function automatic bit must_log(int p);
     longint at_ps = longint'($realtime);
     return port_ok_tb[p] && at_ps - ok_since[p] >= 3 * UsPs && !may_lose[p] &&
-           !global_may_lose && !garbage[p];
+           !global_may_lose && !garbage[p] && !stale_epoch[p];
   endfunction
 
   // Port stimulus
@@ -252,9 +277,13 @@ module tb_merger;
       end
       if (coarse) begin
         longint rel = phc_rel(at_ps, steps) + offset;
-        return stamp_of(rel + CoarseFine - rel % CoarseFine, steps);
+        s = stamp_of(rel + CoarseFine - rel % CoarseFine, steps);
+      end else begin
+        s = stamp_of(phc_rel(at_ps, steps) + offset, steps);
       end
-      return stamp_of(phc_rel(at_ps, steps) + offset, steps);
+      // Two epochs back: neither the current nor the previous one
+      if (stale_epoch[p]) s.epoch = (s.epoch + 14) & 4'hf;
+      return s;
     endfunction
 
     // A stream never goes back within an epoch, also when the grid is left
@@ -377,7 +406,7 @@ module tb_merger;
         tx_next[1] = make_tx(KindTxSof, frame_id, tx_time, two_step);
         pending.push_back(frame_id);
       end
-      if (rx) begin
+      if (rx && !quiet_rx[p]) begin
         rx_next = make_rx(rx_time);
       end
 
@@ -426,6 +455,84 @@ module tb_merger;
     step_pending <= 1'b0;
   endtask
 
+  // At the moment a port stops, its TX stream has entries queued behind the RX frontier
+  // and its RX stream no event (a watermark may be in flight). Only the default build has
+  // RX streams to hold TX back.
+  task automatic check_queued(int p);
+    quiet_rx[p] = 1'b0;
+    if (!u_full.fifo_valid[p] || u_full.head_valid[NumPorts+p]) begin
+      sb_full.fail($sformatf("port %0d: TX queue %0d, RX queue %0d RX head %0d when it closed", p,
+                             u_full.fifo_valid[p], u_full.fifo_valid[NumPorts+p],
+                             u_full.head_valid[NumPorts+p]));
+    end else begin
+      sb_full.passed++;
+    end
+  endtask
+
+  // Port reset in mid-traffic, the port excluded once with reason 2 and included once after
+  // it is acquired again. With with_loss, the reset comes during a burst while the writer
+  // holds a loss count.
+  task automatic port_reset(int p, bit with_loss);
+    int unsigned full_excl;
+    int unsigned min_excl;
+    int unsigned full_incl;
+    int unsigned min_incl;
+    string       tag = $sformatf("p%0d r2", p);
+    full_excl = sb_full.excl_count.exists(tag) ? sb_full.excl_count[tag] : 0;
+    min_excl  = sb_min.excl_count.exists(tag) ? sb_min.excl_count[tag] : 0;
+    full_incl = sb_full.markers(1'b1, p);
+    min_incl  = sb_min.markers(1'b1, p);
+    may_lose[p] = 1'b1;
+    if (with_loss) begin
+      global_may_lose = 1'b1;
+      burst[p] = 1'b1;
+      for (int i = 0; i < 400; i++) begin
+        @(posedge port_clk[p]);
+        if (p == 1 && u_full.g_port[1].u_tx_writer.loss_q != '0 &&
+            u_min.g_port[1].u_tx_writer.loss_q != '0) begin
+          break;
+        end
+      end
+      if (p != 1 || u_full.g_port[1].u_tx_writer.loss_q == '0 ||
+          u_min.g_port[1].u_tx_writer.loss_q == '0) begin
+        sb_full.fail($sformatf("port %0d: no loss count held at the reset", p));
+      end
+    end else begin
+      quiet_rx[p] = 1'b1;
+      wait_ns(1000);
+      @(posedge port_clk[p]);
+    end
+    event_rst_n[p] <= 1'b0;
+    burst[p] = 1'b0;
+    @(posedge clk);
+    port_in_reset[p] <= 1'b1;
+    set_port_ok(p, 1'b0);
+    if (!with_loss) check_queued(p);
+    wait_ns(1000);
+    global_may_lose = 1'b0;
+    @(posedge port_clk[p]);
+    garbage_since[p] = longint'($realtime);
+    garbage[p] = 1'b1;
+    egress[p] = longint'($urandom_range(0, 1600));
+    event_rst_n[p] <= 1'b1;
+    wait_ns(200);
+    @(posedge clk);
+    port_in_reset[p] <= 1'b0;
+    wait_ns(2000);
+    garbage[p] = 1'b0;
+    wait_ns(300);
+    set_port_ok(p, 1'b1);
+    may_lose[p] = 1'b0;
+    wait_ns(4000);
+    if ((sb_full.excl_count.exists(tag) ? sb_full.excl_count[tag] : 0) != full_excl + 1 ||
+        (sb_min.excl_count.exists(tag) ? sb_min.excl_count[tag] : 0) != min_excl + 1 ||
+        sb_full.markers(1'b1, p) != full_incl + 1 || sb_min.markers(1'b1, p) != min_incl + 1) begin
+      sb_full.fail($sformatf("port %0d reset: not excluded once and included once", p));
+    end else begin
+      sb_full.passed++;
+    end
+  endtask
+
   // Main sequence
   int unsigned failures;
   int unsigned passes;
@@ -435,6 +542,11 @@ module tb_merger;
   int unsigned min_markers_before;
   int unsigned full_markers_added;
   int unsigned min_markers_added;
+  int unsigned full_gaps_before;
+  int unsigned min_gaps_before;
+  longint unsigned full_gap_sum_before;
+  longint unsigned min_gap_sum_before;
+  longint rollover_sec = 0;
 
   initial begin
     sb_full = new("default", 1'b1);
@@ -490,6 +602,27 @@ module tb_merger;
                    "streams not included: %b %b", full_stream_included, min_stream_included));
     end
 
+    // Still at full load, with stamps on a 10 ns grid so that ports tie, port 0 leaves and
+    // joins again while the others run. Only port 0 may lose events.
+    coarse = 1'b1;
+    full_markers_before = sb_full.markers(1'b1, 0);
+    min_markers_before = sb_min.markers(1'b1, 0);
+    may_lose[0] = 1'b1;
+    wait_ns(1000);
+    set_port_ok(0, 1'b0);
+    wait_ns(2000);
+    set_port_ok(0, 1'b1);
+    wait_ns(1000);
+    may_lose[0] = 1'b0;
+    wait_ns(3000);
+    coarse = 1'b0;
+    if (sb_full.markers(1'b1, 0) != full_markers_before + 1 ||
+        sb_min.markers(1'b1, 0) != min_markers_before + 1) begin
+      sb_full.fail("port 0 not included once after leaving under full load");
+    end else begin
+      sb_full.passed++;
+    end
+
     // Random traffic, first with stamps on a 10 ns grid, so that streams often tie
     mode   = ModeRandom;
     coarse = 1'b1;
@@ -527,17 +660,41 @@ module tb_merger;
     do_step(64'd24_000_000_000 + 64'd123_456);
     wait_ns(3000);
 
-    // Port 2 clock stops with records queued, then returns with new latencies. Until the
-    // timeout excludes it, its frozen frontier holds back every stream, so any port may
-    // lose events in that window.
-    may_lose[2] = 1'b1;
-    global_may_lose = 1'b1;
-    wait_ns(30);
-    port_stopped[2] = 1'b1;
+    // Two steps in a row around a second rollover: the first lands 2.4 us before a second,
+    // the second (+300 ns) comes 2.3 us later, so the old epoch's stamps reach the
+    // rollover and the new epoch's start just past it
+    begin
+      longint at;
+      at = phc_rel(longint'($realtime) + 2_000_000, steps_at(longint'($realtime)));
+      rollover_sec = BaseSec + at / FinePerSecond + 1;
+      sb_full.watch(rollover_sec, (FirstEpoch + step_count + 2) & 4'hf);
+      sb_min.watch(rollover_sec, (FirstEpoch + step_count + 2) & 4'hf);
+      do_step((at / FinePerSecond + 1) * FinePerSecond - 2400 * NsFine - at);
+      do_step(300 * NsFine);
+    end
+    wait_ns(3000);
+
+    // Port 2 clock stops with TX entries queued and its RX stream empty, then returns with
+    // new latencies. Until the timeout excludes it, its frozen frontier holds back every
+    // port, so any port may lose events created in that window. The timeout leaves the
+    // acquired flag set, which is stale: the port must stay out until it is acquired again,
+    // and then come back exactly once.
+    full_markers_before = sb_full.markers(1'b1, 2);
+    min_markers_before = sb_min.markers(1'b1, 2);
+    // Events made in the last few cycles before the stop are still in the writer's skid and
+    // reach the FIFO only when the clock returns, after the exclusion
+    quiet_rx[2] = 1'b1;
     wait_ns(1000);
+    global_may_lose = 1'b1;
+    may_lose[2] = 1'b1;
+    wait_ns(30);
+    @(posedge port_clk[2]);
+    port_stopped[2] = 1'b1;
+    wait_ns(100);
+    check_queued(2);
+    wait_ns(900);
     @(posedge clk);
     port_timeout[2] <= 1'b1;
-    set_port_ok(2, 1'b0);
     wait_ns(1000);
     global_may_lose = 1'b0;
     wait_ns(2000);
@@ -547,9 +704,18 @@ module tb_merger;
     wait_ns(500);
     @(posedge clk);
     port_timeout[2] <= 1'b0;
-    wait_ns(1000);
+    wait_ns(1500);
+    if (sb_full.markers(1'b1, 2) != full_markers_before ||
+        sb_min.markers(1'b1, 2) != min_markers_before || full_port_included[2] ||
+        min_port_included[2]) begin
+      sb_full.fail("port 2 included on the acquisition from before its timeout");
+    end else begin
+      sb_full.passed++;
+    end
+    set_port_ok(2, 1'b0);
+    wait_ns(100);
 
-    // Acquired for a few cycles only, while the streams are joining
+    // Acquired for a few cycles only, while the port is joining
     set_port_ok(2, 1'b1);
     wait_ns(8);
     set_port_ok(2, 1'b0);
@@ -557,34 +723,20 @@ module tb_merger;
     set_port_ok(2, 1'b1);
     may_lose[2] = 1'b0;
     wait_ns(4000);
+    if (sb_full.markers(1'b1, 2) != full_markers_before + 1 ||
+        sb_min.markers(1'b1, 2) != min_markers_before + 1) begin
+      sb_full.fail("port 2 not included exactly once after it was acquired again");
+    end else begin
+      sb_full.passed++;
+    end
 
     // Negative step of 0.7 s
     do_step(-64'd11_200_000_000);
     wait_ns(3000);
 
-    // Port 3 reset in mid-traffic; its counter restarts and is acquired later
-    may_lose[3] = 1'b1;
-    wait_ns(50);
-    @(posedge port_clk[3]);
-    event_rst_n[3] <= 1'b0;
-    @(posedge clk);
-    port_in_reset[3] <= 1'b1;
-    set_port_ok(3, 1'b0);
-    wait_ns(1000);
-    @(posedge port_clk[3]);
-    garbage_since[3] = longint'($realtime);
-    garbage[3] = 1'b1;
-    egress[3] = longint'($urandom_range(0, 1600));
-    event_rst_n[3] <= 1'b1;
-    wait_ns(200);
-    @(posedge clk);
-    port_in_reset[3] <= 1'b0;
-    wait_ns(2000);
-    garbage[3] = 1'b0;
-    wait_ns(300);
-    set_port_ok(3, 1'b1);
-    may_lose[3] = 1'b0;
-    wait_ns(4000);
+    // Port 3 reset in mid-traffic with TX entries queued; its counter restarts and is
+    // acquired later
+    port_reset(3, 1'b0);
 
     // Port 1 disabled under traffic while still acquired. Both its streams leave with an
     // exclusion record (reason 3), log nothing more, and come back when it is enabled again.
@@ -596,27 +748,63 @@ module tb_merger;
     wait_ns(3000);
     full_markers_added = sb_full.markers(1'b0, 1) - full_markers_before;
     min_markers_added  = sb_min.markers(1'b0, 1) - min_markers_before;
-    if (full_markers_added != 2 || min_markers_added != 1) begin
+    if (full_markers_added != 1 || min_markers_added != 1) begin
       sb_full.fail("disabled port 1 not excluded with reason 3");
     end else begin
       sb_full.passed++;
     end
+    // Enabled again on the acquisition it kept through the exclusion: that flag is stale,
+    // so the port stays out until it has been acquired anew
     full_markers_before = sb_full.markers(1'b1, 1);
     min_markers_before  = sb_min.markers(1'b1, 1);
     set_port_enable(1, 1'b1);
+    wait_ns(2000);
+    if (sb_full.markers(1'b1, 1) != full_markers_before ||
+        sb_min.markers(1'b1, 1) != min_markers_before) begin
+      sb_full.fail("port 1 included on the acquisition from before its exclusion");
+    end else begin
+      sb_full.passed++;
+    end
+    set_port_ok(1, 1'b0);
+    wait_ns(100);
+    set_port_ok(1, 1'b1);
     may_lose[1] = 1'b0;
     wait_ns(4000);
     full_markers_added = sb_full.markers(1'b1, 1) - full_markers_before;
     min_markers_added  = sb_min.markers(1'b1, 1) - min_markers_before;
-    if (full_markers_added != 2 || min_markers_added != 1) begin
+    if (full_markers_added != 1 || min_markers_added != 1) begin
       sb_full.fail("port 1 not included again after it was enabled");
     end else begin
       sb_full.passed++;
     end
 
-    // Quiet end, with single frames 0.6 ms apart (8 bytes) and 1.1 ms apart (16 bytes)
+    // Port 1 reset during a burst, while its writer still holds a loss count. The count
+    // survives the reset and reaches a gap record, which the final accounting checks.
+    port_reset(1, 1'b1);
+
+    // Quiet end. A frame two epochs back is dropped and reported alone in a gap record.
     mode = ModeIdle;
     wait_ns(6000);
+    full_gaps_before = sb_full.gap_records;
+    min_gaps_before = sb_min.gap_records;
+    full_gap_sum_before = sb_full.gap_sum;
+    min_gap_sum_before = sb_min.gap_sum;
+    stale_epoch[0] = 1'b1;
+    single[0] = 1'b1;
+    wait_ns(20);
+    single[0] = 1'b0;
+    stale_epoch[0] = 1'b0;
+    wait_ns(2000);
+    if (sb_full.gap_records != full_gaps_before + 1 || sb_min.gap_records != min_gaps_before + 1 ||
+        sb_full.gap_sum != full_gap_sum_before + 1 || sb_min.gap_sum != min_gap_sum_before + 1) begin
+      sb_full.fail($sformatf("stale epoch: %0d gap records carrying %0d, expected one carrying 1",
+                             sb_full.gap_records - full_gaps_before,
+                             sb_full.gap_sum - full_gap_sum_before));
+    end else begin
+      sb_full.passed++;
+    end
+
+    // Single frames 0.6 ms apart (8 bytes) and 1.1 ms apart (16 bytes)
     for (int i = 0; i < 3; i++) begin
       single[0] = 1'b1;
       wait_ns(20);
@@ -637,16 +825,29 @@ module tb_merger;
     if (sb_full.excl_count.size() == 0 || sb_full.incl_count.size() == 0) begin
       sb_full.fail("no exclusion or inclusion records");
     end
-    if (!sb_full.excl_count.exists("p2tx r1") || !sb_full.excl_count.exists("p2rx r1")) begin
+    if (!sb_full.excl_count.exists("p2 r1") || !sb_min.excl_count.exists("p2 r1")) begin
       sb_full.fail("no timeout exclusion of port 2");
     end
-    if (!sb_full.excl_count.exists("p3tx r2") || !sb_min.excl_count.exists("p3tx r2")) begin
+    if (!sb_full.excl_count.exists("p3 r2") || !sb_min.excl_count.exists("p3 r2")) begin
       sb_full.fail("no port reset exclusion of port 3");
     end
     if (sb_full.gap_records == 0 || sb_full.short_records == 0) begin
       sb_full.fail("no gap or no 8-byte records");
     end
     if (sb_full.completions == 0) sb_full.fail("no two-step completions");
+    if (sb_full.reset_inclusions == 0 || sb_min.reset_inclusions == 0) begin
+      sb_full.fail("no inclusion record at the reset time");
+    end
+    if (sb_full.rollover_epochs != 2'b11 || sb_min.rollover_epochs != 2'b11) begin
+      sb_full.fail($sformatf("records either side of second %0d in two epochs: %b", rollover_sec,
+                             sb_full.rollover_epochs));
+    end
+    if (cover_fill_pop == 0 || cover_two_fills == 0 || cover_tx_held == 0) begin
+      sb_full.fail($sformatf("release cases not reached: fill with pop %0d, two fills %0d, TX held %0d",
+                             cover_fill_pop, cover_two_fills, cover_tx_held));
+    end
+    $display("release cases: fill with pop %0d, two fills %0d, TX held behind RX %0d",
+             cover_fill_pop, cover_two_fills, cover_tx_held);
     if (full_port_included != 4'hf || min_port_included != 4'hf) begin
       sb_full.fail("ports not included at the end");
     end

@@ -70,7 +70,11 @@ package tb_merger_pkg;
     bit              prev_is_reset;
     bit              ready_since_prev;
     int unsigned     reset_gaps;
-    bit              stream_open[int unsigned];
+    int unsigned     reset_inclusions;
+    longint          watch_sec = -1;
+    int unsigned     watch_epoch;
+    bit [1:0]        rollover_epochs;
+    bit              port_open[int unsigned];
 
     function new(string name, bit has_rx);
       this.name   = name;
@@ -95,6 +99,12 @@ package tb_merger_pkg;
       end
       expected[key] = item;
       generated++;
+    endfunction
+
+    // Second and epoch after a rollover that two epochs meet at
+    function void watch(longint sec, int unsigned epoch);
+      watch_sec   = sec;
+      watch_epoch = epoch;
     endfunction
 
     // A record dropped while the log was full may be the one an inclusion record is timed at
@@ -153,8 +163,9 @@ package tb_merger_pkg;
 
       event_kind = kind <= KindRxPtp;
 
-      // Order and compaction against the previous written record. A gap written before any
-      // record carries the reset value, epoch 0 and time 0, and sets no order for the next.
+      // Order and compaction against the previous written record. A gap or inclusion written
+      // before any record carries the reset value, epoch 0 and time 0, and sets no order for
+      // the next.
       if (prev_valid && !prev_is_reset) begin
         if (stamp.epoch == prev.epoch) begin
           if (stamp_diff(stamp, prev) < 0) begin
@@ -183,15 +194,17 @@ package tb_merger_pkg;
           passed++;
         end
       end
-      if (kind == KindGap && !prev_valid) begin
+      if ((kind == KindGap || kind == KindIncl) && (!prev_valid || prev_is_reset)) begin
         if (stamp.epoch != 0 || stamp.sec != 0 || stamp.fine != 0) begin
-          fail($sformatf("gap before any record at %s, not at time zero", stamp_text(stamp)));
+          fail($sformatf("kind %0d before any released record at %s, not at time zero", kind,
+                         stamp_text(stamp)));
         end else begin
           passed++;
         end
-        reset_gaps++;
+        if (kind == KindGap) reset_gaps++;
+        if (kind == KindIncl) reset_inclusions++;
       end
-      prev_is_reset    = kind == KindGap && !prev_valid;
+      prev_is_reset = (kind == KindGap || kind == KindIncl) && (!prev_valid || prev_is_reset);
       prev_valid       = 1'b1;
       prev             = stamp;
       ready_since_prev = 1'b1;
@@ -204,46 +217,44 @@ package tb_merger_pkg;
           if (payload == 0) fail("gap record with a zero count");
         end
         KindExcl, KindIncl: begin
-          string tag = $sformatf("p%0d%s r%0d", port, payload[0] ? "rx" : "tx", payload[3:1]);
+          // Both streams of a port are closed and opened together, by one record
+          string tag = $sformatf("p%0d r%0d", port, payload[3:1]);
           marker_records++;
           if (payload[31:4] != '0) fail("marker payload upper bits set");
-          if (payload[0] && !has_rx) fail("RX marker in a build without RX");
+          if (payload[0]) fail("marker record names the RX stream");
           if (kind == KindExcl) begin
             excl_count[tag]++;
-            stream_open[2*port+payload[0]] = 1'b0;
+            if (!port_open.exists(port) || !port_open[port]) fail("exclusion of a closed port");
+            port_open[port] = 1'b0;
           end else begin
             incl_count[tag]++;
-            stream_open[2*port+payload[0]] = 1'b1;
+            if (port_open.exists(port) && port_open[port]) fail("inclusion of an open port");
+            port_open[port] = 1'b1;
             if (payload[3:1] != ReasonAcquired) fail("inclusion without the acquired reason");
           end
         end
         KindTxSof, KindCommit, KindAbort, KindRxPtp: begin
-          // Streams start excluded and log nothing from an exclusion to the next inclusion
-          stream = 2 * port + int'(kind == KindRxPtp);
-          if (!stream_open.exists(stream) || !stream_open[stream]) begin
+          // Ports start excluded and log nothing from an exclusion to the next inclusion
+          if (!port_open.exists(port) || !port_open[port]) begin
             fail($sformatf(
-                 "event of excluded stream: kind %0d port %0d payload %0h", kind, port, payload));
+                 "event of excluded port: kind %0d port %0d payload %0h", kind, port, payload));
           end
           match(kind, port, kind == KindRxPtp, payload, stamp, speculative, unlocked, 1'b0);
           logged++;
+          if (stamp.sec == watch_sec - 1 && stamp.epoch == ((watch_epoch + 15) & 4'hf)) begin
+            rollover_epochs[0] = 1'b1;
+          end
+          if (stamp.sec == watch_sec && stamp.epoch == watch_epoch) rollover_epochs[1] = 1'b1;
         end
         default: fail($sformatf("unknown kind %0d", kind));
       endcase
     endfunction
 
-    // Exclusion or inclusion records of both streams of a port with reason 3
+    // Exclusion or inclusion records of a port with reason 3
     function int unsigned markers(bit inclusion, int unsigned port);
-      string       tx_tag = $sformatf("p%0dtx r3", port);
-      string       rx_tag = $sformatf("p%0drx r3", port);
-      int unsigned count = 0;
-      if (inclusion) begin
-        if (incl_count.exists(tx_tag)) count += incl_count[tx_tag];
-        if (incl_count.exists(rx_tag)) count += incl_count[rx_tag];
-      end else begin
-        if (excl_count.exists(tx_tag)) count += excl_count[tx_tag];
-        if (excl_count.exists(rx_tag)) count += excl_count[rx_tag];
-      end
-      return count;
+      string tag = $sformatf("p%0d r3", port);
+      if (inclusion) return incl_count.exists(tag) ? incl_count[tag] : 0;
+      return excl_count.exists(tag) ? excl_count[tag] : 0;
     endfunction
 
     // Two-step completion

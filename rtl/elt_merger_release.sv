@@ -1,0 +1,294 @@
+// Release matrix over the port sources
+//
+// Each port source has a head register here and a successor slot in its pre-merge. A
+// registered precedence bit for every pair of heads names the earlier one, so the smallest
+// head is an AND over its row. Every successor is compared in advance with the other heads
+// and the other successors, so the bits are right after any set of pops and fills in one
+// cycle, and the loop is a row AND and a multiplexer. A head leaves once it is not above
+// the frontier of any gating port.
+module elt_merger_release
+  import elt_pkg::*;
+  import elt_merger_pkg::*;
+#(
+    parameter int unsigned Sources = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Successor slots
+    input  logic            [Sources-1:0] succ_offer,
+    input  elt_merger_rec_t [Sources-1:0] succ,
+    output logic            [Sources-1:0] succ_take,
+
+    // Frontiers
+    input logic         [Sources-1:0] frontier_valid,
+    input elt_capture_t [Sources-1:0] frontier,
+    input logic         [Sources-1:0] gating,
+
+    // Heads and the released record
+    output logic            [Sources-1:0] head_valid,
+    output logic            [Sources-1:0] head_pop,
+    input  logic                          release_enable,
+    output logic                          pop_valid,
+    output elt_merger_rec_t               pop_rec
+);
+
+  localparam int unsigned Levels = $clog2(Sources);
+  localparam int unsigned Leaves = 1 << Levels;
+
+  elt_merger_rec_t [Sources-1:0]              head_q;
+  logic            [Sources-1:0][Sources-1:0] before_q;
+  logic            [Sources-1:0]              eligible_q;
+
+  // Smallest frontier of the gating ports, one tree level per cycle. The leaves are the
+  // port frontiers themselves, so the first level compares straight from the pre-merge.
+  logic            [ Leaves-1:0]              leaf_valid;
+  elt_capture_t    [ Leaves-1:0]              leaf;
+
+  always_comb begin
+    leaf_valid = '0;
+    leaf       = '0;
+    for (int i = 0; i < Sources; i++) begin
+      leaf_valid[i] = gating[i] && frontier_valid[i];
+      leaf[i]       = frontier[i];
+    end
+  end
+
+  logic         [Levels:1][Leaves-1:0] tree_valid_q;
+  elt_capture_t [Levels:1][Leaves-1:0] tree_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_valid_q <= '0;
+      tree_q       <= '0;
+    end else begin
+      for (int level = 1; level <= Levels; level++) begin
+        for (int node = 0; node < (Leaves >> level); node++) begin
+          logic         left_valid;
+          logic         right_valid;
+          elt_capture_t left;
+          elt_capture_t right;
+          if (level == 1) begin
+            left_valid  = leaf_valid[2*node];
+            right_valid = leaf_valid[2*node+1];
+            left        = leaf[2*node];
+            right       = leaf[2*node+1];
+          end else begin
+            left_valid  = tree_valid_q[level-1][2*node];
+            right_valid = tree_valid_q[level-1][2*node+1];
+            left        = tree_q[level-1][2*node];
+            right       = tree_q[level-1][2*node+1];
+          end
+          tree_valid_q[level][node] <= left_valid || right_valid;
+          if (!right_valid || (left_valid && !key_before(right, left))) begin
+            tree_q[level][node] <= left;
+          end else begin
+            tree_q[level][node] <= right;
+          end
+        end
+      end
+    end
+  end
+
+  logic         min_valid;
+  elt_capture_t min_frontier;
+
+  assign min_valid    = tree_valid_q[Levels][0];
+  assign min_frontier = tree_q[Levels][0];
+
+  // Comparisons from registers: successor against head and against other successors
+  logic [Sources-1:0][Sources-1:0] succ_before_head;
+  logic [Sources-1:0][Sources-1:0] succ_before_succ;
+  logic [Sources-1:0]              head_eligible;
+  logic [Sources-1:0]              succ_eligible;
+
+  // Equal keys go to the lower port. One comparator serves both orders of a pair of
+  // successors.
+  always_comb begin
+    for (int i = 0; i < Sources; i++) begin
+      for (int j = 0; j < Sources; j++) begin
+        if (i < j) begin
+          succ_before_head[i][j] = !key_before(head_q[j].key, succ[i].key);
+          succ_before_succ[i][j] = !key_before(succ[j].key, succ[i].key);
+        end else if (i > j) begin
+          succ_before_head[i][j] = key_before(succ[i].key, head_q[j].key);
+          succ_before_succ[i][j] = !succ_before_succ[j][i];
+        end else begin
+          succ_before_head[i][j] = 1'b0;
+          succ_before_succ[i][j] = 1'b0;
+        end
+      end
+      head_eligible[i] = !min_valid || !key_before(min_frontier, head_q[i].key);
+      succ_eligible[i] = !min_valid || !key_before(min_frontier, succ[i].key);
+    end
+  end
+
+  // A port that starts to gate holds release at once, until its frontier has passed
+  // through its register in the pre-merge and the tree into the eligibility bits
+  localparam int unsigned HoldCycles = Levels + 1;
+  localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
+
+  logic [  Sources-1:0] gating_q;
+  logic [HoldWidth-1:0] hold_q;
+  logic                 gate_start;
+  logic                 hold;
+
+  assign gate_start = (gating & ~gating_q) != '0;
+  assign hold       = gate_start || hold_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gating_q <= '0;
+      hold_q   <= '0;
+    end else begin
+      gating_q <= gating;
+      if (gate_start) begin
+        hold_q <= HoldWidth'(HoldCycles);
+      end else if (hold_q != '0) begin
+        hold_q <= hold_q - 1'b1;
+      end
+    end
+  end
+
+  // Winner and pop
+  logic [Sources-1:0] winner;
+  logic [Sources-1:0] pop;
+  logic [Sources-1:0] renew;
+  logic [Sources-1:0] change;
+
+  always_comb begin
+    for (int i = 0; i < Sources; i++) begin
+      winner[i] = head_valid[i];
+      for (int j = 0; j < Sources; j++) begin
+        if (j != i && head_valid[j] && !before_q[i][j]) begin
+          winner[i] = 1'b0;
+        end
+      end
+      pop[i]    = winner[i] && eligible_q[i] && release_enable && !hold;
+      renew[i]  = pop[i] || !head_valid[i];
+      change[i] = renew[i] && succ_offer[i];
+    end
+  end
+
+  assign succ_take = change & succ_offer;
+  assign head_pop  = pop;
+
+  // Heads behind clock gates. Each gate is also open in reset, so the head resets even
+  // when rst_n never falls after power-up.
+  for (genvar i = 0; i < Sources; i++) begin : g_head
+    logic            head_clk;
+    elt_merger_rec_t head_entry_q;
+
+    elt_clock_gate u_gate (
+        .clk        (clk),
+        .enable     (change[i] || !rst_n),
+        .test_enable(1'b0),
+        .gated_clk  (head_clk)
+    );
+
+    always_ff @(posedge head_clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_entry_q <= '0;
+      end else begin
+        head_entry_q <= succ[i];
+      end
+    end
+
+    assign head_q[i] = head_entry_q;
+  end
+
+  // Matrix update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid <= '0;
+      before_q   <= '0;
+      eligible_q <= '0;
+    end else begin
+      // The bits of a head that stays empty are never read, so the selects use renew,
+      // which leaves the successor's drop check out of these paths
+      for (int i = 0; i < Sources; i++) begin
+        if (renew[i]) begin
+          head_valid[i] <= succ_offer[i];
+          eligible_q[i] <= succ_eligible[i];
+        end else begin
+          eligible_q[i] <= head_eligible[i];
+        end
+        for (int j = 0; j < Sources; j++) begin
+          if (i != j) begin
+            if (renew[i] && renew[j]) begin
+              before_q[i][j] <= succ_before_succ[i][j];
+            end else if (renew[i]) begin
+              before_q[i][j] <= succ_before_head[i][j];
+            end else if (renew[j]) begin
+              before_q[i][j] <= !succ_before_head[j][i];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Released record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_valid <= 1'b0;
+      pop_rec   <= '0;
+    end else begin
+      pop_valid <= pop != '0;
+      pop_rec   <= '0;
+      for (int i = 0; i < Sources; i++) begin
+        if (pop[i]) begin
+          pop_rec      <= head_q[i];
+          pop_rec.port <= 2'(i);
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Release checks
+  logic         past_min_valid;
+  elt_capture_t past_min_frontier;
+
+  always_ff @(posedge clk) begin
+    past_min_valid    <= min_valid;
+    past_min_frontier <= min_frontier;
+  end
+
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
+
+  a_pop_has_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
+
+  for (genvar i = 0; i < Sources; i++) begin : g_check
+    for (genvar j = 0; j < Sources; j++) begin : g_pair
+      if (i != j) begin : g_order
+        a_antisymmetric :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid[i] && head_valid[j] |-> before_q[i][j] != before_q[j][i]);
+
+        a_pop_not_above_head :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          pop[i] && head_valid[j] |-> !key_before(
+            head_q[j].key, head_q[i].key
+        ));
+      end
+
+      // No release above the live frontier of any gating stream
+      a_pop_not_above_included_frontier :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        pop[i] && gating[j] && frontier_valid[j] |->
+          !key_before(
+          frontier[j], head_q[i].key
+      ));
+    end
+
+    a_pop_not_above_frontier :
+    assert property (@(posedge clk) disable iff (!rst_n) pop[i] && past_min_valid |-> !key_before(
+        past_min_frontier, head_q[i].key
+    ));
+  end
+`endif
+
+endmodule
