@@ -615,6 +615,7 @@ package elt_tb_pkg;
     elt_reg_model regs;
     tb_event_t    events            [       $];
     int           index_of[longint];
+    bit           sof_logged_first[int];
     int           last_decision     [MaxPorts];
     int           last_sof          [MaxPorts];
     realtime      last_decision_t   [MaxPorts];
@@ -652,6 +653,7 @@ package elt_tb_pkg;
     function void clear();
       events.delete();
       index_of.delete();
+      sof_logged_first.delete();
       for (int p = 0; p < MaxPorts; p++) begin
         last_decision[p] = -1;
         last_sof[p] = -1;
@@ -896,11 +898,14 @@ package elt_tb_pkg;
               rec.speculative,
               events[i].speculative
               ));
-        if (events[i].pair >= 0) begin
-          check(events[events[i].pair].matched, $sformatf(
-                "SOF of frame %08h logged before the decision taken in the same cycle", rec.payload
-                ));
+        // A decision lost to a full log is not an order fault, so the
+        // order is judged when the decision itself is logged
+        if (events[i].pair >= 0 && !events[events[i].pair].matched) begin
+          sof_logged_first[events[i].pair] = 1;
         end
+      end else if (sof_logged_first.exists(i)) begin
+        check(0, $sformatf(
+              "decision for frame %08h logged after the SOF taken in the same cycle", rec.payload));
       end
 
       // Epoch
