@@ -610,6 +610,15 @@ package elt_tb_pkg;
     int unsigned payload;
   } tb_record_t;
 
+  // A record as the host took it, with the one before it
+  typedef struct {
+    tb_record_t rec;
+    int         abs_epoch;
+    bit         have_prev;
+    tb_time_t   prev_time;
+    int         prev_epoch;
+  } tb_logged_t;
+
   class elt_scoreboard;
     elt_phc_model phc;
     elt_reg_model regs;
@@ -643,6 +652,7 @@ package elt_tb_pkg;
     int           unlocked_records;
     int           duplicates;
     int           unknown_records;
+    tb_logged_t   logged            [       $];
 
     function new(elt_phc_model phc, elt_reg_model regs);
       this.phc  = phc;
@@ -679,6 +689,7 @@ package elt_tb_pkg;
       unlocked_records = 0;
       duplicates = 0;
       unknown_records = 0;
+      logged.delete();
     endfunction
 
     function longint key(int port, elt_kind_e kind, int unsigned frame_id);
@@ -701,7 +712,8 @@ package elt_tb_pkg;
       tb_event_t ev;
       tb_time_t  ideal;
       longint    k;
-      if (!capture_on[port] || !port_enabled(port)) return;
+      if (!capture_on[port]) return;
+      if (!port_enabled(port) && (t - enabled_at[port]) >= EnableSettleNs) return;
       ev.port        = port;
       ev.kind        = kind;
       ev.frame_id    = frame_id;
@@ -858,6 +870,16 @@ package elt_tb_pkg;
           check(0, $sformatf("unexpected record kind %0d: %032h", rec.kind, raw));
         end
       endcase
+
+      begin
+        tb_logged_t entry;
+        entry.rec        = rec;
+        entry.abs_epoch  = abs_epoch;
+        entry.have_prev  = have_prev;
+        entry.prev_time  = prev_time;
+        entry.prev_epoch = prev_epoch;
+        logged.push_back(entry);
+      end
 
       have_prev  = 1;
       prev_time  = rec.time_value;
