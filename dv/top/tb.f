@@ -1,4 +1,5 @@
 --timescale 1ns/1fs
++incdir+dv/top
 -f rtl/elt_tsu.f
 dv/common/elt_tb_pkg.sv
 dv/common/elt_osc.sv

@@ -1154,11 +1154,13 @@ module tb_top;
   bit    test_finished;
   bit    test_known;
 
+`include "tests_merger.svh"
+
   initial begin
     wait (test_started);
     test_known = test_name inside {"main", "audit", "accuracy", "rollover", "neg_step",
                                    "clock_stop", "resets", "axi_error", "regs", "overload",
-                                   "ring_full"};
+                                   "ring_full"} || merger_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
