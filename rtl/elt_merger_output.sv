@@ -47,7 +47,6 @@ module elt_merger_output
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FlushWidth = $clog2(GapFlushCycles + 1);
   localparam int unsigned StreamSumWidth = EntryLossWidth + 1 + $clog2(Streams);
-  localparam logic [FineWidth+1:0] CompactLimit = 1 << DeltaWidth;
 
   // Order check of the released record against the last released key
   logic            check_below;
@@ -64,6 +63,8 @@ module elt_merger_output
       if (last_valid) begin
         check_rec.key     = last_key;
         check_rec.at_last = 1'b0;
+      end else begin
+        check_rec.key = '0;
       end
     end else if (pop_rec.kind == KindExcl) begin
       if (check_below) begin
@@ -177,40 +178,31 @@ module elt_merger_output
   localparam int unsigned SplitWidth = SecWidth / 2;
   localparam int unsigned SettleCycles = 2;
 
-  logic [EpochWidth-1:0] cur_epoch_q;
   logic [EpochWidth-1:0] seen_epoch_q;
   logic                  seen_sec_odd_q;
   logic [           1:0] settle_q;
-  logic [  SecWidth-1:0] cur_sec_q;
-  logic [  SecWidth-1:0] sec_offset_q;
   logic [SplitWidth-1:0] prev_low_q;
   logic                  prev_borrow_q;
   logic [  SecWidth-1:0] prev_sec_q;
   logic                  ref_changed;
 
-  assign ref_changed = cur_epoch_q != seen_epoch_q || cur_sec_q[0] != seen_sec_odd_q;
+  assign ref_changed = phc_epoch != seen_epoch_q || phc_sec[0] != seen_sec_odd_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_epoch_q    <= '0;
       seen_epoch_q   <= '0;
       seen_sec_odd_q <= 1'b0;
       settle_q       <= '0;
-      cur_sec_q      <= '0;
-      sec_offset_q   <= '0;
       prev_low_q     <= '0;
       prev_borrow_q  <= 1'b0;
       prev_sec_q     <= '0;
     end else begin
-      cur_epoch_q <= phc_epoch;
-      seen_epoch_q <= cur_epoch_q;
-      cur_sec_q <= phc_sec;
-      seen_sec_odd_q <= cur_sec_q[0];
-      sec_offset_q <= prev_sec_offset;
-      {prev_borrow_q, prev_low_q} <= {1'b0, cur_sec_q[SplitWidth-1:0]} -
-                                     {1'b0, sec_offset_q[SplitWidth-1:0]};
+      seen_epoch_q <= phc_epoch;
+      seen_sec_odd_q <= phc_sec[0];
+      {prev_borrow_q, prev_low_q} <= {1'b0, phc_sec[SplitWidth-1:0]} -
+                                     {1'b0, prev_sec_offset[SplitWidth-1:0]};
       prev_sec_q <= {
-        cur_sec_q[SecWidth-1:SplitWidth] - sec_offset_q[SecWidth-1:SplitWidth] -
+        phc_sec[SecWidth-1:SplitWidth] - prev_sec_offset[SecWidth-1:SplitWidth] -
             SplitWidth'(prev_borrow_q),
         prev_low_q
       };
@@ -243,10 +235,10 @@ module elt_merger_output
 
   assign queue_head    = queue_q[queue_head_q];
   assign queue_valid   = queue_count_q != '0 && !ref_changed && settle_q == '0;
-  assign head_current  = queue_head.key.epoch == cur_epoch_q;
-  assign head_previous = queue_head.key.epoch == cur_epoch_q - 1'b1;
+  assign head_current  = queue_head.key.epoch == phc_epoch;
+  assign head_previous = queue_head.key.epoch == phc_epoch - 1'b1;
   assign head_stale    = !head_current && !head_previous && !queue_head.at_last;
-  assign ref_sec       = head_current ? cur_sec_q : prev_sec_q;
+  assign ref_sec       = head_current ? phc_sec : prev_sec_q;
   assign ref_low       = ref_sec[LowSecWidth-1:0];
   assign sec_step      = queue_head.key.sec - ref_low;
   assign ext_free      = !ext_valid_q || ext_take;
@@ -258,7 +250,9 @@ module elt_merger_output
   assign sec_down      = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
 
   always_comb begin
-    if (sec_up) begin
+    if (queue_head.at_last) begin
+      sec_high = '0;
+    end else if (sec_up) begin
       sec_high = ref_sec[SecWidth-1:LowSecWidth] + 1'b1;
     end else if (sec_down) begin
       sec_high = ref_sec[SecWidth-1:LowSecWidth] - 1'b1;
@@ -278,9 +272,6 @@ module elt_merger_output
     extended.stamp.ns    = queue_head.key.ns;
     extended.stamp.subns = queue_head.key.subns;
     extended.payload     = queue_head.payload;
-    if (queue_head.at_last) begin
-      extended.stamp = '0;
-    end
   end
 
   logic ext_load;
@@ -303,11 +294,16 @@ module elt_merger_output
       .gated_clk  (ext_clk)
   );
 
+  // The time plus one second, for compaction across a second rollover
+  logic [FineWidth:0] ext_next_q;
+
   always_ff @(posedge ext_clk or negedge rst_n) begin
     if (!rst_n) begin
-      ext_q <= '0;
+      ext_q      <= '0;
+      ext_next_q <= '0;
     end else begin
-      ext_q <= extended;
+      ext_q      <= extended;
+      ext_next_q <= {1'b0, queue_head.key.ns, queue_head.key.subns} + {1'b0, FinePerSec};
     end
   end
 
@@ -381,7 +377,19 @@ module elt_merger_output
     stream_sum = stream_sum + StreamSumWidth'($countones(source_lost));
   end
 
-  assign local_lost = 2'(pop_valid && check_drop) + 2'(stale_drop) + 2'(record_lost);
+  // A record dropped by the order check is counted a cycle later, which keeps the check
+  // out of the count adders
+  logic check_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_lost_q <= 1'b0;
+    end else begin
+      check_lost_q <= pop_valid && check_drop;
+    end
+  end
+
+  assign local_lost = 2'(check_lost_q) + 2'(stale_drop) + 2'(record_lost);
 
   always_comb begin
     pending_add  = {1'b0, (written && out_gap_q) ? pending_q - out_count_q : pending_q} +
@@ -402,8 +410,7 @@ module elt_merger_output
   // take its time
   assign gap_time = prev;
   // Stale drops of this cycle are left out of the decision, to keep the queue pop out of it
-  assign losses_known   = pending_q != '0 || stream_sum_q != '0 || record_lost ||
-                          (pop_valid && check_drop);
+  assign losses_known = pending_q != '0 || stream_sum_q != '0 || record_lost || check_lost_q;
   assign gap_due        = losses_known && log_ready && !(out_valid_q && out_gap_q) &&
                           (ext_valid_q || flush_q == GapFlushCycles[FlushWidth-1:0]);
   assign next_gap = gap_due;
@@ -412,20 +419,56 @@ module elt_merger_output
 
   // Compaction against the previous written record. Both candidates are checked, the
   // record offered now and the one before it, and log_ready only picks the result.
-  function automatic logic [DeltaWidth:0] compact_delta(elt_stamp_t stamp, elt_stamp_t base);
-    logic                 same_sec;
-    logic                 next_sec;
-    logic [FineWidth+1:0] difference;
+  // The subtractions are split at bit 17, with the upper half formed for both borrows,
+  // and the next-second test uses no carry chain, so the whole check fits in a cycle.
+  localparam int unsigned SplitLow = 17;
+  localparam int unsigned WideFine = FineWidth + 1;
+
+  function automatic logic [WideFine:0] fine_sub(logic [WideFine-1:0] a, logic [WideFine-1:0] b);
+    logic [         SplitLow:0] low;
+    logic [WideFine-SplitLow:0] high;
+    logic [WideFine-SplitLow:0] high_borrow;
+    low = {1'b0, a[SplitLow-1:0]} - {1'b0, b[SplitLow-1:0]};
+    high = {1'b0, a[WideFine-1:SplitLow]} - {1'b0, b[WideFine-1:SplitLow]};
+    high_borrow = {1'b0, a[WideFine-1:SplitLow]} + {1'b1, ~b[WideFine-1:SplitLow]};
+    return {low[SplitLow] ? high_borrow : high, low[SplitLow-1:0]};
+  endfunction
+
+  // a equals b + 1: a ^ b is a run of ones from bit 0, b has ones below the top of the run
+  // and a has the one at its top
+  function automatic logic sec_is_next(logic [SecWidth-1:0] a, logic [SecWidth-1:0] b);
+    logic [SecWidth-1:0] run;
+    logic                next;
+    run  = a ^ b;
+    next = run[0];
+    for (int i = 0; i < SecWidth; i++) begin
+      if (i + 1 < SecWidth && run[i] && run[i+1] && !b[i]) begin
+        next = 1'b0;
+      end
+      if (run[i] && (i + 1 == SecWidth || !run[i+1]) && !a[i]) begin
+        next = 1'b0;
+      end
+      if (i > 0 && run[i] && !run[i-1]) begin
+        next = 1'b0;
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic [DeltaWidth:0] compact_delta(
+      elt_stamp_t stamp, logic [WideFine-1:0] stamp_next, elt_stamp_t base);
+    logic              same_sec;
+    logic              next_sec;
+    logic [WideFine:0] difference;
     same_sec = stamp.sec == base.sec;
-    next_sec = stamp.sec == base.sec + 1'b1;
+    next_sec = sec_is_next(stamp.sec, base.sec);
     if (next_sec) begin
-      difference = {2'b00, stamp.ns, stamp.subns} + {2'b00, FinePerSec} - {2'b00, base.ns, base.subns};
+      difference = fine_sub(stamp_next, {1'b0, base.ns, base.subns});
     end else begin
-      difference = {2'b00, stamp.ns, stamp.subns} - {2'b00, base.ns, base.subns};
+      difference = fine_sub({1'b0, stamp.ns, stamp.subns}, {1'b0, base.ns, base.subns});
     end
     return {
-      stamp.epoch == base.epoch && (same_sec || next_sec) && !difference[FineWidth+1] &&
-            difference < CompactLimit,
+      stamp.epoch == base.epoch && (same_sec || next_sec) && difference[WideFine:DeltaWidth] == '0,
       difference[DeltaWidth-1:0]
     };
   endfunction
@@ -439,8 +482,8 @@ module elt_merger_output
   always_comb begin
     event_record   = ext_q.kind == KindTxSof || ext_q.kind == KindCommit ||
                      ext_q.kind == KindAbort || ext_q.kind == KindRxPtp;
-    after_offered = compact_delta(ext_q.stamp, out_stamp_q);
-    after_previous = compact_delta(ext_q.stamp, prev_q);
+    after_offered = compact_delta(ext_q.stamp, ext_next_q, out_stamp_q);
+    after_previous = compact_delta(ext_q.stamp, ext_next_q, prev_q);
     if (written) begin
       compact = event_record && after_offered[DeltaWidth];
       delta   = after_offered[DeltaWidth-1:0];
