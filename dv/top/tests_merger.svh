@@ -108,6 +108,17 @@
     return count;
   endfunction
 
+  // Events of running ports lost while a stopped clock held release back
+  function automatic int held_losses(int stopped_port);
+    int count = 0;
+    foreach (sb.events[i]) begin
+      if (sb.events[i].matched || sb.events[i].uncertain || sb.events[i].port == stopped_port)
+        continue;
+      if (in_hold(sb.events[i].t)) count++;
+    end
+    return count;
+  endfunction
+
   task automatic check_running_ports(string tag);
     int count;
     int first;
@@ -587,6 +598,7 @@
     check_drained_first("join_leave", 1, start_t, stop_t, mark_stop, ReasonTimeout);
     check_rejoined("join_leave", 1, mark_stop, acquired_t[1]);
     check_equal_keys("join_leave");
+    figure("join_leave.held_losses", $sformatf("%0d", held_losses(1)));
     check_running_ports("join_leave");
     check_log_pause("join_leave", 4000.0);
     closing_checks(0, "join_leave");
@@ -701,6 +713,7 @@
                                                                            mark_reset), out_t);
     check_drained_first("stop_queued", 0, back_in_t, out_t, mark_reset, ReasonPortReset);
     check_rejoined("stop_queued", 0, mark_reset, acquired_t[1]);
+    figure("stop_queued.held_losses", $sformatf("%0d", held_losses(0)));
     check_running_ports("stop_queued");
     check_log_pause("stop_queued", 4000.0);
     closing_checks(0, "stop_queued");
