@@ -635,6 +635,20 @@
     log_watch_on = 0;
     drain();
     figure("step_reacq.steps_applied", $sformatf("%0d", phc.steps_applied));
+    begin
+      int excl_count;
+      int incl_count;
+      excl_count = count_records(KindExcl, 2, 0, 0, sb.logged.size());
+      incl_count = count_records(KindIncl, 2, 0, 0, sb.logged.size());
+      check(excl_count == $size(offsets_ns) && incl_count == $size(offsets_ns) + 1, $sformatf(
+            "step_reacq: port 2 has %0d exclusion and %0d inclusion records after bring-up and %0d resets",
+            excl_count,
+            incl_count,
+            $size(
+                offsets_ns
+            )
+            ));
+    end
     check_none_excluded("step_reacq", 2);
     check_running_ports("step_reacq");
     check_log_pause("step_reacq", 3000.0);
