@@ -586,6 +586,11 @@
     write_reg(port_reg(3, PortCtrl), 1);
     wait_acquired(3, acquired_t[3]);
     wait_included(has_rx ? 8'hFF : 8'h55);
+    begin
+      bit [31:0] value;
+      read_reg(port_reg(3, PortStatus), value);
+      figure("join_leave.port3_status_after_enable", $sformatf("%02h", value[7:0]));
+    end
     allow_loss(3, disable_t, $realtime + 500.0);
     wait_ns(3000.0);
     log_watch_on = 0;
