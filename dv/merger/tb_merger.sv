@@ -472,7 +472,7 @@ module tb_merger;
   // Port reset in mid-traffic, the port excluded once with reason 2 and included once after
   // it is acquired again. With with_loss, the reset comes during a burst while the writer
   // holds a loss count.
-  task automatic port_reset(int p, bit with_loss);
+  task automatic port_reset(int p, bit with_loss, bit with_step = 1'b0);
     int unsigned full_excl;
     int unsigned min_excl;
     int unsigned full_incl;
@@ -521,7 +521,23 @@ module tb_merger;
     wait_ns(2000);
     garbage[p] = 1'b0;
     wait_ns(300);
-    set_port_ok(p, 1'b1);
+    if (with_step) begin
+      // Acquired while a step is pending: the port must wait for the step to complete
+      fork
+        do_step(100 * NsFine);
+      join_none
+      wait_ns(500);
+      set_port_ok(p, 1'b1);
+      wait_ns(1000);
+      if (!step_pending || full_port_included[p] || min_port_included[p]) begin
+        sb_full.fail($sformatf("port %0d joined while a step was pending", p));
+      end else begin
+        sb_full.passed++;
+      end
+      wait (!step_pending);
+    end else begin
+      set_port_ok(p, 1'b1);
+    end
     may_lose[p] = 1'b0;
     wait_ns(4000);
     if ((sb_full.excl_count.exists(tag) ? sb_full.excl_count[tag] : 0) != full_excl + 1 ||
@@ -736,7 +752,7 @@ module tb_merger;
 
     // Port 3 reset in mid-traffic with TX entries queued; its counter restarts and is
     // acquired later
-    port_reset(3, 1'b0);
+    port_reset(3, 1'b0, 1'b1);
 
     // Port 1 disabled under traffic while still acquired. Both its streams leave with an
     // exclusion record (reason 3), log nothing more, and come back when it is enabled again.
