@@ -15,6 +15,10 @@ const
   InclusionAtLastReleased: true;
   AcquireRestartsOnStep: true;
   AcquireWaitsForStep: true;
+  -- A port comes back only on an acquisition that starts after its
+  -- exclusion. The other way, an acquired flag that stayed set through the
+  -- timeout lets the port back in at once, clock still stopped.
+  AcquireAfterExclusion: true;
 
 type
   port_t: 0..NumPorts-1;
@@ -411,6 +415,17 @@ ruleset p: port_t do
     !writer[p].running & stream[p].state = Included
   ==>
     stream[p].state := Draining;
+    if AcquireAfterExclusion then
+      writer[p].acquired := false;
+    endif;
+  endrule;
+
+  rule "port rejoins on a stale acquired flag"
+    !AcquireAfterExclusion & stream[p].state = Excluded & writer[p].acquired &
+    !writer[p].running
+  ==>
+    stream[p].state := Acquiring;
+    stream[p].frontier := last_key;
   endrule;
 
   rule "stream drained"

@@ -1,327 +1,429 @@
--- Merger release pipeline, one rule firing per core cycle. Two streams, two
--- events each, FIFO depth two. Each stream has a successor slot read from
--- its FIFO a cycle ahead, a head register and a frontier. A registered
--- precedence matrix names the smaller head of every pair, and the smallest
--- head is released when it is not above the frontier of any gating stream.
--- Stream 1 starts excluded and is acquired at a cycle of the model's choice.
+-- Merger release, one rule firing per core cycle. Two ports, each with a TX
+-- and an RX stream, and every FIFO holds one entry. Port 0 writes one event
+-- on each stream, port 1 one TX event, and its RX stream only moves its
+-- frontier. A port keeps one time. TX stamps one step ahead of it (the egress
+-- latency) and RX at it (the ingress latency, taken as zero). A stream keeps
+-- a head and a frontier. The pre-merge moves the smaller stream head of a
+-- port into the port's successor slot once it is not above the other
+-- stream's next possible time. A registered precedence matrix over the port
+-- heads releases the smallest once it is not above the gate's view of the
+-- frontier of every gating port. Port 1 starts excluded and is acquired at a
+-- cycle and a time of the model's choice, possibly below the last released
+-- record.
 
 const
+  NumPorts: 2;
   NumStreams: 2;
-  NumEvents: 2;
-  FifoDepth: 2;
+  NumEvents: 1;
   MaxTime: 3;
 
-  -- Cycles between a frontier or gating change and the release check
-  FrontierDelay: 1;
-  -- A new head is compared with the new values of the other heads, also
+  -- Cycles between a port frontier and the release check that uses it
+  FrontierDelay: 3;
+  -- A stream's next possible time is its head when it has one, else its
+  -- frontier
+  NextIsHead: true;
+  -- A new port head is compared with the new values of the other heads, also
   -- when two heads change in the same cycle
   CompareNewHeads: true;
-  -- An acquired stream's frontier holds release from its first cycle
-  GateAtAcquire: true;
   -- Release stalls while the gate's view trails an acquisition
   AcquireStallsRelease: true;
+  -- A successor below the last released record is dropped before it can
+  -- become a head
+  DropBelowLast: true;
 
 type
+  port_t: 0..NumPorts-1;
   stream_t: 0..NumStreams-1;
   time_t: 0..MaxTime;
   count_t: 0..NumEvents;
-  delay_t: 0..FrontierDelay;
-  action_t: enum { Idle, Advance, Event, Watermark };
-
-  entry_t: record
-    is_event: boolean;
-    key: time_t;
-  end;
+  delay_t: 0..FrontierDelay-1;
+  action_t: enum { Idle, Advance, TxEvent, RxEvent };
 
   slot_t: record
     valid: boolean;
     key: time_t;
+    must: boolean;
   end;
 
-  stage_t: record
+  entry_t: record
+    valid: boolean;
+    is_event: boolean;
+    key: time_t;
+    must: boolean;
+  end;
+
+  view_t: record
     gating: boolean;
     valid: boolean;
     key: time_t;
   end;
 
 var
-  -- Writer side
-  now: array [stream_t] of time_t;
-  written: array [stream_t] of count_t;
-  fifo: array [stream_t] of array [0..FifoDepth-1] of entry_t;
-  fill: array [stream_t] of 0..FifoDepth;
+  -- Writers
+  now: array [port_t] of time_t;
+  written: array [port_t] of array [stream_t] of count_t;
+  fifo: array [port_t] of array [stream_t] of entry_t;
 
-  -- Read side
-  succ: array [stream_t] of slot_t;
-  head: array [stream_t] of slot_t;
-  frontier: array [stream_t] of slot_t;
-  acquired: array [stream_t] of boolean;
-  gating: array [stream_t] of boolean;
-  before: array [stream_t] of array [stream_t] of boolean;
-  stage: array [delay_t] of array [stream_t] of stage_t;
+  -- Streams
+  head: array [port_t] of array [stream_t] of slot_t;
+  frontier: array [port_t] of array [stream_t] of slot_t;
 
-  released: array [stream_t] of count_t;
+  -- Port sources and the matrix
+  succ: array [port_t] of slot_t;
+  phead: array [port_t] of slot_t;
+  before: array [port_t] of array [port_t] of boolean;
+  acquired: array [port_t] of boolean;
+  view: array [delay_t] of array [port_t] of view_t;
+  hold: 0..FrontierDelay;
+
+  released: array [port_t] of 0..NumStreams*NumEvents;
+  dropped: array [port_t] of 0..NumStreams*NumEvents;
   released_any: boolean;
   last_released: time_t;
-  acquire_stall: delay_t;
 
-function smaller(a: time_t; i: stream_t; b: time_t; j: stream_t): boolean;
+-- Events each stream writes
+function quota(p: port_t; s: stream_t): count_t;
+begin
+  if p = 1 & s = 1 then
+    return 0;
+  endif;
+  return NumEvents;
+end;
+
+-- Time a stream stamps at
+function stamp(p: port_t; s: stream_t): time_t;
+begin
+  if s = 0 & now[p] < MaxTime then
+    return now[p] + 1;
+  endif;
+  return now[p];
+end;
+
+function smaller(a: time_t; i: port_t; b: time_t; j: port_t): boolean;
 begin
   return a < b | (a = b & i < j);
 end;
 
--- What the release check sees of stream s
-function gate(s: stream_t): stage_t;
-var view: stage_t;
+-- Next possible time of a stream
+function next_valid(p: port_t; s: stream_t): boolean;
 begin
-  if FrontierDelay = 0 then
-    view.gating := gating[s];
-    view.valid := frontier[s].valid;
-    if frontier[s].valid then
-      view.key := frontier[s].key;
-    endif;
-    return view;
+  return (NextIsHead & head[p][s].valid) | frontier[p][s].valid;
+end;
+
+function next_key(p: port_t; s: stream_t): time_t;
+begin
+  if NextIsHead & head[p][s].valid then
+    return head[p][s].key;
   endif;
-  return stage[FrontierDelay - 1][s];
+  return frontier[p][s].key;
+end;
+
+-- TX goes first on equal times
+function tx_first(p: port_t): boolean;
+begin
+  if !next_valid(p, 1) then
+    return true;
+  endif;
+  if !next_valid(p, 0) then
+    return false;
+  endif;
+  return !(next_key(p, 1) < next_key(p, 0));
 end;
 
 startstate
 begin
-  for s: stream_t do
-    now[s] := 0;
-    written[s] := 0;
-    undefine fifo[s];
-    fill[s] := 0;
-    succ[s].valid := false;
-    undefine succ[s].key;
-    head[s].valid := false;
-    undefine head[s].key;
-    frontier[s].valid := s = 0;
-    if s = 0 then
-      frontier[s].key := 0;
-    else
-      undefine frontier[s].key;
-    endif;
-    acquired[s] := s = 0;
-    gating[s] := s = 0;
-    released[s] := 0;
-    for t: stream_t do
-      before[s][t] := false;
+  for p: port_t do
+    now[p] := 0;
+    for s: stream_t do
+      written[p][s] := 0;
+      fifo[p][s].valid := false;
+      undefine fifo[p][s].is_event;
+      undefine fifo[p][s].key;
+      undefine fifo[p][s].must;
+      head[p][s].valid := false;
+      undefine head[p][s].key;
+      undefine head[p][s].must;
+      frontier[p][s].valid := p = 0;
+      if p = 0 then
+        frontier[p][s].key := 0;
+      else
+        undefine frontier[p][s].key;
+      endif;
+      undefine frontier[p][s].must;
     endfor;
+    succ[p].valid := false;
+    undefine succ[p].key;
+    undefine succ[p].must;
+    phead[p].valid := false;
+    undefine phead[p].key;
+    undefine phead[p].must;
+    acquired[p] := p = 0;
+    for q: port_t do
+      before[p][q] := false;
+    endfor;
+    released[p] := 0;
+    dropped[p] := 0;
   endfor;
   for d: delay_t do
-    for s: stream_t do
-      stage[d][s].gating := gating[s];
-      stage[d][s].valid := frontier[s].valid;
-      if frontier[s].valid then
-        stage[d][s].key := frontier[s].key;
+    for p: port_t do
+      view[d][p].gating := p = 0;
+      view[d][p].valid := p = 0;
+      if p = 0 then
+        view[d][p].key := 0;
       else
-        undefine stage[d][s].key;
+        undefine view[d][p].key;
       endif;
     endfor;
   endfor;
+  hold := 0;
   released_any := false;
   last_released := 0;
-  acquire_stall := 0;
 end;
 
-ruleset a0: action_t; a1: action_t; acquire: boolean do
+ruleset a0: action_t; a1: action_t; acquire: boolean; start: time_t do
   rule "cycle"
-    (!acquire | !acquired[1])
+    (!acquire | !acquired[1]) & (acquire | start = 0) & a1 != RxEvent
   ==>
-  var action: array [stream_t] of action_t;
-  var winner: stream_t;
+  var action: array [port_t] of action_t;
+  var winner: port_t;
   var found: boolean;
   var eligible: boolean;
-  var popped: array [stream_t] of boolean;
-  var new_head: array [stream_t] of slot_t;
-  var new_succ: array [stream_t] of slot_t;
-  var new_frontier: array [stream_t] of slot_t;
-  var new_fill: array [stream_t] of 0..FifoDepth;
-  var new_fifo: array [stream_t] of array [0..FifoDepth-1] of entry_t;
-  var view: stage_t;
+  var pop: array [port_t] of boolean;
+  var below: array [port_t] of boolean;
+  var free: array [port_t] of boolean;
+  var first: boolean;
+  var go: array [stream_t] of boolean;
+  var taken: array [port_t] of array [stream_t] of boolean;
+  var new_phead: array [port_t] of slot_t;
+  var new_succ: array [port_t] of slot_t;
+  var new_head: array [port_t] of array [stream_t] of slot_t;
+  var new_view: array [port_t] of view_t;
+  var last_seen: time_t;
+  var s0: stream_t;
+  var seen_any: boolean;
   begin
     action[0] := a0;
     action[1] := a1;
+    last_seen := last_released;
+    seen_any := released_any;
 
-    -- Release: the head whose matrix row is all set, checked against the
-    -- frontiers that the gate sees
+    -- Port frontiers as the gate will see them: the lower stream time, the
+    -- successor left out
+    for p: port_t do
+      new_view[p].gating := acquired[p];
+      new_view[p].valid := next_valid(p, 0) & next_valid(p, 1);
+      if new_view[p].valid then
+        if tx_first(p) then
+          new_view[p].key := next_key(p, 0);
+        else
+          new_view[p].key := next_key(p, 1);
+        endif;
+      else
+        undefine new_view[p].key;
+      endif;
+    endfor;
+
+    -- Release: the head whose matrix row is all set, against the gate's view
     found := false;
-    for s: stream_t do
-      if head[s].valid & !found then
-        if forall t: stream_t do t = s | !head[t].valid | before[s][t] endforall then
-          winner := s;
+    for p: port_t do
+      if phead[p].valid & !found then
+        if forall q: port_t do q = p | !phead[q].valid | before[p][q] endforall then
+          winner := p;
           found := true;
         endif;
       endif;
     endfor;
     eligible := false;
-    if found & acquire_stall = 0 then
+    if found & hold = 0 then
       eligible := true;
-      for t: stream_t do
-        view := gate(t);
-        if view.gating & (!view.valid | view.key < head[winner].key) then
+      for q: port_t do
+        if view[FrontierDelay - 1][q].gating &
+           (!view[FrontierDelay - 1][q].valid |
+            view[FrontierDelay - 1][q].key < phead[winner].key) then
           eligible := false;
         endif;
       endfor;
     endif;
-    for s: stream_t do
-      popped[s] := false;
+    for p: port_t do
+      pop[p] := false;
     endfor;
     if eligible then
-      if released_any & head[winner].key < last_released then
+      if released_any & phead[winner].key < last_released then
         error "log order: released below the last released record";
       endif;
-      for t: stream_t do
-        if acquired[t] & (!frontier[t].valid | frontier[t].key < head[winner].key) &
-           written[t] < NumEvents & now[t] < head[winner].key then
-          -- The stream can still write below this record
-          error "released above the frontier of a gating stream";
-        endif;
-      endfor;
-      last_released := head[winner].key;
+      last_released := phead[winner].key;
       released_any := true;
       released[winner] := released[winner] + 1;
-      popped[winner] := true;
+      pop[winner] := true;
     endif;
 
-    -- Heads: a popped or empty head takes the successor
-    for s: stream_t do
-      new_head[s] := head[s];
-      new_succ[s] := succ[s];
-      if (popped[s] | !head[s].valid) & succ[s].valid then
-        new_head[s] := succ[s];
-        new_succ[s].valid := false;
-        undefine new_succ[s].key;
-      elsif popped[s] then
-        new_head[s].valid := false;
-        undefine new_head[s].key;
+    -- Successors below the last release seen are dropped, a popped or empty
+    -- head takes an offered successor
+    for p: port_t do
+      below[p] := DropBelowLast & succ[p].valid & seen_any & succ[p].key < last_seen;
+      free[p] := !succ[p].valid | pop[p] | !phead[p].valid;
+      new_phead[p] := phead[p];
+      new_succ[p] := succ[p];
+      if below[p] then
+        if succ[p].must then
+          error "an event of a gating port was dropped";
+        endif;
+        dropped[p] := dropped[p] + 1;
+        new_succ[p].valid := false;
+        undefine new_succ[p].key;
+        undefine new_succ[p].must;
+      elsif (pop[p] | !phead[p].valid) & succ[p].valid then
+        new_phead[p] := succ[p];
+        new_succ[p].valid := false;
+        undefine new_succ[p].key;
+        undefine new_succ[p].must;
+      elsif pop[p] then
+        new_phead[p].valid := false;
+        undefine new_phead[p].key;
+        undefine new_phead[p].must;
       endif;
     endfor;
 
     -- Matrix rows of the heads that changed
-    for s: stream_t do
-      if new_head[s].valid & (!head[s].valid | popped[s]) then
-        for t: stream_t do
-          if t != s then
+    for p: port_t do
+      if new_phead[p].valid & (!phead[p].valid | pop[p]) then
+        for q: port_t do
+          if q != p then
             if CompareNewHeads then
-              if new_head[t].valid then
-                before[s][t] := smaller(new_head[s].key, s, new_head[t].key, t);
-                before[t][s] := !before[s][t];
+              if new_phead[q].valid then
+                before[p][q] := smaller(new_phead[p].key, p, new_phead[q].key, q);
+                before[q][p] := !before[p][q];
               endif;
-            elsif head[t].valid then
-              before[s][t] := smaller(new_head[s].key, s, head[t].key, t);
-              before[t][s] := !before[s][t];
+            elsif phead[q].valid then
+              before[p][q] := smaller(new_phead[p].key, p, phead[q].key, q);
+              before[q][p] := !before[p][q];
             endif;
           endif;
         endfor;
       endif;
     endfor;
 
-    -- Successor slots read from the FIFOs, frontiers follow what is taken
-    for s: stream_t do
-      new_frontier[s] := frontier[s];
-      new_fill[s] := fill[s];
-      new_fifo[s] := fifo[s];
-      if fill[s] > 0 & (!fifo[s][0].is_event | !new_succ[s].valid) then
-        new_frontier[s].valid := true;
-        new_frontier[s].key := fifo[s][0].key;
-        if fifo[s][0].is_event then
-          new_succ[s].valid := true;
-          new_succ[s].key := fifo[s][0].key;
+    -- Pre-merge: the smaller stream head moves into a free successor slot
+    for p: port_t do
+      first := tx_first(p);
+      go[0] := head[p][0].valid & first & next_valid(p, 1);
+      go[1] := head[p][1].valid & !first & next_valid(p, 0);
+      for s: stream_t do
+        taken[p][s] := false;
+        new_head[p][s] := head[p][s];
+        if acquired[p] & free[p] & go[s] then
+          taken[p][s] := true;
+          new_succ[p] := head[p][s];
+          new_head[p][s].valid := false;
+          undefine new_head[p][s].key;
+          undefine new_head[p][s].must;
         endif;
-        if FifoDepth > 1 & fill[s] > 1 then
-          new_fifo[s][0] := fifo[s][1];
-        else
-          undefine new_fifo[s][0];
-        endif;
-        undefine new_fifo[s][FifoDepth - 1];
-        new_fill[s] := fill[s] - 1;
-      endif;
+      endfor;
     endfor;
 
-    -- Writers: stream 1 writes nothing until it is acquired
-    for s: stream_t do
-      if acquired[s] then
-        switch action[s]
+    -- Streams: a mark moves the frontier, an event fills a free head
+    for p: port_t do
+      for s: stream_t do
+        if fifo[p][s].valid then
+          if !fifo[p][s].is_event then
+            frontier[p][s].valid := true;
+            frontier[p][s].key := fifo[p][s].key;
+            fifo[p][s].valid := false;
+          elsif !head[p][s].valid | taken[p][s] then
+            new_head[p][s].valid := true;
+            new_head[p][s].key := fifo[p][s].key;
+            new_head[p][s].must := fifo[p][s].must;
+            frontier[p][s].valid := true;
+            frontier[p][s].key := fifo[p][s].key;
+            fifo[p][s].valid := false;
+          endif;
+          if !fifo[p][s].valid then
+            undefine fifo[p][s].is_event;
+            undefine fifo[p][s].key;
+            undefine fifo[p][s].must;
+          endif;
+        endif;
+      endfor;
+    endfor;
+
+    -- Writers of acquired ports. An event is owed to the log when its port
+    -- gates and it is not below the last released record.
+    for p: port_t do
+      if acquired[p] then
+        switch action[p]
         case Advance:
-          if now[s] < MaxTime then
-            now[s] := now[s] + 1;
+          -- Time moves, and a stream with an empty FIFO writes it as a
+          -- watermark, whatever the read side still holds
+          if now[p] < MaxTime then
+            now[p] := now[p] + 1;
+            for s: stream_t do
+              if !fifo[p][s].valid then
+                fifo[p][s].valid := true;
+                fifo[p][s].is_event := false;
+                fifo[p][s].key := stamp(p, s);
+                undefine fifo[p][s].must;
+              endif;
+            endfor;
           endif;
-        case Event:
-          if written[s] < NumEvents & new_fill[s] < FifoDepth then
-            new_fifo[s][new_fill[s]].is_event := true;
-            new_fifo[s][new_fill[s]].key := now[s];
-            new_fill[s] := new_fill[s] + 1;
-            written[s] := written[s] + 1;
-          endif;
-        case Watermark:
-          if fill[s] = 0 & new_fill[s] = 0 then
-            new_fifo[s][0].is_event := false;
-            new_fifo[s][0].key := now[s];
-            new_fill[s] := 1;
+        case TxEvent, RxEvent:
+          s0 := (action[p] = TxEvent ? 0 : 1);
+          if written[p][s0] < quota(p, s0) & !fifo[p][s0].valid then
+            fifo[p][s0].valid := true;
+            fifo[p][s0].is_event := true;
+            fifo[p][s0].key := stamp(p, s0);
+            fifo[p][s0].must := !released_any | stamp(p, s0) >= last_released;
+            written[p][s0] := written[p][s0] + 1;
           endif;
         endswitch;
       endif;
     endfor;
 
     -- The gate's view trails by the stated delay
-    for d: delay_t do
-      if FrontierDelay > 0 & d = FrontierDelay - 1 & d > 0 then
-        stage[d] := stage[d - 1];
-      endif;
+    for d := FrontierDelay - 1 to 1 by -1 do
+      view[d] := view[d - 1];
     endfor;
-    for s: stream_t do
-      if FrontierDelay > 0 then
-        stage[0][s].gating := gating[s];
-        stage[0][s].valid := frontier[s].valid;
-        if frontier[s].valid then
-          stage[0][s].key := frontier[s].key;
-        else
-          undefine stage[0][s].key;
-        endif;
-      endif;
+    for p: port_t do
+      view[0][p] := new_view[p];
     endfor;
 
-    -- Acquisition: the frontier holds release at the last released record
-    if acquire_stall > 0 then
-      acquire_stall := acquire_stall - 1;
+    -- Acquisition: port 1 starts to gate at once, from a time of its own
+    if hold > 0 then
+      hold := hold - 1;
     endif;
     if acquire then
       if AcquireStallsRelease then
-        acquire_stall := FrontierDelay;
+        hold := FrontierDelay;
       endif;
       acquired[1] := true;
-      now[1] := last_released;
-      if GateAtAcquire then
-        gating[1] := true;
-        new_frontier[1].valid := true;
-        new_frontier[1].key := last_released;
-      endif;
-    elsif acquired[1] & !gating[1] & new_frontier[1].valid then
-      -- Without the rule, the stream gates once its first entry is taken
-      gating[1] := true;
+      now[1] := start;
+      for s: stream_t do
+        frontier[1][s].valid := true;
+        frontier[1][s].key := stamp(1, s);
+      endfor;
     endif;
 
-    for s: stream_t do
-      head[s] := new_head[s];
-      succ[s] := new_succ[s];
-      frontier[s] := new_frontier[s];
-      fill[s] := new_fill[s];
-      fifo[s] := new_fifo[s];
+    for p: port_t do
+      phead[p] := new_phead[p];
+      succ[p] := new_succ[p];
+      for s: stream_t do
+        head[p][s] := new_head[p][s];
+      endfor;
     endfor;
   endrule;
 endruleset;
 
--- Every event written has been released once and nothing is held
+-- Every event written has been released once or dropped, and nothing is held
 rule "quiescent"
-  forall s: stream_t do
-    (written[s] = NumEvents | (s = 1 & !acquired[s])) & fill[s] = 0 &
-    !succ[s].valid & !head[s].valid
+  forall p: port_t do
+    (acquired[p] | p = 1) &
+    forall s: stream_t do
+      (written[p][s] = quota(p, s) | !acquired[p]) & !fifo[p][s].valid & !head[p][s].valid
+    endforall &
+    !succ[p].valid & !phead[p].valid
   endforall
 ==>
-  for s: stream_t do
-    if released[s] != written[s] then
+  for p: port_t do
+    if acquired[p] & released[p] + dropped[p] != quota(p, 0) + quota(p, 1) then
       error "an event was released twice or never";
     endif;
   endfor;
