@@ -133,7 +133,8 @@ Event streams and the merger
 Each port has a TX stream and, with RX stamping, an RX stream, each with its
 own asynchronous FIFO (16 and 4 entries). One latency is added to every event
 of a stream, so a stream is in time order, but TX and RX of one port are not
-in order with each other, so the merger merges up to eight streams.
+in order with each other (a TX stamp is in the future, an RX stamp in the
+past).
 
 FIFO entries carry their time as a delta from the stream's previous entry,
 with a full base entry after reset, on an epoch change or when the delta does
@@ -144,25 +145,59 @@ FIFO because a watermark queued behind waiting events cannot be used early,
 and at full load it would only take space from events. An event that finds
 the FIFO full is dropped and counted, and the count follows as a loss entry.
 
-The read side rebuilds each head, extends it against the PHC seconds of its
-epoch and keeps each stream's frontier. The smallest head is released when it
-is not above the frontier of any included stream. One record per core cycle
-is needed at full load, and a tournament cannot close that loop at 360 MHz,
-so we keep a registered precedence matrix over the heads and, when a stream
-pops, compare only its successor (read a cycle ahead) with the other heads.
+We release in two steps, because a precedence network over eight streams
+costs about a hundred wide comparators. Each stream keeps only its rebuilt
+head and its frontier (the newest entry taken); the next entry waits in the
+FIFO. A per-port pre-merge moves the smaller of the TX and RX heads into the
+port's successor slot once it is not above the other stream's next possible
+time, which is that stream's head, or its frontier when it has no head. So a
+TX SOF stamped 100 ns ahead waits until the RX watermark has passed it.
+Without RX stamping the TX stream feeds the successor slot alone.
 
-A port whose marker stops for the programmed bound, or that is in reset, is
-excluded: its FIFOs are drained first, then an exclusion record is written at
-its last frontier. Once the port is acquired again and no step is pending,
-its frontier holds back release at once, and the inclusion record is written
-when that frontier passes the last released record. Losses of every kind are
-reported by one gap record, which carries the time of the last released
-record so that it never moves log time.
+The four port sources then meet in a registered precedence matrix, one bit
+per pair of port heads. The smallest head is the one whose row is all set,
+and it leaves once it is not above the frontier of any gating port (the
+lower of that port's two stream times). Each successor is compared in advance
+with the other three heads and with the other successors (twelve and six
+comparators), so the matrix is right after any mix of pops and fills in one
+cycle, and the release loop is a row AND and a multiplexer. The frontiers
+reach the release check through a register, a two-level minimum tree and the
+eligibility bits, so the check sees them four cycles late. That is safe
+because a frontier only grows while its port gates, and a port that starts
+to gate holds release for those cycles. A port's successor is left out of
+its frontier, since it is compared with every head before it can become one.
+With several busy ports this sustains one record per core cycle. One port
+alone gets less, because its own late frontier holds back its next head.
 
-Records are compacted to 8 bytes when the epoch is unchanged and the delta
-from the previous record fits in 24 bits of 1/16 ns. Two-step captures leave
-the TX stream at the read side and go to the port's completion FIFO in the
-register block.
+Comparisons use a narrowed key: the epoch modulo 16, the parity of the
+second and the time within the second (35 bits in all). That is exact while
+the two records are less than a second apart within an epoch. Anything below
+the last released record is dropped in the successor slot, and events of a
+dead epoch are dropped at the stream head, so what reaches the matrix always
+lies just above the last released record. The frame ID and flags ride along
+but take part in no comparison.
+
+The port owns inclusion, because every cause of exclusion (marker timeout,
+port reset, loss of acquisition, disable) belongs to the port. Closing a port
+closes both its streams. Their frontiers stop gating, what is queued drains
+in order, and the exclusion record goes last through the successor slot.
+That matters for a port whose clock stops with TX entries queued and an
+empty RX stream. Under per-stream gating the frozen RX frontier would hold
+the TX entries, and with them every port, for the whole outage. A port comes
+back on a fresh acquisition only. Its frontier gates at once, and its
+inclusion record waits in key order at the last released time. Events below
+that time are lost.
+
+Released records go through an order check, a four-entry queue and the
+extension, which finds the 48-bit seconds nearest the PHC seconds of the
+record's epoch. The previous epoch's seconds are a 48-bit subtraction split
+over two cycles, and the queue waits while they settle after a step or a
+second rollover. Records are compacted to 8 bytes when the epoch is
+unchanged and the delta from the previous record fits in 24 bits of 1/16 ns.
+Losses of every kind are reported by one gap record, which carries the time
+of the last record written so that it never moves log time. Two-step
+captures leave after the extension and go to the port's completion FIFO in
+the register block.
 
 Log buffer and DMA
 ------------------

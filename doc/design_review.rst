@@ -4,8 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. They walked concrete cases
 through it and reported the faults they could show. A second reading of the
-fixed plan found six more cases (rows 16 to 21). Every row below held for the
-plan it was found in, and the plan was changed. The last column names the
+fixed plan found six more cases (rows 16 to 21). After the first synthesis
+the merger was changed to a per-port pre-merge of TX and RX and a
+four-source release matrix on a narrowed key, and a reading of that change
+found five more (rows 22 to 26). Every row below held for the plan it was
+found in, and the plan was changed. The last column names the
 test or run that covers the row. A row that names a test that does not pass
 yet is listed in the README's known issues.
 
@@ -166,3 +169,51 @@ yet is listed in the README's known issues.
      - An acquired port's frontier holds back release at once, and the
        inclusion record follows when it passes the last released record.
      - merger unit test (return with a lower latency)
+   * - 22
+     - A port acquired while a step is pending, or on a marker from before
+       the step, joins in the old epoch. Its frontier then holds back every
+       record of the new epoch and the log stops with no gap record.
+     - high
+     - A port is acquired only on a marker in the PHC's current epoch and
+       never while a step is pending, and the merger lets no port join while
+       a step is pending.
+     - port time unit test (port not acquired during a step), merger unit
+       test (a port joining and leaving at full load, steps while ports
+       rejoin), top test ``neg_step``
+   * - 23
+     - The matrix updated its pairs only on a pop. A fill of an empty port
+       head in the cycle another port popped was compared with the popped
+       head, and the pair released out of order.
+     - high
+     - Every successor is compared in advance with the other heads and the
+       other successors (twelve and six comparators).
+     - merger unit test (fills with pops and two fills in one cycle,
+       counted, order checked), ``release_matrix`` model
+   * - 24
+     - With TX and RX merged per port, a stopped or reset port's TX entries
+       sat behind its frozen RX frontier. Exclusion could not drain them, no
+       exclusion record came and nothing was released for the whole outage.
+     - critical
+     - Exclusion closes both streams together. Their frontiers stop gating,
+       the entries drain in order, and the exclusion record follows at the
+       later of the port's last frontier and the last released record.
+     - merger unit test (clock stop and port reset with TX entries queued
+       and no RX event, one exclusion record each), top tests
+       ``clock_stop`` and ``resets``
+   * - 25
+     - Watermarks after every 4 idle cycles, queued behind waiting TX
+       events, took up to 30 entries of a 16-entry FIFO at the target load.
+     - high
+     - A watermark is written only when the writer sees its FIFO empty.
+     - merger unit test (full load with no loss), top test ``audit``
+   * - 26
+     - A marker timeout did not clear acquisition, so a stopped or reset
+       port was included again at once with a frozen frontier and blocked
+       release.
+     - critical
+     - A timeout, a port reset and an exclusion each clear acquisition, and
+       the merger includes a port only on an acquisition that starts after
+       its exclusion.
+     - merger unit test (timeout and disable with the acquired flag left
+       set: no inclusion until acquired again, then exactly one),
+       ``audit_messages`` model, top test ``clock_stop``

@@ -198,9 +198,10 @@ Every SOF, commit, abort and RX PTP event message becomes an event. Events of
 port p are written in ``port_clk[p]`` into the port's TX or RX event FIFO and
 read by the merger in the core clock. The merger emits records in
 nondecreasing (epoch, time) order. A record is released only when every
-included stream's watermark has passed it. A stream writes a watermark, with
-the lowest time it can still produce, when it has been idle for 4 MAC cycles
-and its FIFO is empty as seen by the writer.
+included port's watermark has passed it, where a port's watermark is the
+lower of its two streams' watermarks. A stream writes a watermark, with the
+lowest time it can still produce, when it has been idle for 4 MAC cycles and
+its FIFO is empty as seen by the writer.
 
 Two-step TX SOF events (``tuser.two_step``) do not enter the log. They go to
 the port's two-step completion FIFO, read over APB.
@@ -236,43 +237,65 @@ the loss count.
 Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A port whose marker has not arrived for ``TIMEOUT_BOUND`` core cycles, or
-that is in reset, has both its streams excluded. The entries already in its
-FIFOs are delivered first. Then an exclusion record is written at the
-stream's last watermark time, and the other streams are released without it.
-Once the port is acquired and no step is pending, its watermarks hold back
-release at once, and an inclusion record is written when its watermark passes
-the last released record. Events of an excluded stream, of an epoch that is
-neither the current nor the previous one, and any event below the last
-released time are counted as lost.
+The two streams of a port are excluded and included together, and
+``STREAM_INCL`` shows both bits of a port alike. A port is excluded when its
+marker has not arrived for ``TIMEOUT_BOUND`` core cycles, when it is in
+reset, and when it is no longer acquired or has been disabled.
+
+Exclusion closes both streams at once. Their watermarks stop holding back
+release, and the entries already in the two FIFOs are released in order with
+the other ports. Then one exclusion record is written. It carries the port's
+last watermark (the lower of the two streams' last watermarks), or the time
+of the last released record when that is later. Entries still arriving after
+the exclusion record, and every event of an excluded port, are counted as
+lost. A port that keeps writing after it is closed (a disabled port, say) is
+drained for at most 256 core cycles before its exclusion record.
+
+A port is included again only on an acquisition that starts after its
+exclusion. The merger waits for the port's acquired flag to be low at least
+once after the exclusion, so a flag that stayed set through a timeout or a
+disable does not count. The port must also have a watermark on each stream,
+and no step may be pending. From then on its watermark holds back release.
+Sixteen core cycles later its inclusion record is put in line at the time of
+the last released record, and it is written once the port's watermark has
+passed that time, with the epoch and time of the last released record at
+that moment. Events of the port below the last released record are counted
+as lost. A port whose acquisition ends before its inclusion record is put in
+line goes back to excluded without a record.
+
+Exclusion and inclusion records name the port, with the stream bit of the
+payload 0.
 
 Ordering rules
 ~~~~~~~~~~~~~~
 
-The rules below settle the cases where streams, steps and exclusions meet.
+The rules below settle the cases where ports, steps and exclusions meet.
 They were checked on the Murphi models of the log (``make model``).
 
-- Records with equal (epoch, time) leave in stream order, TX of port 0
-  first, then RX of port 0, then TX of port 1, and so on.
-- An exclusion record carries the stream's last watermark time, or the last
-  released record's time if the stream never had one. It is released in
-  order, and the stream holds back release until it has left.
-- An inclusion record carries the epoch and time of the last released
-  record. A stream holds back release from the cycle its port is acquired,
-  before its first entry arrives.
-- A stream whose port is lost again before its inclusion record is written
-  goes back to excluded with no record, and its waiting event is counted as
-  lost.
-- Entries that a stream writes after its port restarts and before it is
-  acquired again are counted as lost and do not move its watermark.
-- A port reset keeps the writer's loss count, like the FIFO pointers. Only
-  the core reset clears it.
+- Records of one port with equal (epoch, time) leave TX first. Records of
+  different ports with equal (epoch, time) leave in an order that is not
+  specified. The lower port goes first when both are waiting, but a record
+  that becomes a port's head in the cycle an equal record of a higher port
+  is released follows it.
+- A record is compared with others on its epoch modulo 16, the parity of its
+  seconds and its time within the second. This is exact for records less
+  than 8 epochs and, within an epoch, less than one second apart. Events
+  whose epoch is neither the current, the previous nor, while a step is
+  pending, the next one are dropped before they are compared, and so is
+  every record below the last released record.
 - The merger accepts a scheduled step's epoch from the cycle the step is
   scheduled, because an acquired port can reach T up to 100 ns before the
   PHC does.
 - A step is sent to, and waited for by, every acquired port, including one
   whose inclusion record is still to come.
-- After a core reset the last released record is taken as epoch 0, time 0.
+- A port is acquired only on a marker captured in the PHC's current epoch
+  and never while a step is pending.
+- A port reset keeps the writer's loss count, like the FIFO pointers. Only
+  the core reset clears it.
+- After a core reset the last released record is taken as epoch 0, time 0
+  (seconds 0, nanoseconds 0). An inclusion record written before any record
+  has been released therefore carries epoch 0 and time 0, and so does a gap
+  record written before any record.
 
 Gap records
 ~~~~~~~~~~~
@@ -281,7 +304,7 @@ Every lost event, whether dropped at a full event FIFO, found late or
 excluded at the merger, or not written because the log buffer was full, is
 counted. Before the next record after a loss, one gap record is written with
 the count of lost events in its payload. A gap record carries the epoch and
-time of the last released record, so it never moves log time. Every captured
+time of the last record written, so it never moves log time. Every captured
 event therefore appears in the log exactly once or is counted in exactly one
 gap record.
 
