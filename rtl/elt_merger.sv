@@ -384,6 +384,7 @@ module elt_merger
       .phc_epoch      (phc_epoch),
       .phc_sec        (phc_sec),
       .prev_sec_offset(prev_sec_offset),
+      .step_pending   (step_pending_q),
       .log_rec        (log_rec),
       .log_ready      (log_ready),
       .ts_cpl         (ts_cpl),

@@ -34,6 +34,7 @@ module elt_merger_output
     input logic [EpochWidth-1:0] phc_epoch,
     input logic [  SecWidth-1:0] phc_sec,
     input logic [  SecWidth-1:0] prev_sec_offset,
+    input logic                  step_pending,
 
     // Log buffer and completions
     output elt_log_rec_t        log_rec,
@@ -233,21 +234,24 @@ module elt_merger_output
   logic            [HighSecWidth-1:0] sec_high;
   elt_merger_out_t                    extended;
 
-  assign queue_head    = queue_q[queue_head_q];
-  assign queue_valid   = queue_count_q != '0 && !ref_changed && settle_q == '0;
-  assign head_current  = queue_head.key.epoch == phc_epoch;
+  assign queue_head = queue_q[queue_head_q];
+  // A record of the next epoch, from a port that reached the step before the PHC, waits
+  // for the PHC to apply it
+  assign queue_valid   = queue_count_q != '0 && !ref_changed && settle_q == '0 &&
+                         !(step_pending && queue_head.key.epoch == phc_epoch + 1'b1);
+  assign head_current = queue_head.key.epoch == phc_epoch;
   assign head_previous = queue_head.key.epoch == phc_epoch - 1'b1;
-  assign head_stale    = !head_current && !head_previous && !queue_head.at_last;
-  assign ref_sec       = head_current ? phc_sec : prev_sec_q;
-  assign ref_low       = ref_sec[LowSecWidth-1:0];
-  assign sec_step      = queue_head.key.sec - ref_low;
-  assign ext_free      = !ext_valid_q || ext_take;
-  assign queue_pop     = queue_valid && ext_free;
+  assign head_stale = !head_current && !head_previous && !queue_head.at_last;
+  assign ref_sec = head_current ? phc_sec : prev_sec_q;
+  assign ref_low = ref_sec[LowSecWidth-1:0];
+  assign sec_step = queue_head.key.sec - ref_low;
+  assign ext_free = !ext_valid_q || ext_take;
+  assign queue_pop = queue_valid && ext_free;
 
   // The low seconds are the capture's own. The high part moves by one when the nearest
   // value lies across a wrap of the low seconds.
-  assign sec_up        = !sec_step[LowSecWidth-1] && queue_head.key.sec < ref_low;
-  assign sec_down      = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
+  assign sec_up = !sec_step[LowSecWidth-1] && queue_head.key.sec < ref_low;
+  assign sec_down = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
 
   always_comb begin
     if (queue_head.at_last) begin
