@@ -223,6 +223,8 @@
     for (int stream = 0; stream < stream_count(); stream++) begin
       excl = find_record(KindExcl, port, stream, log_mark);
       check(excl >= 0 || stream > 0, $sformatf("%s: no exclusion record for port %0d", tag, port));
+      check(excl < 0 || stream == 0, $sformatf(
+            "%s: exclusion record of port %0d names its RX stream", tag, port));
       if (excl >= 0) begin
         check(sb.logged[excl].rec.payload[3:1] == reason, $sformatf(
               "%s: port %0d stream %0d excluded with reason %0d, expected %0d",
@@ -263,9 +265,10 @@
           ));
   endtask
 
-  // One exclusion and one inclusion after log_mark, the inclusion at the last
-  // released record, and every event taken once the port was acquired again
-  // and stamped above that point logged, up to the port's next outage
+  // One exclusion and one inclusion record for the port after log_mark, none
+  // naming its RX stream, the inclusion at the last released record, and every
+  // event taken once the port was acquired again and stamped above that point
+  // logged, up to the port's next outage
   task automatic check_rejoined(string tag, int port, int log_mark, realtime acquired_t,
                                 input int log_end = -1, input realtime until_t = 1.0e12);
     int incl;
@@ -277,7 +280,7 @@
       incl_count = count_records(KindIncl, port, stream, log_mark, log_end);
       figure($sformatf("%s.port%0d_stream%0d_exclusions", tag, port, stream), $sformatf(
              "%0d", excl_count));
-      check(stream == 0 ? (excl_count == 1 && incl_count == 1) : (excl_count <= 1 && incl_count <= 1),
+      check(stream == 0 ? (excl_count == 1 && incl_count == 1) : (excl_count == 0 && incl_count == 0),
             $sformatf(
             "%s: port %0d stream %0d has %0d exclusion and %0d inclusion records",
             tag,
@@ -350,12 +353,13 @@
     $display("port %0d acquired by %.1f ns", port, acquired_t);
   endtask
 
-  // Event records with equal keys leave in port order
-  task automatic check_equal_keys(string tag);
+  // Equal keys on different ports leave in an order the specification
+  // leaves free, so they are only counted
+  task automatic count_equal_keys(string tag);
     int equal;
-    int misordered;
+    int lower_first;
     equal = 0;
-    misordered = 0;
+    lower_first = 0;
     foreach (sb.logged[j]) begin
       tb_logged_t entry;
       entry = sb.logged[j];
@@ -367,11 +371,11 @@
         continue;
       if (entry.rec.port == sb.logged[j-1].rec.port) continue;
       equal++;
-      if (entry.rec.port < sb.logged[j-1].rec.port) misordered++;
+      if (entry.rec.port > sb.logged[j-1].rec.port) lower_first++;
     end
     figure($sformatf("%s.equal_keys_across_ports", tag), $sformatf("%0d", equal));
-    check(misordered == 0, $sformatf(
-          "%s: %0d records with equal keys left out of port order", tag, misordered));
+    figure($sformatf("%s.equal_keys_lower_port_first", tag), $sformatf("%0d", lower_first));
+    check(equal > 0, $sformatf("%s: no equal keys on different ports were logged", tag));
   endtask
 
   task automatic check_log_pause(string tag, real limit_ns);
@@ -602,7 +606,7 @@
     check_rejoined("join_leave", 2, mark_reset, acquired_t[2]);
     check_drained_first("join_leave", 1, start_t, stop_t, mark_stop, ReasonTimeout);
     check_rejoined("join_leave", 1, mark_stop, acquired_t[1]);
-    check_equal_keys("join_leave");
+    count_equal_keys("join_leave");
     figure("join_leave.held_losses", $sformatf("%0d", held_losses(1)));
     check_running_ports("join_leave");
     check_log_pause("join_leave", 4000.0);
