@@ -16,9 +16,9 @@
   localparam int SyncSlackCycles = 8;
   localparam int PollSlackCycles = 24;
 
-  // Entries the stopped port still held when its exclusion was decided drain
-  // at the release rate, so the included bit falls within this many cycles
-  localparam int ExclusionDrainCycles = 200;
+  // A closed port is drained for at most 256 core cycles before its exclusion
+  // record, so its included bit falls within that many cycles of the timeout
+  localparam int ExclusionDrainCycles = 256;
 
   // A stopped or reset writer still holds the events in its skid, which are
   // counted as lost, so the last events before the stop may be missing
