@@ -381,19 +381,22 @@ module elt_merger_output
     stream_sum = stream_sum + StreamSumWidth'($countones(source_lost));
   end
 
-  // A record dropped by the order check is counted a cycle later, which keeps the check
-  // out of the count adders
+  // Records dropped by the order check or as stale are counted a cycle later, which keeps
+  // the queue and the check out of the count adders
   logic check_lost_q;
+  logic stale_lost_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_lost_q <= 1'b0;
+      stale_lost_q <= 1'b0;
     end else begin
       check_lost_q <= pop_valid && check_drop;
+      stale_lost_q <= stale_drop;
     end
   end
 
-  assign local_lost = 2'(check_lost_q) + 2'(stale_drop) + 2'(record_lost);
+  assign local_lost = 2'(check_lost_q) + 2'(stale_lost_q) + 2'(record_lost);
 
   always_comb begin
     pending_add  = {1'b0, (written && out_gap_q) ? pending_q - out_count_q : pending_q} +
@@ -414,7 +417,8 @@ module elt_merger_output
   // take its time
   assign gap_time = prev;
   // Stale drops of this cycle are left out of the decision, to keep the queue pop out of it
-  assign losses_known = pending_q != '0 || stream_sum_q != '0 || record_lost || check_lost_q;
+  assign losses_known = pending_q != '0 || stream_sum_q != '0 || record_lost || check_lost_q ||
+                        stale_lost_q;
   assign gap_due        = losses_known && log_ready && !(out_valid_q && out_gap_q) &&
                           (ext_valid_q || flush_q == GapFlushCycles[FlushWidth-1:0]);
   assign next_gap = gap_due;
@@ -584,7 +588,7 @@ module elt_merger_output
       pending_q    <= pending_next;
       lost_count   <= total_add[32] ? '1 : total_add[31:0];
 
-      if (pending_next == '0 || next_gap) begin
+      if (pending_q == '0 || next_gap) begin
         flush_q <= '0;
       end else if (flush_q != GapFlushCycles[FlushWidth-1:0]) begin
         flush_q <= flush_q + 1'b1;
