@@ -9,60 +9,65 @@ module elt_merger_output
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-  parameter int unsigned Streams = 8,
-  parameter int unsigned QueueDepth = 6,
-  parameter int unsigned GapFlushCycles = 16
+    parameter int unsigned Streams = 8,
+    parameter int unsigned Sources = 4,
+    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned GapFlushCycles = 16
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Released record from the matrix
-  input  logic            pop_valid,
-  input  elt_merger_rec_t pop_rec,
-  output logic            release_enable,
+    // Released record from the matrix
+    input  logic            pop_valid,
+    input  elt_merger_rec_t pop_rec,
+    output logic            release_enable,
 
-  // Last released key, for the readers
-  output logic         last_valid,
-  output elt_capture_t last_key,
+    // Last released key, for the readers
+    output logic         last_valid,
+    output elt_capture_t last_key,
 
-  // Losses reported by the readers
-  input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
+    // Losses reported by the readers and the port sources
+    input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
+    input logic [Sources-1:0]                   source_lost,
 
-  // PHC
-  input logic [EpochWidth-1:0] phc_epoch,
-  input logic [  SecWidth-1:0] phc_sec,
-  input logic [  SecWidth-1:0] prev_sec_offset,
+    // PHC
+    input logic [EpochWidth-1:0] phc_epoch,
+    input logic [  SecWidth-1:0] phc_sec,
+    input logic [  SecWidth-1:0] prev_sec_offset,
+    input logic                  step_pending,
 
-  // Log buffer and completions
-  output elt_log_rec_t        log_rec,
-  input  logic                log_ready,
-  output elt_ts_cpl_t         ts_cpl,
-  output logic         [31:0] lost_count,
-  output logic                gap_written
+    // Log buffer and completions
+    output elt_log_rec_t        log_rec,
+    input  logic                log_ready,
+    output elt_ts_cpl_t         ts_cpl,
+    output logic         [31:0] lost_count,
+    output logic                gap_written
 );
 
   localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FlushWidth = $clog2(GapFlushCycles + 1);
   localparam int unsigned StreamSumWidth = EntryLossWidth + 1 + $clog2(Streams);
-  localparam logic [FineWidth+1:0] CompactLimit = 1 << DeltaWidth;
 
-  // Order check against the last released key
-  logic            check_valid_q;
-  elt_merger_rec_t check_q;
+  // Order check of the released record against the last released key
   logic            check_below;
   logic            check_drop;
   elt_merger_rec_t check_rec;
 
+  // An inclusion takes the last released time. Before any release that is the reset
+  // value, epoch 0 and time 0, which at_last carries on to the extension.
   always_comb begin
-    check_below = last_valid && capture_before(check_q.key, last_key);
-    check_rec   = check_q;
+    check_below = last_valid && capture_before(pop_rec.key, last_key);
+    check_rec   = pop_rec;
     check_drop  = 1'b0;
-    if (check_q.kind == KindIncl) begin
+    if (pop_rec.at_last) begin
       if (last_valid) begin
-        check_rec.key = last_key;
+        check_rec.key     = last_key;
+        check_rec.at_last = 1'b0;
+      end else begin
+        check_rec.key = '0;
       end
-    end else if (check_q.kind == KindExcl) begin
+    end else if (pop_rec.kind == KindExcl) begin
       if (check_below) begin
         check_rec.key = last_key;
       end
@@ -74,17 +79,13 @@ module elt_merger_output
   logic check_push;
   logic last_load;
 
-  assign check_push = check_valid_q && !check_drop;
-  assign last_load  = check_push && !check_rec.two_step;
+  assign check_push = pop_valid && !check_drop;
+  assign last_load  = check_push && !check_rec.two_step && !check_rec.at_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_valid_q <= 1'b0;
-      check_q       <= '0;
-      last_valid    <= 1'b0;
+      last_valid <= 1'b0;
     end else begin
-      check_valid_q <= pop_valid;
-      check_q       <= pop_rec;
       if (last_load) begin
         last_valid <= 1'b1;
       end
@@ -96,10 +97,10 @@ module elt_merger_output
   logic last_clk;
 
   elt_clock_gate u_last_gate (
-    .clk        (clk),
-    .enable     (last_load || !rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (last_clk)
+      .clk        (clk),
+      .enable     (last_load || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (last_clk)
   );
 
   always_ff @(posedge last_clk or negedge rst_n) begin
@@ -122,10 +123,10 @@ module elt_merger_output
     elt_merger_rec_t entry_q;
 
     elt_clock_gate u_gate (
-      .clk        (clk),
-      .enable     ((check_push && queue_tail_q == QueueIndexWidth'(entry)) || !rst_n),
-      .test_enable(1'b0),
-      .gated_clk  (entry_clk)
+        .clk        (clk),
+        .enable     ((check_push && queue_tail_q == QueueIndexWidth'(entry)) || !rst_n),
+        .test_enable(1'b0),
+        .gated_clk  (entry_clk)
     );
 
     always_ff @(posedge entry_clk or negedge rst_n) begin
@@ -162,8 +163,7 @@ module elt_merger_output
   logic [QueueCountWidth:0] in_flight;
 
   assign in_flight = (QueueCountWidth + 1)'(queue_count_q) +
-                     (QueueCountWidth + 1)'(pop_valid) +
-                     (QueueCountWidth + 1)'(check_valid_q) + 1'b1;
+                     (QueueCountWidth + 1)'(pop_valid) + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,58 +173,109 @@ module elt_merger_output
     end
   end
 
-  // Extension: nearest 48-bit seconds in the epoch of the capture
-  logic [EpochWidth-1:0] cur_epoch_q;
-  logic [  SecWidth-1:0] cur_sec_q;
+  // Extension: nearest 48-bit seconds in the epoch of the capture. The previous epoch's
+  // seconds are a 48-bit subtraction, split over two cycles at bit 24. The queue waits two
+  // cycles after the epoch or the seconds change, so no capture meets a half-updated value.
+  localparam int unsigned SplitWidth = SecWidth / 2;
+  localparam int unsigned SettleCycles = 2;
+
+  logic [EpochWidth-1:0] seen_epoch_q;
+  logic                  seen_sec_odd_q;
+  logic [           1:0] settle_q;
+  logic [SplitWidth-1:0] prev_low_q;
+  logic                  prev_borrow_q;
   logic [  SecWidth-1:0] prev_sec_q;
+  logic                  ref_changed;
+
+  assign ref_changed = phc_epoch != seen_epoch_q || phc_sec[0] != seen_sec_odd_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_epoch_q <= '0;
-      cur_sec_q   <= '0;
-      prev_sec_q  <= '0;
+      seen_epoch_q   <= '0;
+      seen_sec_odd_q <= 1'b0;
+      settle_q       <= '0;
+      prev_low_q     <= '0;
+      prev_borrow_q  <= 1'b0;
+      prev_sec_q     <= '0;
     end else begin
-      cur_epoch_q <= phc_epoch;
-      cur_sec_q   <= phc_sec;
-      prev_sec_q  <= phc_sec - prev_sec_offset;
+      seen_epoch_q <= phc_epoch;
+      seen_sec_odd_q <= phc_sec[0];
+      {prev_borrow_q, prev_low_q} <= {1'b0, phc_sec[SplitWidth-1:0]} -
+                                     {1'b0, prev_sec_offset[SplitWidth-1:0]};
+      prev_sec_q <= {
+        phc_sec[SecWidth-1:SplitWidth] - prev_sec_offset[SecWidth-1:SplitWidth] -
+            SplitWidth'(prev_borrow_q),
+        prev_low_q
+      };
+      if (ref_changed) begin
+        settle_q <= 2'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
     end
   end
 
-  logic                              ext_valid_q;
-  elt_merger_out_t                   ext_q;
-  logic                              ext_take;
-  logic                              ext_free;
+  logic                               ext_valid_q;
+  logic                               cpl_valid_q;
+  elt_merger_out_t                    ext_q;
+  logic                               ext_take;
+  logic                               ext_free;
 
-  elt_merger_rec_t                   queue_head;
-  logic                              queue_valid;
-  logic                              head_current;
-  logic                              head_previous;
-  logic                              head_stale;
-  logic            [   SecWidth-1:0] ref_sec;
-  logic            [LowSecWidth-1:0] sec_step;
-  elt_merger_out_t                   extended;
+  elt_merger_rec_t                    queue_head;
+  logic                               queue_valid;
+  logic                               head_current;
+  logic                               head_previous;
+  logic                               head_stale;
+  logic            [    SecWidth-1:0] ref_sec;
+  logic            [ LowSecWidth-1:0] ref_low;
+  logic            [ LowSecWidth-1:0] sec_step;
+  logic                               sec_up;
+  logic                               sec_down;
+  logic            [HighSecWidth-1:0] sec_high;
+  elt_merger_out_t                    extended;
 
-  assign queue_head    = queue_q[queue_head_q];
-  assign queue_valid   = queue_count_q != '0;
-  assign head_current  = queue_head.key.epoch == cur_epoch_q;
-  assign head_previous = queue_head.key.epoch == cur_epoch_q - 1'b1;
-  assign head_stale    = !head_current && !head_previous;
-  assign ref_sec       = head_current ? cur_sec_q : prev_sec_q;
-  assign sec_step      = queue_head.key.sec - ref_sec[LowSecWidth-1:0];
-  assign ext_free      = !ext_valid_q || ext_take;
-  assign queue_pop     = queue_valid && ext_free;
+  assign queue_head = queue_q[queue_head_q];
+  // A record of the next epoch, from a port that reached the step before the PHC, waits
+  // for the PHC to apply it
+  assign queue_valid   = queue_count_q != '0 && !ref_changed && settle_q == '0 &&
+                         !(step_pending && queue_head.key.epoch == phc_epoch + 1'b1);
+  assign head_current = queue_head.key.epoch == phc_epoch;
+  assign head_previous = queue_head.key.epoch == phc_epoch - 1'b1;
+  assign head_stale = !head_current && !head_previous && !queue_head.at_last;
+  assign ref_sec = head_current ? phc_sec : prev_sec_q;
+  assign ref_low = ref_sec[LowSecWidth-1:0];
+  assign sec_step = queue_head.key.sec - ref_low;
+  assign ext_free = !ext_valid_q || ext_take;
+  assign queue_pop = queue_valid && ext_free;
+
+  // The low seconds are the capture's own. The high part moves by one when the nearest
+  // value lies across a wrap of the low seconds.
+  assign sec_up = !sec_step[LowSecWidth-1] && queue_head.key.sec < ref_low;
+  assign sec_down = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
 
   always_comb begin
-    extended = '0;
-    extended.kind = queue_head.kind;
-    extended.port = queue_head.port;
+    if (queue_head.at_last) begin
+      sec_high = '0;
+    end else if (sec_up) begin
+      sec_high = ref_sec[SecWidth-1:LowSecWidth] + 1'b1;
+    end else if (sec_down) begin
+      sec_high = ref_sec[SecWidth-1:LowSecWidth] - 1'b1;
+    end else begin
+      sec_high = ref_sec[SecWidth-1:LowSecWidth];
+    end
+  end
+
+  always_comb begin
+    extended             = '0;
+    extended.kind        = queue_head.kind;
+    extended.port        = queue_head.port;
     extended.speculative = queue_head.speculative;
-    extended.unlocked = queue_head.unlocked;
+    extended.unlocked    = queue_head.unlocked;
     extended.stamp.epoch = queue_head.key.epoch;
-    extended.stamp.sec = ref_sec + {{(SecWidth - LowSecWidth) {sec_step[LowSecWidth-1]}}, sec_step};
-    extended.stamp.ns = queue_head.key.ns;
+    extended.stamp.sec   = {sec_high, queue_head.key.sec};
+    extended.stamp.ns    = queue_head.key.ns;
     extended.stamp.subns = queue_head.key.subns;
-    extended.payload = queue_head.payload;
+    extended.payload     = queue_head.payload;
   end
 
   logic ext_load;
@@ -236,39 +287,48 @@ module elt_merger_output
   assign cpl_load = queue_pop && !head_stale && queue_head.two_step && queue_head.kind == KindTxSof;
   assign ext_load = queue_pop && !head_stale && !cpl_load;
 
+  // A two-step completion passes through the extension register for one cycle and
+  // leaves it empty for the log
   logic ext_clk;
 
   elt_clock_gate u_ext_gate (
-    .clk        (clk),
-    .enable     (ext_load || !rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (ext_clk)
+      .clk        (clk),
+      .enable     (ext_load || cpl_load || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (ext_clk)
   );
+
+  // The time plus one second, for compaction across a second rollover
+  logic [FineWidth:0] ext_next_q;
 
   always_ff @(posedge ext_clk or negedge rst_n) begin
     if (!rst_n) begin
-      ext_q <= '0;
+      ext_q      <= '0;
+      ext_next_q <= '0;
     end else begin
-      ext_q <= extended;
+      ext_q      <= extended;
+      ext_next_q <= {1'b0, queue_head.key.ns, queue_head.key.subns} + {1'b0, FinePerSec};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ext_valid_q <= 1'b0;
-      ts_cpl      <= '0;
+      cpl_valid_q <= 1'b0;
     end else begin
       if (ext_load) begin
         ext_valid_q <= 1'b1;
       end else if (ext_take) begin
         ext_valid_q <= 1'b0;
       end
-      ts_cpl.valid    <= cpl_load;
-      ts_cpl.port     <= queue_head.port;
-      ts_cpl.frame_id <= queue_head.payload;
-      ts_cpl.stamp    <= extended.stamp;
+      cpl_valid_q <= cpl_load;
     end
   end
+
+  assign ts_cpl.valid    = cpl_valid_q;
+  assign ts_cpl.port     = ext_q.port;
+  assign ts_cpl.frame_id = ext_q.payload;
+  assign ts_cpl.stamp    = ext_q.stamp;
 
   // Output register: what is offered to the log buffer this cycle
   logic               out_valid_q;
@@ -318,9 +378,25 @@ module elt_merger_output
     for (int s = 0; s < Streams; s++) begin
       stream_sum = stream_sum + StreamSumWidth'(stream_lost[s]);
     end
+    stream_sum = stream_sum + StreamSumWidth'($countones(source_lost));
   end
 
-  assign local_lost = 2'(check_valid_q && check_drop) + 2'(stale_drop) + 2'(record_lost);
+  // Records dropped by the order check or as stale are counted a cycle later, which keeps
+  // the queue and the check out of the count adders
+  logic check_lost_q;
+  logic stale_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_lost_q <= 1'b0;
+      stale_lost_q <= 1'b0;
+    end else begin
+      check_lost_q <= pop_valid && check_drop;
+      stale_lost_q <= stale_drop;
+    end
+  end
+
+  assign local_lost = 2'(check_lost_q) + 2'(stale_lost_q) + 2'(record_lost);
 
   always_comb begin
     pending_add  = {1'b0, (written && out_gap_q) ? pending_q - out_count_q : pending_q} +
@@ -341,8 +417,8 @@ module elt_merger_output
   // take its time
   assign gap_time = prev;
   // Stale drops of this cycle are left out of the decision, to keep the queue pop out of it
-  assign losses_known   = pending_q != '0 || stream_sum_q != '0 || record_lost ||
-                          (check_valid_q && check_drop);
+  assign losses_known = pending_q != '0 || stream_sum_q != '0 || record_lost || check_lost_q ||
+                        stale_lost_q;
   assign gap_due        = losses_known && log_ready && !(out_valid_q && out_gap_q) &&
                           (ext_valid_q || flush_q == GapFlushCycles[FlushWidth-1:0]);
   assign next_gap = gap_due;
@@ -351,20 +427,56 @@ module elt_merger_output
 
   // Compaction against the previous written record. Both candidates are checked, the
   // record offered now and the one before it, and log_ready only picks the result.
-  function automatic logic [DeltaWidth:0] compact_delta(elt_stamp_t stamp, elt_stamp_t base);
-    logic                 same_sec;
-    logic                 next_sec;
-    logic [FineWidth+1:0] difference;
+  // The subtractions are split at bit 17, with the upper half formed for both borrows,
+  // and the next-second test uses no carry chain, so the whole check fits in a cycle.
+  localparam int unsigned SplitLow = 17;
+  localparam int unsigned WideFine = FineWidth + 1;
+
+  function automatic logic [WideFine:0] fine_sub(logic [WideFine-1:0] a, logic [WideFine-1:0] b);
+    logic [         SplitLow:0] low;
+    logic [WideFine-SplitLow:0] high;
+    logic [WideFine-SplitLow:0] high_borrow;
+    low = {1'b0, a[SplitLow-1:0]} - {1'b0, b[SplitLow-1:0]};
+    high = {1'b0, a[WideFine-1:SplitLow]} - {1'b0, b[WideFine-1:SplitLow]};
+    high_borrow = {1'b0, a[WideFine-1:SplitLow]} + {1'b1, ~b[WideFine-1:SplitLow]};
+    return {low[SplitLow] ? high_borrow : high, low[SplitLow-1:0]};
+  endfunction
+
+  // a equals b + 1: a ^ b is a run of ones from bit 0, b has ones below the top of the run
+  // and a has the one at its top
+  function automatic logic sec_is_next(logic [SecWidth-1:0] a, logic [SecWidth-1:0] b);
+    logic [SecWidth-1:0] run;
+    logic                next;
+    run  = a ^ b;
+    next = run[0];
+    for (int i = 0; i < SecWidth; i++) begin
+      if (i + 1 < SecWidth && run[i] && run[i+1] && !b[i]) begin
+        next = 1'b0;
+      end
+      if (run[i] && (i + 1 == SecWidth || !run[i+1]) && !a[i]) begin
+        next = 1'b0;
+      end
+      if (i > 0 && run[i] && !run[i-1]) begin
+        next = 1'b0;
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic logic [DeltaWidth:0] compact_delta(
+      elt_stamp_t stamp, logic [WideFine-1:0] stamp_next, elt_stamp_t base);
+    logic              same_sec;
+    logic              next_sec;
+    logic [WideFine:0] difference;
     same_sec = stamp.sec == base.sec;
-    next_sec = stamp.sec == base.sec + 1'b1;
+    next_sec = sec_is_next(stamp.sec, base.sec);
     if (next_sec) begin
-      difference = {2'b00, stamp.ns, stamp.subns} + {2'b00, FinePerSec} - {2'b00, base.ns, base.subns};
+      difference = fine_sub(stamp_next, {1'b0, base.ns, base.subns});
     end else begin
-      difference = {2'b00, stamp.ns, stamp.subns} - {2'b00, base.ns, base.subns};
+      difference = fine_sub({1'b0, stamp.ns, stamp.subns}, {1'b0, base.ns, base.subns});
     end
     return {
-      stamp.epoch == base.epoch && (same_sec || next_sec) && !difference[FineWidth+1] &&
-            difference < CompactLimit,
+      stamp.epoch == base.epoch && (same_sec || next_sec) && difference[WideFine:DeltaWidth] == '0,
       difference[DeltaWidth-1:0]
     };
   endfunction
@@ -378,8 +490,8 @@ module elt_merger_output
   always_comb begin
     event_record   = ext_q.kind == KindTxSof || ext_q.kind == KindCommit ||
                      ext_q.kind == KindAbort || ext_q.kind == KindRxPtp;
-    after_offered = compact_delta(ext_q.stamp, out_stamp_q);
-    after_previous = compact_delta(ext_q.stamp, prev_q);
+    after_offered = compact_delta(ext_q.stamp, ext_next_q, out_stamp_q);
+    after_previous = compact_delta(ext_q.stamp, ext_next_q, prev_q);
     if (written) begin
       compact = event_record && after_offered[DeltaWidth];
       delta   = after_offered[DeltaWidth-1:0];
@@ -429,10 +541,10 @@ module elt_merger_output
   logic prev_clk;
 
   elt_clock_gate u_prev_gate (
-    .clk        (clk),
-    .enable     (written || !rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (prev_clk)
+      .clk        (clk),
+      .enable     (written || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (prev_clk)
   );
 
   always_ff @(posedge prev_clk or negedge rst_n) begin
@@ -476,7 +588,7 @@ module elt_merger_output
       pending_q    <= pending_next;
       lost_count   <= total_add[32] ? '1 : total_add[31:0];
 
-      if (pending_next == '0 || next_gap) begin
+      if (pending_q == '0 || next_gap) begin
         flush_q <= '0;
       end else if (flush_q != GapFlushCycles[FlushWidth-1:0]) begin
         flush_q <= flush_q + 1'b1;
