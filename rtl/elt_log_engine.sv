@@ -75,7 +75,6 @@ module elt_log_engine
   logic [PosWidth-1:0] read_pos;
   logic [BufferPosWidth-1:0] drain_pos;
   logic drain_flag;
-  logic [4:0] size_log2;
 
   // Burst queue
   logic [CountWidth-1:0] queue_count[MaxOutstanding];
@@ -125,23 +124,33 @@ module elt_log_engine
   // Ring settings
   assign read_pos = ring_read_ptr[31:QwordBytesLog2];
 
+  // The size and mask are registered beside the clamp, so the failing address and the
+  // burst plan see no shift behind a register
+  logic [         4:0] size_log2_next;
+  logic [PosWidth-1:0] size_qwords;
+  logic [PosWidth-1:0] ring_mask;
+
+  always_comb begin
+    if (ring_log2 < 5'(RingLog2Min)) begin
+      size_log2_next = 5'(RingLog2Min);
+    end else if (ring_log2 > 5'(RingLog2Max)) begin
+      size_log2_next = 5'(RingLog2Max);
+    end else begin
+      size_log2_next = ring_log2;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      size_log2 <= 5'(RingLog2Min);
+      size_qwords <= PosWidth'(1) << (RingLog2Min - QwordBytesLog2);
+      ring_mask   <= (PosWidth'(1) << (RingLog2Min - QwordBytesLog2)) - 1'b1;
     end else begin
-      if (ring_log2 < 5'(RingLog2Min)) begin
-        size_log2 <= 5'(RingLog2Min);
-      end else if (ring_log2 > 5'(RingLog2Max)) begin
-        size_log2 <= 5'(RingLog2Max);
-      end else begin
-        size_log2 <= ring_log2;
-      end
+      size_qwords <= PosWidth'(1) << (size_log2_next - 5'(QwordBytesLog2));
+      ring_mask   <= (PosWidth'(1) << (size_log2_next - 5'(QwordBytesLog2))) - 1'b1;
     end
   end
 
   // Burst plan, first stage: limits from registered pointers
-  logic [PosWidth-1:0] size_qwords;
-  logic [PosWidth-1:0] ring_mask;
   logic [PosWidth-1:0] ring_used;
   logic [PosWidth-1:0] ring_space;
   logic [BufferPosWidth-1:0] issue_low;
@@ -158,8 +167,6 @@ module elt_log_engine
   logic [CountWidth-1:0] loaded_count;
   logic [AxiAddrWidth-1:0] plan_addr;
 
-  assign size_qwords = PosWidth'(1) << (size_log2 - 5'(QwordBytesLog2));
-  assign ring_mask = size_qwords - 1'b1;
   assign ring_used = issue_pos - read_pos;
   assign ring_space = (ring_used > size_qwords) ? '0 : size_qwords - ring_used;
   assign issue_low = issue_pos[BufferPosWidth-1:0];
