@@ -497,22 +497,23 @@ Reference input and periodic output
 -----------------------------------
 
 The reference input ``ref_in`` is asynchronous. It passes through a two-flop
-synchronizer, and the unit captures the PHC time of the cycle in which the
-synchronized input is first seen high. The capture is the PHC time
-(nanoseconds and the top 8 fraction bits) of that cycle minus 1.5 nominal
-core cycles (1,067 in units of 2^-8 ns, 4.168 ns), which is the mean
-synchronizer delay. The capture is therefore quantized to one core cycle,
-uniformly within +/-1.39 ns, because nothing is interpolated.
+synchronizer, and the unit captures the PHC time (nanoseconds and the top 8
+fraction bits) of the cycle in which the synchronized input is first seen
+high, less 2.5 nominal core cycles (1,778 in units of 2^-8 ns, 6.945 ns). That
+is the mean delay from the pin to the PHC value taken. The capture is
+quantized to one core cycle, uniformly within +/-1.39 ns, because nothing is
+interpolated.
 
-Here and for the periodic output, the PHC time of a cycle is the value the
-PHC register holds during that cycle, which is its time at the rising edge of
-``clk`` that starts the cycle. A ``TIME_NS`` read returns the PHC time of its
-setup-phase cycle, so it belongs to the edge at which ``psel`` rises, one
-cycle before the access phase. For example, when ``ref_in`` rises half a
-cycle before a rising edge of ``clk``, the first flop takes it at that edge
-and the synchronized input is first seen high in the cycle that starts at the
-next one. The PHC time of that cycle is 1.5 cycles past the true edge, which
-is the delay the capture takes off.
+The PHC time of a cycle is the value the PHC register holds during that
+cycle, and it belongs to the rising edge of ``clk`` that ends the cycle. The
+stamps follow the same rule, and so does ``TIME_NS``. Its read data is taken
+in the setup phase, so a read returns the PHC time of the edge that ends the
+setup phase (the edge at which ``penable`` rises), one edge before the one
+that completes the transfer. For example, when ``ref_in`` rises half a cycle
+before a rising edge of ``clk``, the first flop takes it at that edge and the
+second at the next, and the synchronized input is first seen high in the
+cycle that follows. The PHC time of that cycle belongs to the edge that ends
+it, 2.5 cycles after the true edge, which is the delay the capture takes off.
 
 Expected edges
 ~~~~~~~~~~~~~~
@@ -598,23 +599,25 @@ no discards are reported. The servo then keeps its state and word.
 Periodic output
 ~~~~~~~~~~~~~~~
 
-``pps_out`` is driven from a register. It rises in the first cycle whose PHC
-time is at or past a rise time and falls in the first cycle at or past the
-rise time plus ``OUT_WIDTH``. The rise times are ``OUT_START_NS`` +
-k x ``OUT_PERIOD`` ns into every second, for k >= 0, below 10^9. With
-``OUT_PERIOD`` 0 there is one rise per second. When the next rise comes
-before the fall, the output stays high. A pulse lasts at least two core
-cycles, because the cycle after a rise is spent moving the rise and fall
-times on.
+``pps_out`` is driven from a register. It rises at the first rising edge of
+``clk`` whose PHC time is at or past a rise time, and falls at the first edge
+at or past the rise time plus ``OUT_WIDTH``. Because the PHC time of a cycle
+belongs to the edge that ends it, ``pps_out`` is high from the cycle after the
+first cycle whose PHC time reaches the rise time. The rise times are
+``OUT_START_NS`` + k x ``OUT_PERIOD`` ns into every second, for k >= 0, below
+10^9. With ``OUT_PERIOD`` 0 there is one rise per second. When the next rise
+comes before the fall, the output stays high. A pulse lasts at least two core
+cycles, because the cycle after a rise is spent moving the rise and fall times
+on.
 
 ``OUT_PERIOD`` and ``OUT_WIDTH`` are read at each rise, for the next rise and
-for that pulse's fall, and ``OUT_START_NS`` is read at each second boundary.
-A write therefore takes effect at a period boundary and never shortens or
-splits a pulse in progress. While ``REF_CTRL`` bit 1 is 0 the output is held
-low and the rise and fall times are still followed, so an enable in the
-middle of a pulse shows the rest of that pulse. After a PHC step the output goes low and the rise times are found again
-from the start of the second, one period per core cycle, and the output
-resumes at the next rise after that.
+for that pulse's fall, and ``OUT_START_NS`` is read at each second boundary. A
+write therefore takes effect at a period boundary and never shortens or splits
+a pulse in progress. While ``REF_CTRL`` bit 1 is 0 the output is held low and
+the rise and fall times are still followed, so an enable in the middle of a
+pulse shows the rest of that pulse. After a PHC step the output goes low and
+the rise times are found again from the start of the second, one period per
+core cycle, and the output resumes at the next rise after that.
 
 For example, ``OUT_START_NS`` 0, ``OUT_PERIOD`` 0 and ``OUT_WIDTH``
 100,000,000 give a 100 ms pulse at every second of PHC time, and

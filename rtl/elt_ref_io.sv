@@ -43,9 +43,12 @@ module elt_ref_io
   localparam int unsigned OffsetNsWidth = NsWidth;
   localparam int unsigned JudgeWidth = OffsetNsWidth + 1;
 
-  // Mean synchronizer delay, 1.5 nominal core cycles in 2^-8 ns
-  localparam logic [SubNsBits-1:0] SyncDelayFrac = 8'd43;
-  localparam logic [NsWidth-1:0] SyncDelayNs = 30'd4;
+  // Mean delay from the pin to the PHC value seen with the first synchronized
+  // high, 2.5 nominal core cycles in 2^-8 ns. The PHC value held in a cycle is
+  // the time of the edge that ends it, as for the stamps and TIME_NS, so this
+  // is half a cycle of sampling, the second flop and that last edge.
+  localparam logic [SubNsBits-1:0] SyncDelayFrac = 8'd242;
+  localparam logic [NsWidth-1:0] SyncDelayNs = 30'd6;
 
   // The width is counted at 2.75 ns a cycle, 11 quarter ns against four times
   // the minimum width, so the threshold is a shift and not a multiply. A pulse
@@ -481,6 +484,9 @@ module elt_ref_io
     end
   end
 
+  // The pin follows level_q, not level_d, so it changes at the edge whose PHC
+  // time (the value held in the cycle before it) first reaches the rise or
+  // fall time.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_q     <= 1'b0;
@@ -489,7 +495,7 @@ module elt_ref_io
       start_hit_q <= 1'b0;
     end else begin
       level_q     <= level_d;
-      pps_out     <= level_d && cfg.out_enable;
+      pps_out     <= level_q && cfg.out_enable;
       rise_hit_q  <= rise_due;
       start_hit_q <= start_due;
     end
