@@ -26,7 +26,7 @@
   // Defaults of the specification for the 100 us reference
   localparam int ServoKpDefault = 'h30_0000;
   localparam int ServoKiDefault = 'h80_0000;
-  localparam int ServoStepThDefault = 1000;
+  localparam int ServoStepThDefault = 50;
   localparam int ServoClampDefault = 6_553_600;
   localparam int ServoLockThDefault = 2048;
   localparam int ServoLockCountDefault = 8;
