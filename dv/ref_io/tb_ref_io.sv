@@ -152,10 +152,12 @@ module tb_ref_io;
     last_edge = $realtime;
   end
 
+  // The PHC value held in a cycle is the time of the edge that ends it
   function automatic real phc_ns_at(realtime at);
     real ns;
     ns = real'(phc_time.ns) + real'(phc_time.frac) / 4294967296.0;
-    return ns + (at - last_edge) / (2.0 * CoreHalfNs) * (real'(addend_current) / 4294967296.0);
+    return ns + ((at - last_edge) / (2.0 * CoreHalfNs) - 1.0) *
+        (real'(addend_current) / 4294967296.0);
   endfunction
 
   // Offset of a value in ns against a grid, wrapped to the nearest point
@@ -187,24 +189,27 @@ module tb_ref_io;
     end
   end
 
-  // Periodic output: every rise in the first cycle at or past a rise time
+  // Periodic output: every rise at the first edge whose PHC time is at or past a rise
+  // time, judged on the value the PHC held in the cycle that edge ended
   int                    rises;
   int                    rise_errors;
   logic                  pps_last;
   logic [   NsWidth-1:0] ns_last;
+  logic [   NsWidth-1:0] ns_before;
   logic [EpochWidth-1:0] epoch_last;
 
   always @(posedge clk) begin
     if (rst_n && pps_out && !pps_last && epoch == epoch_last) begin
       real due;
-      due = OutStartNs + OutPeriodNs * $floor((real'(phc_time.ns) - OutStartNs) / OutPeriodNs);
+      due = OutStartNs + OutPeriodNs * $floor((real'(ns_last) - OutStartNs) / OutPeriodNs);
       rises++;
-      if (!(real'(phc_time.ns) >= due && (real'(ns_last) < due || ns_last > phc_time.ns))) begin
+      if (!(real'(ns_last) >= due && (real'(ns_before) < due || ns_before > ns_last))) begin
         rise_errors++;
       end
     end
     pps_last   <= pps_out;
     ns_last    <= phc_time.ns;
+    ns_before  <= ns_last;
     epoch_last <= epoch;
   end
 
