@@ -307,13 +307,25 @@ locked                    filtered error under 0.75 ns for 32 markers
 loses lock                filtered error above 1.25 ns, or no marker for
                           256 core cycles
 loses acquisition         no marker for ``TIMEOUT_BOUND`` core cycles (at
-                          least 256), an error over 100 ns, or a port reset
+                          least 256), an error over 100 ns, a port reset, or
+                          ``PORT_CTRL.enable`` at 0
 marker period             256 MAC cycles
 stamp accuracy target     1.5 ns from the true line time, after lock
 ========================  ======================================================
 
 A port is not made acquired while a step is pending, and an acquisition that
 is under way when a step applies is restarted from the new PHC time and epoch.
+
+A port loses acquisition and lock in the core cycle after
+``PORT_CTRL.enable`` becomes 0, and stays out while it is 0, so the merger
+excludes it and includes it again only after a fresh acquisition. The port's
+local time keeps running on its last trim, but no acquisition or port-only
+step is made for it, and a PHC step is neither sent to it nor waited for.
+When enable becomes 1 again, acquisition restarts from the next marker
+judged after the write. A port that was disabled across a PHC step is still
+in the old epoch and comes back through a port-only step. Because the core
+reset clears ``PORT_CTRL.enable``, no port is acquired after a core reset
+until the host enables it.
 
 The clock-stop bound is counted in core cycles from the cycle in which the
 core half detects a port's marker. A port whose next marker has not been

@@ -123,11 +123,11 @@ module elt_port_time_core
   logic [NumPorts-1:0]                           down_busy;
   logic [NumPorts-1:0]                           marker_in;
 
-  // Port enables only gate stamping, and the feed-forward is refreshed with
-  // every marker, so neither input is used here
+  // The feed-forward is refreshed with every marker, so rate changes need no
+  // action of their own
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                          unused_inputs;
-  assign unused_inputs = rate_change ^ (^port_enable);
+  logic                                          unused_rate_change;
+  assign unused_rate_change = rate_change;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_link
@@ -259,10 +259,11 @@ module elt_port_time_core
     err_drop = err_valid & acquired[err_port] & ~err_good;
     err_loop = err_valid & acquired[err_port] & err_good;
     err_acquire = err_good & err_current & ~acquired[err_port] & ~port_planning[err_port] &
-        ~step_pending & ~step_cmd_valid;
+        ~step_pending & ~step_cmd_valid & port_enable[err_port];
     port_step_out = |(out_valid & ~out_phc);
     plan_start = err_valid & ~err_good & err_current & ~port_planning[err_port] & ~plan_busy &
-        ~buf_busy & ~port_step_out & ~step_pending & ~step_cmd_valid & ~in_reset[err_port];
+        ~buf_busy & ~port_step_out & ~step_pending & ~step_cmd_valid & ~in_reset[err_port] &
+        port_enable[err_port];
   end
 
   // Filter and integrator
@@ -625,6 +626,15 @@ module elt_port_time_core
           lock_count[p] <= '0;
         end
 
+        // Disabled port. The merger includes it again only on a fresh
+        // acquisition, so we drop it here and acquire again after the enable.
+        // The mirror and step bookkeeping go on, because the port half runs.
+        if (!port_enable[p]) begin
+          acquired[p]   <= 1'b0;
+          locked[p]     <= 1'b0;
+          lock_count[p] <= '0;
+        end
+
         // Port in reset
         if (in_reset[p]) begin
           mirror_valid[p]  <= 1'b0;
@@ -791,6 +801,16 @@ module elt_port_time_core
 
     assert property (@(posedge clk) disable iff (!rst_n) locked[p] |-> acquired[p])
     else $error("port %0d locked without being acquired", p);
+
+    // Every cause of exclusion clears acquisition
+    assert property (@(posedge clk) disable iff (!rst_n) !port_enable[p] |=> !acquired[p])
+    else $error("port %0d acquired while disabled", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) in_reset[p] |=> !acquired[p])
+    else $error("port %0d acquired while in reset", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) timed_out[p] |-> !acquired[p])
+    else $error("port %0d acquired while timed out", p);
 
     assert property (@(posedge clk) disable iff (!rst_n) down_load[p] |-> !load_last[p])
     else $error("port %0d loaded two words back to back", p);

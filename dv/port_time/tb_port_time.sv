@@ -437,6 +437,27 @@ module tb_port_time;
     end
   end
 
+  // Every cause of exclusion clears acquisition: a port disabled, in reset or
+  // timed out is never acquired, once the core half has had a cycle to see it
+  int held_acquired[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_exclusion_watch
+    bit out_before = 1'b0;
+
+    always @(posedge clk) begin
+      bit out_now;
+      out_now = !port_enable[p] || pt_up[p].in_reset;
+      if (rst_n && ((out_before && out_now) || port_timeout[p]) && port_acquired[p]) begin
+        if (held_acquired[p] == 0) begin
+          $display("port %0d acquired while disabled, in reset or timed out at %0t", p,
+                   $realtime);
+        end
+        held_acquired[p]++;
+      end
+      out_before = out_now;
+    end
+  end
+
   // Marker arrivals at the core, for aiming a step just past one
   realtime marker_seen[NumPorts];
 
@@ -632,6 +653,7 @@ module tb_port_time;
       echo_count[p] = 0;
       bad_epoch[p]  = 0;
       epoch_mismatch[p] = 0;
+      held_acquired[p] = 0;
     end
     clear_worst();
 
@@ -784,6 +806,42 @@ module tb_port_time;
     wait_us(50.0);
     report_phase("port reset alone");
 
+    // Port disabled, a PHC step while it is out, then enabled again. The
+    // disabled port is not given the step and is not waited for, and it comes
+    // back through a port-only step into the PHC's new epoch.
+    clear_worst();
+    port_enable[3] = 1'b0;
+    wait_core(2);
+    check(!port_acquired[3] && !port_locked[3], "disabled port loses acquisition and lock");
+    check(port_locked[0] && port_locked[1] && port_locked[2], "other ports stay locked");
+    for (int p = 0; p < NumPorts; p++) echo_before[p] = echo_count[p];
+    request_step(64'sd2_000_000_500);
+    wait (!step_pending);
+    wait_us(3.0);
+    check(echo_count[3] == echo_before[3], "disabled port is not waited for");
+    check(echo_count[0] == echo_before[0] + 1, "enabled port echoed");
+    wait_us(20.0);
+    check(!port_acquired[3] && !port_locked[3], "disabled port stays out");
+    check(local_epoch[3] != EpochWidth'(epoch_model), "disabled port keeps its old epoch");
+    port_enable[3] = 1'b1;
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "enabled port relocks");
+    check(local_epoch[3] == EpochWidth'(epoch_model) &&
+          local_time[3].high_sec == HighSecWidth'(phc_sec >> LowSecWidth),
+          "enabled port acquires in the PHC's new epoch");
+    $display("port enable: relocked %0.1f us after the enable", took);
+    wait_us(50.0);
+    report_phase("port disable and enable");
+
+    // Disabled and enabled again within one marker period
+    port_enable[2] = 1'b0;
+    wait_core(20);
+    check(!port_acquired[2], "briefly disabled port loses acquisition");
+    port_enable[2] = 1'b1;
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "briefly disabled port relocks");
+    wait_us(20.0);
+
     // A step while one port is still acquiring
     clear_worst();
     port_rst_n[3] = 1'b0;
@@ -864,6 +922,8 @@ module tb_port_time;
     for (int p = 0; p < NumPorts; p++) begin
       check(epoch_mismatch[p] == 0, $sformatf(
             "port %0d never acquired outside the PHC's epoch", p));
+      check(held_acquired[p] == 0, $sformatf(
+            "port %0d never acquired while disabled, in reset or timed out", p));
     end
 
     measuring = 1'b0;
