@@ -437,8 +437,8 @@ module tb_port_time;
     end
   end
 
-  // Every cause of exclusion clears acquisition: a port disabled, in reset or
-  // timed out is never acquired, once the core half has had a cycle to see it
+  // Every cause of exclusion clears acquisition. A port disabled, in reset or
+  // timed out is never acquired once the core half has had a cycle to see it.
   int held_acquired[NumPorts];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_exclusion_watch
