@@ -18,6 +18,14 @@ module elt_mac_rx_source
   int frames_seen;
   int stamps_checked;
   bit client_in_frame;
+  bit sample_in_frame;
+  bit ifg_long;
+  int frame_count;
+  int unsigned sequence_id;
+  int edges_after_reset;
+  int client_edges;
+  elt_axis_rx_t mac_before;
+  bit [7:0] frame_bytes[$];
 
   initial begin
     rx_mac = '0;
@@ -25,7 +33,51 @@ module elt_mac_rx_source
     frame_beats = 0;
     gap_left = 0;
     client_in_frame = 0;
+    sample_in_frame = 0;
+    ifg_long = 0;
+    frame_count = 0;
+    sequence_id = 32'(Port) << 12;
+    edges_after_reset = 0;
+    client_edges = 0;
+    mac_before = '0;
   end
+
+  // Frames built whole: order traffic, PTP event messages and look-alikes
+  function automatic void new_ptp_mode_frame();
+    elt_tb_pkg::tb_ptp_recipe_t recipe;
+    int every;
+    every = elt_tb_pkg::rx_ptp_every[Port];
+    frame_count++;
+    if (every > 0 && frame_count % every == 0) begin
+      recipe = elt_tb_pkg::ptp_rx_recipe(1, sequence_id);
+      sequence_id++;
+    end else if (elt_tb_pkg::rx_other_pct > 0 && int'($urandom % 100) < elt_tb_pkg::rx_other_pct)
+    begin
+      recipe = elt_tb_pkg::ptp_rx_recipe(0, sequence_id);
+      sequence_id++;
+    end else begin
+      recipe = elt_tb_pkg::base_recipe(elt_tb_pkg::EncapNone, 0, 0);
+      recipe.min_bytes = elt_tb_pkg::rx_ifg_mode[Port] ? 64 : 64 + 8 * int'($urandom % 17);
+    end
+    if (elt_tb_pkg::rx_ifg_mode[Port] && recipe.min_bytes < 64) recipe.min_bytes = 64;
+    elt_tb_pkg::ptp_build(recipe, Port, frame_bytes);
+    frame_beats = (frame_bytes.size() + 7) / 8;
+    beat_index  = 0;
+  endfunction
+
+  function automatic elt_axis_rx_t ptp_mode_beat();
+    elt_axis_rx_t beat;
+    beat = '0;
+    beat.tvalid = 1'b1;
+    for (int b = 0; b < 8; b++) begin
+      if (beat_index * 8 + b < frame_bytes.size()) begin
+        beat.tdata[b*8+:8] = frame_bytes[beat_index*8+b];
+        beat.tkeep[b] = 1'b1;
+      end
+    end
+    beat.tlast = (beat_index == frame_beats - 1);
+    return beat;
+  endfunction
 
   // Frames, with no ready
   always @(posedge clk or negedge rst_n) begin
@@ -34,6 +86,58 @@ module elt_mac_rx_source
       beat_index = 0;
       frame_beats = 0;
       gap_left = 1;
+      sample_in_frame = 0;
+      edges_after_reset = 0;
+      // A frame whose first beat is sampled at a chosen edge after the reset
+      if (elt_tb_pkg::rx_ptp_mode[Port] && elt_tb_pkg::rx_first_edge[Port] > 0 &&
+          elt_tb_pkg::rx_on[Port]) begin
+        if (elt_tb_pkg::rx_first_edge[Port] == 1) begin
+          new_ptp_mode_frame();
+          rx_mac <= ptp_mode_beat();
+          beat_index = 1;
+          gap_left = 0;
+        end else begin
+          gap_left = elt_tb_pkg::rx_first_edge[Port] - 2;
+        end
+      end
+    end else if (elt_tb_pkg::rx_ptp_mode[Port]) begin
+      // Beats before the third edge after a reset are dropped by the design,
+      // and the first beat taken is a SOF even in the middle of a frame
+      edges_after_reset++;
+      if (rx_mac.tvalid && edges_after_reset >= elt_tb_pkg::RxOpenEdge) begin
+        elt_tb_pkg::tb_beat_t sent;
+        sent.data = rx_mac.tdata;
+        sent.keep = rx_mac.tkeep;
+        sent.last = rx_mac.tlast;
+        sent.user = 34'(rx_mac.tuser);
+        elt_tb_pkg::rx_beat(Port, 1'b0, sent);
+        if (!sample_in_frame) begin
+          bit [7:0] rest[$];
+          rest = frame_bytes[(beat_index-1)*8:$];
+          elt_tb_pkg::ptp.rx_sof(Port, rest, $realtime);
+        end
+        sample_in_frame = !rx_mac.tlast;
+      end
+      if (frame_beats != 0 && beat_index == frame_beats) begin
+        frames_sent++;
+        frame_beats = 0;
+        if (elt_tb_pkg::rx_ifg_mode[Port]) begin
+          ifg_long = !ifg_long;
+          gap_left = ifg_long ? 3 : 2;
+        end else begin
+          gap_left = 1 + int'($urandom % 4);
+        end
+      end
+      if (frame_beats == 0) begin
+        if (gap_left > 0) gap_left--;
+        else if (elt_tb_pkg::rx_on[Port]) new_ptp_mode_frame();
+      end
+      if (frame_beats != 0) begin
+        rx_mac <= ptp_mode_beat();
+        beat_index++;
+      end else begin
+        rx_mac <= '0;
+      end
     end else begin
       if (rx_mac.tvalid) begin
         elt_tb_pkg::tb_beat_t sent;
@@ -73,6 +177,21 @@ module elt_mac_rx_source
     end
   end
 
+  // With RX stamping the client sees each taken beat one cycle later
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      client_edges = 0;
+      mac_before   = '0;
+    end else if (elt_tb_pkg::rx_ptp_mode[Port] && elt_tb_pkg::has_rx) begin
+      elt_tb_pkg::check(rx_client.tvalid == mac_before.tvalid && (!mac_before.tvalid ||
+                        (rx_client.tdata == mac_before.tdata && rx_client.tkeep == mac_before.tkeep &&
+                         rx_client.tlast == mac_before.tlast)), $sformatf(
+                        "port %0d rx_client is not rx_mac of the cycle before", Port));
+      client_edges++;
+      mac_before = (client_edges >= elt_tb_pkg::RxOpenEdge) ? rx_mac : '0;
+    end
+  end
+
   // Client side: same beats, sideband on the last beat
   always @(posedge clk) begin
     if (rst_n && rx_client.tvalid) begin
@@ -82,7 +201,10 @@ module elt_mac_rx_source
       seen.last = rx_client.tlast;
       seen.user = 34'(rx_client.tuser);
       elt_tb_pkg::rx_beat(Port, 1'b1, seen);
-      if (rx_client.tlast) frames_seen++;
+      if (rx_client.tlast) begin
+        frames_seen++;
+        if (elt_tb_pkg::rx_ptp_mode[Port]) elt_tb_pkg::ptp.rx_last(Port, rx_client.stamp);
+      end
       if (!elt_tb_pkg::has_rx) begin
         elt_tb_pkg::check(
             rx_client.stamp == '0, $sformatf(

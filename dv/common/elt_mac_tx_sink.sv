@@ -17,14 +17,16 @@ module elt_mac_tx_sink
   bit ifg_long;
   int sofs;
   int two_step_sofs;
-  bit [7:0] frame_bytes[$];
-  realtime frame_start;
+  int beat_in_frame;
+  int stall_left;
 
   initial begin
     tx_mac_ready = 1'b0;
     in_frame = 0;
     ifg_left = 0;
     ifg_long = 0;
+    beat_in_frame = 0;
+    stall_left = 0;
   end
 
   assign sof_next = tx_mac.tvalid && tx_mac_ready && !in_frame;
@@ -33,6 +35,8 @@ module elt_mac_tx_sink
     if (!rst_n) begin
       in_frame = 0;
       ifg_left = 0;
+      beat_in_frame = 0;
+      stall_left = 0;
       tx_mac_ready <= 1'b0;
     end else begin
       if (tx_mac.tvalid && tx_mac_ready) begin
@@ -41,6 +45,8 @@ module elt_mac_tx_sink
         seen.keep = tx_mac.tkeep;
         seen.last = tx_mac.tlast;
         seen.user = in_frame ? '0 : tx_mac.tuser;
+        if (!in_frame)
+          elt_tb_pkg::ptp.tx_sof(Port, tx_mac.tuser.frame_id, tx_mac.tuser.two_step, $realtime);
         elt_tb_pkg::tx_beat(Port, 1'b1, seen);
         if (!in_frame) begin
           sofs++;
@@ -52,15 +58,10 @@ module elt_mac_tx_sink
                                      tx_mac.tuser.speculative, $realtime);
           end
         end
-        if (!in_frame) begin
-          frame_bytes.delete();
-          frame_start = $realtime;
-        end
-        for (int b = 0; b < AxisKeepWidth; b++) begin
-          if (tx_mac.tkeep[b]) frame_bytes.push_back(tx_mac.tdata[b*8+:8]);
-        end
-        if (tx_mac.tlast) elt_tb_pkg::pcap_frame(frame_bytes, frame_start);
         in_frame = !tx_mac.tlast;
+        beat_in_frame = in_frame ? beat_in_frame + 1 : 0;
+        if (in_frame && elt_tb_pkg::tx_stall_beats[Port][beat_in_frame[3:0]] && beat_in_frame < 16)
+          stall_left = 1 + int'($urandom % 2);
         // Preamble and gap of a minimum-size frame: 2 and 3 cycles in turn
         if (tx_mac.tlast && elt_tb_pkg::ifg_mode[Port]) begin
           ifg_long = !ifg_long;
@@ -69,6 +70,9 @@ module elt_mac_tx_sink
       end
       if (ifg_left > 0) begin
         ifg_left--;
+        tx_mac_ready <= 1'b0;
+      end else if (stall_left > 0) begin
+        stall_left--;
         tx_mac_ready <= 1'b0;
       end else begin
         tx_mac_ready <= (int'($urandom % 100) >= elt_tb_pkg::ready_low_pct[Port]);

@@ -30,6 +30,11 @@ module elt_order_engine
   longint              cycle;
   elt_tx_user_t        frame_user;
   logic         [63:0] frame_data     [64];
+  bit                  ptp_frame;
+  logic         [ 7:0] last_keep;
+  int                  bubble_left;
+  int unsigned         ptp_sequence;
+  int                  ptp_frames_sent;
   int                  frames_sent;
   int                  decisions_sent;
   int                  at_sof_sent;
@@ -41,6 +46,9 @@ module elt_order_engine
     offering = 0;
     in_frame = 0;
     cycle = 0;
+    ptp_frame = 0;
+    bubble_left = 0;
+    ptp_sequence = 32'(Port) << 12;
   end
 
   function automatic int pick(int low, int high);
@@ -53,11 +61,15 @@ module elt_order_engine
     beat = '0;
     beat.tvalid = 1'b1;
     beat.tdata = frame_data[index];
-    if (index == 1) beat.tdata[47:32] = 16'h0008;
-    if (index == 2) beat.tdata[63:56] = 8'h06;
     beat.tkeep = '1;
     beat.tlast = (index == frame_beats - 1);
-    if (beat.tlast && frame_beats > 8) beat.tkeep = 8'hFF >> ($urandom % 8);
+    if (ptp_frame) begin
+      if (beat.tlast) beat.tkeep = last_keep;
+    end else begin
+      if (index == 1) beat.tdata[47:32] = 16'h0008;
+      if (index == 2) beat.tdata[63:56] = 8'h06;
+      if (beat.tlast && frame_beats > 8) beat.tkeep = 8'hFF >> ($urandom % 8);
+    end
     if (index == 0) beat.tuser = frame_user;
     return beat;
   endfunction
@@ -69,7 +81,28 @@ module elt_order_engine
     frame_user.speculative = (pick(0, 99) < elt_tb_pkg::speculative_pct);
     frame_user.two_step = (pick(0, 99) < elt_tb_pkg::two_step_pct);
     beat_index = 0;
-    for (int i = 0; i < frame_beats; i++) frame_data[i] = {$urandom, $urandom};
+    ptp_frame = elt_tb_pkg::ptp_tx_pct > 0 && pick(0, 99) < elt_tb_pkg::ptp_tx_pct;
+    if (ptp_frame) new_ptp_frame();
+    else for (int i = 0; i < frame_beats; i++) frame_data[i] = {$urandom, $urandom};
+  endfunction
+
+  // PTP messages are not orders: never speculative, and a two-step Sync asks
+  // for a two-step capture
+  function automatic void new_ptp_frame();
+    elt_tb_pkg::tb_ptp_recipe_t recipe;
+    bit [7:0] bytes[$];
+    recipe = elt_tb_pkg::ptp_tx_recipe(ptp_sequence);
+    ptp_sequence++;
+    ptp_frames_sent++;
+    elt_tb_pkg::ptp_build(recipe, Port, bytes);
+    frame_user.speculative = 1'b0;
+    frame_user.two_step = recipe.msg_type == elt_tb_pkg::PtpSync && recipe.two_step;
+    frame_beats = (bytes.size() + 7) / 8;
+    for (int i = 0; i < frame_beats; i++) begin
+      frame_data[i] = '0;
+      for (int b = 0; b < 8; b++) if (i * 8 + b < bytes.size()) frame_data[i][b*8+:8] = bytes[i*8+b];
+    end
+    last_keep = 8'hFF >> (frame_beats * 8 - bytes.size());
   endfunction
 
   // Frames
@@ -86,6 +119,7 @@ module elt_order_engine
       offering = elt_tb_pkg::traffic_on[Port];
       tx_client <= offering ? make_beat(0) : '0;
       gap_left = 0;
+      bubble_left = 0;
     end else begin
       cycle++;
       if (tx_client.tvalid && tx_client_ready) begin
@@ -105,6 +139,9 @@ module elt_order_engine
           pending.push_back(entry);
         end
         beat_index++;
+        if (!tx_client.tlast && elt_tb_pkg::tx_bubble_pct > 0 &&
+            pick(0, 99) < elt_tb_pkg::tx_bubble_pct)
+          bubble_left = pick(1, 2);
         if (tx_client.tlast) begin
           in_frame   = 0;
           beat_index = 0;
@@ -122,8 +159,14 @@ module elt_order_engine
         end
         offering = 1;
       end
-      if (offering) tx_client <= make_beat(beat_index);
-      else tx_client <= '0;
+      if (offering && bubble_left > 0) begin
+        bubble_left--;
+        tx_client <= '0;
+      end else if (offering) begin
+        tx_client <= make_beat(beat_index);
+      end else begin
+        tx_client <= '0;
+      end
       if (offering && tx_client.tvalid && !tx_client_ready) tx_client <= tx_client;
     end
   end

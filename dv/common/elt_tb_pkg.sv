@@ -610,6 +610,9 @@ package elt_tb_pkg;
     int unsigned payload;
   } tb_record_t;
 
+  typedef class elt_ptp_model;
+  elt_ptp_model ptp;
+
   class elt_scoreboard;
     elt_phc_model phc;
     elt_reg_model regs;
@@ -650,6 +653,7 @@ package elt_tb_pkg;
     endfunction
 
     function void clear();
+      if (ptp != null) ptp.clear();
       events.delete();
       index_of.delete();
       for (int p = 0; p < MaxPorts; p++) begin
@@ -817,6 +821,7 @@ package elt_tb_pkg;
 
       case (rec.kind)
         KindTxSof, KindCommit, KindAbort: match_tx(rec, abs_epoch);
+        KindRxPtp: ptp.match_rx(rec, abs_epoch);
         KindGap: begin
           if (trace_stamps) $display("GAP %0d at %s", rec.payload, tb_str(rec.time_value));
           gap_records++;
@@ -889,6 +894,8 @@ package elt_tb_pkg;
       end
       events[i].matched = 1;
       check(1, "");
+      if (rec.kind == KindTxSof)
+        ptp.sof_logged(rec.port, rec.payload, rec.time_value, abs_epoch, rec.unlocked);
       if (rec.kind == KindTxSof) begin
         check(rec.speculative == events[i].speculative, $sformatf(
               "SOF frame %08h speculative flag %0b, expected %0b",
@@ -962,13 +969,13 @@ package elt_tb_pkg;
     function int unmatched();
       int n = 0;
       foreach (events[i]) if (!events[i].matched) n++;
-      return n;
+      return n + ptp.rx_unmatched();
     endfunction
 
     function int unmatched_uncertain();
       int n = 0;
       foreach (events[i]) if (!events[i].matched && events[i].uncertain) n++;
-      return n;
+      return n + ptp.rx_unmatched_uncertain();
     endfunction
 
     function void report_unmatched(int limit);
@@ -980,6 +987,7 @@ package elt_tb_pkg;
           n++;
         end
       end
+      ptp.report_rx_unmatched(limit);
     endfunction
   endclass
 
@@ -1063,8 +1071,8 @@ package elt_tb_pkg;
     else tx_client_beats[port].push_back(beat);
     while (tx_client_beats[port].size() > 0 && tx_mac_beats[port].size() > 0) begin
       tx_beats_compared[port]++;
-      compare_beat("TX", port, tx_beats_compared[port], tx_client_beats[port].pop_front(),
-                   tx_mac_beats[port].pop_front());
+      ptp.tx_pair(port, tx_client_beats[port].pop_front(), tx_mac_beats[port].pop_front(),
+                  tx_beats_compared[port]);
     end
   endfunction
 
@@ -1083,6 +1091,7 @@ package elt_tb_pkg;
     tx_mac_beats[port].delete();
     rx_mac_beats[port].delete();
     rx_client_beats[port].delete();
+    if (ptp != null) ptp.flush_port(port);
   endfunction
 
   // Transmitted frames as a pcap file (link type Ethernet), for tshark
@@ -1104,23 +1113,12 @@ package elt_tb_pkg;
     pcap_word(1);
   endfunction
 
-  // Stamped with the bench's true line time, in nanoseconds
-  function automatic void pcap_frame(bit [7:0] bytes[$], realtime t);
-    tb_time_t line_time;
-    if (pcap_fd == 0) return;
-    void'(phc.ideal_at(t, line_time));
-    pcap_word(32'(line_time.sec));
-    pcap_word(32'(line_time.nf / NfPerNs));
-    pcap_word(bytes.size());
-    pcap_word(bytes.size());
-    foreach (bytes[i]) $fwrite(pcap_fd, "%c", bytes[i]);
-  endfunction
-
   function automatic void init_models(bit minimal);
     minimal_build = minimal;
     has_rx = !minimal;
     regs = new(minimal);
     phc = new(regs);
+    ptp = new(minimal);
     sb = new(phc, regs);
     for (int p = 0; p < MaxPorts; p++) begin
       traffic_on[p]  = 0;
@@ -1166,5 +1164,7 @@ package elt_tb_pkg;
       regs.predict_read(addr, rdata);
     end
   endfunction
+
+`include "elt_ptp_model.sv"
 
 endpackage
