@@ -1,4 +1,6 @@
 --timescale 1ns/1fs
++incdir+dv/common
++incdir+dv/top
 -f rtl/elt_tsu.f
 dv/common/elt_tb_pkg.sv
 dv/common/elt_osc.sv

@@ -1154,11 +1154,14 @@ module tb_top;
   bit    test_finished;
   bit    test_known;
 
+`include "tests_ptp.svh"
+
   initial begin
     wait (test_started);
     test_known = test_name inside {"main", "audit", "accuracy", "rollover", "neg_step",
                                    "clock_stop", "resets", "axi_error", "regs", "overload",
                                    "ring_full"};
+    if (ptp_test(test_name)) test_known = 1;
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;

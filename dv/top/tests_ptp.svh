@@ -1,0 +1,346 @@
+  // One-step PTP, RX stamping and the audit log with RX events
+
+  function automatic bit ptp_test(string name);
+    return name inside {"onestep", "onestep_stall", "onestep_rollover", "rx_stamps", "audit_rx",
+                        "rx_flood", "ptp_resets"};
+  endfunction
+
+  function automatic string pcap_path();
+    string path;
+    if (!$value$plusargs("pcap=%s", path)) path = "";
+    return path;
+  endfunction
+
+  task automatic set_rx_ptp(int every, int other_pct, bit min_size);
+    for (int p = 0; p < NumPorts; p++) begin
+      rx_ptp_mode[p]  = 1;
+      rx_ptp_every[p] = every;
+      rx_ifg_mode[p]  = min_size;
+    end
+    rx_other_pct  = other_pct;
+    ptp.rx_checks = 1;
+  endtask
+
+  task automatic finish_two_step();
+    two_step_service = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      two_step_poll(p);
+      check(two_step_queue[p].size() == 0, $sformatf(
+            "port %0d: %0d two-step captures never reached the completion FIFO",
+            p,
+            two_step_queue[p].size()
+            ));
+    end
+  endtask
+
+  task automatic report_one_step(string tag);
+    figure($sformatf("%s.tx_frames", tag), $sformatf("%0d", ptp.tx_frames_compared));
+    figure($sformatf("%s.ptp_frames", tag), $sformatf(
+           "%0d",
+           g_port[0].u_engine.ptp_frames_sent + g_port[1].u_engine.ptp_frames_sent +
+               g_port[2].u_engine.ptp_frames_sent + g_port[3].u_engine.ptp_frames_sent
+           ));
+    figure($sformatf("%s.pcap_frames_decoded", tag), $sformatf("%0d", ptp.decoded_rows));
+    figure($sformatf("%s.one_step_against_log", tag), $sformatf("%0d", ptp.one_step_logged));
+    figure($sformatf("%s.one_step_not_logged", tag), $sformatf("%0d", ptp.one_step_unlogged));
+    figure($sformatf("%s.one_step_against_line", tag), $sformatf("%0d", ptp.one_step_checked));
+    figure($sformatf("%s.worst_one_step_error_ns", tag), $sformatf("%.3f", ptp.worst_one_step_ns));
+    figure($sformatf("%s.udp_checksums_cleared", tag), $sformatf("%0d", ptp.checksums_cleared));
+    figure($sformatf("%s.frames_unchanged", tag), $sformatf("%0d", ptp.passed_unchanged));
+  endtask
+
+  task automatic report_rx(string tag);
+    figure($sformatf("%s.rx_frames", tag), $sformatf("%0d", ptp.rx_frames_sent));
+    figure($sformatf("%s.rx_stamps_checked", tag), $sformatf("%0d", ptp.rx_stamps_checked));
+    figure($sformatf("%s.worst_rx_stamp_error_ns", tag), $sformatf("%.3f", ptp.worst_rx_stamp_ns));
+    figure($sformatf("%s.rx_events", tag), $sformatf("%0d", ptp.rx_events_expected));
+    figure($sformatf("%s.rx_records", tag), $sformatf("%0d", ptp.rx_records));
+    figure($sformatf("%s.rx_records_equal_to_sideband", tag), $sformatf(
+           "%0d", ptp.rx_records_exact));
+    figure($sformatf("%s.rx_events_missing", tag), $sformatf("%0d", ptp.rx_unmatched()));
+  endtask
+
+  // Syncs over Ethernet and UDP among order frames and frames that must pass
+  task automatic test_onestep();
+    beats_min = 8;
+    beats_max = 24;
+    speculative_pct = 70;
+    ptp_tx_pct = 50;
+    ptp_tx_mix = TxMixAll;
+    tx_bubble_pct = 10;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 15;
+      gap_min[p] = 0;
+      gap_max[p] = 6;
+    end
+    tx_stall_beats[0] = 16'h01FE;
+    tx_stall_beats[1] = 16'h01FE;
+    bring_up();
+    two_step_service = 1;
+    traffic('1, 1);
+    wait_ns(30_000.0);
+    drain();
+    finish_two_step();
+    closing_checks(1, "onestep");
+    ptp.check_pcap(pcap_path());
+    report_figures("onestep");
+    report_one_step("onestep");
+  endtask
+
+  // correctionField across two beats with the MAC stalling before every beat
+  // around it and the client pausing between beats
+  task automatic test_onestep_stall();
+    speculative_pct = 0;
+    ptp_tx_pct = 100;
+    ptp_tx_mix = TxMixSyncs;
+    tx_bubble_pct = 30;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 0;
+      gap_min[p] = 0;
+      gap_max[p] = 3;
+      tx_stall_beats[p] = 16'h07FE;
+    end
+    bring_up();
+    traffic('1, 0);
+    wait_ns(20_000.0);
+    drain();
+    closing_checks(1, "onestep_stall");
+    ptp.check_pcap(pcap_path());
+    report_figures("onestep_stall");
+    report_one_step("onestep_stall");
+  endtask
+
+  // Back-to-back Syncs across a second rollover, then across the port's
+  // 1,024 s wrap. A small egress latency puts the SOF before the rollover and
+  // the patched fields after it.
+  task automatic test_onestep_rollover();
+    speculative_pct = 0;
+    ptp_tx_pct = 100;
+    ptp_tx_mix = TxMixSyncs;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 0;
+      gap_min[p] = 0;
+      gap_max[p] = 0;
+    end
+    bring_up(8.0, 40.0);
+    traffic('1, 0);
+    wait_ns(3000.0);
+    time_write(64'd1, 32'd999_990_000);
+    wait_step_done();
+    calibrate_time();
+    wait_ns(15_000.0);
+    time_write(64'd2047, 32'd999_990_000);
+    wait_step_done();
+    calibrate_time();
+    wait_ns(15_000.0);
+    check_time_read();
+    drain();
+    closing_checks(1, "onestep_rollover");
+    ptp.check_pcap(pcap_path());
+    check(ptp.rollover_syncs > 0, "no one-step Sync was stamped within 25 ns of a second rollover");
+    check(ptp.wrap_syncs > 0, "no one-step Sync was stamped within 25 ns of the 1,024 s wrap");
+    report_figures("onestep_rollover");
+    report_one_step("onestep_rollover");
+    figure("onestep_rollover.syncs_near_rollover", $sformatf("%0d", ptp.rollover_syncs));
+    figure("onestep_rollover.syncs_near_wrap", $sformatf("%0d", ptp.wrap_syncs));
+  endtask
+
+  // RX sideband and RX PTP records with the port oscillators off nominal
+  task automatic test_rx_stamps();
+    set_port_clock(0, 100.0, 0.0);
+    set_port_clock(1, -100.0, 0.0);
+    set_port_clock(2, 80.0, 0.8);
+    set_port_clock(3, -80.0, -0.8);
+    speculative_pct = 100;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 20;
+      gap_min[p] = 0;
+      gap_max[p] = 8;
+    end
+    set_rx_ptp(4, 20, 0);
+    bring_up(90.0, 50.0);
+    traffic('1, 1);
+    wait_ns(10_000.0);
+    time_write(64'd1500, 32'd999_985_000);
+    wait_step_done();
+    calibrate_time();
+    wait_ns(30_000.0);
+    check_time_read();
+    drain();
+    closing_checks(1, "rx_stamps");
+    check(ptp.rx_records > 0, "no RX PTP record reached the host");
+    report_figures("rx_stamps");
+    report_rx("rx_stamps");
+  endtask
+
+  // The audit target with RX PTP events at the stated share
+  task automatic audit_load(bit rx_udp_frames);
+    beats_min = 8;
+    beats_max = 8;
+    speculative_pct = 100;
+    two_step_pct = 0;
+    sof_decision_pct = 25;
+    decision_delay_max = 60;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 0;
+      ifg_mode[p] = 1;
+      gap_min[p] = 0;
+      gap_max[p] = 0;
+    end
+    rx_udp = rx_udp_frames;
+    u_mem.set_stall(30);
+    u_mem.set_latency(720);
+  endtask
+
+  task automatic test_audit_rx();
+    audit_load(0);
+    set_rx_ptp(4, 0, 1);
+    bring_up(100.0, 60.0, 16);
+    traffic('1, 1);
+    wait_ns(100_000.0);
+    drain();
+    closing_checks(1, "audit_rx");
+    check(ptp.rx_records > 0, "no RX PTP record reached the host");
+    report_figures("audit_rx");
+    report_rx("audit_rx");
+    figure("audit_rx.at_sof_decisions", $sformatf("%0d", at_sof_decisions()));
+  endtask
+
+  // Every RX frame a PTP event message: losses come back as gap records
+  task automatic test_rx_flood();
+    bit [31:0] lost_count;
+    audit_load(0);
+    set_rx_ptp(1, 0, 1);
+    bring_up(100.0, 60.0, 16);
+    traffic('1, 1);
+    wait_ns(40_000.0);
+    drain();
+    closing_checks(0, "rx_flood");
+    check(sb.gap_total > 0, "an RX PTP flood beyond the stated share lost nothing");
+    for (int p = 0; p < NumPorts; p++) begin
+      check(sb.excl_records[p] == 0, $sformatf("port %0d excluded under the RX flood", p));
+    end
+    read_reg(RegLostCount, lost_count);
+    report_figures("rx_flood");
+    report_rx("rx_flood");
+    figure("rx_flood.lost_count_register", $sformatf("%0d", lost_count));
+  endtask
+
+  // Port resets in mid-frame on TX and RX, with a frame waiting to start in
+  // the first cycle after each reset ends
+  function automatic bit mid_frame(int p);
+    case (p)
+      0:
+      return g_port[0].u_engine.beat_index > 0 && g_port[0].u_rx_source.beat_index > 1 &&
+          g_port[0].u_rx_source.frame_beats != 0;
+      1:
+      return g_port[1].u_engine.beat_index > 0 && g_port[1].u_rx_source.beat_index > 1 &&
+          g_port[1].u_rx_source.frame_beats != 0;
+      2:
+      return g_port[2].u_engine.beat_index > 0 && g_port[2].u_rx_source.beat_index > 1 &&
+          g_port[2].u_rx_source.frame_beats != 0;
+      default:
+      return g_port[3].u_engine.beat_index > 0 && g_port[3].u_rx_source.beat_index > 1 &&
+          g_port[3].u_rx_source.frame_beats != 0;
+    endcase
+  endfunction
+
+  task automatic test_ptp_resets();
+    int cut_frames;
+    speculative_pct = 0;
+    ptp_tx_pct = 100;
+    ptp_tx_mix = TxMixSyncs;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 10;
+      gap_min[p] = 0;
+      gap_max[p] = 2;
+    end
+    set_rx_ptp(2, 0, 1);
+    rx_first_edge = '{1, 3, 1, 3};
+    bring_up();
+    traffic('1, 1);
+    cut_frames = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      realtime limit;
+      wait_ns(3000.0);
+      limit = $realtime + 1000.0;
+      while (!mid_frame(p) && $realtime < limit) @(posedge port_clk[p]);
+      if (mid_frame(p)) cut_frames++;
+      #(0.3);
+      port_rst_n[p] = 1'b0;
+      wait_ns(60.0);
+      port_rst_n[p] = 1'b1;
+      port_locked[p] = 0;
+      wait_ns(3000.0);
+      check(sb.excl_records[p] > 0 && sb.excl_reason[p][ReasonPortReset], $sformatf(
+            "no exclusion record with reason port reset for port %0d", p));
+      wait_locked(NumPorts'(1) << p, 300.0);
+      wait_ns(3000.0);
+      check(sb.incl_records[p] > 0, $sformatf("no inclusion record after port %0d reset", p));
+    end
+    check(cut_frames == NumPorts, $sformatf("only %0d of %0d resets fell in mid-frame", cut_frames,
+                                            NumPorts));
+    drain();
+    closing_checks(0, "ptp_resets");
+    ptp.check_pcap(pcap_path());
+    report_figures("ptp_resets");
+    report_one_step("ptp_resets");
+    report_rx("ptp_resets");
+    figure("ptp_resets.resets_in_mid_frame", $sformatf("%0d", cut_frames));
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "onestep") begin
+      test_onestep();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "onestep_stall") begin
+      test_onestep_stall();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "onestep_rollover") begin
+      test_onestep_rollover();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "rx_stamps") begin
+      test_rx_stamps();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "audit_rx") begin
+      test_audit_rx();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "rx_flood") begin
+      test_rx_flood();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "ptp_resets") begin
+      test_ptp_resets();
+      test_finished = 1;
+    end
+  end
