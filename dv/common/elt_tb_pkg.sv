@@ -645,6 +645,7 @@ package elt_tb_pkg;
     int           unlocked_records;
     int           duplicates;
     int           unknown_records;
+    int unsigned  sof_ahead         [int];
 
     function new(elt_phc_model phc, elt_reg_model regs);
       this.phc  = phc;
@@ -656,6 +657,7 @@ package elt_tb_pkg;
       if (ptp != null) ptp.clear();
       events.delete();
       index_of.delete();
+      sof_ahead.delete();
       for (int p = 0; p < MaxPorts; p++) begin
         last_decision[p] = -1;
         last_sof[p] = -1;
@@ -903,11 +905,12 @@ package elt_tb_pkg;
               rec.speculative,
               events[i].speculative
               ));
-        if (events[i].pair >= 0) begin
-          check(events[events[i].pair].matched, $sformatf(
-                "SOF of frame %08h logged before the decision taken in the same cycle", rec.payload
-                ));
-        end
+        // Judged when the decision arrives, because a lost decision never does
+        if (events[i].pair >= 0 && !events[events[i].pair].matched)
+          sof_ahead[events[i].pair] = rec.payload;
+      end else if (sof_ahead.exists(i)) begin
+        check(0, $sformatf("SOF of frame %08h logged before the decision taken in the same cycle",
+                           sof_ahead[i]));
       end
 
       // Epoch
