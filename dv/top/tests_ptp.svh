@@ -122,8 +122,9 @@
       gap_min[p] = 0;
       gap_max[p] = 0;
     end
+    set_rx_ptp(4, 10, 0);
     bring_up(8.0, 40.0);
-    traffic('1, 0);
+    traffic('1, 1);
     wait_ns(3000.0);
     time_write(64'd1, 32'd999_990_000);
     wait_step_done();
@@ -141,6 +142,7 @@
     check(ptp.wrap_syncs > 0, "no one-step Sync was stamped within 25 ns of the 1,024 s wrap");
     report_figures("onestep_rollover");
     report_one_step("onestep_rollover");
+    report_rx("onestep_rollover");
     figure("onestep_rollover.syncs_near_rollover", $sformatf("%0d", ptp.rollover_syncs));
     figure("onestep_rollover.syncs_near_wrap", $sformatf("%0d", ptp.wrap_syncs));
   endtask
@@ -270,6 +272,7 @@
       port_rst_n[p] = 1'b0;
       wait_ns(60.0);
       port_rst_n[p] = 1'b1;
+      if (trace_stamps) $display("PORTRESET %0d released at %t", p, $realtime);
       port_locked[p] = 0;
       wait_ns(3000.0);
       check(sb.excl_records[p] > 0 && sb.excl_reason[p][ReasonPortReset], $sformatf(
