@@ -43,6 +43,7 @@
     longint    origin_sec;
     longint    origin_ns;
     int        min_bytes;
+    int        truncate_to;
   } tb_ptp_recipe_t;
 
   // What the rules of the specification make of a frame
@@ -97,16 +98,20 @@
     end else begin
       return;
     end
-    if (bytes.size() < info.offset + PtpOriginAt + 10) return;
+
+    // A frame that ends early is judged on the bytes it has
+    if (bytes.size() <= info.offset + PtpVersionAt) return;
     info.msg_type = bytes[info.offset+PtpMsgTypeAt][3:0];
     info.version = bytes[info.offset+PtpVersionAt][3:0];
-    info.domain = bytes[info.offset+PtpDomainAt];
-    info.two_step = bytes[info.offset+PtpFlagsAt][1];
-    info.sequence_id = int'(bytes_be(bytes, info.offset + PtpSequenceAt, 2));
+    if (bytes.size() > info.offset + PtpDomainAt) info.domain = bytes[info.offset+PtpDomainAt];
+    if (bytes.size() > info.offset + PtpFlagsAt) info.two_step = bytes[info.offset+PtpFlagsAt][1];
+    if (bytes.size() >= info.offset + PtpSequenceAt + 2)
+      info.sequence_id = int'(bytes_be(bytes, info.offset + PtpSequenceAt, 2));
     info.recognized = (info.version == 2);
     info.one_step = info.recognized && info.msg_type == PtpSync && !info.two_step;
     info.clear_checksum = info.recognized && info.udp && info.msg_type == PtpSync;
-    info.rx_event = info.recognized && info.msg_type <= 3;
+    info.rx_event = info.recognized && info.msg_type <= 3 &&
+        bytes.size() >= info.offset + PtpSequenceAt + 2;
   endfunction
 
   function automatic int ptp_length(int msg_type);
@@ -203,6 +208,7 @@
       end
     end
     while (bytes.size() < r.min_bytes) bytes.push_back(8'h00);
+    if (r.truncate_to > 0) while (bytes.size() > r.truncate_to) void'(bytes.pop_back());
   endfunction
 
   // Stimulus mixes
@@ -246,6 +252,7 @@
     r.origin_sec = 0;
     r.origin_ns = 0;
     r.min_bytes = 60;
+    r.truncate_to = 0;
     return r;
   endfunction
 
@@ -274,9 +281,12 @@
       r.version = pick_in(0, 1) ? 1 : 3;
     end else if (choice < 86) begin
       r.vlan = 1;
-    end else if (choice < 93) begin
+    end else if (choice < 92) begin
       r.encap = EncapUdp;
       r.ip_options = 1;
+    end else if (choice < 96) begin
+      // A Sync that ends inside its own header or timestamp
+      r.truncate_to = (r.encap == EncapUdp) ? pick_in(44, 85) : pick_in(16, 57);
     end else begin
       r.encap = EncapUdp;
       r.udp_port = PtpGeneralPort;
@@ -338,6 +348,9 @@
     longint       seen_checksum;
     bit           ptp_v2;
     int           msg_type;
+    bit           truncated;
+    int           field_at;
+    bit     [7:0] seen_fields[$];
   } tb_ptp_tx_t;
 
   // An RX frame at the MAC side
@@ -388,6 +401,10 @@
     int           checksums_cleared;
     int           passed_unchanged;
     int           decoded_rows;
+    int           truncated_frames;
+    int           unstamped_frames;
+    int           rx_unstamped_frames;
+    int           field_bytes_checked;
     int           rollover_syncs;
     int           wrap_syncs;
     int           rx_frames_sent;
@@ -503,8 +520,14 @@
       // Bytes the engine may write
       foreach (sent[i]) patched.push_back(0);
       if (entry.info.one_step) begin
-        for (int i = 0; i < 8; i++) patched[entry.info.offset+PtpCorrectionAt+i] = 1;
-        for (int i = 0; i < 10; i++) patched[entry.info.offset+PtpOriginAt+i] = 1;
+        for (int i = 0; i < 8; i++) begin
+          if (entry.info.offset + PtpCorrectionAt + i < patched.size())
+            patched[entry.info.offset+PtpCorrectionAt+i] = 1;
+        end
+        for (int i = 0; i < 10; i++) begin
+          if (entry.info.offset + PtpOriginAt + i < patched.size())
+            patched[entry.info.offset+PtpOriginAt+i] = 1;
+        end
       end
       if (entry.info.clear_checksum) begin
         patched[UdpChecksumAt] = 1;
@@ -534,10 +557,26 @@
         end
       end
       if (mismatches == 0) check(1, "");
+      if (mismatches == 0 && !entry.sof.enabled) unstamped_frames++;
       if (!entry.info.one_step && !entry.info.clear_checksum && mismatches == 0) passed_unchanged++;
+
+      // Rewritten bytes as seen: correctionField, then originTimestamp
+      entry.field_at = entry.info.offset;
+      entry.seen_fields.delete();
+      if (entry.info.one_step) begin
+        for (int i = 0; i < 8; i++) begin
+          if (entry.info.offset + PtpCorrectionAt + i < seen.size())
+            entry.seen_fields.push_back(seen[entry.info.offset+PtpCorrectionAt+i]);
+        end
+        for (int i = 0; i < 10; i++) begin
+          if (entry.info.offset + PtpOriginAt + i < seen.size())
+            entry.seen_fields.push_back(seen[entry.info.offset+PtpOriginAt+i]);
+        end
+      end
 
       // Fields as sent and as seen, for the decode
       entry.ptp_v2 = 0;
+      entry.truncated = ptp_offset_any(sent) > 0 && sent.size() < ptp_offset_any(sent) + 44;
       begin
         int at;
         at = ptp_offset_any(sent);
@@ -714,7 +753,7 @@
               entry.seen_origin_ns,
               entry.seen_correction
               ));
-      end else begin
+      end else if (!entry.truncated) begin
         check(field[3] == -1 || field[4] != 2, $sformatf(
               "%s: tshark decodes PTPv2 type %0d where the bench sent none", what, field[3]));
       end
@@ -730,6 +769,7 @@
                 ));
       end
 
+      if (entry.truncated) truncated_frames++;
       if (entry.ptp_v2 && !entry.info.one_step) begin
         check(field[8] == entry.sent_origin_sec && field[9] == entry.sent_origin_ns &&
               field[10] == entry.sent_correction, $sformatf(
@@ -743,7 +783,41 @@
               entry.sent_correction
               ));
       end
-      if (entry.info.one_step) check_one_step(entry, field, what);
+      if (entry.info.one_step) begin
+        check_field_bytes(entry, what);
+        if (!entry.truncated) check_one_step(entry, field, what);
+      end
+    endfunction
+
+    // The rewritten bytes straight from the frame, also where it ends early
+    function void check_field_bytes(tb_ptp_tx_t entry, string what);
+      longint   k;
+      tb_time_t logged;
+      bit [7:0] expected[$];
+      k = frame_key(entry.port, entry.sof.frame_id);
+      if (!sof_log_time.exists(k)) return;
+      logged = sof_log_time[k];
+      for (int i = 7; i >= 0; i--) expected.push_back(8'(expected_correction(logged) >> (8 * i)));
+      for (int i = 5; i >= 0; i--) expected.push_back(8'(logged.sec >> (8 * i)));
+      for (int i = 3; i >= 0; i--) expected.push_back(8'((logged.nf / NfPerNs) >> (8 * i)));
+      foreach (entry.seen_fields[i]) begin
+        if (entry.seen_fields[i] != expected[i]) begin
+          check(0, $sformatf(
+                "%s: rewritten byte %0d of correctionField and originTimestamp is %02h, expected %02h from the log's %s (%0d of 18 bytes in the frame)",
+                what,
+                i,
+                entry.seen_fields[i],
+                expected[i],
+                tb_str(
+                    logged
+                ),
+                entry.seen_fields.size()
+                ));
+          return;
+        end
+      end
+      check(1, "");
+      field_bytes_checked++;
     endfunction
 
     // A one-step Sync carries its own SOF stamp, as logged, and the true line time
@@ -847,6 +921,7 @@
       end
       i = rx_in_flight[port].pop_front();
       if (!has_rx || !rx_checks) return;
+      if (!stamp.valid && !rx_frames[i].enabled) rx_unstamped_frames++;
       check(stamp.valid == rx_frames[i].enabled, $sformatf(
             "RX port %0d: sideband valid %0b on the last beat, port enabled %0b at the SOF",
             port,

@@ -1,8 +1,8 @@
   // One-step PTP, RX stamping and the audit log with RX events
 
   function automatic bit ptp_test(string name);
-    return name inside {"onestep", "onestep_stall", "onestep_rollover", "rx_stamps", "audit_rx",
-                        "rx_flood", "ptp_resets"};
+    return name inside {"onestep", "onestep_stall", "onestep_rollover", "onestep_disable",
+                        "rx_stamps", "audit_rx", "rx_flood", "ptp_resets"};
   endfunction
 
   function automatic string pcap_path();
@@ -47,6 +47,9 @@
     figure($sformatf("%s.worst_one_step_error_ns", tag), $sformatf("%.3f", ptp.worst_one_step_ns));
     figure($sformatf("%s.udp_checksums_cleared", tag), $sformatf("%0d", ptp.checksums_cleared));
     figure($sformatf("%s.frames_unchanged", tag), $sformatf("%0d", ptp.passed_unchanged));
+    figure($sformatf("%s.truncated_frames", tag), $sformatf("%0d", ptp.truncated_frames));
+    figure($sformatf("%s.rewritten_bytes_against_log", tag), $sformatf(
+           "%0d", ptp.field_bytes_checked));
   endtask
 
   task automatic report_rx(string tag);
@@ -145,6 +148,57 @@
     report_rx("onestep_rollover");
     figure("onestep_rollover.syncs_near_rollover", $sformatf("%0d", ptp.rollover_syncs));
     figure("onestep_rollover.syncs_near_wrap", $sformatf("%0d", ptp.wrap_syncs));
+  endtask
+
+  // Stop a port's traffic, change its enable and start it again, so that no
+  // frame meets the enable on its way into the port clock
+  task automatic set_enable_quiet(int p, bit enable);
+    realtime limit;
+    traffic_on[p] = 0;
+    rx_on[p] = 0;
+    limit = $realtime + 5000.0;
+    while (!engine_idle(p) && $realtime < limit) cycles(8);
+    wait_ns(300.0);
+    write_reg(port_reg(p, PortCtrl), enable);
+    wait_ns(300.0);
+    traffic_on[p] = 1;
+    rx_on[p] = 1;
+  endtask
+
+  // Frames of a disabled port pass unchanged and carry no sideband
+  task automatic test_onestep_disable();
+    speculative_pct = 0;
+    ptp_tx_pct = 100;
+    ptp_tx_mix = TxMixAll;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 10;
+      gap_min[p] = 0;
+      gap_max[p] = 3;
+    end
+    set_rx_ptp(4, 10, 0);
+    bring_up();
+    traffic('1, 1);
+    wait_ns(5000.0);
+    set_enable_quiet(2, 0);
+    wait_ns(8000.0);
+    set_enable_quiet(2, 1);
+    wait_ns(8000.0);
+    drain();
+    closing_checks(0, "onestep_disable");
+    check(sb.excl_records[2] > 0 && sb.incl_records[2] > 0, $sformatf(
+          "port 2 disabled and enabled again: %0d exclusion and %0d inclusion records",
+          sb.excl_records[2],
+          sb.incl_records[2]
+          ));
+    check(ptp.unstamped_frames > 0 && ptp.rx_unstamped_frames > 0,
+          "no frame passed the disabled port");
+    ptp.check_pcap(pcap_path());
+    report_figures("onestep_disable");
+    report_one_step("onestep_disable");
+    report_rx("onestep_disable");
+    figure("onestep_disable.tx_frames_of_disabled_port", $sformatf("%0d", ptp.unstamped_frames));
+    figure("onestep_disable.rx_frames_of_disabled_port", $sformatf("%0d", ptp.rx_unstamped_frames
+           ));
   endtask
 
   // RX sideband and RX PTP records with the port oscillators off nominal
@@ -312,6 +366,14 @@
     wait (test_started);
     if (test_name == "onestep_rollover") begin
       test_onestep_rollover();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "onestep_disable") begin
+      test_onestep_disable();
       test_finished = 1;
     end
   end
