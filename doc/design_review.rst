@@ -45,14 +45,15 @@ yet is listed in the README's known issues.
        one-step Sync or RX sideband could mix old and new seconds.
      - medium
      - High seconds and epoch travel with the step and switch at T.
-     - port time unit test (steps); one-step and RX sideband checks follow
-       with those units
+     - port time unit test (steps), top tests ``onestep_rollover`` and
+       ``rx_stamps`` (time writes under Sync and RX PTP traffic)
    * - 5
      - The UDP checksum was to be cleared only for one-step Syncs, but the
        flag arrives a beat after the checksum.
      - medium
      - Every UDP Sync has its checksum cleared.
-     - specification rule; the one-step engine is not built yet
+     - top tests ``onestep`` and ``onestep_stall`` (two-step UDP Syncs,
+       pauses and stalls between beats 5 and 6)
    * - 6
      - A gap record timed at the first lost record went backwards when the
        lost event was late.
@@ -117,7 +118,8 @@ yet is listed in the README's known issues.
      - medium
      - The lossless capacity assumes at most one RX frame in four is a PTP
        event.
-     - specification rule; RX stamping is not built yet
+     - top tests ``audit_rx`` (RX PTP in one frame in four, a known failure)
+       and ``rx_flood`` (losses counted in gap records)
    * - 16
      - A gap record for an excluded port's event took that event's future
        time (10,100 ns while 9,935 ns was waiting), so log time either went
@@ -146,7 +148,8 @@ yet is listed in the README's known issues.
        1,024 s wrong.
      - medium
      - The port increments its high seconds when its 10-bit seconds wrap.
-     - port time unit test (seconds wrap)
+     - port time unit test (seconds wrap), top test ``onestep_rollover``
+       (Syncs across the wrap at 2048 s)
    * - 20
      - An asynchronous port reset a few picoseconds before a clock edge could
        leave the FIFO write pointer, which that reset does not clear, half
