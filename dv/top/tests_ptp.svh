@@ -5,6 +5,31 @@
                         "rx_stamps", "audit_rx", "rx_flood", "ptp_resets"};
   endfunction
 
+  // The TX stream passes in the same cycle, and ready is the MAC's ready,
+  // from the fourth edge after a port reset
+  for (genvar p = 0; p < NumPorts; p++) begin : g_ptp_stream
+    int edges_open;
+
+    always @(posedge port_clk[p] or negedge port_rst_n[p]) begin
+      if (!port_rst_n[p]) begin
+        edges_open <= 0;
+      end else begin
+        if (edges_open >= 4 && test_started && ptp_test(test_name)) begin
+          check(tx_client_ready[p] === tx_mac_ready[p] &&
+                tx_mac[p].tvalid === tx_client[p].tvalid, $sformatf(
+                "port %0d TX stream: client valid %0b ready %0b, MAC valid %0b ready %0b",
+                p,
+                tx_client[p].tvalid,
+                tx_client_ready[p],
+                tx_mac[p].tvalid,
+                tx_mac_ready[p]
+                ));
+        end
+        if (edges_open < 4) edges_open <= edges_open + 1;
+      end
+    end
+  end
+
   function automatic string pcap_path();
     string path;
     if (!$value$plusargs("pcap=%s", path)) path = "";
