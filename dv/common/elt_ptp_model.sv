@@ -231,6 +231,10 @@
   // The RX stream takes beats again at this rising edge after a port reset
   localparam int RxOpenEdge = 3;
 
+  // The core reset reaches the port clocks through a synchronizer of
+  // unstated depth
+  localparam real CoreResetSettleNs = 50.0;
+
   function automatic int pick_in(int low, int high);
     return (high > low) ? low + int'($urandom % (high - low + 1)) : low;
   endfunction
@@ -331,6 +335,7 @@
     bit          locked;
     bit          logged_expected;
     bit          enabled;
+    bit          uncertain;
   } tb_ptp_sof_t;
 
   // A transmitted frame as written to the pcap, with what the model expects
@@ -390,6 +395,9 @@
     int           rx_in_flight           [MaxPorts][$];
     int           rx_event_of            [longint];
     bit           rx_checks;
+    bit           in_core_reset;
+    realtime      core_reset_at;
+    int           uncertain_frames;
 
     // Figures
     int           tx_frames_compared;
@@ -446,6 +454,22 @@
       rx_in_flight[port].delete();
     endfunction
 
+    // A core reset holds the stamping logic of every port in reset and clears
+    // the port enables. Frames in flight when it falls, and frames that start
+    // while it crosses into the port clocks, may be rewritten or not.
+    function void core_reset_begin(realtime t);
+      in_core_reset = 1;
+      core_reset_at = t;
+      for (int p = 0; p < MaxPorts; p++) begin
+        foreach (sof_queue[p][i]) sof_queue[p][i].uncertain = 1;
+        for (int i = 0; i < rx_in_flight[p].size(); i++) rx_frames[rx_in_flight[p][i]].uncertain = 1;
+      end
+    endfunction
+
+    function void core_reset_end();
+      in_core_reset = 0;
+    endfunction
+
     // -------------------------------------------------------------------------
     // TX
     // -------------------------------------------------------------------------
@@ -458,7 +482,9 @@
       sof.line_time = tb_add_nf(ideal, longint'(sb.egress_ns(port) * NfPerNsReal));
       sof.epoch = phc.epoch;
       sof.locked = port_locked[port];
-      sof.enabled = sb.port_enabled(port);
+      sof.enabled = sb.port_enabled(port) && !in_core_reset;
+      sof.uncertain = (in_core_reset && t - core_reset_at < CoreResetSettleNs) ||
+          t - sb.enabled_at[port] < EnableSettleNs;
       sof.logged_expected = !two_step_user && sb.capture_on[port] && sof.enabled;
       sof_queue[port].push_back(sof);
     endfunction
@@ -502,7 +528,8 @@
       end else begin
         check(0, $sformatf("TX port %0d: frame end with no SOF at the MAC", port));
         entry.sof = '{frame_id: 32'(frame_id), time_valid: 0, epoch: 0, locked: 0,
-                      logged_expected: 0, enabled: 0, line_time: tb_make(0, 0, 0)};
+                      logged_expected: 0, enabled: 0, uncertain: 0,
+                      line_time: tb_make(0, 0, 0)};
       end
       check(entry.sof.frame_id == 32'(frame_id), $sformatf(
             "TX port %0d: MAC SOF of frame %08h, client frame %08h",
@@ -512,7 +539,7 @@
             ));
       ptp_parse(sent, entry.info);
       // Only frames whose SOF was stamped are rewritten
-      if (!has_one_step || !entry.sof.enabled) begin
+      if (!has_one_step || (!entry.sof.enabled && !entry.sof.uncertain)) begin
         entry.info.one_step = 0;
         entry.info.clear_checksum = 0;
       end
@@ -557,7 +584,8 @@
         end
       end
       if (mismatches == 0) check(1, "");
-      if (mismatches == 0 && !entry.sof.enabled) unstamped_frames++;
+      if (mismatches == 0 && !entry.sof.enabled && !entry.sof.uncertain) unstamped_frames++;
+      if (entry.sof.uncertain) uncertain_frames++;
       if (!entry.info.one_step && !entry.info.clear_checksum && mismatches == 0) passed_unchanged++;
 
       // Rewritten bytes as seen: correctionField, then originTimestamp
@@ -597,7 +625,7 @@
         entry.sent_checksum = longint'(bytes_be(sent, udp_at_any(sent) + 6, 2));
         entry.seen_checksum = longint'(bytes_be(seen, udp_at_any(sent) + 6, 2));
       end
-      if (entry.info.clear_checksum) begin
+      if (entry.info.clear_checksum && !entry.sof.uncertain) begin
         check(entry.seen_checksum == 0, $sformatf(
               "TX port %0d frame %08h: UDP Sync checksum %04h, expected 0000",
               port,
@@ -761,7 +789,10 @@
         check(field[11] == entry.seen_checksum, $sformatf(
               "%s: tshark reads UDP checksum %04h, the frame holds %04h", what, field[11],
               entry.seen_checksum));
-        if (!entry.info.clear_checksum)
+        if (entry.sof.uncertain)
+          check(field[11] == entry.sent_checksum || field[11] == 0, $sformatf(
+                "%s: UDP checksum %04h, sent %04h", what, field[11], entry.sent_checksum));
+        else if (!entry.info.clear_checksum)
           check(field[11] == entry.sent_checksum, $sformatf(
                 "%s: UDP checksum %04h changed from %04h", what, field[11], entry.sent_checksum));
         else
@@ -783,7 +814,7 @@
               entry.sent_correction
               ));
       end
-      if (entry.info.one_step) begin
+      if (entry.info.one_step && !entry.sof.uncertain) begin
         check_field_bytes(entry, what);
         if (!entry.truncated) check_one_step(entry, field, what);
       end
@@ -889,10 +920,11 @@
       frame.epoch = phc.epoch;
       frame.near_step = phc.near_step(t);
       ptp_parse(bytes, frame.info);
-      frame.enabled = sb.port_enabled(port);
+      frame.enabled = sb.port_enabled(port) && !in_core_reset;
       frame.event_expected = has_rx && frame.info.rx_event && sb.capture_on[port] &&
           frame.enabled;
-      frame.uncertain = (t - sb.enabled_at[port]) < EnableSettleNs;
+      frame.uncertain = (t - sb.enabled_at[port]) < EnableSettleNs ||
+          (in_core_reset && t - core_reset_at < CoreResetSettleNs);
       frame.matched = 0;
       frame.stamp_seen = 0;
       rx_frames_sent++;
@@ -922,7 +954,7 @@
       i = rx_in_flight[port].pop_front();
       if (!has_rx || !rx_checks) return;
       if (!stamp.valid && !rx_frames[i].enabled) rx_unstamped_frames++;
-      check(stamp.valid == rx_frames[i].enabled, $sformatf(
+      check(stamp.valid == rx_frames[i].enabled || rx_frames[i].uncertain, $sformatf(
             "RX port %0d: sideband valid %0b on the last beat, port enabled %0b at the SOF",
             port,
             stamp.valid,

@@ -2,7 +2,7 @@
 
   function automatic bit ptp_test(string name);
     return name inside {"onestep", "onestep_stall", "onestep_rollover", "onestep_disable",
-                        "rx_stamps", "audit_rx", "rx_flood", "ptp_resets"};
+                        "rx_stamps", "audit_rx", "rx_flood", "ptp_resets", "ptp_core_reset"};
   endfunction
 
   // The TX stream passes in the same cycle, and ready is the MAC's ready,
@@ -370,6 +370,69 @@
     report_rx("ptp_resets");
     figure("ptp_resets.resets_in_mid_frame", $sformatf("%0d", cut_frames));
   endtask
+
+  // The core reset alone under Sync and RX PTP traffic: the streams run on,
+  // frames pass unchanged until the ports are enabled again, then the
+  // engine and the sideband come back
+  task automatic test_ptp_core_reset();
+    int unchanged_before;
+    speculative_pct = 50;
+    ptp_tx_pct = 60;
+    ptp_tx_mix = TxMixSyncs;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 10;
+      gap_min[p] = 0;
+      gap_max[p] = 3;
+    end
+    set_rx_ptp(4, 10, 0);
+    bring_up();
+    traffic('1, 1);
+    wait_ns(5000.0);
+
+    host_on = 0;
+    @(posedge clk);
+    ptp.core_reset_begin($realtime);
+    rst_n = 1'b0;
+    cycles(20);
+    @(negedge clk);
+    rst_n = 1'b1;
+    regs.reset_mirror();
+    phc.reset();
+    sb.clear();
+    ptp.core_reset_end();
+    for (int p = 0; p < NumPorts; p++) port_locked[p] = 0;
+    unchanged_before = ptp.unstamped_frames;
+
+    // Ports disabled by the reset: nothing is stamped or rewritten
+    wait_ns(3000.0);
+    check(ptp.unstamped_frames > unchanged_before,
+          "no frame passed unchanged between the core reset and the port enables");
+    time_write(64'd2000, 32'd100);
+    wait_step_done();
+    calibrate_time();
+    configure_ports(60.0, 40.0);
+    wait_locked('1);
+    host_setup(RingBase + 64'h10_0000, 16);
+    wait_ns(10_000.0);
+    drain();
+    closing_checks(0, "ptp_core_reset");
+    ptp.check_pcap(pcap_path());
+    report_figures("ptp_core_reset");
+    report_one_step("ptp_core_reset");
+    report_rx("ptp_core_reset");
+    figure("ptp_core_reset.frames_in_flight_at_reset", $sformatf("%0d", ptp.uncertain_frames));
+    figure("ptp_core_reset.tx_frames_while_disabled", $sformatf(
+           "%0d", ptp.unstamped_frames - unchanged_before));
+    figure("ptp_core_reset.rx_frames_while_disabled", $sformatf("%0d", ptp.rx_unstamped_frames));
+  endtask
+
+  initial begin
+    wait (test_started);
+    if (test_name == "ptp_core_reset") begin
+      test_ptp_core_reset();
+      test_finished = 1;
+    end
+  end
 
   initial begin
     wait (test_started);
