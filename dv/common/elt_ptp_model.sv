@@ -224,6 +224,7 @@
   bit         rx_ptp_mode[MaxPorts] = '{default: 0};
   int         rx_ptp_every[MaxPorts] = '{default: 0};
   int         rx_other_pct = 0;
+  int         rx_short_pct = 0;
   bit         rx_udp = 1;
   bit         rx_ifg_mode[MaxPorts] = '{default: 0};
   int         rx_first_edge[MaxPorts] = '{default: 0};
@@ -306,6 +307,11 @@
     r.two_step = (r.msg_type == PtpSync) && pick_in(0, 1);
     r.correction = pick_in(0, 65535);
     if (event_message) return r;
+    // An event message that ends before its sequenceId
+    if (rx_short_pct > 0 && pick_in(0, 99) < rx_short_pct) begin
+      r.truncate_to = (r.encap == EncapUdp) ? pick_in(44, 73) : pick_in(16, 45);
+      return r;
+    end
     case (pick_in(0, 4))
       0: r.msg_type = pick_in(8, 11);
       1: r.version = 1;
@@ -1006,8 +1012,16 @@
                                                rec.payload));
       k = (longint'(rec.port) << 16) | rec.payload[15:0];
       if (!rx_event_of.exists(k)) begin
-        check(0, $sformatf("RX PTP record port %0d sequenceId %0d is not in the model", rec.port,
-                           rec.payload[15:0]));
+        check(0, $sformatf(
+              "RX PTP record port %0d type %0d domain %0d sequenceId %0d at %s is not in the model",
+              rec.port,
+              rec.payload[31:28],
+              rec.payload[23:16],
+              rec.payload[15:0],
+              tb_str(
+                  rec.time_value
+              )
+              ));
         return;
       end
       i = rx_event_of[k];

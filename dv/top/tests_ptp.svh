@@ -2,7 +2,8 @@
 
   function automatic bit ptp_test(string name);
     return name inside {"onestep", "onestep_stall", "onestep_rollover", "onestep_disable",
-                        "rx_stamps", "audit_rx", "rx_flood", "ptp_resets", "ptp_core_reset"};
+                        "rx_stamps", "rx_short", "audit_rx", "rx_flood", "ptp_resets",
+                        "ptp_core_reset"};
   endfunction
 
   // The TX stream passes in the same cycle, and ready is the MAC's ready,
@@ -254,6 +255,25 @@
     report_rx("rx_stamps");
   endtask
 
+  // Event messages that end before their sequenceId give no event
+  task automatic test_rx_short();
+    speculative_pct = 100;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 20;
+      gap_min[p] = 0;
+      gap_max[p] = 8;
+    end
+    set_rx_ptp(4, 30, 0);
+    rx_short_pct = 50;
+    bring_up(90.0, 50.0);
+    traffic('1, 1);
+    wait_ns(20_000.0);
+    drain();
+    closing_checks(1, "rx_short");
+    report_figures("rx_short");
+    report_rx("rx_short");
+  endtask
+
   // The audit target with RX PTP events at the stated share
   task automatic audit_load(bit rx_udp_frames);
     beats_min = 8;
@@ -470,6 +490,14 @@
     wait (test_started);
     if (test_name == "rx_stamps") begin
       test_rx_stamps();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "rx_short") begin
+      test_rx_short();
       test_finished = 1;
     end
   end
