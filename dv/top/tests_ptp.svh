@@ -9,12 +9,26 @@
   // The TX stream passes in the same cycle, and ready is the MAC's ready,
   // from the fourth edge after a port reset
   for (genvar p = 0; p < NumPorts; p++) begin : g_ptp_stream
-    int edges_open;
+    int           edges_open;
+    elt_axis_tx_t held;
+    bit           waiting;
 
     always @(posedge port_clk[p] or negedge port_rst_n[p]) begin
       if (!port_rst_n[p]) begin
         edges_open <= 0;
+        waiting = 0;
       end else begin
+        // A beat held by the MAC keeps its rewritten bytes while it waits
+        if (waiting && test_started && ptp_test(test_name)) begin
+          check(tx_mac[p] === held, $sformatf(
+                "port %0d TX beat changed while the MAC held it: %016h, then %016h",
+                p,
+                held.tdata,
+                tx_mac[p].tdata
+                ));
+        end
+        waiting = tx_mac[p].tvalid && !tx_mac_ready[p];
+        held = tx_mac[p];
         if (edges_open >= 4 && test_started && ptp_test(test_name)) begin
           check(tx_client_ready[p] === tx_mac_ready[p] &&
                 tx_mac[p].tvalid === tx_client[p].tvalid, $sformatf(
