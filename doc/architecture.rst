@@ -138,15 +138,18 @@ the high seconds only take a carry. Their increments are computed from local
 time in parallel with the add, and the carry picks them. The second rolls
 over exactly when the carry meets the top value of the upper nanoseconds
 (1e9 / 128 - 1), so no 30-bit compare is needed. The RX side does the same
-with a borrow. The result is registered once, and that register is the TX
-frontier and the stamp of both event slots.
+with a borrow. The result is registered once as the stamp of both event
+slots. Unregistered, it is also the TX frontier, because a frame starting in
+that cycle would get exactly that stamp.
 
 The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
 counts beats, keeps two flags (the frame still matches, and which
-encapsulation) and takes a copy of the SOF stamp, full seconds included, in
-the cycle the TX stamp unit reports it. That is one cycle after the SOF, and
-the earliest beat that needs the flag (beat 2 of an Ethernet II Sync) cannot
-reach the MAC before the cycle after that. Every patched byte is then a
+encapsulation) and takes a copy of the SOF stamp in the cycle the TX stamp
+unit reports it. That is one cycle after the SOF, and the earliest beat that
+needs the copy (beat 2 of an Ethernet II Sync) cannot reach the MAC before the
+cycle after that. The 38 high bits of the seconds are only needed here, so
+the TX stamp unit does not register them. The engine copies them straight
+from the carry logic in the SOF cycle itself. Every patched byte is then a
 function of the beat count, the two flags, the stamp copy and at most one bit
 or nibble of the same beat:
 

@@ -129,9 +129,9 @@ In builds with the one-step engine, Sync messages of IEEE 1588 version 2 are
 rewritten on their way to the MAC. The engine fills in the frame's own SOF
 stamp (the predicted egress time, the same value a TX SOF event or two-step
 capture of that frame carries) while the bytes pass. It adds no register
-stage and never deasserts ``tx_client_ready``. Each rewritten byte depends
-only on the frame's earlier bytes and on the beat that carries it, so a beat
-held by backpressure shows the same rewritten bytes in every cycle it waits.
+stage and no stall. Each rewritten byte depends only on the frame's earlier
+bytes and on the beat that carries it, so a beat held by backpressure shows
+the same rewritten bytes in every cycle it waits.
 
 A frame is a Sync when it matches one of these two encapsulations. Offsets are
 bytes from the start of the frame, multi-byte fields are big endian, and a
@@ -216,7 +216,8 @@ Delay_Req, Pdelay_Req, Pdelay_Resp) and versionPTP 2. domainNumber is at byte
 the frame's SOF stamp, the lock flag, messageType, domainNumber and
 sequenceId. The event is sent to the log as soon as sequenceId has arrived
 (beat 5 or beat 9), not at the end of the frame, so a long frame does not hold
-back the log. A frame that ends before its sequenceId gives no event.
+back the log. A frame that ends before the last byte of its sequenceId gives
+no event.
 
 The RX stream's watermark is local time minus the ingress latency while no
 event is expected. From the SOF of a frame that may still give an event until

@@ -49,9 +49,11 @@ module elt_rx_stamp
   localparam logic [15:0] PtpEventPort = 16'd319;
   localparam logic [3:0] VersionPtp = 4'd2;
 
-  // Sequence ID beats
+  // Where sequenceId ends
   localparam logic [BeatWidth-1:0] EthernetSequenceBeat = 4'd5;
   localparam logic [BeatWidth-1:0] UdpSequenceBeat = 4'd9;
+  localparam int unsigned EthernetSequenceLastLane = 5;
+  localparam int unsigned UdpSequenceLastLane = 1;
 
   typedef logic [BeatWidth-1:0] beat_t;
   typedef logic [Lanes-1:0][7:0] lanes_t;
@@ -93,11 +95,18 @@ module elt_rx_stamp
     end
   end
 
+  // Decrements are formed from local time alone and only picked by the borrow
+  logic [ LowSecWidth-1:0] sec_down;
+  logic [HighSecWidth-1:0] high_sec_down;
+
+  assign sec_down = local_time.sec - 1'b1;
+  assign high_sec_down = local_time.high_sec - 1'b1;
+
   always_comb begin
     now.locked   = local_locked;
     now.epoch    = local_epoch;
-    now.high_sec = local_time.high_sec - HighSecWidth'(sec_wrap);
-    now.sec      = local_time.sec - LowSecWidth'(underflow);
+    now.high_sec = sec_wrap ? high_sec_down : local_time.high_sec;
+    now.sec      = underflow ? sec_down : local_time.sec;
     now.ns       = {upper_next, low_diff[LatencyWidth-1:LatencyFracWidth]};
     now.subns    = low_diff[LatencyFracWidth-1:SubNsShift];
   end
@@ -243,14 +252,18 @@ module elt_rx_stamp
     domain_q <= udp_q ? in_bytes[6] : in_bytes[2];
   end
 
-  // Event, a cycle after the sequenceId beat
+  // Event, a cycle after the sequenceId beat, if the frame did not end inside it
   logic event_valid_q;
+  logic sequence_whole;
+
+  assign sequence_whole = udp_q ? rx_mac.tkeep[UdpSequenceLastLane] :
+      rx_mac.tkeep[EthernetSequenceLastLane];
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       event_valid_q <= 1'b0;
     end else begin
-      event_valid_q <= rx_mac.tvalid && stamped_q && sequence_beat;
+      event_valid_q <= rx_mac.tvalid && stamped_q && sequence_beat && sequence_whole;
     end
   end
 
@@ -322,9 +335,13 @@ module elt_rx_stamp
     rx_event.valid |-> valid_q)
   else $error("RX event without the sequenceId beat in rx_client");
 
+  a_sideband_on_last :
+  assert property (@(posedge port_clk) rx_client.stamp.valid |-> rx_client.tvalid && rx_client.tlast)
+  else $error("RX sideband valid away from a last beat");
+
   a_count_saturates :
   assert property (@(posedge port_clk) disable iff (!stream_rst_n)
-    rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)
+    stream_rst_n && rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)
   else $error("beat count wrapped inside a frame");
 `endif
 

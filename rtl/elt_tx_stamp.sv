@@ -2,9 +2,11 @@
 //
 // The first beat the MAC accepts after a port reset or after tlast is a frame
 // start, and decisions arrive on their own interface. Local time plus egress
-// latency is formed every cycle in one stage and registered once. That
-// register is the frontier and the stamp of every event leaving in the next
-// cycle, so a decision and a SOF in one cycle share it.
+// latency is formed every cycle in one stage. Unregistered it is the
+// frontier, the lowest stamp an event can still get, and registered it is the
+// stamp of every event leaving in the next cycle, so a decision and a SOF in
+// one cycle share it. The high seconds are only needed by the one-step engine,
+// which takes them unregistered in the SOF cycle and keeps its own copy.
 module elt_tx_stamp
   import elt_pkg::*;
 #(
@@ -65,6 +67,8 @@ module elt_tx_stamp
   logic [  LatencyWidth:0] low_sum;
   logic [UpperNsWidth-1:0] upper_ns;
   logic [UpperNsWidth-1:0] upper_next;
+  logic [ LowSecWidth-1:0] sec_next;
+  logic [HighSecWidth-1:0] high_sec_next;
   logic                    carry;
   logic                    rollover;
   logic                    sec_wrap;
@@ -85,26 +89,37 @@ module elt_tx_stamp
     end
   end
 
+  // Increments are formed from local time alone and only picked by the carry
+  logic [ LowSecWidth-1:0] sec_up;
+  logic [HighSecWidth-1:0] high_sec_up;
+
+  assign sec_up = local_time.sec + 1'b1;
+  assign high_sec_up = local_time.high_sec + 1'b1;
+  assign sec_next = rollover ? sec_up : local_time.sec;
+  assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
+
   // Stamp register
-  elt_capture_t                    stamp_q;
-  logic         [HighSecWidth-1:0] high_sec_q;
-  logic                            locked_q;
-  logic                            decision_valid_q;
-  logic                            sof_valid_q;
+  elt_capture_t stamp_next;
+  elt_capture_t stamp_q;
+  logic         locked_q;
+  logic         decision_valid_q;
+  logic         sof_valid_q;
+
+  always_comb begin
+    stamp_next.epoch = local_epoch;
+    stamp_next.sec   = sec_next;
+    stamp_next.ns    = {upper_next, low_sum[LatencyWidth-1:LatencyFracWidth]};
+    stamp_next.subns = low_sum[LatencyFracWidth-1:SubNsShift];
+  end
 
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       stamp_q          <= '0;
-      high_sec_q       <= '0;
       locked_q         <= 1'b0;
       decision_valid_q <= 1'b0;
       sof_valid_q      <= 1'b0;
     end else begin
-      stamp_q.epoch    <= local_epoch;
-      stamp_q.sec      <= local_time.sec + LowSecWidth'(rollover);
-      stamp_q.ns       <= {upper_next, low_sum[LatencyWidth-1:LatencyFracWidth]};
-      stamp_q.subns    <= low_sum[LatencyFracWidth-1:SubNsShift];
-      high_sec_q       <= local_time.high_sec + HighSecWidth'(sec_wrap);
+      stamp_q          <= stamp_next;
       locked_q         <= local_locked;
       decision_valid_q <= port_cfg.enable && decision.valid;
       sof_valid_q      <= port_cfg.enable && sof;
@@ -145,8 +160,8 @@ module elt_tx_stamp
     tx_event[1].frame_id    = sof_id_q;
   end
 
-  assign tx_frontier     = stamp_q;
-  assign egress_high_sec = high_sec_q;
+  assign tx_frontier     = stamp_next;
+  assign egress_high_sec = high_sec_next;
 
   // Ingress latency belongs to the RX side
   logic unused_ingress;
