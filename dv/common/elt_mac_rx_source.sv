@@ -95,7 +95,7 @@ module elt_mac_rx_source
           new_ptp_mode_frame();
           rx_mac <= ptp_mode_beat();
           beat_index = 1;
-          gap_left = 0;
+          gap_left   = 0;
         end else begin
           gap_left = elt_tb_pkg::rx_first_edge[Port] - 2;
         end
@@ -183,10 +183,11 @@ module elt_mac_rx_source
       client_edges = 0;
       mac_before   = '0;
     end else if (elt_tb_pkg::rx_ptp_mode[Port] && elt_tb_pkg::has_rx) begin
-      elt_tb_pkg::check(rx_client.tvalid == mac_before.tvalid && (!mac_before.tvalid ||
+      elt_tb_pkg::check(
+          rx_client.tvalid == mac_before.tvalid && (!mac_before.tvalid ||
                         (rx_client.tdata == mac_before.tdata && rx_client.tkeep == mac_before.tkeep &&
-                         rx_client.tlast == mac_before.tlast)), $sformatf(
-                        "port %0d rx_client is not rx_mac of the cycle before", Port));
+                         rx_client.tlast == mac_before.tlast)),
+          $sformatf("port %0d rx_client is not rx_mac of the cycle before", Port));
       client_edges++;
       mac_before = (client_edges >= elt_tb_pkg::RxOpenEdge) ? rx_mac : '0;
     end

@@ -20,7 +20,7 @@ module elt_order_engine
     bit          at_sof;
   } pending_t;
 
-  pending_t            pending        [ $];
+  pending_t            pending         [ $];
   int unsigned         next_id;
   int                  beat_index;
   int                  frame_beats;
@@ -29,7 +29,7 @@ module elt_order_engine
   bit                  in_frame;
   longint              cycle;
   elt_tx_user_t        frame_user;
-  logic         [63:0] frame_data     [64];
+  logic         [63:0] frame_data      [64];
   bit                  ptp_frame;
   logic         [ 7:0] last_keep;
   int                  bubble_left;
@@ -100,7 +100,8 @@ module elt_order_engine
     frame_beats = (bytes.size() + 7) / 8;
     for (int i = 0; i < frame_beats; i++) begin
       frame_data[i] = '0;
-      for (int b = 0; b < 8; b++) if (i * 8 + b < bytes.size()) frame_data[i][b*8+:8] = bytes[i*8+b];
+      for (int b = 0; b < 8; b++)
+      if (i * 8 + b < bytes.size()) frame_data[i][b*8+:8] = bytes[i*8+b];
     end
     last_keep = 8'hFF >> (frame_beats * 8 - bytes.size());
   endfunction
@@ -139,8 +140,9 @@ module elt_order_engine
           pending.push_back(entry);
         end
         beat_index++;
-        if (!tx_client.tlast && elt_tb_pkg::tx_bubble_pct > 0 &&
-            pick(0, 99) < elt_tb_pkg::tx_bubble_pct)
+        if (!tx_client.tlast && elt_tb_pkg::tx_bubble_pct > 0 && pick(
+                0, 99
+            ) < elt_tb_pkg::tx_bubble_pct)
           bubble_left = pick(1, 2);
         if (tx_client.tlast) begin
           in_frame   = 0;

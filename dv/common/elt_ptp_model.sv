@@ -48,17 +48,17 @@
 
   // What the rules of the specification make of a frame
   typedef struct {
-    bit     recognized;
-    bit     udp;
-    int     offset;
-    int     msg_type;
-    int     version;
-    bit     two_step;
-    int     domain;
-    int     sequence_id;
-    bit     one_step;
-    bit     clear_checksum;
-    bit     rx_event;
+    bit recognized;
+    bit udp;
+    int offset;
+    int msg_type;
+    int version;
+    bit two_step;
+    int domain;
+    int sequence_id;
+    bit one_step;
+    bit clear_checksum;
+    bit rx_event;
   } tb_ptp_info_t;
 
   function automatic longint unsigned bytes_be(input bit [7:0] bytes[$], int at, int count);
@@ -90,9 +90,12 @@
     if (bytes.size() < 14) return;
     if (bytes_be(bytes, 12, 2) == EtherTypePtp) begin
       info.offset = 14;
-    end else if (bytes_be(bytes, 12, 2) == EtherTypeIpv4 && bytes.size() >= 42 &&
-                 bytes[14] == 8'h45 && bytes[23] == 8'd17 &&
-                 bytes_be(bytes, 36, 2) == PtpEventPort) begin
+    end else if (bytes_be(
+            bytes, 12, 2
+        ) == EtherTypeIpv4 && bytes.size() >= 42 && bytes[14] == 8'h45 && bytes[23] == 8'd17 &&
+            bytes_be(
+            bytes, 36, 2
+        ) == PtpEventPort) begin
       info.offset = 42;
       info.udp = 1;
     end else begin
@@ -102,7 +105,7 @@
     // A frame that ends early is judged on the bytes it has
     if (bytes.size() <= info.offset + PtpVersionAt) return;
     info.msg_type = bytes[info.offset+PtpMsgTypeAt][3:0];
-    info.version = bytes[info.offset+PtpVersionAt][3:0];
+    info.version  = bytes[info.offset+PtpVersionAt][3:0];
     if (bytes.size() > info.offset + PtpDomainAt) info.domain = bytes[info.offset+PtpDomainAt];
     if (bytes.size() > info.offset + PtpFlagsAt) info.two_step = bytes[info.offset+PtpFlagsAt][1];
     if (bytes.size() >= info.offset + PtpSequenceAt + 2)
@@ -131,7 +134,8 @@
     bytes.delete();
 
     // MAC header
-    if (r.encap == EncapUdp) for (int i = 0; i < 6; i++) bytes.push_back(8'({24'h01005E, 24'h000181} >> (40 - 8 * i)));
+    if (r.encap == EncapUdp)
+      for (int i = 0; i < 6; i++) bytes.push_back(8'({24'h01005E, 24'h000181} >> (40 - 8 * i)));
     else for (int i = 0; i < 6; i++) bytes.push_back(8'(48'h011B19000000 >> (40 - 8 * i)));
     for (int i = 0; i < 6; i++) bytes.push_back(8'({40'h02_4C54_0000, 8'(port)} >> (40 - 8 * i)));
     if (r.vlan) begin
@@ -182,7 +186,7 @@
 
     // IPv4 and UDP headers with valid checksums
     if (r.encap == EncapUdp) begin
-      bytes[ip_at] = 8'(8'h40 | (ip_header / 4));
+      bytes[ip_at]   = 8'(8'h40 | (ip_header / 4));
       bytes[ip_at+1] = 8'h00;
       put_be(bytes, ip_at + 2, 2, ip_header + 8 + length);
       put_be(bytes, ip_at + 4, 4, 32'h4000_0000 | (32'($urandom) & 32'hFFFF_0000));
@@ -217,17 +221,17 @@
     TxMixSyncs
   } tb_tx_mix_e;
 
-  int         ptp_tx_pct = 0;
+  int ptp_tx_pct = 0;
   tb_tx_mix_e ptp_tx_mix = TxMixAll;
-  int         tx_bubble_pct = 0;
-  bit  [15:0] tx_stall_beats[MaxPorts] = '{default: 0};
-  bit         rx_ptp_mode[MaxPorts] = '{default: 0};
-  int         rx_ptp_every[MaxPorts] = '{default: 0};
-  int         rx_other_pct = 0;
-  int         rx_short_pct = 0;
-  bit         rx_udp = 1;
-  bit         rx_ifg_mode[MaxPorts] = '{default: 0};
-  int         rx_first_edge[MaxPorts] = '{default: 0};
+  int tx_bubble_pct = 0;
+  bit [15:0] tx_stall_beats[MaxPorts] = '{default: 0};
+  bit rx_ptp_mode[MaxPorts] = '{default: 0};
+  int rx_ptp_every[MaxPorts] = '{default: 0};
+  int rx_other_pct = 0;
+  int rx_short_pct = 0;
+  bit rx_udp = 1;
+  bit rx_ifg_mode[MaxPorts] = '{default: 0};
+  int rx_first_edge[MaxPorts] = '{default: 0};
 
   // The RX stream takes beats again at this rising edge after a port reset
   localparam int RxOpenEdge = 3;
@@ -274,13 +278,13 @@
       r.transport = pick_in(0, 1);
       r.minor_version = pick_in(0, 1);
     end else if (choice < 62) begin
-      r.two_step = 1;
+      r.two_step   = 1;
       r.origin_sec = 0;
-      r.origin_ns = 0;
+      r.origin_ns  = 0;
       r.correction = pick_in(0, 65535);
     end else if (choice < 72) begin
-      r.msg_type = pick_in(0, 1) ? 1 : (pick_in(0, 1) ? 8 : 11);
-      r.udp_port = (r.msg_type < 8) ? PtpEventPort : PtpGeneralPort;
+      r.msg_type   = pick_in(0, 1) ? 1 : (pick_in(0, 1) ? 8 : 11);
+      r.udp_port   = (r.msg_type < 8) ? PtpEventPort : PtpGeneralPort;
       r.correction = pick_in(0, 65535);
     end else if (choice < 78) begin
       r.version = pick_in(0, 1) ? 1 : 3;
@@ -312,7 +316,9 @@
       r.truncate_to = (r.encap == EncapUdp) ? pick_in(44, 73) : pick_in(16, 45);
       return r;
     end
-    case (pick_in(0, 4))
+    case (pick_in(
+        0, 4
+    ))
       0: r.msg_type = pick_in(8, 11);
       1: r.version = 1;
       2: r.vlan = 1;
@@ -361,7 +367,7 @@
     int           msg_type;
     bit           truncated;
     int           field_at;
-    bit     [7:0] seen_fields[$];
+    bit [7:0]     seen_fields[$];
   } tb_ptp_tx_t;
 
   // An RX frame at the MAC side
@@ -383,51 +389,51 @@
   } tb_rx_frame_t;
 
   class elt_ptp_model;
-    bit           has_one_step;
-    bit           has_rx;
+    bit                 has_one_step;
+    bit                 has_rx;
 
     // TX frames, compared once whole
-    bit     [7:0] client_bytes           [MaxPorts][$];
-    bit     [7:0] mac_bytes              [MaxPorts][$];
-    longint       frame_id_of            [MaxPorts];
-    tb_ptp_sof_t  sof_queue              [MaxPorts][$];
-    tb_ptp_tx_t   tx_frames              [$];
-    tb_time_t     sof_log_time           [longint];
-    int           sof_log_epoch          [longint];
-    bit           sof_log_unlocked       [longint];
+    bit           [7:0] client_bytes              [MaxPorts] [$];
+    bit           [7:0] mac_bytes                 [MaxPorts] [$];
+    longint             frame_id_of               [MaxPorts];
+    tb_ptp_sof_t        sof_queue                 [MaxPorts] [$];
+    tb_ptp_tx_t         tx_frames                 [       $];
+    tb_time_t           sof_log_time[longint];
+    int                 sof_log_epoch[longint];
+    bit                 sof_log_unlocked[longint];
 
     // RX frames and their events
-    tb_rx_frame_t rx_frames              [$];
-    int           rx_in_flight           [MaxPorts][$];
-    int           rx_event_of            [longint];
-    bit           rx_checks;
-    bit           in_core_reset;
-    realtime      core_reset_at;
-    int           uncertain_frames;
+    tb_rx_frame_t       rx_frames                 [       $];
+    int                 rx_in_flight              [MaxPorts] [$];
+    int                 rx_event_of[longint];
+    bit                 rx_checks;
+    bit                 in_core_reset;
+    realtime            core_reset_at;
+    int                 uncertain_frames;
 
     // Figures
-    int           tx_frames_compared;
-    int           tx_bytes_patched;
-    int           one_step_checked;
-    int           one_step_logged;
-    int           one_step_unlogged;
-    real          worst_one_step_ns;
-    int           checksums_cleared;
-    int           passed_unchanged;
-    int           decoded_rows;
-    int           truncated_frames;
-    int           unstamped_frames;
-    int           rx_unstamped_frames;
-    int           field_bytes_checked;
-    int           rollover_syncs;
-    int           wrap_syncs;
-    int           rx_frames_sent;
-    int           rx_stamps_checked;
-    real          worst_rx_stamp_ns;
-    int           rx_events_expected;
-    int           rx_records;
-    int           rx_records_exact;
-    int           rx_unlocked_records;
+    int                 tx_frames_compared;
+    int                 tx_bytes_patched;
+    int                 one_step_checked;
+    int                 one_step_logged;
+    int                 one_step_unlogged;
+    real                worst_one_step_ns;
+    int                 checksums_cleared;
+    int                 passed_unchanged;
+    int                 decoded_rows;
+    int                 truncated_frames;
+    int                 unstamped_frames;
+    int                 rx_unstamped_frames;
+    int                 field_bytes_checked;
+    int                 rollover_syncs;
+    int                 wrap_syncs;
+    int                 rx_frames_sent;
+    int                 rx_stamps_checked;
+    real                worst_rx_stamp_ns;
+    int                 rx_events_expected;
+    int                 rx_records;
+    int                 rx_records_exact;
+    int                 rx_unlocked_records;
 
     function new(bit minimal);
       has_one_step = !minimal;
@@ -456,7 +462,8 @@
       client_bytes[port].delete();
       mac_bytes[port].delete();
       sof_queue[port].delete();
-      for (int i = 0; i < rx_in_flight[port].size(); i++) rx_frames[rx_in_flight[port][i]].uncertain = 1;
+      for (int i = 0; i < rx_in_flight[port].size(); i++)
+      rx_frames[rx_in_flight[port][i]].uncertain = 1;
       rx_in_flight[port].delete();
     endfunction
 
@@ -468,7 +475,8 @@
       core_reset_at = t;
       for (int p = 0; p < MaxPorts; p++) begin
         foreach (sof_queue[p][i]) sof_queue[p][i].uncertain = 1;
-        for (int i = 0; i < rx_in_flight[p].size(); i++) rx_frames[rx_in_flight[p][i]].uncertain = 1;
+        for (int i = 0; i < rx_in_flight[p].size(); i++)
+        rx_frames[rx_in_flight[p][i]].uncertain = 1;
       end
     endfunction
 
@@ -518,11 +526,11 @@
     endfunction
 
     function void tx_frame_end(int port, longint frame_id);
-      tb_ptp_tx_t entry;
-      bit         patched        [$];
-      int         mismatches;
-      bit   [7:0] sent           [$];
-      bit   [7:0] seen           [$];
+      tb_ptp_tx_t       entry;
+      bit               patched    [$];
+      int               mismatches;
+      bit         [7:0] sent       [$];
+      bit         [7:0] seen       [$];
       sent = client_bytes[port];
       seen = mac_bytes[port];
       client_bytes[port].delete();
@@ -533,9 +541,16 @@
         entry.sof = sof_queue[port].pop_front();
       end else begin
         check(0, $sformatf("TX port %0d: frame end with no SOF at the MAC", port));
-        entry.sof = '{frame_id: 32'(frame_id), time_valid: 0, epoch: 0, locked: 0,
-                      logged_expected: 0, enabled: 0, uncertain: 0,
-                      line_time: tb_make(0, 0, 0)};
+        entry.sof = '{
+            frame_id: 32'(frame_id),
+            time_valid: 0,
+            epoch: 0,
+            locked: 0,
+            logged_expected: 0,
+            enabled: 0,
+            uncertain: 0,
+            line_time: tb_make(0, 0, 0)
+        };
       end
       check(entry.sof.frame_id == 32'(frame_id), $sformatf(
             "TX port %0d: MAC SOF of frame %08h, client frame %08h",
@@ -563,15 +578,19 @@
         end
       end
       if (entry.info.clear_checksum) begin
-        patched[UdpChecksumAt] = 1;
+        patched[UdpChecksumAt]   = 1;
         patched[UdpChecksumAt+1] = 1;
       end
 
       // Everything else passes unchanged
       mismatches = 0;
       check(seen.size() == sent.size(), $sformatf(
-            "TX port %0d frame %08h: %0d bytes sent, %0d seen", port, frame_id, sent.size(),
-            seen.size()));
+            "TX port %0d frame %08h: %0d bytes sent, %0d seen",
+            port,
+            frame_id,
+            sent.size(),
+            seen.size()
+            ));
       foreach (sent[i]) begin
         if (i >= seen.size()) break;
         if (patched[i]) begin
@@ -703,7 +722,7 @@
       int     status;
       int     fd;
       int     row;
-      longint field[12];
+      longint field      [12];
       int     got;
       if (pcap_fd == 0) begin
         check(0, "no pcap file was opened: give +pcap=FILE");
@@ -713,8 +732,8 @@
       pcap_fd = 0;
       table_path = {pcap_path, ".fields"};
       status = $system($sformatf("scripts/ptp_fields.sh %s %s", pcap_path, table_path));
-      check(status == 0, $sformatf("tshark decode of %s failed with status %0d", pcap_path,
-                                   status));
+      check(status == 0, $sformatf("tshark decode of %s failed with status %0d", pcap_path, status
+            ));
       if (status != 0) return;
       fd = $fopen(table_path, "r");
       check(fd != 0, $sformatf("cannot read %s", table_path));
@@ -739,8 +758,8 @@
         );
         if (got != 12) break;
         if (row >= tx_frames.size()) begin
-          check(0, $sformatf("tshark decoded frame %0d, the bench wrote %0d", field[0],
-                             tx_frames.size()));
+          check(0, $sformatf(
+                "tshark decoded frame %0d, the bench wrote %0d", field[0], tx_frames.size()));
           break;
         end
         check(field[0] == row + 1, $sformatf("tshark row %0d is frame %0d", row + 1, field[0]));
@@ -762,9 +781,11 @@
 
       // The capture time is the true line time, to the nanosecond
       capture_time = tb_make(field[1], field[2], 0);
-      check(field[1] == entry.sof.line_time.sec && field[2] == entry.sof.line_time.nf / NfPerNs,
-            $sformatf("%s: capture time %s, written %s", what, tb_str(capture_time),
-                      tb_str(entry.sof.line_time)));
+      check(
+          field[1] == entry.sof.line_time.sec && field[2] == entry.sof.line_time.nf / NfPerNs,
+          $sformatf(
+          "%s: capture time %s, written %s", what, tb_str(capture_time), tb_str(entry.sof.line_time)
+          ));
 
       // tshark reads the nanoseconds as signed, and has originTimestamp only
       // for Sync and Delay_Req
@@ -776,25 +797,30 @@
 
       // Version 2 messages decode to what the frame holds at the MAC
       if (entry.ptp_v2) begin
-        check(field[8] == entry.seen_origin_sec && field[9] == entry.seen_origin_ns &&
-              field[10] == entry.seen_correction, $sformatf(
-              "%s: tshark reads origin %0d.%09d correction %0d, the frame holds %0d.%09d %0d",
-              what,
-              field[8],
-              field[9],
-              field[10],
-              entry.seen_origin_sec,
-              entry.seen_origin_ns,
-              entry.seen_correction
-              ));
+        check(
+            field[8] == entry.seen_origin_sec && field[9] == entry.seen_origin_ns &&
+              field[10] == entry.seen_correction,
+            $sformatf(
+            "%s: tshark reads origin %0d.%09d correction %0d, the frame holds %0d.%09d %0d",
+            what,
+            field[8],
+            field[9],
+            field[10],
+            entry.seen_origin_sec,
+            entry.seen_origin_ns,
+            entry.seen_correction
+            ));
       end else if (!entry.truncated) begin
         check(field[3] == -1 || field[4] != 2, $sformatf(
               "%s: tshark decodes PTPv2 type %0d where the bench sent none", what, field[3]));
       end
       if (entry.seen_checksum >= 0) begin
         check(field[11] == entry.seen_checksum, $sformatf(
-              "%s: tshark reads UDP checksum %04h, the frame holds %04h", what, field[11],
-              entry.seen_checksum));
+              "%s: tshark reads UDP checksum %04h, the frame holds %04h",
+              what,
+              field[11],
+              entry.seen_checksum
+              ));
         if (entry.sof.uncertain)
           check(field[11] == entry.sent_checksum || field[11] == 0, $sformatf(
                 "%s: UDP checksum %04h, sent %04h", what, field[11], entry.sent_checksum));
@@ -808,17 +834,19 @@
 
       if (entry.truncated) truncated_frames++;
       if (entry.ptp_v2 && !entry.info.one_step) begin
-        check(field[8] == entry.sent_origin_sec && field[9] == entry.sent_origin_ns &&
-              field[10] == entry.sent_correction, $sformatf(
-              "%s: origin %0d.%09d correction %0d changed from %0d.%09d %0d",
-              what,
-              field[8],
-              field[9],
-              field[10],
-              entry.sent_origin_sec,
-              entry.sent_origin_ns,
-              entry.sent_correction
-              ));
+        check(
+            field[8] == entry.sent_origin_sec && field[9] == entry.sent_origin_ns &&
+              field[10] == entry.sent_correction,
+            $sformatf(
+            "%s: origin %0d.%09d correction %0d changed from %0d.%09d %0d",
+            what,
+            field[8],
+            field[9],
+            field[10],
+            entry.sent_origin_sec,
+            entry.sent_origin_ns,
+            entry.sent_correction
+            ));
       end
       if (entry.info.one_step && !entry.sof.uncertain) begin
         check_field_bytes(entry, what);
@@ -828,7 +856,7 @@
 
     // The rewritten bytes straight from the frame, also where it ends early
     function void check_field_bytes(tb_ptp_tx_t entry, string what);
-      longint   k;
+      longint k;
       tb_time_t logged;
       bit [7:0] expected[$];
       k = frame_key(entry.port, entry.sof.frame_id);
@@ -866,26 +894,29 @@
       int       abs_epoch;
       real      error_ns;
       carried = tb_make(field[8], field[9], field[10] << 16);
-      check(field[9] < 1_000_000_000, $sformatf("%s: originTimestamp nanoseconds %0d", what,
-                                                field[9]));
+      check(field[9] < 1_000_000_000, $sformatf(
+            "%s: originTimestamp nanoseconds %0d", what, field[9]));
       k = frame_key(entry.port, entry.sof.frame_id);
       if (sof_log_time.exists(k)) begin
         logged = sof_log_time[k];
         one_step_logged++;
-        check(field[8] == logged.sec && field[9] == logged.nf / NfPerNs &&
-              field[10] == expected_correction(logged), $sformatf(
-              "%s: one-step fields %0d.%09d correction %0d, the log has %s sub-ns %0d",
-              what,
-              field[8],
-              field[9],
-              field[10],
-              tb_str(logged),
-              (logged.nf % NfPerNs) >> 28
-              ));
+        check(
+            field[8] == logged.sec && field[9] == logged.nf / NfPerNs &&
+              field[10] == expected_correction(
+            logged), $sformatf(
+            "%s: one-step fields %0d.%09d correction %0d, the log has %s sub-ns %0d",
+            what,
+            field[8],
+            field[9],
+            field[10],
+            tb_str(
+                logged
+            ),
+            (logged.nf % NfPerNs) >> 28
+            ));
         if (carried.nf < 25 * NfPerNs || carried.nf > NfPerSec - 25 * NfPerNs) begin
           rollover_syncs++;
-          if ((carried.nf < 25 * NfPerNs ? carried.sec : carried.sec + 1) % 1024 == 0)
-            wrap_syncs++;
+          if ((carried.nf < 25 * NfPerNs ? carried.sec : carried.sec + 1) % 1024 == 0) wrap_syncs++;
         end
       end else begin
         // A SOF missing from the log is accounted for by the gap records
@@ -905,9 +936,13 @@
       check(error_ns <= 1.5 && error_ns >= -1.5, $sformatf(
             "%s: one-step time %s is %.3f ns from the line time %s",
             what,
-            tb_str(carried),
+            tb_str(
+                carried
+            ),
             error_ns,
-            tb_str(entry.sof.line_time)
+            tb_str(
+                entry.sof.line_time
+            )
             ));
     endfunction
 
@@ -927,8 +962,7 @@
       frame.near_step = phc.near_step(t);
       ptp_parse(bytes, frame.info);
       frame.enabled = sb.port_enabled(port) && !in_core_reset;
-      frame.event_expected = has_rx && frame.info.rx_event && sb.capture_on[port] &&
-          frame.enabled;
+      frame.event_expected = has_rx && frame.info.rx_event && sb.capture_on[port] && frame.enabled;
       frame.uncertain = (t - sb.enabled_at[port]) < EnableSettleNs ||
           (in_core_reset && t - core_reset_at < CoreResetSettleNs);
       frame.matched = 0;
@@ -976,8 +1010,7 @@
       // The time of a port that is not locked is not checked, epoch included
       if (!stamp.locked) return;
       if (abs_epoch != rx_frames[i].epoch) begin
-        check(rx_frames[i].near_step && (abs_epoch - rx_frames[i].epoch) inside {-1, 1},
-              $sformatf(
+        check(rx_frames[i].near_step && (abs_epoch - rx_frames[i].epoch) inside {-1, 1}, $sformatf(
               "RX port %0d: sideband epoch %0d, the model had %0d",
               port,
               abs_epoch,
@@ -995,9 +1028,13 @@
       check(error_ns <= 1.5 && error_ns >= -1.5, $sformatf(
             "RX port %0d: sideband %s is %.3f ns from the line time %s",
             port,
-            tb_str(seen),
+            tb_str(
+                seen
+            ),
             error_ns,
-            tb_str(rx_frames[i].line_time)
+            tb_str(
+                rx_frames[i].line_time
+            )
             ));
     endfunction
 
@@ -1008,8 +1045,8 @@
       tb_time_t offset;
       real      error_ns;
       rx_records++;
-      check(rec.payload[27:24] == 0, $sformatf("RX PTP record payload %08h has reserved bits set",
-                                               rec.payload));
+      check(rec.payload[27:24] == 0, $sformatf(
+            "RX PTP record payload %08h has reserved bits set", rec.payload));
       k = (longint'(rec.port) << 16) | rec.payload[15:0];
       if (!rx_event_of.exists(k)) begin
         check(0, $sformatf(
@@ -1026,21 +1063,23 @@
       end
       i = rx_event_of[k];
       if (rx_frames[i].matched) begin
-        check(0, $sformatf("RX PTP record port %0d sequenceId %0d appears twice", rec.port,
-                           rec.payload[15:0]));
+        check(0, $sformatf(
+              "RX PTP record port %0d sequenceId %0d appears twice", rec.port, rec.payload[15:0]));
         return;
       end
       rx_frames[i].matched = 1;
-      check(rec.payload[31:28] == 4'(rx_frames[i].info.msg_type) &&
-            rec.payload[23:16] == 8'(rx_frames[i].info.domain), $sformatf(
-            "RX PTP record port %0d sequenceId %0d: type %0d domain %0d, sent %0d %0d",
-            rec.port,
-            rec.payload[15:0],
-            rec.payload[31:28],
-            rec.payload[23:16],
-            rx_frames[i].info.msg_type,
-            rx_frames[i].info.domain
-            ));
+      check(
+          rec.payload[31:28] == 4'(rx_frames[i].info.msg_type) &&
+            rec.payload[23:16] == 8'(rx_frames[i].info.domain),
+          $sformatf(
+          "RX PTP record port %0d sequenceId %0d: type %0d domain %0d, sent %0d %0d",
+          rec.port,
+          rec.payload[15:0],
+          rec.payload[31:28],
+          rec.payload[23:16],
+          rx_frames[i].info.msg_type,
+          rx_frames[i].info.domain
+          ));
       if (rx_frames[i].stamp_seen) begin
         check(abs_epoch == rx_frames[i].stamp_epoch && tb_diff_ns(rec.time_value, rx_frames[i].stamp
               ) == 0.0, $sformatf(

@@ -645,7 +645,7 @@ package elt_tb_pkg;
     int           unlocked_records;
     int           duplicates;
     int           unknown_records;
-    int unsigned  sof_ahead         [int];
+    int unsigned  sof_ahead[int];
 
     function new(elt_phc_model phc, elt_reg_model regs);
       this.phc  = phc;
@@ -909,8 +909,9 @@ package elt_tb_pkg;
         if (events[i].pair >= 0 && !events[events[i].pair].matched)
           sof_ahead[events[i].pair] = rec.payload;
       end else if (sof_ahead.exists(i)) begin
-        check(0, $sformatf("SOF of frame %08h logged before the decision taken in the same cycle",
-                           sof_ahead[i]));
+        check(0, $sformatf(
+              "SOF of frame %08h logged before the decision taken in the same cycle", sof_ahead[i]
+              ));
       end
 
       // Epoch
@@ -1168,6 +1169,6 @@ package elt_tb_pkg;
     end
   endfunction
 
-`include "elt_ptp_model.sv"
+  `include "elt_ptp_model.sv"
 
 endpackage

@@ -1154,7 +1154,7 @@ module tb_top;
   bit    test_finished;
   bit    test_known;
 
-`include "tests_ptp.svh"
+  `include "tests_ptp.svh"
 
   initial begin
     wait (test_started);

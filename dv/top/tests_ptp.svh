@@ -30,8 +30,8 @@
         waiting = tx_mac[p].tvalid && !tx_mac_ready[p];
         held = tx_mac[p];
         if (edges_open >= 4 && test_started && ptp_test(test_name)) begin
-          check(tx_client_ready[p] === tx_mac_ready[p] &&
-                tx_mac[p].tvalid === tx_client[p].tvalid, $sformatf(
+          check(tx_client_ready[p] === tx_mac_ready[p] && tx_mac[p].tvalid === tx_client[p].tvalid,
+                $sformatf(
                 "port %0d TX stream: client valid %0b ready %0b, MAC valid %0b ready %0b",
                 p,
                 tx_client[p].tvalid,
@@ -98,8 +98,8 @@
     figure($sformatf("%s.worst_rx_stamp_error_ns", tag), $sformatf("%.3f", ptp.worst_rx_stamp_ns));
     figure($sformatf("%s.rx_events", tag), $sformatf("%0d", ptp.rx_events_expected));
     figure($sformatf("%s.rx_records", tag), $sformatf("%0d", ptp.rx_records));
-    figure($sformatf("%s.rx_records_equal_to_sideband", tag), $sformatf(
-           "%0d", ptp.rx_records_exact));
+    figure($sformatf("%s.rx_records_equal_to_sideband", tag), $sformatf("%0d", ptp.rx_records_exact
+           ));
     figure($sformatf("%s.rx_events_missing", tag), $sformatf("%0d", ptp.rx_unmatched()));
   endtask
 
@@ -237,8 +237,7 @@
     report_one_step("onestep_disable");
     report_rx("onestep_disable");
     figure("onestep_disable.tx_frames_of_disabled_port", $sformatf("%0d", ptp.unstamped_frames));
-    figure("onestep_disable.rx_frames_of_disabled_port", $sformatf("%0d", ptp.rx_unstamped_frames
-           ));
+    figure("onestep_disable.rx_frames_of_disabled_port", $sformatf("%0d", ptp.rx_unstamped_frames));
   endtask
 
   // RX sideband and RX PTP records with the port oscillators off nominal
@@ -394,8 +393,8 @@
       wait_ns(3000.0);
       check(sb.incl_records[p] > 0, $sformatf("no inclusion record after port %0d reset", p));
     end
-    check(cut_frames == NumPorts, $sformatf("only %0d of %0d resets fell in mid-frame", cut_frames,
-                                            NumPorts));
+    check(cut_frames == NumPorts, $sformatf(
+          "only %0d of %0d resets fell in mid-frame", cut_frames, NumPorts));
     drain();
     closing_checks(0, "ptp_resets");
     ptp.check_pcap(pcap_path());
