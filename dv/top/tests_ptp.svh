@@ -85,6 +85,7 @@
     figure($sformatf("%s.one_step_not_logged", tag), $sformatf("%0d", ptp.one_step_unlogged));
     figure($sformatf("%s.one_step_against_line", tag), $sformatf("%0d", ptp.one_step_checked));
     figure($sformatf("%s.worst_one_step_error_ns", tag), $sformatf("%.3f", ptp.worst_one_step_ns));
+    figure($sformatf("%s.bytes_rewritten", tag), $sformatf("%0d", ptp.tx_bytes_patched));
     figure($sformatf("%s.udp_checksums_cleared", tag), $sformatf("%0d", ptp.checksums_cleared));
     figure($sformatf("%s.frames_unchanged", tag), $sformatf("%0d", ptp.passed_unchanged));
     figure($sformatf("%s.truncated_frames", tag), $sformatf("%0d", ptp.truncated_frames));
