@@ -96,7 +96,7 @@ module elt_order_engine
     ptp_frames_sent++;
     elt_tb_pkg::ptp_build(recipe, Port, bytes);
     frame_user.speculative = 1'b0;
-    frame_user.two_step = recipe.msg_type == elt_tb_pkg::PtpSync && recipe.two_step;
+    frame_user.two_step = recipe.msg_type == elt_tb_pkg::PtpSync && (recipe.two_step || recipe.capture);
     frame_beats = (bytes.size() + 7) / 8;
     for (int i = 0; i < frame_beats; i++) begin
       frame_data[i] = '0;

@@ -37,6 +37,7 @@
     int        version;
     int        minor_version;
     bit        two_step;
+    bit        capture;
     int        domain;
     int        sequence_id;
     longint    correction;
@@ -255,6 +256,7 @@
     r.version = 2;
     r.minor_version = 0;
     r.two_step = 0;
+    r.capture = 0;
     r.domain = pick_in(0, 127);
     r.sequence_id = sequence_id & 16'hFFFF;
     r.correction = 0;
@@ -277,6 +279,7 @@
     if (choice < 50) begin
       r.transport = pick_in(0, 1);
       r.minor_version = pick_in(0, 1);
+      r.capture = (ptp_tx_mix == TxMixAll) && pick_in(0, 4) == 0;
     end else if (choice < 62) begin
       r.two_step   = 1;
       r.origin_sec = 0;
@@ -401,6 +404,7 @@
     tb_time_t           sof_log_time[longint];
     int                 sof_log_epoch[longint];
     bit                 sof_log_unlocked[longint];
+    tb_time_t           capture_time[longint];
 
     // RX frames and their events
     tb_rx_frame_t       rx_frames                 [       $];
@@ -416,6 +420,7 @@
     int                 tx_bytes_patched;
     int                 one_step_checked;
     int                 one_step_logged;
+    int                 one_step_captured;
     int                 one_step_unlogged;
     real                worst_one_step_ns;
     int                 checksums_cleared;
@@ -708,6 +713,24 @@
       sof_log_unlocked[k] = unlocked;
     endfunction
 
+    // Two-step captures read over APB, for one-step Syncs that also asked for one
+    function void two_step_read(int port, int unsigned frame_id, tb_time_t seen);
+      capture_time[frame_key(port, frame_id)] = seen;
+    endfunction
+
+    // The frame's own SOF stamp, from the log or from its two-step capture
+    function bit own_stamp(longint k, output tb_time_t stamp);
+      if (sof_log_time.exists(k)) begin
+        stamp = sof_log_time[k];
+        return 1;
+      end
+      if (capture_time.exists(k)) begin
+        stamp = capture_time[k];
+        return 1;
+      end
+      return 0;
+    endfunction
+
     // correctionField carries the sub-nanosecond part of the stamp
     function longint expected_correction(tb_time_t stamp);
       return ((stamp.nf % NfPerNs) >> 28) << 12;
@@ -860,8 +883,7 @@
       tb_time_t logged;
       bit [7:0] expected[$];
       k = frame_key(entry.port, entry.sof.frame_id);
-      if (!sof_log_time.exists(k)) return;
-      logged = sof_log_time[k];
+      if (!own_stamp(k, logged)) return;
       for (int i = 7; i >= 0; i--) expected.push_back(8'(expected_correction(logged) >> (8 * i)));
       for (int i = 5; i >= 0; i--) expected.push_back(8'(logged.sec >> (8 * i)));
       for (int i = 3; i >= 0; i--) expected.push_back(8'((logged.nf / NfPerNs) >> (8 * i)));
@@ -897,14 +919,14 @@
       check(field[9] < 1_000_000_000, $sformatf(
             "%s: originTimestamp nanoseconds %0d", what, field[9]));
       k = frame_key(entry.port, entry.sof.frame_id);
-      if (sof_log_time.exists(k)) begin
-        logged = sof_log_time[k];
-        one_step_logged++;
+      if (own_stamp(k, logged)) begin
+        if (sof_log_time.exists(k)) one_step_logged++;
+        else one_step_captured++;
         check(
             field[8] == logged.sec && field[9] == logged.nf / NfPerNs &&
               field[10] == expected_correction(
             logged), $sformatf(
-            "%s: one-step fields %0d.%09d correction %0d, the log has %s sub-ns %0d",
+            "%s: one-step fields %0d.%09d correction %0d, its own stamp is %s sub-ns %0d",
             what,
             field[8],
             field[9],

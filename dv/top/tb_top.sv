@@ -575,6 +575,7 @@ module tb_top;
             ));
       check(sec_high[31], $sformatf("two-step capture %08h without its valid bit", frame_id));
       seen  = tb_make({sec_high[15:0], sec_low}, ns_word[29:0], longint'(sec_high[23:20]) << 28);
+      ptp.two_step_read(p, frame_id, seen);
       epoch = sb.epoch_nearest(expected.epoch, sec_high[19:16]);
       if (expected.locked && expected.time_valid && phc.epoch_offset(
               expected.epoch, epoch, offset

@@ -82,6 +82,8 @@
            ));
     figure($sformatf("%s.pcap_frames_decoded", tag), $sformatf("%0d", ptp.decoded_rows));
     figure($sformatf("%s.one_step_against_log", tag), $sformatf("%0d", ptp.one_step_logged));
+    figure($sformatf("%s.one_step_against_capture", tag), $sformatf(
+           "%0d", ptp.one_step_captured));
     figure($sformatf("%s.one_step_not_logged", tag), $sformatf("%0d", ptp.one_step_unlogged));
     figure($sformatf("%s.one_step_against_line", tag), $sformatf("%0d", ptp.one_step_checked));
     figure($sformatf("%s.worst_one_step_error_ns", tag), $sformatf("%.3f", ptp.worst_one_step_ns));
