@@ -618,6 +618,7 @@ package elt_tb_pkg;
     elt_reg_model regs;
     tb_event_t    events            [       $];
     int           index_of[longint];
+    bit           sof_logged_first[int];
     int           last_decision     [MaxPorts];
     int           last_sof          [MaxPorts];
     realtime      last_decision_t   [MaxPorts];
@@ -645,7 +646,6 @@ package elt_tb_pkg;
     int           unlocked_records;
     int           duplicates;
     int           unknown_records;
-    int unsigned  sof_ahead[int];
 
     function new(elt_phc_model phc, elt_reg_model regs);
       this.phc  = phc;
@@ -657,7 +657,7 @@ package elt_tb_pkg;
       if (ptp != null) ptp.clear();
       events.delete();
       index_of.delete();
-      sof_ahead.delete();
+      sof_logged_first.delete();
       for (int p = 0; p < MaxPorts; p++) begin
         last_decision[p] = -1;
         last_sof[p] = -1;
@@ -905,13 +905,14 @@ package elt_tb_pkg;
               rec.speculative,
               events[i].speculative
               ));
-        // Judged when the decision arrives, because a lost decision never does
-        if (events[i].pair >= 0 && !events[events[i].pair].matched)
-          sof_ahead[events[i].pair] = rec.payload;
-      end else if (sof_ahead.exists(i)) begin
+        // A decision lost to a full log is not an order fault, so the
+        // order is judged when the decision itself is logged
+        if (events[i].pair >= 0 && !events[events[i].pair].matched) begin
+          sof_logged_first[events[i].pair] = 1;
+        end
+      end else if (sof_logged_first.exists(i)) begin
         check(0, $sformatf(
-              "SOF of frame %08h logged before the decision taken in the same cycle", sof_ahead[i]
-              ));
+              "decision for frame %08h logged after the SOF taken in the same cycle", rec.payload));
       end
 
       // Epoch
