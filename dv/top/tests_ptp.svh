@@ -121,6 +121,9 @@
     end
     tx_stall_beats[0] = 16'h01FE;
     tx_stall_beats[1] = 16'h01FE;
+    // Each poll pops one capture a port, so poll often enough that the
+    // 4-entry completion FIFO never fills
+    host_poll_cycles = 48;
     bring_up();
     two_step_service = 1;
     traffic('1, 1);
