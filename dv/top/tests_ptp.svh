@@ -108,6 +108,8 @@
 
   // Syncs over Ethernet and UDP among order frames and frames that must pass
   task automatic test_onestep();
+    string tag;
+    tag = minimal_build ? "onestep_minimal" : "onestep";
     beats_min = 8;
     beats_max = 24;
     speculative_pct = 70;
@@ -130,10 +132,10 @@
     wait_ns(30_000.0);
     drain();
     finish_two_step();
-    closing_checks(1, "onestep");
+    closing_checks(1, tag);
     ptp.check_pcap(pcap_path());
-    report_figures("onestep");
-    report_one_step("onestep");
+    report_figures(tag);
+    report_one_step(tag);
   endtask
 
   // correctionField across two beats with the MAC stalling before every beat
