@@ -1,4 +1,5 @@
 --timescale 1ns/1fs
++incdir+dv/common
 +incdir+dv/top
 -f rtl/elt_tsu.f
 dv/common/elt_servo_model.sv

@@ -575,6 +575,7 @@ module tb_top;
             ));
       check(sec_high[31], $sformatf("two-step capture %08h without its valid bit", frame_id));
       seen  = tb_make({sec_high[15:0], sec_low}, ns_word[29:0], longint'(sec_high[23:20]) << 28);
+      ptp.two_step_read(p, frame_id, seen);
       epoch = sb.epoch_nearest(expected.epoch, sec_high[19:16]);
       if (expected.locked && expected.time_valid && phc.epoch_offset(
               expected.epoch, epoch, offset
@@ -1154,14 +1155,16 @@ module tb_top;
   bit    test_finished;
   bit    test_known;
 
-`include "tests_merger.svh"
+  `include "tests_merger.svh"
+  `include "tests_ptp.svh"
 
   initial begin
     wait (test_started);
     test_known = test_name inside {"main", "audit", "accuracy", "rollover", "neg_step",
                                    "clock_stop", "resets", "axi_error", "regs", "overload",
                                    "ring_full"} || servo_test_known(test_name) ||
-                                   merger_test(test_name);
+                                   merger_test(test_name) ||
+                                   ptp_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
