@@ -9,13 +9,14 @@ module elt_async_fifo #(
     parameter int unsigned Depth = 16
 ) (
     // Write side: pointers reset by ptr_rst_n only, writes held off by wr_rst_n
-    input  logic  wr_clk,
-    input  logic  wr_ptr_rst_n,
-    input  logic  wr_rst_n,
-    input  logic  wr_en,
-    input  data_t wr_data,
-    output logic  wr_full,
-    output logic  wr_empty,
+    input logic wr_clk,
+    input logic wr_ptr_rst_n,
+    input logic wr_rst_n,
+    input logic wr_en,
+    input data_t wr_data,
+    output logic wr_full,
+    output logic wr_empty,
+    output logic [$clog2(Depth):0] wr_level,
 
     // Read side: head and the entry after it
     input  logic  rd_clk,
@@ -70,11 +71,13 @@ module elt_async_fifo #(
       wr_gray_q <= '0;
       wr_full   <= 1'b0;
       wr_empty  <= 1'b1;
+      wr_level  <= '0;
     end else begin
       wr_bin_q  <= wr_bin_next;
       wr_gray_q <= wr_gray_next;
       wr_full   <= wr_gray_next == (rd_gray_at_wr ^ {2'b11, {(PtrWidth - 2) {1'b0}}});
       wr_empty  <= wr_gray_next == rd_gray_at_wr;
+      wr_level  <= wr_bin_next - gray_to_bin(rd_gray_at_wr);
     end
   end
 
@@ -135,16 +138,19 @@ module elt_async_fifo #(
       rd_bin_q      <= '0;
       rd_gray_q     <= '0;
       even_index_q  <= '0;
-      rd_valid      <= 1'b0;
       rd_next_valid <= 1'b0;
     end else begin
       rd_bin_q      <= rd_bin_next;
       rd_gray_q     <= bin_to_gray(rd_bin_next);
       even_index_q  <= rd_bin_next[AddrWidth-1:1] + half_addr_t'(rd_bin_next[0]);
-      rd_valid      <= fill_next != '0;
       rd_next_valid <= fill_next > ptr_t'(1);
     end
   end
+
+  // The head is valid straight from the synchronized pointer. Comparing the two Gray
+  // pointers takes a few gates, and registering the result would add a core cycle to
+  // every entry's crossing.
+  assign rd_valid = wr_gray_at_rd != rd_gray_q;
 
   elt_sync_bit #(
       .Width (PtrWidth),

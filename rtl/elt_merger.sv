@@ -51,6 +51,8 @@ module elt_merger
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned Streams = Cfg.HasRx ? 2 * NumPorts : NumPorts;
+  localparam int unsigned TxLevelWidth = $clog2(Cfg.TxFifoDepth) + 1;
+  localparam int unsigned RxLevelWidth = $clog2(Cfg.RxFifoDepth) + 1;
 
   // Core reset in each port clock
   logic            [  NumPorts-1:0]                   ptr_rst_n;
@@ -138,7 +140,7 @@ module elt_merger
     logic                               tx_wr_en;
     logic            [TxEntryWidth-1:0] tx_wr_data;
     logic                               tx_wr_full;
-    logic                               tx_wr_empty;
+    logic            [TxLevelWidth-1:0] tx_wr_level;
     logic            [TxEntryWidth-1:0] tx_rd_data;
 
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
@@ -153,7 +155,8 @@ module elt_merger
 
     elt_merger_writer #(
         .Lanes            (2),
-        .EventPayloadWidth(TxPayloadWidth)
+        .EventPayloadWidth(TxPayloadWidth),
+        .FifoDepth        (Cfg.TxFifoDepth)
     ) u_tx_writer (
         .clk          (port_clk[p]),
         .rst_n        (ptr_rst_n[p]),
@@ -165,7 +168,7 @@ module elt_merger
         .wr_en        (tx_wr_en),
         .wr_data      (tx_wr_data),
         .wr_full      (tx_wr_full),
-        .wr_empty     (tx_wr_empty)
+        .wr_level     (tx_wr_level)
     );
 
     elt_async_fifo #(
@@ -178,7 +181,8 @@ module elt_merger
         .wr_en        (tx_wr_en),
         .wr_data      (tx_wr_data),
         .wr_full      (tx_wr_full),
-        .wr_empty     (tx_wr_empty),
+        .wr_empty     (),
+        .wr_level     (tx_wr_level),
         .rd_clk       (clk),
         .rd_rst_n     (rst_n),
         .rd_en        (fifo_take[p]),
@@ -220,7 +224,7 @@ module elt_merger
       logic                               rx_wr_en;
       logic            [RxEntryWidth-1:0] rx_wr_data;
       logic                               rx_wr_full;
-      logic                               rx_wr_empty;
+      logic            [RxLevelWidth-1:0] rx_wr_level;
       logic            [RxEntryWidth-1:0] rx_rd_data;
 
       assign rx_payload.locked = rx_event[p].locked;
@@ -229,7 +233,8 @@ module elt_merger
       elt_merger_writer #(
           .Lanes            (1),
           .EventPayloadWidth(RxPayloadWidth),
-          .SkidDepth        (2)
+          .SkidDepth        (2),
+          .FifoDepth        (Cfg.RxFifoDepth)
       ) u_rx_writer (
           .clk          (port_clk[p]),
           .rst_n        (ptr_rst_n[p]),
@@ -241,7 +246,7 @@ module elt_merger
           .wr_en        (rx_wr_en),
           .wr_data      (rx_wr_data),
           .wr_full      (rx_wr_full),
-          .wr_empty     (rx_wr_empty)
+          .wr_level     (rx_wr_level)
       );
 
       elt_async_fifo #(
@@ -254,7 +259,8 @@ module elt_merger
           .wr_en        (rx_wr_en),
           .wr_data      (rx_wr_data),
           .wr_full      (rx_wr_full),
-          .wr_empty     (rx_wr_empty),
+          .wr_empty     (),
+          .wr_level     (rx_wr_level),
           .rd_clk       (clk),
           .rd_rst_n     (rst_n),
           .rd_en        (fifo_take[S]),

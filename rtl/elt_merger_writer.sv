@@ -4,8 +4,8 @@
 // and write it to the FIFO from an output register in the next cycle. The TX writer
 // can hold one more event behind that register, and a mark still to be written waits
 // in the reference register, so a decision and a SOF of one cycle that need a mark
-// are both kept. An idle stream writes its frontier as a mark once its FIFO has
-// drained, and events that find no room are counted and reported in a loss entry.
+// are both kept. An idle stream writes its frontier as a mark once its FIFO holds no
+// event, and events that find no room are counted and reported in a loss entry.
 module elt_merger_writer
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -13,7 +13,10 @@ module elt_merger_writer
     parameter int unsigned Lanes = 2,
     parameter int unsigned EventPayloadWidth = TxPayloadWidth,
     parameter int unsigned SkidDepth = 3,
-    parameter int unsigned IdleCycles = 4,
+    parameter int unsigned IdleCycles = 2,
+    parameter int unsigned FifoDepth = 16,
+    parameter int unsigned MarksQueued = 3,
+    localparam int unsigned LevelWidth = $clog2(FifoDepth) + 1,
     localparam int unsigned EntryWidth = EntryTagWidth + entry_body_width(EventPayloadWidth)
 ) (
     input logic clk,
@@ -30,7 +33,7 @@ module elt_merger_writer
     output logic                  wr_en,
     output logic [EntryWidth-1:0] wr_data,
     input  logic                  wr_full,
-    input  logic                  wr_empty
+    input  logic [LevelWidth-1:0] wr_level
 );
 
   localparam int unsigned IdleWidth = $clog2(IdleCycles);
@@ -67,6 +70,7 @@ module elt_merger_writer
   logic                              loss_pending_q;
   logic         [EntryLossWidth-1:0] loss_q;
   logic         [     IdleWidth-1:0] idle_q;
+  logic         [    LevelWidth-1:0] tail_marks_q;
   event_entry_t                      out_q;
   event_entry_t                      held_q;
   elt_capture_t                      ref_q;
@@ -214,14 +218,19 @@ module elt_merger_writer
   assign first_entry  = '{payload: first_payload, delta: need_mark ? '0 : delta};
   assign second_entry = '{payload: second_payload, delta: '0};
 
-  // Watermark once the stream has been idle and its FIFO has drained
+  // Watermark once the stream has been idle and every entry it still sees in the FIFO
+  // is a mark. The reader takes marks without waiting, so we do not wait for the pointer
+  // round trip to show an empty FIFO, which would space the watermarks about 8 port
+  // cycles apart. At most MarksQueued marks are left unread.
   logic idle_now;
   logic frontier_ahead;
+  logic marks_only;
   logic write_watermark;
 
   assign idle_now = !first_valid && !out_valid_q && !held_valid_q && !mark_front_q && !mark_mid_q;
   assign frontier_ahead = !ref_valid_q || capture_before(ref_q, frontier);
-  assign write_watermark = !port_reset && idle_now && !loss_pending_q && wr_empty &&
+  assign marks_only = wr_level <= tail_marks_q && wr_level < LevelWidth'(MarksQueued);
+  assign write_watermark = !port_reset && idle_now && !loss_pending_q && marks_only &&
                            idle_q == IdleWidth'(IdleCycles - 1) && frontier_ahead;
 
   // Event registers and reference, each behind its own clock gate
@@ -320,9 +329,17 @@ module elt_merger_writer
       loss_q            <= '0;
       loss_pending_q    <= 1'b0;
       idle_q            <= '0;
+      tail_marks_q      <= '0;
     end else begin
       loss_q         <= loss_next;
       loss_pending_q <= (loss_pending_q && !loss_written) || dropped != '0;
+
+      // Marks written since the last event or loss entry
+      if (event_written || loss_written) begin
+        tail_marks_q <= '0;
+      end else if ((mark_written || direct_written) && tail_marks_q != '1) begin
+        tail_marks_q <= tail_marks_q + 1'b1;
+      end
 
       if (port_reset) begin
         out_valid_q <= 1'b0;
@@ -391,7 +408,7 @@ module elt_merger_writer
 
   a_watermark_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_watermark |-> wr_empty && !out_valid_q && !held_valid_q);
+      write_watermark |-> wr_level < LevelWidth'(MarksQueued) && !out_valid_q && !held_valid_q);
 
   a_loss_pending :
   assert property (@(posedge clk) disable iff (!rst_n) loss_pending_q == (loss_q != '0));

@@ -61,6 +61,7 @@ module async_fifo_harness #(
   item_t wr_data;
   logic  wr_full;
   logic  wr_empty;
+  logic  [$clog2(Depth):0] wr_level;
   logic  rd_rst_n;
   logic  rd_en;
   logic  rd_valid;
@@ -79,6 +80,7 @@ module async_fifo_harness #(
     .wr_data      (wr_data),
     .wr_full      (wr_full),
     .wr_empty     (wr_empty),
+    .wr_level     (wr_level),
     .rd_clk       (rd_clk),
     .rd_rst_n     (rd_rst_n),
     .rd_en        (rd_en),
@@ -132,6 +134,10 @@ module async_fifo_harness #(
       if (wr_full) begin
         full_cycles++;
       end
+      // The level lags reads only, so it never shows fewer entries than are unread
+      check(wr_level >= scoreboard.size() && wr_level <= Depth, $sformatf(
+            "wr_level %0d with %0d entries unread", wr_level, scoreboard.size()));
+      check(wr_empty == (wr_level == 0), "wr_empty and wr_level disagree");
       if (wr_en && wr_rst_n && !wr_full) begin
         check(wr_data.tag != PoisonTag, "poison offered while out of reset");
         scoreboard.push_back(wr_data);

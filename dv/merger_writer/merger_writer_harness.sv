@@ -35,18 +35,19 @@ module merger_writer_harness
   always #1280 clk = ~clk;
 
   // DUT
-  logic         [     Lanes-1:0]                   event_valid = '0;
-  elt_capture_t [     Lanes-1:0]                   event_stamp;
-  logic         [     Lanes-1:0][PayloadWidth-1:0] event_payload;
-  elt_capture_t                                    frontier;
-  logic                                            wr_en;
-  logic         [EntryWidth-1:0]                   wr_data;
-  logic                                            wr_full = 1'b0;
-  logic                                            wr_empty = 1'b1;
+  logic         [      Lanes-1:0]                   event_valid = '0;
+  elt_capture_t [      Lanes-1:0]                   event_stamp;
+  logic         [      Lanes-1:0][PayloadWidth-1:0] event_payload;
+  elt_capture_t                                     frontier;
+  logic                                             wr_en;
+  logic         [ EntryWidth-1:0]                   wr_data;
+  logic                                             wr_full = 1'b0;
+  logic         [$clog2(Depth):0]                   wr_level = '0;
 
   elt_merger_writer #(
       .Lanes            (Lanes),
-      .EventPayloadWidth(PayloadWidth)
+      .EventPayloadWidth(PayloadWidth),
+      .FifoDepth        (Depth)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -58,7 +59,7 @@ module merger_writer_harness
       .wr_en        (wr_en),
       .wr_data      (wr_data),
       .wr_full      (wr_full),
-      .wr_empty     (wr_empty)
+      .wr_level     (wr_level)
   );
 
   task automatic check(input bit ok, input string what);
@@ -210,13 +211,15 @@ module merger_writer_harness
   // pointer synchronizer.
   int unsigned        fill = 0;
   int unsigned        seen_fill = 0;
+  bit                 unread_marks              [      $];
+  bit                 marks_only_q = 1'b1;
   bit           [1:0] read_delay = '0;
   longint             edge_count = 0;
 
   // What the writer sampled in recent cycles
   bit                 hist_event                [History];
   bit                 hist_write                [History];
-  bit                 hist_empty                [History];
+  bit                 hist_marks_only           [History];
   elt_capture_t       hist_frontier             [History];
 
   // Entry decode
@@ -230,7 +233,7 @@ module merger_writer_harness
   bit                 mark_open = 1'b0;
   longint             mark_edge;
   bit                 mark_quiet;
-  bit                 mark_empty;
+  bit                 mark_marks_only;
   bit                 mark_at_frontier;
   bit                 mark_ahead;
   bit                 mark_needed;
@@ -251,8 +254,9 @@ module merger_writer_harness
       check(mark_needed, "mark written where a delta would fit");
       return;
     end
-    check(mark_quiet, "watermark within 4 cycles of an event or a write");
-    check(mark_empty, "watermark while the FIFO was seen non-empty");
+    check(mark_quiet, "watermark within 2 cycles of an event or a write");
+    check(mark_marks_only,
+          "watermark while an event, a loss entry or three marks were seen unread");
     check(mark_at_frontier, "watermark not at the frontier");
     check(mark_ahead, "watermark not past the previous entry");
     if (measure_watermarks) begin
@@ -283,12 +287,12 @@ module merger_writer_harness
         mark_open  = 1'b1;
         mark_edge  = edge_count;
         mark_quiet = 1'b1;
-        for (longint back = 1; back <= 4; back++) begin
+        for (longint back = 1; back <= 2; back++) begin
           if (hist_event[slot(edge_count-back)] || hist_write[slot(edge_count-back)]) begin
             mark_quiet = 1'b0;
           end
         end
-        mark_empty = hist_empty[slot(edge_count-1)];
+        mark_marks_only = hist_marks_only[slot(edge_count-1)];
         mark_at_frontier = capture == hist_frontier[slot(edge_count-1)] ||
             capture == hist_frontier[slot(edge_count-2)];
         mark_ahead = expect_restart || !base_valid || capture.epoch != base.epoch ||
@@ -335,14 +339,17 @@ module merger_writer_harness
       fill       = 0;
       seen_fill  = 0;
       read_delay = '0;
-      wr_full  <= 1'b0;
-      wr_empty <= 1'b1;
+      wr_full <= 1'b0;
+      wr_level <= '0;
+      marks_only_q <= 1'b1;
+      unread_marks.delete();
     end else begin
       edge_count++;
       if (wr_en) begin
         check(!wr_full, "write while full");
         check(!port_reset, "write in port reset");
         decode(wr_data);
+        unread_marks.push_back(wr_data[EntryWidth-1-:EntryTagWidth] inside {TagMark, TagRestart});
         fill++;
         seen_fill++;
       end
@@ -355,15 +362,19 @@ module merger_writer_harness
       end
       hist_event[slot(edge_count)]    = event_valid != '0;
       hist_write[slot(edge_count)]    = wr_en;
-      hist_empty[slot(edge_count)]    = wr_empty;
+      hist_marks_only[slot(edge_count)] = marks_only_q;
       hist_frontier[slot(edge_count)] = frontier;
 
       read_now = fill > 0 && $urandom_range(99) < read_percent;
       if (read_now) fill--;
-      if (read_delay[1]) seen_fill--;
+      if (read_delay[1]) begin
+        seen_fill--;
+        void'(unread_marks.pop_front());
+      end
       read_delay = {read_delay[0], read_now};
-      wr_full  <= seen_fill >= Depth;
-      wr_empty <= seen_fill == 0;
+      wr_full <= seen_fill >= Depth;
+      wr_level <= seen_fill;
+      marks_only_q <= seen_fill < 3 && !(0 inside {unread_marks});
     end
   end
 
