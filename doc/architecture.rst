@@ -248,12 +248,16 @@ past).
 
 FIFO entries carry their time as a delta from the stream's previous entry,
 with a full base entry after reset, on an epoch change or when the delta does
-not fit. When a stream has been idle for 4 MAC cycles and its writer sees the
-FIFO empty, the writer adds a watermark with the stream's frontier, the
-lowest time it can still produce. Watermarks are only written into an empty
-FIFO because a watermark queued behind waiting events cannot be used early,
-and at full load it would only take space from events. An event that finds
-the FIFO full is dropped and counted, and the count follows as a loss entry.
+not fit. When a stream has been idle for 2 MAC cycles and its writer sees no
+event in the FIFO, the writer adds a watermark with the stream's frontier,
+the lowest time it can still produce. Watermarks never go behind waiting
+events, because such a watermark cannot be used early, and at full load it
+would only take space from events. Marks alone are fine, since the reader
+takes them at once, so we count the marks written since the last event and
+compare that with the FIFO level the writer sees. Waiting for an empty FIFO
+instead spaced the watermarks by the pointer round trip, about 8 port
+cycles, where now they come every 3. An event that finds the FIFO full is
+dropped and counted, and the count follows as a loss entry.
 
 We release in two steps, because a precedence network over eight streams
 costs about a hundred wide comparators. Each stream keeps only its rebuilt

@@ -633,8 +633,8 @@ read by the merger in the core clock. The merger emits records in
 nondecreasing (epoch, time) order. A record is released only when every
 included port's watermark has passed it, where a port's watermark is the
 lower of its two streams' watermarks. A stream writes a watermark, with the
-lowest time it can still produce, when it has been idle for 4 MAC cycles and
-its FIFO is empty as seen by the writer.
+lowest time it can still produce, when it has been idle for 2 MAC cycles and
+its FIFO holds no event as seen by the writer.
 
 Two-step TX SOF events (``tuser.two_step``) do not enter the log. They go to
 the port's two-step completion FIFO, read over APB.
@@ -682,10 +682,15 @@ cycles at least 3 port cycles apart, with one or two events in each. Nor is
 one lost when a decision and a SOF open a new epoch at an empty writer and
 an event follows in every cycle after them.
 
-The writer decides on a watermark once 4 port cycles have passed with no
+The writer decides on a watermark once 2 port cycles have passed with no
 event and no write, nothing waits in the writer, no loss count is pending,
-the FIFO is empty as it sees it, and its frontier is past the last written
-time. The watermark carries the frontier of that fourth cycle and is written
+and its frontier is past the last written time. The FIFO must also hold
+nothing but marks written since the last event or loss entry, and at most
+two of them, as the writer sees it. The writer sees the FIFO level through
+the synchronized read pointer, so reads reach it about 8 port cycles late.
+Because the reader takes a mark as soon as it arrives, an idle stream still
+writes a watermark every 3 port cycles, and at most three marks are unread.
+The watermark carries the frontier of the second idle cycle and is written
 in the next cycle, ahead of any event that arrives then. If that event opens
 a new epoch or follows a restart, its own mark is written instead of the
 watermark. A loss entry is written in a cycle when no mark or event waits.
@@ -775,13 +780,37 @@ No event is lost while all of the following hold:
 - the host ring has room and the AXI write latency is at most 2 us with up to
   30% of cycles stalled.
 
-A TX event waits for the egress latency plus the largest ingress latency plus
-about 40 ns of watermark, crossing and selection delay, so at most 200 ns.
-Minimum-size frames (84 bytes on the line, 26.88 ns) give a SOF and a decision
-per frame, 2 x 200 / 26.88 = 14.9 entries, which the 16-entry TX FIFO holds.
-RX PTP events at one frame in four give 200 / (4 x 26.88) = 1.9 entries in
-the 4-entry RX FIFO. Four ports at that load give 0.93 records per core cycle,
-below the release rate of one per cycle.
+A TX event waits in its FIFO for the egress latency plus the largest
+ingress latency plus the release overhead. The overhead has two parts. The
+first is the age of the frontier that lets the event go. An idle RX stream
+writes a watermark every 3 port cycles (7.7 ns), the watermark takes one port
+cycle to be written and two to three core cycles to cross, and the reader,
+the pre-merge register, the two-level minimum tree and the eligibility
+register add five core cycles, so the frontier is at most about 35 ns old.
+The second part is the wait for the release itself. The release serves one
+record per core cycle, the four ports bring 0.83 per cycle at full load, and
+a record queues behind the records of the other ports that the same
+frontier lets go. With four ports of minimum-size frames, every frame
+decided, the overhead is about 40 ns on average and up to about 90 ns.
+
+At the edge of the envelope a TX event therefore waits up to
+160 + 90 = 250 ns. A port of minimum-size frames (84 bytes on the line,
+26.88 ns) gives a SOF and one decision per frame. The calculation assumes
+that a port's decisions keep the frame spacing over any 250 ns, one per
+26.88 ns on average, even though each decision follows its SOF after a delay
+that varies from frame to frame. Then 2 x 250 / 26.88 = 18.6 entries arrive
+while the oldest waits. Three of them are held on the read side (the stream
+head, the port's successor slot and its head in the release matrix), and
+the 16-entry TX FIFO holds the rest. Note that the writer sees reads about
+20 ns late, so at the edge of the envelope the FIFO has no spare entry, and
+a window that holds more decisions than frames can still fill it. Such a
+loss is counted in a gap record like any other.
+
+RX PTP events at one frame in four give 250 / (4 x 26.88) = 2.3 entries. A
+watermark is never written while an RX event is unread, so they share the
+4-entry RX FIFO only with the marks written before the first of them. Four
+ports at that load give 0.93 records per core cycle, below the release rate
+of one per cycle.
 
 Record formats
 ~~~~~~~~~~~~~~
