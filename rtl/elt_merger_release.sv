@@ -33,68 +33,54 @@ module elt_merger_release
     output elt_merger_rec_t               pop_rec
 );
 
-  localparam int unsigned Levels = $clog2(Sources);
-  localparam int unsigned Leaves = 1 << Levels;
-
   elt_merger_rec_t [Sources-1:0]              head_q;
   logic            [Sources-1:0][Sources-1:0] before_q;
   logic            [Sources-1:0]              eligible_q;
 
-  // Smallest frontier of the gating ports, one tree level per cycle. The leaves are the
-  // port frontiers themselves, so the first level compares straight from the pre-merge.
-  logic            [ Leaves-1:0]              leaf_valid;
-  elt_capture_t    [ Leaves-1:0]              leaf;
+  // Smallest frontier of the gating ports, from every pair of port frontiers in one
+  // cycle. Six comparators for four ports cost about as much as the register level a
+  // two-level tree needs, and the release sees the frontiers a cycle earlier.
+  logic            [Sources-1:0]              leaf_valid;
+  logic            [Sources-1:0][Sources-1:0] leaf_first;
+  logic            [Sources-1:0]              lowest;
+  logic                                       min_next_valid;
+  elt_capture_t                               min_next;
 
   always_comb begin
-    leaf_valid = '0;
-    leaf       = '0;
+    leaf_first = '0;
     for (int i = 0; i < Sources; i++) begin
       leaf_valid[i] = gating[i] && frontier_valid[i];
-      leaf[i]       = frontier[i];
+      for (int j = i + 1; j < Sources; j++) begin
+        leaf_first[i][j] = !key_before(frontier[j], frontier[i]);
+        leaf_first[j][i] = !leaf_first[i][j];
+      end
     end
-  end
 
-  logic         [Levels:1][Leaves-1:0] tree_valid_q;
-  elt_capture_t [Levels:1][Leaves-1:0] tree_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tree_valid_q <= '0;
-      tree_q       <= '0;
-    end else begin
-      for (int level = 1; level <= Levels; level++) begin
-        for (int node = 0; node < (Leaves >> level); node++) begin
-          logic         left_valid;
-          logic         right_valid;
-          elt_capture_t left;
-          elt_capture_t right;
-          if (level == 1) begin
-            left_valid  = leaf_valid[2*node];
-            right_valid = leaf_valid[2*node+1];
-            left        = leaf[2*node];
-            right       = leaf[2*node+1];
-          end else begin
-            left_valid  = tree_valid_q[level-1][2*node];
-            right_valid = tree_valid_q[level-1][2*node+1];
-            left        = tree_q[level-1][2*node];
-            right       = tree_q[level-1][2*node+1];
-          end
-          tree_valid_q[level][node] <= left_valid || right_valid;
-          if (!right_valid || (left_valid && !key_before(right, left))) begin
-            tree_q[level][node] <= left;
-          end else begin
-            tree_q[level][node] <= right;
-          end
+    min_next_valid = leaf_valid != '0;
+    min_next = '0;
+    for (int i = 0; i < Sources; i++) begin
+      lowest[i] = leaf_valid[i];
+      for (int j = 0; j < Sources; j++) begin
+        if (j != i && leaf_valid[j] && !leaf_first[i][j]) begin
+          lowest[i] = 1'b0;
         end
       end
+      min_next = elt_capture_t'(min_next | ({CaptureWidth{lowest[i]}} & frontier[i]));
     end
   end
 
   logic         min_valid;
   elt_capture_t min_frontier;
 
-  assign min_valid    = tree_valid_q[Levels][0];
-  assign min_frontier = tree_q[Levels][0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_valid    <= 1'b0;
+      min_frontier <= '0;
+    end else begin
+      min_valid    <= min_next_valid;
+      min_frontier <= min_next;
+    end
+  end
 
   // Comparisons from registers: successor against head and against other successors
   logic [Sources-1:0][Sources-1:0] succ_before_head;
@@ -124,8 +110,8 @@ module elt_merger_release
   end
 
   // A port that starts to gate holds release at once, until its frontier has passed
-  // through its register in the pre-merge and the tree into the eligibility bits
-  localparam int unsigned HoldCycles = Levels + 1;
+  // through the minimum register into the eligibility bits
+  localparam int unsigned HoldCycles = 2;
   localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
 
   logic [  Sources-1:0] gating_q;
