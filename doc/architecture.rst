@@ -275,8 +275,9 @@ lower of that port's two stream times). Each successor is compared in advance
 with the other three heads and with the other successors (twelve and six
 comparators), so the matrix is right after any mix of pops and fills in one
 cycle, and the release loop is a row AND and a multiplexer. The frontiers
-reach the release check through a register, a two-level minimum tree and the
-eligibility bits, so the check sees them four cycles late. That is safe
+reach the release check through a register in the pre-merge, a minimum
+register fed by all six pairs of port frontiers, and the eligibility bits,
+so the check sees them three cycles late. That is safe
 because a frontier only grows while its port gates, and a port that starts
 to gate holds release for those cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.

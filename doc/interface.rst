@@ -785,20 +785,20 @@ ingress latency plus the release overhead. The overhead has two parts. The
 first is the age of the frontier that lets the event go. An idle RX stream
 writes a watermark every 3 port cycles (7.7 ns), the watermark takes one port
 cycle to be written and two to three core cycles to cross, and the reader,
-the pre-merge register, the two-level minimum tree and the eligibility
-register add five core cycles, so the frontier is at most about 35 ns old.
+the pre-merge register, the minimum register and the eligibility register
+add four core cycles, so the frontier is at most about 32 ns old.
 The second part is the wait for the release itself. The release serves one
 record per core cycle, the four ports bring 0.83 per cycle at full load, and
 a record queues behind the records of the other ports that the same
 frontier lets go. With four ports of minimum-size frames, every frame
-decided, the overhead is about 40 ns on average and up to about 90 ns.
+decided, the overhead is about 40 ns on average and up to about 85 ns.
 
 At the edge of the envelope a TX event therefore waits up to
-160 + 90 = 250 ns. A port of minimum-size frames (84 bytes on the line,
+160 + 85 = 245 ns. A port of minimum-size frames (84 bytes on the line,
 26.88 ns) gives a SOF and one decision per frame. The calculation assumes
-that a port's decisions keep the frame spacing over any 250 ns, one per
+that a port's decisions keep the frame spacing over any 245 ns, one per
 26.88 ns on average, even though each decision follows its SOF after a delay
-that varies from frame to frame. Then 2 x 250 / 26.88 = 18.6 entries arrive
+that varies from frame to frame. Then 2 x 245 / 26.88 = 18.2 entries arrive
 while the oldest waits. Three of them are held on the read side (the stream
 head, the port's successor slot and its head in the release matrix), and
 the 16-entry TX FIFO holds the rest. Note that the writer sees reads about
@@ -806,7 +806,7 @@ the 16-entry TX FIFO holds the rest. Note that the writer sees reads about
 a window that holds more decisions than frames can still fill it. Such a
 loss is counted in a gap record like any other.
 
-RX PTP events at one frame in four give 250 / (4 x 26.88) = 2.3 entries. A
+RX PTP events at one frame in four give 245 / (4 x 26.88) = 2.3 entries. A
 watermark is never written while an RX event is unread, so they share the
 4-entry RX FIFO only with the marks written before the first of them. Four
 ports at that load give 0.93 records per core cycle, below the release rate
