@@ -142,7 +142,8 @@ yet is listed in the README's known issues.
      - Idle watermarks every 4 cycles, queued behind waiting events, took
        about 30 FIFO entries at the target load where 16 exist.
      - high
-     - A watermark is written only when the writer sees its FIFO empty.
+     - A watermark is written only when the writer sees no event in its
+       FIFO, with at most three marks unread.
      - merger unit test (sustained rate), event writer unit test, top test
        ``audit``
    * - 19
@@ -206,7 +207,8 @@ yet is listed in the README's known issues.
      - Watermarks after every 4 idle cycles, queued behind waiting TX
        events, took up to 30 entries of a 16-entry FIFO at the target load.
      - high
-     - A watermark is written only when the writer sees its FIFO empty.
+     - A watermark is written only when the writer sees no event in its
+       FIFO, with at most three marks unread.
      - merger unit test (full load with no loss), top test ``audit``
    * - 26
      - A marker timeout did not clear acquisition, so a stopped or reset
