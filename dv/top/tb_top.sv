@@ -471,6 +471,7 @@ module tb_top;
   bit              [31:0] last_wrptr;
   int                     host_bytes;
   int                     two_step_checked;
+  int                     two_step_dropped;
   real                    worst_two_step_ns;
 
   function automatic longint unsigned ring_size();
@@ -567,6 +568,19 @@ module tb_top;
       int           epoch;
       real          error_ns;
       expected = two_step_queue[p].pop_front();
+      // A full completion FIFO drops the newest capture and sets TS_STATUS.overflow, so
+      // after an overflow the captures the model still holds ahead of this one were dropped
+      if (frame_id != expected.frame_id) begin
+        bit [31:0] ts_status;
+        read_reg(port_reg(p, PortTsStatus), ts_status);
+        if (ts_status[8]) begin
+          while (frame_id != expected.frame_id && two_step_queue[p].size() > 0) begin
+            two_step_dropped++;
+            expected = two_step_queue[p].pop_front();
+          end
+          write_reg(port_reg(p, PortTsStatus), 32'h100);
+        end
+      end
       check(frame_id == expected.frame_id, $sformatf(
             "two-step capture on port %0d is frame %08h, expected %08h",
             p,

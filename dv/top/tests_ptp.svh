@@ -74,6 +74,7 @@
   endtask
 
   task automatic report_one_step(string tag);
+    figure($sformatf("%s.two_step_overflow_drops", tag), $sformatf("%0d", two_step_dropped));
     figure($sformatf("%s.tx_frames", tag), $sformatf("%0d", ptp.tx_frames_compared));
     figure($sformatf("%s.ptp_frames", tag), $sformatf(
            "%0d",
