@@ -401,7 +401,16 @@ module elt_phc
 
   // Epoch and seconds offset change with time_now, a cycle after the swap.
   // The offset is the step's seconds or one more, chosen last by the carry.
-  assign step_sec_ones     = ones_below(step_sec);
+  // The step's seconds are prepared microseconds before T, so the carry mask is taken from
+  // a register and only the carry select is left in the swap cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_sec_ones <= '0;
+    end else begin
+      step_sec_ones <= ones_below(step_sec);
+    end
+  end
+
   assign sec_offset_carry0 = step_sec_carry0 ^ time_now.sec[0] ^ wrap0_q;
   assign sec_offset_carry1 = step_sec_carry1 ^ time_now.sec[0] ^ wrap1_q;
 
