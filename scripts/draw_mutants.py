@@ -142,7 +142,8 @@ def main():
     picked = (shuffled(control, draw_seed + ":control")[:wanted] +
               shuffled(data, draw_seed + ":data")[:args.count - wanted])
 
-    next_id = len(rows) + 1
+    # Pruned rows leave gaps, so number on from the highest id
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
     for key in picked:
         name, number = key.rsplit(":", 1)
         path = pathlib.Path(name)
