@@ -33,10 +33,10 @@ depth {depth}
 """
 
 # A changed reset value makes the register itself differ, so it is left
-# unmatched and the proof has to show that the difference never reaches an
-# output or a matched register.
+# unmatched, with the wires computed from it before its use is gated, and
+# the proof has to show that the difference never reaches an output or a
+# matched register.
 NOMATCH = """
-[match {top}]
 gold-nomatch {name}
 gate-nomatch {name}
 """
@@ -63,6 +63,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build/mutants/eqy"))
     parser.add_argument("--depth", type=int, default=5)
     parser.add_argument("--jobs", default="3")
+    parser.add_argument("--nomatch", action="append", default=[])
     parser.add_argument("--amend", action="append", default=[])
     args = parser.parse_args()
 
@@ -83,10 +84,12 @@ def main():
             continue
 
         top = pathlib.Path(row["file"]).stem
-        match = ""
+        unmatched = list(args.nomatch)
         if row["operator"] == "reset-value":
-            name = re.match(r"([\w]+)", row["old"]).group(1)
-            match = NOMATCH.format(top=top, name=name)
+            unmatched.insert(0, re.match(r"(\w+)", row["old"]).group(1))
+        match = ""
+        if unmatched:
+            match = f"\n[match {top}]" + "".join(NOMATCH.format(name=name) for name in unmatched)
         if args.amend:
             match += AMEND.format(top=top, lines="\n".join(f"amend {name}" for name in args.amend))
         config = folder / f"{ident}.eqy"
