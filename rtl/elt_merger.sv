@@ -156,7 +156,9 @@ module elt_merger
     elt_merger_writer #(
         .Lanes            (2),
         .EventPayloadWidth(TxPayloadWidth),
-        .FifoDepth        (Cfg.TxFifoDepth)
+        .FifoDepth        (Cfg.TxFifoDepth),
+        .HasTwoStep       (1'b1),
+        .TwoStepBit       (TxTwoStepBit)
     ) u_tx_writer (
         .clk          (port_clk[p]),
         .rst_n        (ptr_rst_n[p]),

@@ -382,7 +382,8 @@ module elt_merger_output
   end
 
   // Records dropped by the order check or as stale are counted a cycle later, which keeps
-  // the queue and the check out of the count adders
+  // the queue and the check out of the count adders. Two-step captures are not counted,
+  // as in the readers.
   logic check_lost_q;
   logic stale_lost_q;
 
@@ -391,8 +392,8 @@ module elt_merger_output
       check_lost_q <= 1'b0;
       stale_lost_q <= 1'b0;
     end else begin
-      check_lost_q <= pop_valid && check_drop;
-      stale_lost_q <= stale_drop;
+      check_lost_q <= pop_valid && check_drop && !pop_rec.two_step;
+      stale_lost_q <= stale_drop && !queue_head.two_step;
     end
   end
 

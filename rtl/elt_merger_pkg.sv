@@ -32,6 +32,7 @@ package elt_merger_pkg;
   } elt_rx_payload_t;
 
   localparam int unsigned TxPayloadWidth = $bits(elt_tx_payload_t);
+  localparam int unsigned TxTwoStepBit = FrameIdWidth;
   localparam int unsigned RxPayloadWidth = $bits(elt_rx_payload_t);
 
   function automatic int unsigned entry_body_width(int unsigned payload_width);

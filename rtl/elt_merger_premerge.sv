@@ -210,7 +210,7 @@ module elt_merger_premerge
       succ_valid_q <= 1'b0;
       succ_lost    <= 1'b0;
     end else begin
-      succ_lost <= succ_drop;
+      succ_lost <= succ_drop && !succ.two_step;
       if (load) begin
         succ_valid_q <= 1'b1;
       end else if (succ_take || succ_drop) begin

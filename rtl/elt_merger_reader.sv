@@ -80,11 +80,13 @@ module elt_merger_reader
 
   // Rebuilt event as a record
   elt_merger_rec_t event_rec;
+  logic            entry_two_step;
 
   if (IsRx) begin : g_rx_record
     elt_rx_payload_t rx_payload;
 
-    assign rx_payload = elt_rx_payload_t'(payload);
+    assign rx_payload     = elt_rx_payload_t'(payload);
+    assign entry_two_step = 1'b0;
 
     always_comb begin
       event_rec          = '0;
@@ -96,7 +98,8 @@ module elt_merger_reader
   end else begin : g_tx_record
     elt_tx_payload_t tx_payload;
 
-    assign tx_payload = elt_tx_payload_t'(payload);
+    assign tx_payload     = elt_tx_payload_t'(payload);
+    assign entry_two_step = tx_payload.two_step;
 
     always_comb begin
       event_rec             = '0;
@@ -187,9 +190,11 @@ module elt_merger_reader
     end
   end
 
-  // Losses seen by this stream
+  // Losses seen by this stream. A two-step capture is dropped without a count, because it
+  // was never going to the log and the gap records count log records only.
   assign lost_inc = (rd_valid && !hold && tag == TagLoss ? {1'b0, loss_count} : '0) +
-                    (EntryLossWidth + 1)'(head_drop) + (EntryLossWidth + 1)'(drop_event);
+                    (EntryLossWidth + 1)'(head_drop && !head.two_step) +
+                    (EntryLossWidth + 1)'(drop_event && !entry_two_step);
 
 `ifndef SYNTHESIS
   // Handshakes

@@ -16,6 +16,8 @@ module elt_merger_writer
     parameter int unsigned IdleCycles = 2,
     parameter int unsigned FifoDepth = 16,
     parameter int unsigned MarksQueued = 3,
+    parameter bit HasTwoStep = 1'b0,
+    parameter int unsigned TwoStepBit = 0,
     localparam int unsigned LevelWidth = $clog2(FifoDepth) + 1,
     localparam int unsigned EntryWidth = EntryTagWidth + entry_body_width(EventPayloadWidth)
 ) (
@@ -302,6 +304,25 @@ module elt_merger_writer
     assign unused_held  = ^{held_load, second_entry, first_to_held};
   end
 
+  // Two-step captures that find no room are dropped without a count, because a gap
+  // record counts log records only
+  logic first_counted;
+  logic second_counted;
+  logic out_counted;
+  logic held_counted;
+
+  if (HasTwoStep) begin : g_two_step
+    assign first_counted  = !first_payload[TwoStepBit];
+    assign second_counted = !second_payload[TwoStepBit];
+    assign out_counted    = !out_q.payload[TwoStepBit];
+    assign held_counted   = !held_q.payload[TwoStepBit];
+  end else begin : g_no_two_step
+    assign first_counted  = 1'b1;
+    assign second_counted = 1'b1;
+    assign out_counted    = 1'b1;
+    assign held_counted   = 1'b1;
+  end
+
   // Losses, saturating. A port reset drops the held events into the count.
   logic [     DropWidth-1:0] dropped;
   logic [EntryLossWidth-1:0] loss_base;
@@ -309,9 +330,11 @@ module elt_merger_writer
   logic [EntryLossWidth-1:0] loss_next;
 
   always_comb begin
-    dropped = DropWidth'(first_valid && !take_first) + DropWidth'(second_valid && !take_second);
+    dropped = DropWidth'(first_valid && !take_first && first_counted) +
+              DropWidth'(second_valid && !take_second && second_counted);
     if (port_reset) begin
-      dropped = dropped + DropWidth'(out_valid_q) + DropWidth'(held_valid_q);
+      dropped = dropped + DropWidth'(out_valid_q && out_counted) +
+                DropWidth'(held_valid_q && held_counted);
     end
     loss_base = loss_written ? '0 : loss_q;
     loss_sum  = {1'b0, loss_base} + (EntryLossWidth + 1)'(dropped);

@@ -231,6 +231,7 @@ module tb_merger;
   mode_e                mode = ModeIdle;
   logic  [NumPorts-1:0] burst = '0;
   logic  [NumPorts-1:0] single = '0;
+  logic  [NumPorts-1:0] single_two_step = '0;
   logic  [NumPorts-1:0] garbage = '0;
   logic  [NumPorts-1:0] stale_epoch = '0;
   logic  [NumPorts-1:0] quiet_rx = '0;
@@ -401,7 +402,8 @@ module tb_merger;
       end
       if (sof) begin
         frame_id = {2'(p), 30'(frame_count)};
-        two_step = mode == ModeRandom && ($urandom % 8) == 0;
+        two_step = (mode == ModeRandom && ($urandom % 8) == 0) ||
+                   (single[p] && single_two_step[p]);
         frame_count++;
         tx_next[1] = make_tx(KindTxSof, frame_id, tx_time, two_step);
         pending.push_back(frame_id);
@@ -563,6 +565,9 @@ module tb_merger;
   longint unsigned full_gap_sum_before;
   longint unsigned min_gap_sum_before;
   longint rollover_sec = 0;
+  longint closed_since;
+  int unsigned full_expected_lost;
+  int unsigned min_expected_lost;
 
   initial begin
     sb_full = new("default", 1'b1);
@@ -819,6 +824,40 @@ module tb_merger;
     end else begin
       sb_full.passed++;
     end
+
+    // A two-step SOF and a plain SOF on port 2 while it is excluded. Both are dropped, and
+    // the gap record counts only the plain one.
+    set_port_ok(2, 1'b0);
+    wait_ns(3000);
+    full_gap_sum_before = sb_full.gap_sum;
+    min_gap_sum_before = sb_min.gap_sum;
+    closed_since = longint'($realtime);
+    single_two_step[2] = 1'b1;
+    single[2] = 1'b1;
+    wait_ns(20);
+    single[2] = 1'b0;
+    wait_ns(100);
+    single_two_step[2] = 1'b0;
+    single[2] = 1'b1;
+    wait_ns(20);
+    single[2] = 1'b0;
+    wait_ns(2000);
+    full_expected_lost = sb_full.log_events_since(2, closed_since);
+    min_expected_lost = sb_min.log_events_since(2, closed_since);
+    if (sb_full.gap_sum - full_gap_sum_before != full_expected_lost ||
+        sb_min.gap_sum - min_gap_sum_before != min_expected_lost) begin
+      sb_full.fail($sformatf(
+                   "excluded port: gap records carry %0d and %0d, expected %0d and %0d",
+                   sb_full.gap_sum - full_gap_sum_before,
+                   sb_min.gap_sum - min_gap_sum_before,
+                   full_expected_lost,
+                   min_expected_lost
+                   ));
+    end else begin
+      sb_full.passed++;
+    end
+    set_port_ok(2, 1'b1);
+    wait_ns(4000);
 
     // Single frames 0.6 ms apart (8 bytes) and 1.1 ms apart (16 bytes)
     for (int i = 0; i < 3; i++) begin

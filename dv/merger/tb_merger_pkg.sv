@@ -257,6 +257,19 @@ package tb_merger_pkg;
       return excl_count.exists(tag) ? excl_count[tag] : 0;
     endfunction
 
+    // Log events of a port made since a time. Two-step captures are left out, because
+    // they go to the completion FIFO and a gap record counts log records only.
+    function int unsigned log_events_since(int unsigned port, longint since_ps);
+      int unsigned n = 0;
+      foreach (expected[key]) begin
+        if (expected[key].port == port && !expected[key].two_step &&
+            expected[key].created_ps >= since_ps) begin
+          n++;
+        end
+      end
+      return n;
+    endfunction
+
     // Two-step completion
     function void completion(elt_ts_cpl_t cpl);
       stamp_t stamp;
@@ -301,14 +314,15 @@ package tb_merger_pkg;
       end
     endfunction
 
-    // End of test: every event once or counted
+    // End of test: every log event once or counted, and every two-step capture completed
+    // unless it may be lost
     function void finish(longint unsigned lost_count, int unsigned marker_slack);
       int unsigned missing = 0;
       int unsigned must_missing = 0;
       longint      unaccounted;
       foreach (expected[key]) begin
         if (expected[key].seen == 0) begin
-          missing++;
+          if (!expected[key].two_step) missing++;
           if (expected[key].must_log) begin
             must_missing++;
             if (must_missing <= 10) begin
