@@ -785,6 +785,11 @@ time of the last record written, so it never moves log time. Every captured
 event therefore appears in the log exactly once or is counted in exactly one
 gap record.
 
+Two-step captures never enter the log, so one that is dropped (at a full
+event FIFO, from a port that is not included, or below the last released
+record) is not counted in a gap record either. It simply does not reach the
+completion FIFO.
+
 Lossless envelope
 ~~~~~~~~~~~~~~~~~
 
