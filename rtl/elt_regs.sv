@@ -684,7 +684,6 @@ module elt_regs
   logic                    rebuild_q;
   logic [             1:0] rebuild_port_q;
   logic                    rebuild_valid_q;
-  logic                    rebuild_parity_q;
   logic                    rebuild_earlier_q;
   logic                    rebuild_later_q;
   logic [HighSecWidth-1:0] rebuild_ref_high;
@@ -724,7 +723,6 @@ module elt_regs
       rebuild_q <= 1'b0;
       rebuild_port_q <= '0;
       rebuild_valid_q <= 1'b0;
-      rebuild_parity_q <= 1'b0;
       rebuild_earlier_q <= 1'b0;
       rebuild_later_q <= 1'b0;
     end else begin
@@ -732,15 +730,33 @@ module elt_regs
       if (|ts_pop) begin
         rebuild_port_q <= port_select;
         rebuild_valid_q <= ts_head_valid[port_select];
-        rebuild_parity_q <= pop_parity;
         rebuild_earlier_q <= pop_distance[LowSecWidth-1] & ~pop_borrow;
         rebuild_later_q <= ~pop_distance[LowSecWidth-1] & pop_borrow;
       end
     end
   end
 
+  // The reference's upper bits are taken in the pop cycle, with the low bits they were
+  // compared against, so the next cycle is only the increment or decrement
+  logic rebuild_ref_clk;
+
+  elt_clock_gate u_rebuild_ref_gate (
+    .clk        (clk),
+    .enable     (|ts_pop || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (rebuild_ref_clk)
+  );
+
+  always_ff @(posedge rebuild_ref_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_ref_high <= '0;
+    end else begin
+      rebuild_ref_high <= (phc_epoch[0] == pop_parity) ? phc_time.sec[SecWidth-1:LowSecWidth] :
+          epoch_sec[pop_parity][SecWidth-1:LowSecWidth];
+    end
+  end
+
   // Next cycle: the upper bits
-  assign rebuild_ref_high = epoch_sec[rebuild_parity_q][SecWidth-1:LowSecWidth];
 
   always_comb begin
     if (!rebuild_valid_q) begin
