@@ -253,13 +253,42 @@ module elt_merger_output
   assign sec_up = !sec_step[LowSecWidth-1] && queue_head.key.sec < ref_low;
   assign sec_down = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
 
+  // Neighbours of both references, registered while the queue settles after a change,
+  // so the head only selects among them and no carry chain follows the head
+  logic                    neighbour_clk;
+  logic [HighSecWidth-1:0] current_up_q;
+  logic [HighSecWidth-1:0] current_down_q;
+  logic [HighSecWidth-1:0] previous_up_q;
+  logic [HighSecWidth-1:0] previous_down_q;
+
+  elt_clock_gate u_neighbour_gate (
+      .clk        (clk),
+      .enable     (ref_changed || settle_q != '0 || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (neighbour_clk)
+  );
+
+  always_ff @(posedge neighbour_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_up_q    <= HighSecWidth'(1);
+      current_down_q  <= '1;
+      previous_up_q   <= HighSecWidth'(1);
+      previous_down_q <= '1;
+    end else begin
+      current_up_q    <= phc_sec[SecWidth-1:LowSecWidth] + 1'b1;
+      current_down_q  <= phc_sec[SecWidth-1:LowSecWidth] - 1'b1;
+      previous_up_q   <= prev_sec_q[SecWidth-1:LowSecWidth] + 1'b1;
+      previous_down_q <= prev_sec_q[SecWidth-1:LowSecWidth] - 1'b1;
+    end
+  end
+
   always_comb begin
     if (queue_head.at_last) begin
       sec_high = '0;
     end else if (sec_up) begin
-      sec_high = ref_sec[SecWidth-1:LowSecWidth] + 1'b1;
+      sec_high = head_current ? current_up_q : previous_up_q;
     end else if (sec_down) begin
-      sec_high = ref_sec[SecWidth-1:LowSecWidth] - 1'b1;
+      sec_high = head_current ? current_down_q : previous_down_q;
     end else begin
       sec_high = ref_sec[SecWidth-1:LowSecWidth];
     end
