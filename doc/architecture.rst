@@ -373,23 +373,36 @@ macros, and each ``elt_port`` under 1,800 flip-flops, both as ``make synth``
 reports them. The first complete synthesis of the main line, before the
 servo, reference I/O, one-step engine and RX stamping existed, came to 84,692
 cells, most of it in a merger that compared eight streams on full 48-bit
-keys and held three copies of every record. Each unit now has a share, and a
-unit over its share must be offset elsewhere in the same change.
+keys and held three copies of every record.
 
-=====================================================  ========
-Part                                                   Cells
-=====================================================  ========
-each ``elt_port`` (port half of the time unit, TX         2,400
-stamp, one-step engine, RX stamp)
-merger, with its eight writers and event FIFOs           12,000
-port time core halves with their shared datapath          2,000
-registers, with the two-step completion FIFOs             3,200
-PHC with rate, step and slew                              2,300
+In this library a flip-flop has only an inverted output, so a stored bit
+costs a flip-flop and usually an inverter, about 1.7 cells, and a bit with an
+enable but no clock gate costs a multiplexer more. State is therefore about
+half of the design, and every unit has a flip-flop budget beside its cell
+share. The budgets leave room for about 12,000 flip-flops beside about 14,000
+cells of logic. A unit over either figure must name the storage it keeps and
+why, or be offset elsewhere in the same change.
+
+=====================================================  ========  ===========
+Part                                                   Cells     Flip-flops
+=====================================================  ========  ===========
+each ``elt_port`` (port half of the time unit, TX         2,000          450
+stamp, one-step engine, RX stamp, their crossings)
+merger, with its writers and event FIFOs                 13,500        6,300
+port time core half with its shared datapath              2,200          600
+registers, with the two-step completion FIFOs             3,200        2,300
+PHC with rate, step and slew                              2,200          400
 servo                                                     1,300
 reference input and periodic output                       1,100
-log buffer logic and DMA, macros excluded                 2,400
-total, default build                                     34,000
-=====================================================  ========
+servo and reference together                                             450
+log buffer logic and DMA, macros excluded                 2,400          500
+total, default build                                     33,900       12,350
+=====================================================  ========  ===========
+
+The event entry storage is about 4,300 of the merger's flip-flops and the
+completion entries about 1,300 of the registers'. Data registers have no
+reset, only control state does, and a wide register with an enable is
+written through the clock-gate wrapper.
 
 The event FIFOs are about half of the merger's share, and they cannot shrink
 below their depth times their entry width, so everything around them is
