@@ -3,8 +3,9 @@
 // The slave has no wait states. The address is decoded and the read data
 // selected in the setup phase into a register that drives prdata in the
 // access phase, so the wide read multiplexer gets a whole cycle. Read side
-// effects (the time shadow latch and the two-step pop) happen in that same
-// setup cycle, and writes take effect at the end of the access phase.
+// effects (the time shadow latch and the two-step read arming and pop) happen
+// in that same setup cycle, and writes take effect at the end of the access
+// phase.
 module elt_regs
   import elt_pkg::*;
 #(
@@ -172,7 +173,7 @@ module elt_regs
   localparam logic [9:0] SlewRateMax = 10'd500;
   localparam logic [4:0] RingLog2Min = 5'd12;
   localparam logic [4:0] RingLog2Max = 5'd30;
-  localparam logic [31:0] TimeoutBoundReset = 32'd1024;
+  localparam logic [31:0] TimeoutBoundReset = 32'd24;
   localparam logic [NsWidth-1:0] NsMax = NsPerSec - 1'b1;
 
   // STATUS bits
@@ -600,10 +601,9 @@ module elt_regs
   logic         [     NumPorts-1:0]                locked_rise;
   logic         [     NumPorts-1:0]                locked_fall;
   logic         [     NumPorts-1:0]                timeout_rise;
-  logic         [     NumPorts-1:0]                ts_pop;
-  logic         [     NumPorts-1:0]                ts_high_sec_load;
+  logic         [     NumPorts-1:0]                ts_arm;
+  logic         [     NumPorts-1:0]                ts_last_read;
   logic         [ HighSecWidth-1:0]                ts_high_sec;
-  logic         [     NumPorts-1:0]                ts_head_valid;
   elt_capture_t [     NumPorts-1:0]                ts_head_capture;
   elt_capture_t                                    ts_capture;
 
@@ -626,7 +626,9 @@ module elt_regs
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     localparam logic [1:0] PortIndex = 2'(p);
 
-    assign ts_pop[p] = port_read_block && port_select == PortIndex && port_word == TsFrameIdWord;
+    assign ts_arm[p] = port_read_block && port_select == PortIndex && port_word == TsFrameIdWord;
+    assign ts_last_read[p] = port_read_block && port_select == PortIndex &&
+        port_word == TsSecHiWord;
 
     elt_regs_port #(
       .Cfg        (Cfg),
@@ -634,34 +636,33 @@ module elt_regs
       .LevelWidth (TsLevelWidth),
       .LoadSpacing(LoadSpacing)
     ) u_port (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .write           (port_write_block && port_select == PortIndex),
-      .pop             (ts_pop[p]),
-      .word            (port_word),
-      .wdata           (wdata),
-      .byte_mask       (byte_mask),
-      .read_value      (port_read_value[p]),
-      .port_cfg        (port_cfg[p]),
-      .port_cfg_load   (port_cfg_load[p]),
-      .acquired        (port_acquired[p]),
-      .locked          (port_locked[p]),
-      .timeout         (port_timeout[p]),
-      .included        (port_included[p]),
-      .stream_included (stream_included[2*p+:2]),
-      .phase_error     (port_phase_error[p]),
-      .locked_rise     (locked_rise[p]),
-      .locked_fall     (locked_fall[p]),
-      .timeout_rise    (timeout_rise[p]),
-      .ts_push         (ts_cpl.valid && ts_cpl.port == PortIndex),
-      .ts_frame_id     (ts_cpl.frame_id),
-      .ts_capture      (ts_capture),
-      .ts_accepted     (ts_accepted[p]),
-      .ts_dropped      (ts_dropped[p]),
-      .ts_high_sec_load(ts_high_sec_load[p]),
-      .ts_high_sec     (ts_high_sec),
-      .ts_head_valid   (ts_head_valid[p]),
-      .ts_head_capture (ts_head_capture[p])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write          (port_write_block && port_select == PortIndex),
+      .ts_arm         (ts_arm[p]),
+      .ts_last_read   (ts_last_read[p]),
+      .word           (port_word),
+      .wdata          (wdata),
+      .byte_mask      (byte_mask),
+      .read_value     (port_read_value[p]),
+      .port_cfg       (port_cfg[p]),
+      .port_cfg_load  (port_cfg_load[p]),
+      .acquired       (port_acquired[p]),
+      .locked         (port_locked[p]),
+      .timeout        (port_timeout[p]),
+      .included       (port_included[p]),
+      .stream_included(stream_included[2*p+:2]),
+      .phase_error    (port_phase_error[p]),
+      .locked_rise    (locked_rise[p]),
+      .locked_fall    (locked_fall[p]),
+      .timeout_rise   (timeout_rise[p]),
+      .ts_push        (ts_cpl.valid && ts_cpl.port == PortIndex),
+      .ts_frame_id    (ts_cpl.frame_id),
+      .ts_capture     (ts_capture),
+      .ts_accepted    (ts_accepted[p]),
+      .ts_dropped     (ts_dropped[p]),
+      .ts_high_sec    (ts_high_sec),
+      .ts_head_capture(ts_head_capture[p])
     );
   end
 
@@ -669,111 +670,59 @@ module elt_regs
   //
   // The seconds of the current epoch and of the one before are kept apart by
   // epoch parity, each register following the PHC while its parity is the
-  // current one. A popped capture takes the seconds nearest those of its own
-  // epoch, the way the merger extends a capture. The pop cycle compares the
-  // low 10 bits against the value the reference register takes at that edge,
-  // and the next cycle adds the resulting -1, 0 or +1 to the upper bits, so
-  // the two cycles see one sample. One datapath serves every port, because
-  // pops are at least two cycles apart.
-  logic [    SecWidth-1:0] epoch_sec         [2];
-  logic [ LowSecWidth-1:0] pop_ref_low;
-  logic [ LowSecWidth-1:0] pop_low;
-  logic [ LowSecWidth-1:0] pop_distance;
-  logic                    pop_borrow;
-  logic                    pop_parity;
-  logic                    rebuild_q;
-  logic [             1:0] rebuild_port_q;
-  logic                    rebuild_valid_q;
-  logic                    rebuild_earlier_q;
-  logic                    rebuild_later_q;
-  logic [HighSecWidth-1:0] rebuild_ref_high;
-  logic [HighSecWidth-1:0] rebuild_high;
+  // current one. A read of TS_SEC_LO or TS_SEC_HI rebuilds the head's seconds
+  // as the ones nearest those of its own epoch, the way the merger extends a
+  // capture. The two reads give the same seconds unless the reference moves
+  // half the 10-bit window between them. One datapath serves every port,
+  // because only the addressed port's value is read.
+  logic [    SecWidth-1:0] epoch_sec     [2];
+  logic [    SecWidth-1:0] head_ref_sec;
+  logic [ LowSecWidth-1:0] head_low;
+  logic [ LowSecWidth-1:0] head_distance;
+  logic                    head_borrow;
+  logic                    head_parity;
+  logic                    head_earlier;
+  logic                    head_later;
+  logic [HighSecWidth-1:0] head_ref_high;
 
+  // The registers hold data only, so they have no reset. A parity becomes
+  // current only after it has followed the PHC through a whole epoch.
   for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
     logic                epoch_sec_clk;
     logic [SecWidth-1:0] epoch_sec_q;
 
     elt_clock_gate u_gate (
       .clk        (clk),
-      .enable     (phc_epoch[0] == 1'(parity) || !rst_n),
+      .enable     (phc_epoch[0] == 1'(parity)),
       .test_enable(1'b0),
       .gated_clk  (epoch_sec_clk)
     );
 
-    always_ff @(posedge epoch_sec_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        epoch_sec_q <= '0;
-      end else begin
-        epoch_sec_q <= phc_time.sec;
-      end
+    always_ff @(posedge epoch_sec_clk) begin
+      epoch_sec_q <= phc_time.sec;
     end
 
     assign epoch_sec[parity] = epoch_sec_q;
   end
 
-  // Pop cycle: where the capture lies against the reference
-  assign pop_parity = ts_head_capture[port_select].epoch[0];
-  assign pop_low = ts_head_capture[port_select].sec;
-  assign pop_ref_low = (phc_epoch[0] == pop_parity) ? phc_time.sec[LowSecWidth-1:0] :
-      epoch_sec[pop_parity][LowSecWidth-1:0];
-  assign {pop_borrow, pop_distance} = {1'b0, pop_low} - {1'b0, pop_ref_low};
+  // Where the capture lies against the reference
+  assign head_parity = ts_head_capture[port_select].epoch[0];
+  assign head_low = ts_head_capture[port_select].sec;
+  assign head_ref_sec = (phc_epoch[0] == head_parity) ? phc_time.sec : epoch_sec[head_parity];
+  assign head_ref_high = head_ref_sec[SecWidth-1:LowSecWidth];
+  assign {head_borrow, head_distance} = {1'b0, head_low} - {1'b0, head_ref_sec[LowSecWidth-1:0]};
+  assign head_earlier = head_distance[LowSecWidth-1] & ~head_borrow;
+  assign head_later = ~head_distance[LowSecWidth-1] & head_borrow;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_q <= 1'b0;
-      rebuild_port_q <= '0;
-      rebuild_valid_q <= 1'b0;
-      rebuild_earlier_q <= 1'b0;
-      rebuild_later_q <= 1'b0;
-    end else begin
-      rebuild_q <= |ts_pop;
-      if (|ts_pop) begin
-        rebuild_port_q <= port_select;
-        rebuild_valid_q <= ts_head_valid[port_select];
-        rebuild_earlier_q <= pop_distance[LowSecWidth-1] & ~pop_borrow;
-        rebuild_later_q <= ~pop_distance[LowSecWidth-1] & pop_borrow;
-      end
-    end
-  end
-
-  // The reference's upper bits are taken in the pop cycle, with the low bits they were
-  // compared against, so the next cycle is only the increment or decrement
-  logic rebuild_ref_clk;
-
-  elt_clock_gate u_rebuild_ref_gate (
-    .clk        (clk),
-    .enable     (|ts_pop || !rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (rebuild_ref_clk)
-  );
-
-  always_ff @(posedge rebuild_ref_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_ref_high <= '0;
-    end else begin
-      rebuild_ref_high <= (phc_epoch[0] == pop_parity) ? phc_time.sec[SecWidth-1:LowSecWidth] :
-          epoch_sec[pop_parity][SecWidth-1:LowSecWidth];
-    end
-  end
-
-  // Next cycle: the upper bits
-
+  // The upper bits
   always_comb begin
-    if (!rebuild_valid_q) begin
-      rebuild_high = '0;
-    end else if (rebuild_earlier_q) begin
-      rebuild_high = rebuild_ref_high - 1'b1;
-    end else if (rebuild_later_q) begin
-      rebuild_high = rebuild_ref_high + 1'b1;
+    if (head_earlier) begin
+      ts_high_sec = head_ref_high - 1'b1;
+    end else if (head_later) begin
+      ts_high_sec = head_ref_high + 1'b1;
     end else begin
-      rebuild_high = rebuild_ref_high;
+      ts_high_sec = head_ref_high;
     end
-  end
-
-  assign ts_high_sec = rebuild_high;
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_rebuild_load
-    assign ts_high_sec_load[p] = rebuild_q && rebuild_port_q == 2'(p);
   end
 
   for (genvar p = NumPorts; p < MaxPorts; p++) begin : g_absent_port
@@ -822,21 +771,16 @@ module elt_regs
 
   elt_clock_gate u_time_gate (
     .clk        (clk),
-    .enable     (time_latch | ~rst_n),
+    .enable     (time_latch),
     .test_enable(1'b0),
     .gated_clk  (time_clk)
   );
 
-  always_ff @(posedge time_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_sec_shadow_q   <= '0;
-      time_epoch_shadow_q <= '0;
-      time_frac_shadow_q  <= '0;
-    end else begin
-      time_sec_shadow_q   <= phc_time.sec;
-      time_epoch_shadow_q <= phc_epoch;
-      time_frac_shadow_q  <= phc_time.frac;
-    end
+  // The shadow is undefined until the first TIME_NS read, so it has no reset
+  always_ff @(posedge time_clk) begin
+    time_sec_shadow_q   <= phc_time.sec;
+    time_epoch_shadow_q <= phc_epoch;
+    time_frac_shadow_q  <= phc_time.frac;
   end
 
   // Read multiplexer
@@ -936,12 +880,15 @@ module elt_regs
 
   always_ff @(posedge response_clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_data_q <= '0;
       error_q <= 1'b0;
     end else begin
-      read_data_q <= read_value;
       error_q <= ~read_hit;
     end
+  end
+
+  // prdata counts only in an access phase, which always follows a decode
+  always_ff @(posedge response_clk) begin
+    read_data_q <= read_value;
   end
 
   assign apb_rsp.pready = ready_q;

@@ -12,7 +12,8 @@ module elt_regs_port
 
   // Register access, already decoded to this port
   input  logic                    write,
-  input  logic                    pop,
+  input  logic                    ts_arm,
+  input  logic                    ts_last_read,
   input  logic [   WordWidth-1:0] word,
   input  logic [ApbDataWidth-1:0] wdata,
   input  logic [ApbDataWidth-1:0] byte_mask,
@@ -40,10 +41,8 @@ module elt_regs_port
   output logic                            ts_accepted,
   output logic                            ts_dropped,
 
-  // Seconds rebuild of the completion shadow
-  input  logic                            ts_high_sec_load,
+  // Head entry, and its seconds above bit 9 rebuilt by the register block
   input  logic         [HighSecWidth-1:0] ts_high_sec,
-  output logic                            ts_head_valid,
   output elt_capture_t                    ts_head_capture
 );
 
@@ -181,14 +180,12 @@ module elt_regs_port
   assign timeout_rise = timeout & ~timeout_q;
 
   // Two-step completions
-  logic                            overflow_clear;
-  logic         [FrameIdWidth-1:0] head_frame_id;
-  logic         [  LevelWidth-1:0] ts_level;
-  logic                            ts_overflow;
-  logic         [HighSecWidth-1:0] shadow_high_sec;
-  logic                            shadow_valid;
-  elt_capture_t                    shadow_capture;
-  logic         [    SecWidth-1:0] shadow_sec;
+  logic                    overflow_clear;
+  logic [FrameIdWidth-1:0] head_frame_id;
+  logic                    ts_armed;
+  logic [  LevelWidth-1:0] ts_level;
+  logic                    ts_overflow;
+  logic [    SecWidth-1:0] head_sec;
 
   assign overflow_clear = write & (word == TsStatusWord) & byte_mask[OverflowBit] &
       wdata[OverflowBit];
@@ -197,28 +194,24 @@ module elt_regs_port
     .Depth     (Cfg.TsFifoDepth),
     .LevelWidth(LevelWidth)
   ) u_ts_fifo (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .push           (ts_push),
-    .push_frame_id  (ts_frame_id),
-    .push_capture   (ts_capture),
-    .accepted       (ts_accepted),
-    .dropped        (ts_dropped),
-    .pop            (pop),
-    .overflow_clear (overflow_clear),
-    .head_frame_id  (head_frame_id),
-    .head_valid     (ts_head_valid),
-    .head_capture   (ts_head_capture),
-    .level          (ts_level),
-    .overflow       (ts_overflow),
-    .high_sec_load  (ts_high_sec_load),
-    .high_sec       (ts_high_sec),
-    .shadow_valid   (shadow_valid),
-    .shadow_capture (shadow_capture),
-    .shadow_high_sec(shadow_high_sec)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .push          (ts_push),
+    .push_frame_id (ts_frame_id),
+    .push_capture  (ts_capture),
+    .accepted      (ts_accepted),
+    .dropped       (ts_dropped),
+    .arm           (ts_arm),
+    .last_read     (ts_last_read),
+    .overflow_clear(overflow_clear),
+    .head_frame_id (head_frame_id),
+    .head_capture  (ts_head_capture),
+    .armed         (ts_armed),
+    .level         (ts_level),
+    .overflow      (ts_overflow)
   );
 
-  assign shadow_sec = {shadow_high_sec, shadow_capture.sec};
+  assign head_sec = {ts_high_sec, ts_head_capture.sec};
 
   // Read values
   always_comb begin
@@ -233,12 +226,12 @@ module elt_regs_port
       PhaseErrWord: read_value = phase_error;
       TsStatusWord: read_value = {23'b0, ts_overflow, 3'b0, ts_level};
       TsFrameIdWord: read_value = head_frame_id;
-      TsNsWord: read_value = 32'(shadow_capture.ns);
-      TsSecLoWord: read_value = shadow_sec[31:0];
+      TsNsWord: read_value = ts_armed ? 32'(ts_head_capture.ns) : '0;
+      TsSecLoWord: read_value = ts_armed ? head_sec[31:0] : '0;
       TsSecHiWord: begin
-        read_value = {
-          shadow_valid, 7'b0, shadow_capture.subns, shadow_capture.epoch, shadow_sec[47:32]
-        };
+        if (ts_armed) begin
+          read_value = {1'b1, 7'b0, ts_head_capture.subns, ts_head_capture.epoch, head_sec[47:32]};
+        end
       end
       default: ;
     endcase

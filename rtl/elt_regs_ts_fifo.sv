@@ -1,9 +1,11 @@
-// Two-step completion FIFO of one port, with its read shadow
+// Two-step completion FIFO of one port, read in place
 //
 // Entries keep the frame ID and the capture as the ports take it (epoch,
-// 10-bit seconds, nanoseconds, sub-nanoseconds). A pop copies the head into
-// the shadow, and the register block rebuilds the seconds above bit 9 from
-// the head in the next cycle and loads them through high_sec_load.
+// 10-bit seconds, nanoseconds, sub-nanoseconds), and the host reads the head
+// entry where it lies. A read of the first word from a non-empty FIFO arms
+// the read, the later words show the head only while armed, and the last word
+// pops the head only if armed, so a push that lands during a read of an empty
+// FIFO is never taken by the words after it.
 module elt_regs_ts_fifo
   import elt_pkg::*;
 #(
@@ -21,20 +23,14 @@ module elt_regs_ts_fifo
   output logic                            dropped,
 
   // Host side
-  input  logic                            pop,
+  input  logic                            arm,
+  input  logic                            last_read,
   input  logic                            overflow_clear,
   output logic         [FrameIdWidth-1:0] head_frame_id,
-  output logic                            head_valid,
   output elt_capture_t                    head_capture,
+  output logic                            armed,
   output logic         [  LevelWidth-1:0] level,
-  output logic                            overflow,
-
-  // Read shadow
-  input  logic                            high_sec_load,
-  input  logic         [HighSecWidth-1:0] high_sec,
-  output logic                            shadow_valid,
-  output elt_capture_t                    shadow_capture,
-  output logic         [HighSecWidth-1:0] shadow_high_sec
+  output logic                            overflow
 );
 
   localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
@@ -46,27 +42,25 @@ module elt_regs_ts_fifo
     elt_capture_t            capture;
   } entry_t;
 
-  entry_t                          entry_mem         [Depth];
-  entry_t                          head;
+  entry_t                    entry_mem   [Depth];
+  entry_t                    head;
 
-  logic         [PointerWidth-1:0] write_ptr_q;
-  logic         [PointerWidth-1:0] read_ptr_q;
-  logic         [  LevelWidth-1:0] level_q;
-  logic                            overflow_q;
-  logic                            shadow_valid_q;
-  elt_capture_t                    shadow_capture_q;
-  logic         [HighSecWidth-1:0] shadow_high_sec_q;
+  logic   [PointerWidth-1:0] write_ptr_q;
+  logic   [PointerWidth-1:0] read_ptr_q;
+  logic   [  LevelWidth-1:0] level_q;
+  logic                      overflow_q;
+  logic                      armed_q;
 
-  logic                            empty;
-  logic                            full;
-  logic                            do_pop;
+  logic                      empty;
+  logic                      full;
+  logic                      do_pop;
 
   assign empty = (level_q == '0);
   assign full = (level_q == FullLevel);
 
   // A pop frees the head in the same cycle, so a push into a full FIFO is
-  // still taken when the host reads at that moment.
-  assign do_pop = pop & ~empty;
+  // still taken when the host finishes a read at that moment.
+  assign do_pop = last_read & armed_q;
   assign accepted = push & (~full | do_pop);
   assign dropped = push & full & ~do_pop;
 
@@ -88,6 +82,17 @@ module elt_regs_ts_fifo
       end else if (do_pop && !accepted) begin
         level_q <= level_q - 1'b1;
       end
+    end
+  end
+
+  // Read arming
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (last_read) begin
+      armed_q <= 1'b0;
+    end else if (arm) begin
+      armed_q <= ~empty;
     end
   end
 
@@ -118,42 +123,6 @@ module elt_regs_ts_fifo
 
   assign head = empty ? '0 : entry_mem[read_ptr_q];
 
-  // Shadow, loaded by every pop and clocked in reset
-  logic shadow_clk;
-  logic high_clk;
-
-  elt_clock_gate u_shadow_gate (
-    .clk        (clk),
-    .enable     (pop | ~rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (shadow_clk)
-  );
-
-  always_ff @(posedge shadow_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_valid_q   <= 1'b0;
-      shadow_capture_q <= '0;
-    end else begin
-      shadow_valid_q   <= ~empty;
-      shadow_capture_q <= head.capture;
-    end
-  end
-
-  elt_clock_gate u_high_gate (
-    .clk        (clk),
-    .enable     (high_sec_load | ~rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (high_clk)
-  );
-
-  always_ff @(posedge high_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow_high_sec_q <= '0;
-    end else begin
-      shadow_high_sec_q <= high_sec;
-    end
-  end
-
   // Sticky overflow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,13 +133,10 @@ module elt_regs_ts_fifo
   end
 
   assign head_frame_id = head.frame_id;
-  assign head_valid = ~empty;
   assign head_capture = head.capture;
+  assign armed = armed_q;
   assign level = level_q;
   assign overflow = overflow_q;
-  assign shadow_valid = shadow_valid_q;
-  assign shadow_capture = shadow_capture_q;
-  assign shadow_high_sec = shadow_high_sec_q;
 
 `ifndef SYNTHESIS
   initial begin
@@ -184,7 +150,7 @@ module elt_regs_ts_fifo
   assert property (p_level_bounded);
 
   property p_full_drops_push;
-    @(posedge clk) disable iff (!rst_n) push && full && !pop |-> dropped && !accepted;
+    @(posedge clk) disable iff (!rst_n) push && full && !do_pop |-> dropped && !accepted;
   endproperty
   assert property (p_full_drops_push);
 
@@ -210,18 +176,23 @@ module elt_regs_ts_fifo
   endproperty
   assert property (p_overflow_sticky);
 
-  // The rebuilt seconds follow their pop, and a pop follows no pop
-  property p_high_after_pop;
-    @(posedge clk) disable iff (!rst_n) high_sec_load |-> $past(
-        pop
+  // An armed read always has a head, and the head holds still until its pop
+  property p_armed_not_empty;
+    @(posedge clk) disable iff (!rst_n) armed_q |-> !empty;
+  endproperty
+  assert property (p_armed_not_empty);
+
+  property p_armed_head_stable;
+    @(posedge clk) disable iff (!rst_n) armed_q && !do_pop |=> $stable(
+        read_ptr_q
     );
   endproperty
-  assert property (p_high_after_pop);
+  assert property (p_armed_head_stable);
 
-  property p_pops_apart;
-    @(posedge clk) disable iff (!rst_n) pop |=> !pop;
+  property p_pop_only_armed;
+    @(posedge clk) disable iff (!rst_n) do_pop |-> armed_q && !empty;
   endproperty
-  assert property (p_pops_apart);
+  assert property (p_pop_only_armed);
 `endif
 
 endmodule

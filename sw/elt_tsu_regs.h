@@ -112,7 +112,7 @@
 #define ELT_LOST_COUNT                  0x204u
 #define ELT_STREAM_INCL                 0x208u
 
-#define ELT_TIMEOUT_BOUND_RESET         1024u
+#define ELT_TIMEOUT_BOUND_RESET         24u
 #define ELT_STREAM_INCL_TX(p)           (1u << (2u * (unsigned)(p)))
 #define ELT_STREAM_INCL_RX(p)           (1u << (2u * (unsigned)(p) + 1u))
 

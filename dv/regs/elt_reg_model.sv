@@ -216,19 +216,19 @@ package elt_reg_model_pkg;
         r = make({prefix, "TS_FRAME_ID"}, base + 12'h18);
         r.add("FRAME_ID", 0, 32, AccRC, 1'b1, 0);
         r = make({prefix, "TS_NS"}, base + 12'h1C);
-        r.add("NS", 0, 30, AccSH, 1'b1, 0);
+        r.add("NS", 0, 30, AccRO, 1'b1, 0);
         r = make({prefix, "TS_SEC_LO"}, base + 12'h20);
-        r.add("SEC", 0, 32, AccSH, 1'b1, 0);
+        r.add("SEC", 0, 32, AccRO, 1'b1, 0);
         r = make({prefix, "TS_SEC_HI"}, base + 12'h24);
-        r.add("SEC", 0, 16, AccSH, 1'b1, 0);
-        r.add("EPOCH", 16, 4, AccSH, 1'b1, 0);
-        r.add("SUBNS", 20, 4, AccSH, 1'b1, 0);
-        r.add("VALID", 31, 1, AccSH, 1'b1, 0);
+        r.add("SEC", 0, 16, AccRC, 1'b1, 0);
+        r.add("EPOCH", 16, 4, AccRC, 1'b1, 0);
+        r.add("SUBNS", 20, 4, AccRC, 1'b1, 0);
+        r.add("VALID", 31, 1, AccRC, 1'b1, 0);
       end
 
       // Merger
       r = make("TIMEOUT_BOUND", 12'h200);
-      r.add("BOUND", 0, 32, AccRW, 1'b0, 1024);
+      r.add("BOUND", 0, 32, AccRW, 1'b0, 24);
       r = make("LOST_COUNT", 12'h204);
       r.add("COUNT", 0, 32, AccRO, 1'b1, 0);
       r = make("STREAM_INCL", 12'h208);

@@ -235,11 +235,10 @@ module regs_env
   logic                           irq_expected;
   ts_entry_t                      ts_queue              [NumPorts] [$];
   logic         [   NumPorts-1:0] ts_overflow_m;
-  logic         [   NumPorts-1:0] ts_shadow_valid_m;
-  elt_stamp_t                     ts_shadow_m           [NumPorts];
-  // The seconds above bit 9 are defined only for a capture of the current or
-  // the previous epoch at its pop
-  logic         [   NumPorts-1:0] ts_shadow_defined_m;
+  // A read of TS_FRAME_ID from a non-empty FIFO arms the later words
+  logic         [   NumPorts-1:0] ts_armed_m;
+  // The time read shadow is undefined until the first TIME_NS read
+  bit                             time_shadow_defined_m;
   logic         [   SecWidth-1:0] epoch_last_sec        [16];
   logic         [           15:0] epoch_seen;
   logic         [   SecWidth-1:0] time_sec_m;
@@ -263,6 +262,7 @@ module regs_env
   // The transfer in flight
   logic         [           11:0] transfer_addr;
   logic         [           31:0] transfer_setup_value;
+  logic         [           31:0] transfer_setup_defined;
   time_sample_t                   transfer_setup_time;
   logic         [           31:0] transfer_setup_status;
 
@@ -274,6 +274,11 @@ module regs_env
   int unsigned                    load_pulses           [NumPorts];
   int unsigned                    ts_pushes_accepted;
   int unsigned                    ts_pushes_dropped;
+  int unsigned                    ts_reads_completed;
+  // Captures accepted during the race test, with the number of reads of each
+  int unsigned                    ts_read_count         [logic [31:0]];
+  bit                             ts_track_ids;
+  logic         [           31:0] ts_next_id;
 
   function automatic void scoreboard_reset();
     model.reset();
@@ -281,12 +286,11 @@ module regs_env
     irq_expected = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
       ts_queue[p].delete();
-      ts_shadow_m[p] = '0;
       last_load_cycle[p] = -100;
     end
     ts_overflow_m = '0;
-    ts_shadow_valid_m = '0;
-    ts_shadow_defined_m = '1;
+    ts_armed_m = '0;
+    time_shadow_defined_m = 1'b0;
     epoch_seen = '0;
     time_sec_m = '0;
     time_epoch_m = '0;
@@ -318,13 +322,36 @@ module regs_env
     return SecWidth'(longint'(reference) + offset);
   endfunction
 
+  // Head of a completion FIFO with its seconds rebuilt in this cycle. The
+  // seconds above bit 9 are defined only for a capture of the current or the
+  // previous epoch.
+  function automatic elt_stamp_t head_stamp(int p, output bit defined);
+    elt_stamp_t stamp;
+    stamp = ts_queue[p][0].stamp;
+    defined = 1'b1;
+    if (stamp.epoch == phc_epoch) begin
+      stamp.sec = nearest_sec(phc_time.sec, stamp.sec[9:0]);
+    end else if (stamp.epoch == phc_epoch - 1'b1 && epoch_seen[stamp.epoch]) begin
+      stamp.sec = nearest_sec(epoch_last_sec[stamp.epoch], stamp.sec[9:0]);
+    end else begin
+      defined = 1'b0;
+    end
+    return stamp;
+  endfunction
+
   // Register bits that the specification defines in this state
   function automatic logic [31:0] defined_bits(logic [11:0] addr);
     int p;
+    bit defined;
+    elt_stamp_t unused_stamp;
     p = int'(addr[7:6]);
-    if (is_port_addr(addr) && p < NumPorts && !ts_shadow_defined_m[p]) begin
-      if (addr[5:0] == 6'h20) return 32'h0000_03FF;
-      if (addr[5:0] == 6'h24) return 32'hFFFF_0000;
+    if (is_port_addr(addr) && p < NumPorts && ts_armed_m[p]) begin
+      unused_stamp = head_stamp(p, defined);
+      if (!defined && addr[5:0] == 6'h20) return 32'h0000_03FF;
+      if (!defined && addr[5:0] == 6'h24) return 32'hFFFF_0000;
+    end
+    if (!time_shadow_defined_m && (addr == 12'h044 || addr == 12'h048 || addr == 12'h04C)) begin
+      return '0;
     end
     return '1;
   endfunction
@@ -359,16 +386,17 @@ module regs_env
           6'h10:   live = port_phase_error[p];
           6'h14:   live = {23'b0, ts_overflow_m[p], 3'b0, 5'(ts_queue[p].size())};
           6'h18:   live = (ts_queue[p].size() > 0) ? ts_queue[p][0].frame_id : '0;
-          6'h1C:   live = 32'(ts_shadow_m[p].ns);
-          6'h20:   live = ts_shadow_m[p].sec[31:0];
-          6'h24: begin
-            live = {
-              ts_shadow_valid_m[p],
-              7'b0,
-              ts_shadow_m[p].subns,
-              ts_shadow_m[p].epoch,
-              ts_shadow_m[p].sec[47:32]
-            };
+          6'h1C, 6'h20, 6'h24: begin
+            if (ts_armed_m[p]) begin
+              elt_stamp_t head;
+              bit unused_defined;
+              head = head_stamp(p, unused_defined);
+              case (addr[5:0])
+                6'h1C:   live = 32'(head.ns);
+                6'h20:   live = head.sec[31:0];
+                default: live = {1'b1, 7'b0, head.subns, head.epoch, head.sec[47:32]};
+              endcase
+            end
           end
           default: ;
         endcase
@@ -411,6 +439,7 @@ module regs_env
     logic [  NumPorts-1:0] port_write;
     logic                  setup;
     logic                  access;
+    logic                  port_arm;
     logic                  port_pop;
     int                    pop_port;
 
@@ -426,6 +455,7 @@ module regs_env
       port_write = '0;
       setup = apb_req.psel && !apb_req.penable;
       access = apb_req.psel && apb_req.penable;
+      port_arm = 1'b0;
       port_pop = 1'b0;
       pop_port = 0;
 
@@ -443,15 +473,14 @@ module regs_env
       if (setup) begin
         transfer_addr = apb_req.paddr;
         transfer_setup_value = expect_value(apb_req.paddr);
+        transfer_setup_defined = defined_bits(apb_req.paddr);
         transfer_setup_status = 32'(status_m);
         transfer_setup_time = '{time_value: phc_time, epoch: phc_epoch};
-        if (!apb_req.pwrite && model.find(
-            apb_req.paddr
-            ) != null && is_port_addr(
-                apb_req.paddr
-            ) && apb_req.paddr[5:0] == 6'h18 && int'(apb_req.paddr[7:6]) < NumPorts) begin
-          port_pop = 1'b1;
+        if (!apb_req.pwrite && model.find(apb_req.paddr) != null &&
+            is_port_addr(apb_req.paddr) && int'(apb_req.paddr[7:6]) < NumPorts) begin
           pop_port = int'(apb_req.paddr[7:6]);
+          port_arm = apb_req.paddr[5:0] == 6'h18;
+          port_pop = apb_req.paddr[5:0] == 6'h24;
         end
       end
 
@@ -488,9 +517,11 @@ module regs_env
             time_sec_m   = now.time_value.sec;
             time_frac_m  = now.time_value.frac;
             time_epoch_m = now.epoch;
+            time_shadow_defined_m = 1'b1;
           end else begin
             access_value = expect_value(apb_req.paddr);
-            if (is_port_addr(apb_req.paddr) && apb_req.paddr[5:0] == 6'h18) begin
+            if (is_port_addr(apb_req.paddr) &&
+                (apb_req.paddr[5:0] == 6'h18 || apb_req.paddr[5:0] == 6'h24)) begin
               access_value = transfer_setup_value;
             end
             if (apb_req.paddr == 12'h010) begin
@@ -502,7 +533,7 @@ module regs_env
                     ));
             end else begin
               logic [31:0] defined;
-              defined = defined_bits(apb_req.paddr);
+              defined = defined_bits(apb_req.paddr) & transfer_setup_defined;
               check(
                   (data & defined) == (transfer_setup_value & defined) ||
                     (data & defined) == (access_value & defined),
@@ -554,27 +585,17 @@ module regs_env
         end
       end
 
-      // Pop at the setup phase, ahead of a push in the same cycle
+      // Arming and pop at the setup phase, ahead of a push in the same cycle
+      if (port_arm) begin
+        ts_armed_m[pop_port] = ts_queue[pop_port].size() > 0;
+      end
       if (port_pop) begin
-        if (ts_queue[pop_port].size() > 0) begin
-          ts_entry_t head;
-          head = ts_queue[pop_port].pop_front();
-          ts_shadow_m[pop_port] = head.stamp;
-          ts_shadow_valid_m[pop_port] = 1'b1;
-          ts_shadow_defined_m[pop_port] = 1'b1;
-          if (head.stamp.epoch == phc_epoch) begin
-            ts_shadow_m[pop_port].sec = nearest_sec(phc_time.sec, head.stamp.sec[9:0]);
-          end else if (head.stamp.epoch == phc_epoch - 1'b1 && epoch_seen[head.stamp.epoch]) begin
-            ts_shadow_m[pop_port].sec =
-                nearest_sec(epoch_last_sec[head.stamp.epoch], head.stamp.sec[9:0]);
-          end else begin
-            ts_shadow_defined_m[pop_port] = 1'b0;
-          end
-        end else begin
-          ts_shadow_m[pop_port] = '0;
-          ts_shadow_valid_m[pop_port] = 1'b0;
-          ts_shadow_defined_m[pop_port] = 1'b1;
+        if (ts_armed_m[pop_port]) begin
+          ts_entry_t unused_head;
+          unused_head = ts_queue[pop_port].pop_front();
+          ts_reads_completed++;
         end
+        ts_armed_m[pop_port] = 1'b0;
       end
 
       // Hardware events
@@ -593,6 +614,7 @@ module regs_env
           ts_queue[p].push_back('{frame_id: ts_cpl.frame_id, stamp: ts_cpl.stamp});
           status_set[StTsReady] = 1'b1;
           ts_pushes_accepted++;
+          if (ts_track_ids) ts_read_count[ts_cpl.frame_id] = 0;
         end else begin
           ts_overflow_m[p] = 1'b1;
           status_set[StTsOverflow] = 1'b1;
@@ -1029,7 +1051,7 @@ module regs_env
     wr(12'h200, 32'h1122_3344, 4'b1000);
     rd(12'h200, data);
     check(data == 32'h11BB_00DD, $sformatf("TIMEOUT_BOUND strobe 1000 read 0x%08h", data));
-    wr(12'h200, 32'd1024);
+    wr(12'h200, 32'd24);
   endtask
 
   // Latency lock and load pacing
@@ -1089,9 +1111,14 @@ module regs_env
     port_timeout <= '0;
   endtask
 
+  // One whole completion read: TS_FRAME_ID, TS_NS, TS_SEC_LO and TS_SEC_HI
+  task automatic read_completion(int p, output logic [31:0] words[4]);
+    for (int w = 0; w < 4; w++) rd(12'(12'h118 + 12'h40 * p + 4 * w), words[w]);
+  endtask
+
   task automatic drain_ts(int p);
-    logic [31:0] data;
-    for (int i = 0; i <= int'(Depth); i++) rd(12'(12'h118 + 12'h40 * p), data);
+    logic [31:0] words[4];
+    for (int i = 0; i <= int'(Depth); i++) read_completion(p, words);
   endtask
 
   task automatic test_irq();
@@ -1209,28 +1236,36 @@ module regs_env
 
   task automatic test_ts_fifo();
     logic [31:0] data;
-    logic [31:0] unused_data;
+    logic [31:0] words[4];
     bit error;
     for (int p = 0; p < NumPorts; p++) begin
       logic [11:0] base;
       base = 12'(12'h100 + 12'h40 * p);
 
-      // Empty pop
-      rd(base + 12'h18, data);
-      check(data == 0, "empty pop returned a frame ID");
-      rd(base + 12'h24, data);
-      check(data[31] == 1'b0, "empty pop left the shadow valid");
+      // Empty read
+      read_completion(p, words);
+      check(words[0] == 0, "empty read returned a frame ID");
+      check(words[3] == 0, "empty read returned a valid completion");
 
       // Order
       for (int i = 0; i < 3; i++) push_completion(p, 32'hA000_0000 + 32'(p * 16 + i));
       for (int i = 0; i < 3; i++) begin
-        rd(base + 12'h18, data);
-        check(data == 32'hA000_0000 + 32'(p * 16 + i), $sformatf("pop order: 0x%08h", data));
-        rd(base + 12'h1C, data);
-        rd(base + 12'h20, data);
-        rd(base + 12'h24, data);
-        check(data[31] == 1'b1, "shadow not valid after a pop");
+        read_completion(p, words);
+        check(words[0] == 32'hA000_0000 + 32'(p * 16 + i), $sformatf(
+              "read order: 0x%08h", words[0]));
+        check(words[3][31] == 1'b1, "whole read not valid");
       end
+
+      // Later words without the first read zero and pop nothing
+      push_completion(p, 32'hA100_0000 + 32'(p));
+      rd(base + 12'h1C, data);
+      check(data == 0, $sformatf("TS_NS read unarmed 0x%08h", data));
+      rd(base + 12'h24, data);
+      check(data == 0, $sformatf("TS_SEC_HI read unarmed 0x%08h", data));
+      rd(base + 12'h14, data);
+      check(data[4:0] == 5'd1, "an unarmed TS_SEC_HI read popped");
+      read_completion(p, words);
+      check(words[0] == 32'hA100_0000 + 32'(p) && words[3][31], "entry after unarmed reads");
 
       // Overflow
       for (int i = 0; i < int'(Depth) + 2; i++) push_completion(p, 32'hB000_0000 + 32'(i));
@@ -1239,9 +1274,13 @@ module regs_env
       rd(12'h010, data);
       check(data[StTsOverflow] == 1'b1, "STATUS.TS_OVERFLOW not set");
 
-      // Push in the cycle of a pop of a full FIFO is kept
+      // Push in the cycle of the pop of a full FIFO is kept
+      rd(base + 12'h18, data);
+      check(data == 32'hB000_0000, $sformatf("head of a full FIFO 0x%08h", data));
+      rd(base + 12'h1C, data);
+      rd(base + 12'h20, data);
       fork
-        apb_transfer(1'b0, base + 12'h18, '0, 4'h0, data, error);
+        apb_transfer(1'b0, base + 12'h24, '0, 4'h0, data, error);
         begin
           elt_ts_cpl_t c;
           @(negedge clk);
@@ -1253,12 +1292,12 @@ module regs_env
         end
       join
       apb_idle();
-      check(data == 32'hB000_0000, $sformatf("pop of a full FIFO returned 0x%08h", data));
+      check(data[31] == 1'b1, "pop of a full FIFO not valid");
       rd(base + 12'h14, data);
       check(data[4:0] == 5'(Depth), "the push behind a pop was not kept");
-      for (int i = 1; i < int'(Depth); i++) rd(base + 12'h18, unused_data);
-      rd(base + 12'h18, data);
-      check(data == 32'hC0DE_0000 + 32'(p), $sformatf("last entry 0x%08h", data));
+      for (int i = 1; i < int'(Depth); i++) read_completion(p, words);
+      read_completion(p, words);
+      check(words[0] == 32'hC0DE_0000 + 32'(p), $sformatf("last entry 0x%08h", words[0]));
       wr(base + 12'h14, 32'h0000_0100, 4'b0001);
       rd(base + 12'h14, data);
       check(data[8] == 1'b1, "overflow cleared without its byte strobe");
@@ -1266,6 +1305,109 @@ module regs_env
       rd(base + 12'h14, data);
       check(data == 32'h0, $sformatf("TS_STATUS after clear 0x%08h", data));
     end
+    wr(12'h010, 32'hFFFF_FFFF);
+  endtask
+
+  // Completion reads racing pushes
+  //
+  // A push is placed in every cycle of a four-word read, from the cycle before
+  // its first setup phase to the cycle after its last access phase, starting
+  // from an empty, a partly filled and a full FIFO, with the words back to back
+  // or with idle cycles between them. A stream of pushes in every cycle is also
+  // run against reads. Every accepted capture must be read exactly once.
+  task automatic read_completion_gapped(int p, bit back_to_back, output logic [31:0] words[4]);
+    bit error;
+    for (int w = 0; w < 4; w++) begin
+      apb_transfer(1'b0, 12'(12'h118 + 12'h40 * p + 4 * w), '0, 4'h0, words[w], error);
+      if (!back_to_back) apb_idle();
+    end
+    apb_idle();
+  endtask
+
+  function automatic void count_read(logic [31:0] words[4]);
+    if (!words[3][31]) begin
+      check(words[1] == 0 && words[2] == 0, "a read that was not armed showed an entry");
+      return;
+    end
+    if (!ts_read_count.exists(words[0])) begin
+      check(1'b0, $sformatf("completion 0x%08h read but never accepted", words[0]));
+    end else begin
+      check(ts_read_count[words[0]] == 0, $sformatf("completion 0x%08h read twice", words[0]));
+      ts_read_count[words[0]]++;
+    end
+  endfunction
+
+  task automatic push_at(int p, int delay);
+    elt_ts_cpl_t c;
+    repeat (delay) @(negedge clk);
+    @(negedge clk);
+    c = random_completion(2'(p));
+    c.frame_id = ts_next_id;
+    ts_next_id++;
+    ts_cpl <= c;
+    @(negedge clk);
+    ts_cpl <= '0;
+  endtask
+
+  task automatic drain_counted(int p);
+    logic [31:0] words[4];
+    logic [31:0] level;
+    rd(12'(12'h114 + 12'h40 * p), level);
+    while (level[4:0] != 0) begin
+      read_completion(p, words);
+      count_read(words);
+      rd(12'(12'h114 + 12'h40 * p), level);
+    end
+  endtask
+
+  task automatic test_ts_race();
+    logic [31:0] words[4];
+    int unsigned cases;
+    int unsigned accepted;
+    cases = 0;
+    ts_read_count.delete();
+    ts_next_id = 32'h5000_0000;
+    ts_track_ids = 1'b1;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int fill = 0; fill <= int'(Depth); fill += 2) begin
+        for (int back_to_back = 0; back_to_back < 2; back_to_back++) begin
+          for (int delay = 0; delay < (back_to_back ? 10 : 14); delay++) begin
+            for (int i = 0; i < fill; i++) push_at(p, 0);
+            fork
+              read_completion_gapped(p, back_to_back[0], words);
+              push_at(p, delay);
+            join
+            count_read(words);
+            drain_counted(p);
+            cases++;
+          end
+        end
+      end
+
+      // A push in every cycle while reads run back to back
+      fork
+        begin
+          for (int i = 0; i < 40; i++) push_at(p, 0);
+        end
+        begin
+          for (int i = 0; i < 6; i++) begin
+            read_completion_gapped(p, 1'b1, words);
+            count_read(words);
+          end
+        end
+      join
+      drain_counted(p);
+      wr(12'(12'h114 + 12'h40 * p), 32'h0000_0100);
+    end
+    ts_track_ids = 1'b0;
+    accepted = 0;
+    foreach (ts_read_count[id]) begin
+      accepted++;
+      check(ts_read_count[id] == 1, $sformatf("completion 0x%08h read %0d times", id,
+                                              ts_read_count[id]));
+    end
+    $display("[%s] completion races: %0d cases, %0d captures accepted, each read once", Name,
+             cases, accepted);
     wr(12'h010, 32'hFFFF_FFFF);
   endtask
 
@@ -1452,6 +1594,8 @@ module regs_env
     irq_high_cycles = 0;
     ts_pushes_accepted = 0;
     ts_pushes_dropped = 0;
+    ts_reads_completed = 0;
+    ts_track_ids = 1'b0;
     foreach (load_pulses[p]) load_pulses[p] = 0;
     phc_count = 1000;
     phc_running = 1'b0;
@@ -1520,6 +1664,7 @@ module regs_env
     test_w1c_race();
     test_time_shadow();
     test_ts_fifo();
+    test_ts_race();
     test_ts_rebuild();
     test_reset_mid_transfer();
     test_random(3000);
@@ -1528,8 +1673,8 @@ module regs_env
     $display(
         "[%s] register model: %0d reads checked against the mirror, %0d writes predicted, %0d mismatches",
         Name, model.reads_checked, model.writes_predicted, model.mismatches);
-    $display("[%s] completions: %0d accepted, %0d dropped; irq high in %0d cycles", Name,
-             ts_pushes_accepted, ts_pushes_dropped, irq_high_cycles);
+    $display("[%s] completions: %0d accepted, %0d dropped, %0d read; irq high in %0d cycles",
+             Name, ts_pushes_accepted, ts_pushes_dropped, ts_reads_completed, irq_high_cycles);
     $display("[%s] %0d cycles of a budget of %0d", Name, cycle, CycleBudget);
     done = 1'b1;
   end
