@@ -601,11 +601,16 @@ module elt_regs
   logic         [     NumPorts-1:0]                locked_rise;
   logic         [     NumPorts-1:0]                locked_fall;
   logic         [     NumPorts-1:0]                timeout_rise;
-  logic         [     NumPorts-1:0]                ts_arm;
-  logic         [     NumPorts-1:0]                ts_last_read;
+  logic         [     NumPorts-1:0]                ts_pop;
+  logic         [     NumPorts-1:0]                ts_armed;
   logic         [ HighSecWidth-1:0]                ts_high_sec;
+  logic         [     NumPorts-1:0]                ts_head_valid;
   elt_capture_t [     NumPorts-1:0]                ts_head_capture;
   elt_capture_t                                    ts_capture;
+  logic                                            ts_arm_read;
+  logic                                            ts_last_read;
+  logic                                            ts_armed_q;
+  logic         [              1:0]                ts_armed_port_q;
 
   assign port_write_block = write_valid & (address[11:8] == PortBlock);
   assign port_read_block = read_decode & (address[11:8] == PortBlock);
@@ -626,9 +631,8 @@ module elt_regs
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     localparam logic [1:0] PortIndex = 2'(p);
 
-    assign ts_arm[p] = port_read_block && port_select == PortIndex && port_word == TsFrameIdWord;
-    assign ts_last_read[p] = port_read_block && port_select == PortIndex &&
-        port_word == TsSecHiWord;
+    assign ts_pop[p]   = ts_last_read && ts_armed[p] && port_select == PortIndex;
+    assign ts_armed[p] = ts_armed_q && ts_armed_port_q == PortIndex;
 
     elt_regs_port #(
       .Cfg        (Cfg),
@@ -639,8 +643,8 @@ module elt_regs
       .clk            (clk),
       .rst_n          (rst_n),
       .write          (port_write_block && port_select == PortIndex),
-      .ts_arm         (ts_arm[p]),
-      .ts_last_read   (ts_last_read[p]),
+      .ts_pop         (ts_pop[p]),
+      .ts_armed       (ts_armed[p]),
       .word           (port_word),
       .wdata          (wdata),
       .byte_mask      (byte_mask),
@@ -662,31 +666,54 @@ module elt_regs
       .ts_accepted    (ts_accepted[p]),
       .ts_dropped     (ts_dropped[p]),
       .ts_high_sec    (ts_high_sec),
+      .ts_head_valid  (ts_head_valid[p]),
       .ts_head_capture(ts_head_capture[p])
     );
+  end
+
+  // Completion reads
+  //
+  // One read is armed at a time, by a TS_FRAME_ID read of a port whose FIFO
+  // holds a capture. Any TS_FRAME_ID read moves or clears the arming, and a
+  // TS_SEC_HI read of the armed port pops its head and clears it. The head
+  // holds still while armed, because only that pop moves it.
+  assign ts_arm_read  = port_read_block && port_word == TsFrameIdWord;
+  assign ts_last_read = port_read_block && port_word == TsSecHiWord;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_armed_q <= 1'b0;
+      ts_armed_port_q <= '0;
+    end else if (ts_arm_read) begin
+      ts_armed_q <= 32'(port_select) < NumPorts && ts_head_valid[port_select];
+      ts_armed_port_q <= port_select;
+    end else if (ts_last_read && port_select == ts_armed_port_q) begin
+      ts_armed_q <= 1'b0;
+    end
   end
 
   // Completion seconds rebuild
   //
   // The seconds of the current epoch and of the one before are kept apart by
   // epoch parity, each register following the PHC while its parity is the
-  // current one. A read of TS_SEC_LO or TS_SEC_HI rebuilds the head's seconds
-  // as the ones nearest those of its own epoch, the way the merger extends a
-  // capture. The two reads give the same seconds unless the reference moves
-  // half the 10-bit window between them. One datapath serves every port,
-  // because only the addressed port's value is read.
-  logic [    SecWidth-1:0] epoch_sec     [2];
+  // current one. The arming read compares the head's low 10 bits with the
+  // reference of its own epoch and keeps the result with the reference's
+  // upper bits, and the later words add the resulting -1, 0 or +1, so the
+  // head takes the seconds nearest those of its epoch at the arming read, the
+  // way the merger extends a capture.
+  logic [    SecWidth-1:0] epoch_sec          [2];
   logic [    SecWidth-1:0] head_ref_sec;
   logic [ LowSecWidth-1:0] head_low;
   logic [ LowSecWidth-1:0] head_distance;
   logic                    head_borrow;
   logic                    head_parity;
-  logic                    head_earlier;
-  logic                    head_later;
-  logic [HighSecWidth-1:0] head_ref_high;
+  logic                    rebuild_earlier_q;
+  logic                    rebuild_later_q;
+  logic [HighSecWidth-1:0] rebuild_ref_high_q;
 
   // The registers hold data only, so they have no reset. A parity becomes
-  // current only after it has followed the PHC through a whole epoch.
+  // the previous epoch's only after it has followed the PHC through a whole
+  // epoch.
   for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
     logic                epoch_sec_clk;
     logic [SecWidth-1:0] epoch_sec_q;
@@ -705,23 +732,35 @@ module elt_regs
     assign epoch_sec[parity] = epoch_sec_q;
   end
 
-  // Where the capture lies against the reference
+  // Arming read: where the capture lies against the reference
   assign head_parity = ts_head_capture[port_select].epoch[0];
   assign head_low = ts_head_capture[port_select].sec;
   assign head_ref_sec = (phc_epoch[0] == head_parity) ? phc_time.sec : epoch_sec[head_parity];
-  assign head_ref_high = head_ref_sec[SecWidth-1:LowSecWidth];
   assign {head_borrow, head_distance} = {1'b0, head_low} - {1'b0, head_ref_sec[LowSecWidth-1:0]};
-  assign head_earlier = head_distance[LowSecWidth-1] & ~head_borrow;
-  assign head_later = ~head_distance[LowSecWidth-1] & head_borrow;
 
-  // The upper bits
+  logic rebuild_clk;
+
+  elt_clock_gate u_rebuild_gate (
+    .clk        (clk),
+    .enable     (ts_arm_read),
+    .test_enable(1'b0),
+    .gated_clk  (rebuild_clk)
+  );
+
+  always_ff @(posedge rebuild_clk) begin
+    rebuild_earlier_q  <= head_distance[LowSecWidth-1] & ~head_borrow;
+    rebuild_later_q    <= ~head_distance[LowSecWidth-1] & head_borrow;
+    rebuild_ref_high_q <= head_ref_sec[SecWidth-1:LowSecWidth];
+  end
+
+  // Later words: the upper bits
   always_comb begin
-    if (head_earlier) begin
-      ts_high_sec = head_ref_high - 1'b1;
-    end else if (head_later) begin
-      ts_high_sec = head_ref_high + 1'b1;
+    if (rebuild_earlier_q) begin
+      ts_high_sec = rebuild_ref_high_q - 1'b1;
+    end else if (rebuild_later_q) begin
+      ts_high_sec = rebuild_ref_high_q + 1'b1;
     end else begin
-      ts_high_sec = head_ref_high;
+      ts_high_sec = rebuild_ref_high_q;
     end
   end
 
@@ -988,6 +1027,17 @@ module elt_regs
       ring_log2_q >= RingLog2Min && ring_log2_q <= RingLog2Max;
   endproperty
   assert property (p_fields_in_range);
+
+  // An armed completion read has a head, and only an armed read pops
+  property p_armed_has_head;
+    @(posedge clk) disable iff (!rst_n) ts_armed_q |-> ts_head_valid[ts_armed_port_q];
+  endproperty
+  assert property (p_armed_has_head);
+
+  property p_pop_armed;
+    @(posedge clk) disable iff (!rst_n) |ts_pop |-> ts_armed_q && $onehot(ts_pop);
+  endproperty
+  assert property (p_pop_armed);
 `endif
 
 endmodule

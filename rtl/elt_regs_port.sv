@@ -12,8 +12,8 @@ module elt_regs_port
 
   // Register access, already decoded to this port
   input  logic                    write,
-  input  logic                    ts_arm,
-  input  logic                    ts_last_read,
+  input  logic                    ts_pop,
+  input  logic                    ts_armed,
   input  logic [   WordWidth-1:0] word,
   input  logic [ApbDataWidth-1:0] wdata,
   input  logic [ApbDataWidth-1:0] byte_mask,
@@ -43,6 +43,7 @@ module elt_regs_port
 
   // Head entry, and its seconds above bit 9 rebuilt by the register block
   input  logic         [HighSecWidth-1:0] ts_high_sec,
+  output logic                            ts_head_valid,
   output elt_capture_t                    ts_head_capture
 );
 
@@ -182,7 +183,6 @@ module elt_regs_port
   // Two-step completions
   logic                    overflow_clear;
   logic [FrameIdWidth-1:0] head_frame_id;
-  logic                    ts_armed;
   logic [  LevelWidth-1:0] ts_level;
   logic                    ts_overflow;
   logic [    SecWidth-1:0] head_sec;
@@ -201,12 +201,11 @@ module elt_regs_port
     .push_capture  (ts_capture),
     .accepted      (ts_accepted),
     .dropped       (ts_dropped),
-    .arm           (ts_arm),
-    .last_read     (ts_last_read),
+    .pop           (ts_pop),
     .overflow_clear(overflow_clear),
     .head_frame_id (head_frame_id),
+    .head_valid    (ts_head_valid),
     .head_capture  (ts_head_capture),
-    .armed         (ts_armed),
     .level         (ts_level),
     .overflow      (ts_overflow)
   );

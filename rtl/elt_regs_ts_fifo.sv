@@ -2,10 +2,7 @@
 //
 // Entries keep the frame ID and the capture as the ports take it (epoch,
 // 10-bit seconds, nanoseconds, sub-nanoseconds), and the host reads the head
-// entry where it lies. A read of the first word from a non-empty FIFO arms
-// the read, the later words show the head only while armed, and the last word
-// pops the head only if armed, so a push that lands during a read of an empty
-// FIFO is never taken by the words after it.
+// entry where it lies. The register block arms the read and gives the pop.
 module elt_regs_ts_fifo
   import elt_pkg::*;
 #(
@@ -23,12 +20,11 @@ module elt_regs_ts_fifo
   output logic                            dropped,
 
   // Host side
-  input  logic                            arm,
-  input  logic                            last_read,
+  input  logic                            pop,
   input  logic                            overflow_clear,
   output logic         [FrameIdWidth-1:0] head_frame_id,
+  output logic                            head_valid,
   output elt_capture_t                    head_capture,
-  output logic                            armed,
   output logic         [  LevelWidth-1:0] level,
   output logic                            overflow
 );
@@ -49,7 +45,6 @@ module elt_regs_ts_fifo
   logic   [PointerWidth-1:0] read_ptr_q;
   logic   [  LevelWidth-1:0] level_q;
   logic                      overflow_q;
-  logic                      armed_q;
 
   logic                      empty;
   logic                      full;
@@ -60,7 +55,7 @@ module elt_regs_ts_fifo
 
   // A pop frees the head in the same cycle, so a push into a full FIFO is
   // still taken when the host finishes a read at that moment.
-  assign do_pop = last_read & armed_q;
+  assign do_pop = pop & ~empty;
   assign accepted = push & (~full | do_pop);
   assign dropped = push & full & ~do_pop;
 
@@ -82,17 +77,6 @@ module elt_regs_ts_fifo
       end else if (do_pop && !accepted) begin
         level_q <= level_q - 1'b1;
       end
-    end
-  end
-
-  // Read arming
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      armed_q <= 1'b0;
-    end else if (last_read) begin
-      armed_q <= 1'b0;
-    end else if (arm) begin
-      armed_q <= ~empty;
     end
   end
 
@@ -134,7 +118,7 @@ module elt_regs_ts_fifo
 
   assign head_frame_id = head.frame_id;
   assign head_capture = head.capture;
-  assign armed = armed_q;
+  assign head_valid = ~empty;
   assign level = level_q;
   assign overflow = overflow_q;
 
@@ -176,23 +160,10 @@ module elt_regs_ts_fifo
   endproperty
   assert property (p_overflow_sticky);
 
-  // An armed read always has a head, and the head holds still until its pop
-  property p_armed_not_empty;
-    @(posedge clk) disable iff (!rst_n) armed_q |-> !empty;
+  property p_pop_not_empty;
+    @(posedge clk) disable iff (!rst_n) pop |-> !empty;
   endproperty
-  assert property (p_armed_not_empty);
-
-  property p_armed_head_stable;
-    @(posedge clk) disable iff (!rst_n) armed_q && !do_pop |=> $stable(
-        read_ptr_q
-    );
-  endproperty
-  assert property (p_armed_head_stable);
-
-  property p_pop_only_armed;
-    @(posedge clk) disable iff (!rst_n) do_pop |-> armed_q && !empty;
-  endproperty
-  assert property (p_pop_only_armed);
+  assert property (p_pop_not_empty);
 `endif
 
 endmodule

@@ -235,8 +235,12 @@ module regs_env
   logic                           irq_expected;
   ts_entry_t                      ts_queue              [NumPorts] [$];
   logic         [   NumPorts-1:0] ts_overflow_m;
-  // A read of TS_FRAME_ID from a non-empty FIFO arms the later words
-  logic         [   NumPorts-1:0] ts_armed_m;
+  // A read of TS_FRAME_ID from a non-empty FIFO arms the later words of that
+  // port, with the head's seconds rebuilt at that read
+  bit                             ts_armed_m;
+  int                             ts_armed_port_m;
+  elt_stamp_t                     ts_armed_stamp_m;
+  bit                             ts_armed_defined_m;
   // The time read shadow is undefined until the first TIME_NS read
   bit                             time_shadow_defined_m;
   logic         [   SecWidth-1:0] epoch_last_sec        [16];
@@ -289,7 +293,9 @@ module regs_env
       last_load_cycle[p] = -100;
     end
     ts_overflow_m = '0;
-    ts_armed_m = '0;
+    ts_armed_m = 1'b0;
+    ts_armed_port_m = 0;
+    ts_armed_defined_m = 1'b1;
     time_shadow_defined_m = 1'b0;
     epoch_seen = '0;
     time_sec_m = '0;
@@ -342,13 +348,10 @@ module regs_env
   // Register bits that the specification defines in this state
   function automatic logic [31:0] defined_bits(logic [11:0] addr);
     int p;
-    bit defined;
-    elt_stamp_t unused_stamp;
     p = int'(addr[7:6]);
-    if (is_port_addr(addr) && p < NumPorts && ts_armed_m[p]) begin
-      unused_stamp = head_stamp(p, defined);
-      if (!defined && addr[5:0] == 6'h20) return 32'h0000_03FF;
-      if (!defined && addr[5:0] == 6'h24) return 32'hFFFF_0000;
+    if (is_port_addr(addr) && ts_armed_m && ts_armed_port_m == p && !ts_armed_defined_m) begin
+      if (addr[5:0] == 6'h20) return 32'h0000_03FF;
+      if (addr[5:0] == 6'h24) return 32'hFFFF_0000;
     end
     if (!time_shadow_defined_m && (addr == 12'h044 || addr == 12'h048 || addr == 12'h04C)) begin
       return '0;
@@ -387,10 +390,9 @@ module regs_env
           6'h14:   live = {23'b0, ts_overflow_m[p], 3'b0, 5'(ts_queue[p].size())};
           6'h18:   live = (ts_queue[p].size() > 0) ? ts_queue[p][0].frame_id : '0;
           6'h1C, 6'h20, 6'h24: begin
-            if (ts_armed_m[p]) begin
+            if (ts_armed_m && ts_armed_port_m == p) begin
               elt_stamp_t head;
-              bit unused_defined;
-              head = head_stamp(p, unused_defined);
+              head = ts_armed_stamp_m;
               case (addr[5:0])
                 6'h1C:   live = 32'(head.ns);
                 6'h20:   live = head.sec[31:0];
@@ -587,15 +589,17 @@ module regs_env
 
       // Arming and pop at the setup phase, ahead of a push in the same cycle
       if (port_arm) begin
-        ts_armed_m[pop_port] = ts_queue[pop_port].size() > 0;
-      end
-      if (port_pop) begin
-        if (ts_armed_m[pop_port]) begin
-          ts_entry_t unused_head;
-          unused_head = ts_queue[pop_port].pop_front();
-          ts_reads_completed++;
+        ts_armed_m = ts_queue[pop_port].size() > 0;
+        ts_armed_port_m = pop_port;
+        if (ts_armed_m) begin
+          ts_armed_stamp_m = head_stamp(pop_port, ts_armed_defined_m);
         end
-        ts_armed_m[pop_port] = 1'b0;
+      end
+      if (port_pop && ts_armed_m && ts_armed_port_m == pop_port) begin
+        ts_entry_t unused_head;
+        unused_head = ts_queue[pop_port].pop_front();
+        ts_reads_completed++;
+        ts_armed_m = 1'b0;
       end
 
       // Hardware events
@@ -1267,6 +1271,31 @@ module regs_env
       read_completion(p, words);
       check(words[0] == 32'hA100_0000 + 32'(p) && words[3][31], "entry after unarmed reads");
 
+      // Arming another port disarms this one
+      if (NumPorts > 1) begin
+        int q;
+        logic [11:0] other;
+        q = (p + 1) % NumPorts;
+        other = 12'(12'h100 + 12'h40 * q);
+        push_completion(p, 32'hA200_0000 + 32'(p));
+        push_completion(q, 32'hA300_0000 + 32'(q));
+        rd(base + 12'h18, data);
+        rd(other + 12'h18, data);
+        check(data == 32'hA300_0000 + 32'(q), "frame ID of the second port");
+        rd(base + 12'h20, data);
+        check(data == 0, $sformatf("TS_SEC_LO of a disarmed port 0x%08h", data));
+        rd(base + 12'h24, data);
+        check(data == 0, $sformatf("TS_SEC_HI of a disarmed port 0x%08h", data));
+        rd(other + 12'h1C, data);
+        rd(other + 12'h20, data);
+        rd(other + 12'h24, data);
+        check(data[31], "read of the armed port not valid");
+        read_completion(p, words);
+        check(words[0] == 32'hA200_0000 + 32'(p) && words[3][31], "entry of the disarmed port");
+        rd(other + 12'h14, data);
+        check(data[4:0] == 0, "the armed port kept its entry");
+      end
+
       // Overflow
       for (int i = 0; i < int'(Depth) + 2; i++) push_completion(p, 32'hB000_0000 + 32'(i));
       rd(base + 12'h14, data);
@@ -1411,7 +1440,44 @@ module regs_env
     wr(12'h010, 32'hFFFF_FFFF);
   endtask
 
-  // Seconds of a completion rebuilt at the pop, with the PHC held still
+  // PORT_CTRL.enable reaches port_cfg at the edge that ends the write's access
+  // phase, with its load pulse in the cycle after that edge. A second setting
+  // of the same port within the load spacing waits for it.
+  task automatic test_port_enable_latency();
+    logic [31:0] unused_data;
+    bit error;
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [11:0] ctrl;
+      longint first_load;
+      longint second_load;
+      ctrl = 12'(12'h100 + 12'h40 * p);
+      wait_cycles(12);
+      apb_transfer(1'b1, ctrl, 32'h1, 4'hF, unused_data, error);
+      check(!port_cfg[p].enable && !port_cfg_load[p], "port enable before the access edge");
+      @(posedge clk);
+      #1;
+      check(port_cfg[p].enable && port_cfg_load[p], $sformatf(
+            "port %0d: enable %0b, load %0b after the access edge", p, port_cfg[p].enable,
+            port_cfg_load[p]));
+      first_load = cycle;
+      apb_idle();
+      apb_transfer(1'b1, ctrl, 32'h0, 4'hF, unused_data, error);
+      @(posedge clk);
+      #1;
+      check(!port_cfg[p].enable, "port disable after the access edge");
+      apb_idle();
+      while (!port_cfg_load[p]) begin
+        @(posedge clk);
+        #1;
+      end
+      second_load = cycle;
+      check(second_load - first_load == 8, $sformatf(
+            "port %0d: second load %0d cycles after the first, spacing 8", p,
+            second_load - first_load));
+    end
+  endtask
+
+  // Seconds of a completion rebuilt at the arming read, with the PHC held still
   task automatic rebuild_case(int p, longint count, int offset, int epochs_later,
                               bit expect_exact);
     elt_ts_cpl_t c;
@@ -1660,6 +1726,7 @@ module regs_env
     test_unmapped_sweep();
     test_commands();
     test_port_settings();
+    test_port_enable_latency();
     test_irq();
     test_w1c_race();
     test_time_shadow();
