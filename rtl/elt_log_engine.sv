@@ -124,10 +124,9 @@ module elt_log_engine
   // Ring settings
   assign read_pos = ring_read_ptr[31:QwordBytesLog2];
 
-  // The size and mask are registered beside the clamp, so the failing address and the
-  // burst plan see no shift behind a register
+  // The mask is registered beside the clamp, so the failing address and the burst plan
+  // see no shift behind a register. The ring size is the mask plus one.
   logic [         4:0] size_log2_next;
-  logic [PosWidth-1:0] size_qwords;
   logic [PosWidth-1:0] ring_mask;
 
   always_comb begin
@@ -142,17 +141,16 @@ module elt_log_engine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      size_qwords <= PosWidth'(1) << (RingLog2Min - QwordBytesLog2);
-      ring_mask   <= (PosWidth'(1) << (RingLog2Min - QwordBytesLog2)) - 1'b1;
+      ring_mask <= (PosWidth'(1) << (RingLog2Min - QwordBytesLog2)) - 1'b1;
     end else begin
-      size_qwords <= PosWidth'(1) << (size_log2_next - 5'(QwordBytesLog2));
-      ring_mask   <= (PosWidth'(1) << (size_log2_next - 5'(QwordBytesLog2))) - 1'b1;
+      ring_mask <= (PosWidth'(1) << (size_log2_next - 5'(QwordBytesLog2))) - 1'b1;
     end
   end
 
   // Burst plan, first stage: limits from registered pointers
   logic [PosWidth-1:0] ring_used;
-  logic [PosWidth-1:0] ring_space;
+  logic [PosWidth-1:0] ring_headroom;
+  logic ring_full;
   logic [BufferPosWidth-1:0] issue_low;
   logic [BufferPosWidth-1:0] buffered;
   logic [PageQwordBits:0] to_page_end;
@@ -168,7 +166,9 @@ module elt_log_engine
   logic [AxiAddrWidth-1:0] plan_addr;
 
   assign ring_used = issue_pos - read_pos;
-  assign ring_space = (ring_used > size_qwords) ? '0 : size_qwords - ring_used;
+  // The space left is the headroom below the mask plus one, or none once the
+  // issued data reaches the ring size
+  assign {ring_full, ring_headroom} = {1'b0, ring_mask} - {1'b0, ring_used};
   assign issue_low = issue_pos[BufferPosWidth-1:0];
   assign buffered = ram_pos - issue_low;
   assign to_page_end = (PageQwordBits + 1)'(PageQwords) - {1'b0, issue_pos[PageQwordBits-1:0]};
@@ -181,8 +181,13 @@ module elt_log_engine
       page_limit <= '0;
       drain_limit <= 1'b0;
     end else begin
-      space_limit <= (ring_space >= PosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
-                                                              : CountWidth'(ring_space);
+      if (ring_full) begin
+        space_limit <= '0;
+      end else if (ring_headroom >= PosWidth'(MaxBurstQwords - 1)) begin
+        space_limit <= CountWidth'(MaxBurstQwords);
+      end else begin
+        space_limit <= CountWidth'(ring_headroom) + 1'b1;
+      end
       buffered_limit <= (buffered >= BufferPosWidth'(MaxBurstQwords)) ? CountWidth'(MaxBurstQwords)
                                                                 : CountWidth'(buffered);
       page_limit <= (to_page_end >= (PageQwordBits + 1)'(MaxBurstQwords)) ?

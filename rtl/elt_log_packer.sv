@@ -1,12 +1,10 @@
 // Packs log records into 256-bit words of the log buffer
 //
-// Records are 8 or 16 bytes and land back to back, in 8-byte units (qwords), in a
-// register image of the current word. A completed word is written to the RAM in the
-// following cycle from that image. A 16-byte record that spills into the next word
-// writes the completed word in its own cycle, with its low qword taken straight from
-// the record, so that its high qword can go to the image at once. On a flush the
-// partial image is written as it is, and the same word is written again, whole, once
-// it fills.
+// Records are 8 or 16 bytes and land back to back, in 8-byte units (qwords). The word
+// is written to the RAM in the cycle its last qword arrives, with the record's qwords
+// taken straight from the record and the earlier ones from an image of the first three
+// qword slots. On a flush the partial image is written as it is, and the same word is
+// written again, whole, once it fills.
 module elt_log_packer
   import elt_pkg::*;
 #(
@@ -40,9 +38,10 @@ module elt_log_packer
   // Word arithmetic for the space check: wide enough for the buffer plus one word
   localparam int unsigned SpaceWidth = RamAddrWidth + 2;
 
+  localparam int unsigned ImageSlots = QwordsPerWord - 1;
+
   logic [PosWidth-1:0] write_pos;
-  logic [QwordWidth-1:0] image[QwordsPerWord];
-  logic write_pending;
+  logic [QwordWidth-1:0] image[ImageSlots];
   logic flush_pending;
   logic [IdleWidth-1:0] idle_count;
   logic ready_q;
@@ -51,7 +50,6 @@ module elt_log_packer
   logic [SlotWidth-1:0] fill;
   logic [SlotWidth:0] fill_end;
   logic word_done;
-  logic straddle;
   logic flush_go;
   logic flush_finish;
   logic idle_trigger;
@@ -61,27 +59,28 @@ module elt_log_packer
   assign fill = write_pos[SlotWidth-1:0];
   assign fill_end = {1'b0, fill} + (log_rec.long_rec ? 2 : 1);
   assign word_done = accept && (fill_end >= (SlotWidth + 1)'(QwordsPerWord));
-  assign straddle = accept && (fill_end > (SlotWidth + 1)'(QwordsPerWord));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pos <= '0;
-      write_pending <= 1'b0;
-    end else begin
-      if (accept) begin
-        write_pos <= write_pos + (log_rec.long_rec ? 2 : 1);
-      end
-      write_pending <= word_done && !straddle;
+    end else if (accept) begin
+      write_pos <= write_pos + (log_rec.long_rec ? 2 : 1);
     end
   end
 
-  // Word image, one clock gate per qword slot. The high qword of a 16-byte
-  // record goes to the slot after its low qword, wrapping to slot 0.
+  // Word image, one clock gate per qword slot
+  //
+  // The last slot needs no image, because the word is written in the cycle
+  // it fills. A flushed word is written again whole when it fills, and the
+  // RAM has no write mask, so the first three slots must stay. The high qword
+  // of a 16-byte record goes to the slot after its low qword, wrapping to
+  // slot 0. The slots hold the complement, so that the inverters sit once on
+  // the record instead of on every stored bit.
   logic [SlotWidth-1:0] high_slot;
 
   assign high_slot = fill + 1'b1;
 
-  for (genvar slot = 0; slot < QwordsPerWord; slot++) begin : g_slot
+  for (genvar slot = 0; slot < ImageSlots; slot++) begin : g_slot
     logic from_low;
     logic from_high;
     logic slot_clk;
@@ -99,19 +98,19 @@ module elt_log_packer
 
     always_ff @(posedge slot_clk) begin
       if (from_low) begin
-        slot_q <= log_rec.data[QwordWidth-1:0];
+        slot_q <= ~log_rec.data[QwordWidth-1:0];
       end else begin
-        slot_q <= log_rec.data[2*QwordWidth-1:QwordWidth];
+        slot_q <= ~log_rec.data[2*QwordWidth-1:QwordWidth];
       end
     end
 
-    assign image[slot] = slot_q;
+    assign image[slot] = ~slot_q;
   end
 
   // Idle and flush
   assign idle_trigger = !accept && (idle_count == IdleWidth'(IdleFlush - 1));
-  assign flush_go = flush_pending && !write_pending && !straddle && (ram_pos != write_pos);
-  assign flush_finish = flush_pending && !write_pending && !straddle;
+  assign flush_go = flush_pending && !word_done && (ram_pos != write_pos);
+  assign flush_finish = flush_pending && !word_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,15 +132,28 @@ module elt_log_packer
   end
 
   // RAM write
-  assign ram_write = write_pending || straddle || flush_go;
-  assign ram_write_addr = write_pending ? RamAddrWidth'(write_pos[PosWidth-1:SlotWidth] - 1'b1)
-                                        : write_pos[SlotWidth+:RamAddrWidth];
+  //
+  // A word fills only from slot 2 (a 16-byte record) or slot 3, so slot 2
+  // comes from the record when it starts there, and slot 3 always does. In a
+  // flush the slots from the fill level up are not yet valid.
+  localparam logic [SlotWidth-1:0] LongFillSlot = SlotWidth'(QwordsPerWord - 2);
+
+  logic [QwordWidth-1:0] record_low;
+  logic [QwordWidth-1:0] record_high;
+
+  assign record_low = log_rec.data[QwordWidth-1:0];
+  assign record_high = log_rec.data[2*QwordWidth-1:QwordWidth];
+  assign ram_write = word_done || flush_go;
+  assign ram_write_addr = write_pos[SlotWidth+:RamAddrWidth];
+
   always_comb begin
-    for (int unsigned slot = 0; slot < QwordsPerWord - 1; slot++) begin
+    for (int unsigned slot = 0; slot < ImageSlots - 1; slot++) begin
       ram_write_data[slot*QwordWidth+:QwordWidth] = image[slot];
     end
-    ram_write_data[WordWidth-1-:QwordWidth] = straddle ? log_rec.data[QwordWidth-1:0]
-                                                       : image[QwordsPerWord-1];
+    ram_write_data[(ImageSlots-1)*QwordWidth+:QwordWidth] =
+        (fill == LongFillSlot) ? record_low : image[ImageSlots-1];
+    ram_write_data[WordWidth-1-:QwordWidth] =
+        (fill == LongFillSlot && log_rec.long_rec) ? record_high : record_low;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,9 +161,7 @@ module elt_log_packer
       ram_pos <= '0;
       flush_done <= 1'b0;
     end else begin
-      if (write_pending) begin
-        ram_pos <= {write_pos[PosWidth-1:SlotWidth], SlotWidth'(0)};
-      end else if (straddle) begin
+      if (word_done) begin
         ram_pos <= {write_pos[PosWidth-1:SlotWidth] + 1'b1, SlotWidth'(0)};
       end else if (flush_go) begin
         ram_pos <= write_pos;
@@ -193,19 +203,12 @@ module elt_log_packer
   a_space_kept :
   assert property (p_space_kept);
 
+  // The RAM holds everything up to the current word, so the image covers the rest
   property p_ram_behind_writer;
-    @(posedge clk) disable iff (!rst_n) (write_pos - ram_pos) <= PosWidth'(QwordsPerWord + 1);
+    @(posedge clk) disable iff (!rst_n) (write_pos - ram_pos) < PosWidth'(QwordsPerWord);
   endproperty
   a_ram_behind_writer :
   assert property (p_ram_behind_writer);
-
-  // A spilling record needs three qwords since the last completed word, so its
-  // write never meets the delayed write of that word
-  property p_spill_alone;
-    @(posedge clk) disable iff (!rst_n) straddle |-> !write_pending;
-  endproperty
-  a_spill_alone :
-  assert property (p_spill_alone);
 `endif
 
 endmodule
