@@ -492,21 +492,28 @@ module elt_regs
     .gated_clk  (ring_log2_clk)
   );
 
+  // The nanosecond words hold the complement, like the plain fields
+  logic [NsWidth-1:0] set_ns_n_q;
+  logic [NsWidth-1:0] step_ns_n_q;
+
   always_ff @(posedge set_ns_clk or negedge rst_n) begin
     if (!rst_n) begin
-      set_ns_q <= '0;
+      set_ns_n_q <= '1;
     end else begin
-      set_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(set_ns_q), wdata, byte_mask)));
+      set_ns_n_q <= ~saturate_ns(NsWidth'(merge_bytes(32'(set_ns_q), wdata, byte_mask)));
     end
   end
 
   always_ff @(posedge step_ns_clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_ns_q <= '0;
+      step_ns_n_q <= '1;
     end else begin
-      step_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(step_ns_q), wdata, byte_mask)));
+      step_ns_n_q <= ~saturate_ns(NsWidth'(merge_bytes(32'(step_ns_q), wdata, byte_mask)));
     end
   end
+
+  assign set_ns_q  = ~set_ns_n_q;
+  assign step_ns_q = ~step_ns_n_q;
 
   always_ff @(posedge slew_rate_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -906,7 +913,7 @@ module elt_regs
   end
 
   // Response register
-  logic [DataWidth-1:0] read_data_q;
+  logic [DataWidth-1:0] read_data_n_q;
   logic                 error_q;
   logic                 response_clk;
 
@@ -925,13 +932,15 @@ module elt_regs
     end
   end
 
-  // prdata counts only in an access phase, which always follows a decode
+  // prdata counts only in an access phase, which always follows a decode. The
+  // register holds the complement, so prdata comes from the flip-flops'
+  // inverted outputs and the inversion folds into the read multiplexer.
   always_ff @(posedge response_clk) begin
-    read_data_q <= read_value;
+    read_data_n_q <= ~read_value;
   end
 
   assign apb_rsp.pready = ready_q;
-  assign apb_rsp.prdata = read_data_q;
+  assign apb_rsp.prdata = ~read_data_n_q;
   assign apb_rsp.pslverr = error_q;
   assign irq = irq_q;
 
@@ -1035,7 +1044,9 @@ module elt_regs
   assert property (p_armed_has_head);
 
   property p_pop_armed;
-    @(posedge clk) disable iff (!rst_n) |ts_pop |-> ts_armed_q && $onehot(ts_pop);
+    @(posedge clk) disable iff (!rst_n) |ts_pop |-> ts_armed_q && $onehot(
+        ts_pop
+    );
   endproperty
   assert property (p_pop_armed);
 `endif
