@@ -320,10 +320,15 @@ Log buffer and DMA
 The log buffer is one single-port RAM of 512 words of 256 bits behind the RAM
 wrapper. On ASAP7 the wrapper builds it from two fakeram7_256x256 macros,
 because the platform has no 16 KB macro and its macros have no write mask. A
-packer collects records into the current word and writes whole words. It keeps
-the image of that word, so a partly filled word that was flushed is written
-again, whole, when more records arrive. The packer has priority over the DMA
-at the RAM port.
+packer collects records into the current word and writes whole words, in the
+cycle the word's last qword arrives. The arriving record's qwords come
+straight from the record, and the earlier ones from an image of the first
+three qword slots, so the image is 192 bits rather than the whole word. A
+partly filled word that was flushed is written again, whole, when more
+records arrive. Those three slots must stay for that rewrite: without a write
+mask the word can only be written whole, and reading the flushed qwords back
+would take the RAM port from the DMA and need a register as wide as the
+slots. The packer has priority over the DMA at the RAM port.
 
 The DMA engine writes INCR bursts of up to 64 beats of 128 bits, never across
 a 4 KB boundary or the ring end, with up to 16 bursts outstanding. At the
@@ -335,6 +340,27 @@ below it has been answered.
 
 Registers, reference and servo
 ------------------------------
+
+The register block decodes the address and selects the read data in the
+setup phase, into the one register that drives ``prdata``, so the wide read
+multiplexer has a whole cycle and the slave needs no wait states. Most
+settings are plain fields, one flip-flop a bit behind a clock gate per byte
+lane, holding the complement because the library's flip-flops have only an
+inverted output. Registers that only hold data (the time read shadow, the
+read data register and the epoch seconds of the completion rebuild) have no
+reset.
+
+The two-step completion FIFOs are read in place, with no copy of the head.
+One arming bit and a port number keep the four-word read atomic: a
+TS_FRAME_ID read of a port whose FIFO holds a capture arms it, the later
+words show the head only while that port is armed, and the TS_SEC_HI read of
+the armed port pops the head. A capture that arrives while the host reads an
+empty FIFO therefore never meets the later words of that read. The arming
+read also compares the head's 10-bit seconds with the reference seconds of
+its epoch and keeps the result beside the reference's upper bits, which one
+datapath does for all four ports. The later words only add -1, 0 or +1 to
+those bits, because doing the whole rebuild behind the APB address in the
+setup phase missed the clock.
 
 The servo and the reference unit sit in the core clock beside the PHC. The
 reference unit turns every reference pulse into an offset against the PHC and

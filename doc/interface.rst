@@ -946,8 +946,8 @@ reset). Every unmapped or misaligned address returns ``pslverr`` with read
 data 0 and changes no state. Writes to read-only registers are ignored
 without an error. ``pstrb`` selects the bytes written, and a command register
 acts on the merged value. ``pprot`` is ignored. Read data is selected, and
-the side effects of a read (the TIME_NS shadow latch and the TS_FRAME_ID pop)
-take place, in the setup phase of the transfer. A field given without a bit
+the side effects of a read (the TIME_NS shadow latch, and the arming and pop
+of a completion read) take place, in the setup phase of the transfer. A field given without a bit
 range uses all 32 bits, and bits outside a field read 0 and are not stored.
 The registers of a unit that a build leaves out stay mapped, read 0 and
 ignore writes.
@@ -1000,9 +1000,9 @@ Addr    Name             Access  Reset       Vol   Fields
 ======  ===============  ======  ==========  ====  ==========================================
 0x040   TIME_NS          RC      0           yes   29:0 ns. The read latches the whole time
                                                    into the read shadow.
-0x044   TIME_SEC_LO      SH      0           yes   seconds 31:0 from the shadow
-0x048   TIME_SEC_HI      SH      0           yes   15:0 seconds 47:32, 19:16 epoch
-0x04C   TIME_FRAC        SH      0           yes   fraction from the shadow
+0x044   TIME_SEC_LO      SH      none        yes   seconds 31:0 from the shadow
+0x048   TIME_SEC_HI      SH      none        yes   15:0 seconds 47:32, 19:16 epoch
+0x04C   TIME_FRAC        SH      none        yes   fraction from the shadow
 0x050   SET_NS           RW      0           no    29:0 ns of a time write, saturated at
                                                    999,999,999
 0x054   SET_SEC_LO       RW      0           no    seconds 31:0 of a time write
@@ -1027,7 +1027,9 @@ Addr    Name             Access  Reset       Vol   Fields
 
 The time read shadow is loaded from one register of the PHC, so a read during
 a step sees the time entirely before or entirely after it. Reading
-TIME_SEC_LO, TIME_SEC_HI or TIME_FRAC does not reload the shadow. Writing
+TIME_SEC_LO, TIME_SEC_HI or TIME_FRAC does not reload the shadow. The shadow
+has no reset value, and these three registers are undefined until the first
+TIME_NS read. Writing
 ADDEND_INT also makes the PHC recompute the effective addend.
 
 Ports
@@ -1046,30 +1048,122 @@ Offset  Name             Access  Reset       Vol   Fields
                                                    5 RX stream included
 0x10    PORT_PHASE_ERR   RO      0           yes   signed filtered error, 2^-16 ns
 0x14    TS_STATUS        mixed   0           yes   4:0 fill level (RO), 8 overflow (W1C)
-0x18    TS_FRAME_ID      RC      0           yes   the read pops the oldest capture into
-                                                   the completion shadow and returns its
-                                                   frame ID, or 0 when empty
-0x1C    TS_NS            SH      0           yes   29:0 ns
-0x20    TS_SEC_LO        SH      0           yes   seconds 31:0
-0x24    TS_SEC_HI        SH      0           yes   15:0 seconds 47:32, 19:16 epoch,
-                                                   23:20 sub-ns, 31 valid
+0x18    TS_FRAME_ID      RC      0           yes   frame ID of the oldest capture, or 0
+                                                   when empty. The read arms the
+                                                   completion read.
+0x1C    TS_NS            RO      0           yes   29:0 ns of the armed capture
+0x20    TS_SEC_LO        RO      0           yes   seconds 31:0 of the armed capture
+0x24    TS_SEC_HI        RC      0           yes   15:0 seconds 47:32, 19:16 epoch,
+                                                   23:20 sub-ns, 31 valid, of the armed
+                                                   capture. The read pops it.
 ======  ===============  ======  ==========  ====  ==========================================
 
 EGRESS_LAT and INGRESS_LAT can be written only while PORT_CTRL.enable is 0.
 A write to either while the port is enabled is ignored, because a change under
-traffic would let a stream go backwards. The completion FIFO holds 4 captures.
-When it is full the newest capture is dropped and TS_STATUS.overflow and
-STATUS.TS_OVERFLOW are set.
+traffic would let a stream go backwards.
+
+Port settings
+^^^^^^^^^^^^^
+
+A PORT_CTRL write takes effect in the core clock at the rising edge that ends
+its access phase. The merger registers the port's enable once, so it treats
+the port's streams by the new value from the next core cycle. The port's own
+logic (TX and RX stamping, the one-step engine) takes the settings (enable,
+EGRESS_LAT and INGRESS_LAT together) through a handshake register into
+``port_clk[p]``. The register block starts a load in the cycle after the
+write's access phase, and at most one load every 8 core cycles per port, so
+a setting written within 8 cycles of the port's previous load starts up to 7
+cycles later and carries the newest values. The port takes the settings at
+the third or fourth rising edge of ``port_clk[p]`` after the core edge that
+starts the load, and a SOF accepted in a port cycle that begins at or after
+that edge is stamped under them.
+
+================================  ==============================================
+Effect of a PORT_CTRL write       Latency after the edge ending the access phase
+================================  ==============================================
+merger's port enable              1 core cycle
+load leaves the register block    1 core cycle, up to 8 with a load in the
+                                  8 cycles before
+port logic takes the setting      the load plus 3 to 4 ``port_clk[p]`` cycles,
+                                  at most 8 core and 4 port cycles (32.5 ns)
+================================  ==============================================
+
+These bounds hold while the port's clock runs. The handshake returns its
+acknowledge within 4 port and 3 core cycles (about 19 ns), inside the load
+spacing, so a load never waits for the one before it. While the port's clock
+is stopped or the port is in reset, the load waits in the handshake register
+and the port takes the newest settings once its clock runs and its reset has
+ended. Because the merger sees a disable up to 32.5 ns before the port does,
+the port can still stamp events in that window, and the merger drains them
+before the port's exclusion record (see Exclusion and inclusion).
+
+Two-step completions
+^^^^^^^^^^^^^^^^^^^^
+
+The completion FIFO holds 4 captures. When it is full the newest capture is
+dropped and TS_STATUS.overflow and STATUS.TS_OVERFLOW are set. The host reads
+a capture as four words in order: TS_FRAME_ID, TS_NS, TS_SEC_LO and TS_SEC_HI.
+The words are read from the FIFO's oldest entry in place, and an arming bit
+keeps the four reads atomic:
+
+- A TS_FRAME_ID read returns the oldest capture's frame ID (0 when the FIFO is
+  empty) and arms the read of that port if its FIFO holds a capture.
+- TS_NS, TS_SEC_LO and TS_SEC_HI return the oldest capture only while its
+  port is armed, and read 0 otherwise.
+- A TS_SEC_HI read of the armed port removes the capture and clears the
+  arming. Read of a port that is not armed, it removes nothing.
+- One read is armed at a time. A TS_FRAME_ID read of another port moves the
+  arming there, or clears it when that port's FIFO is empty. The first port's
+  remaining words then read 0, and its capture stays for its next read.
+
+The valid bit (TS_SEC_HI bit 31) tells whether the four words returned a
+capture. For example, a driver reads TS_FRAME_ID of an empty FIFO and gets 0,
+and a capture arrives before it reads TS_SEC_HI. That read returns 0 with valid
+clear and leaves the capture in the FIFO, and the next four-word read returns
+it whole. A driver that reads completions of several ports from more than one
+thread must hold a lock across the four reads.
 
 The FIFO keeps each capture with the low 10 bits of its seconds, as the ports
-capture it, and the pop rebuilds the rest the way the merger extends a
+capture it, and the arming read rebuilds the rest the way the merger extends a
 capture. TS_SEC_LO and TS_SEC_HI give the seconds nearest to the PHC seconds
 of the capture's epoch that end in those 10 bits. For a capture of the
-current epoch these are the PHC seconds at the pop, and for one of the
-previous epoch the last PHC seconds before the step that ended it. A capture
-popped less than 500 s after it was taken therefore reads its full seconds,
-even across a step. For a capture that is two or more epochs old at the pop,
-the seconds above bit 9 are not defined.
+current epoch these are the PHC seconds at the arming read, and for one of
+the previous epoch the last PHC seconds before the step that ended it. A
+capture read less than 500 s after it was taken therefore reads its full
+seconds, even across a step. For a capture that is two or more epochs old at
+the arming read, the seconds above bit 9 are not defined.
+
+Host read rate
+^^^^^^^^^^^^^^
+
+A port sending minimum-size frames (26.88 ns apart) that are all two-step
+requests makes one capture every 9.68 core cycles. The FIFO does not drop
+such captures while the host reads that port's completions back to back,
+starting a four-word read every 8 core cycles (four transfers of two cycles
+with no idle cycle between them). A host that reads more slowly than the port
+makes captures loses the difference. At one read every 12 core cycles, for
+example, 1 - 9.68 / 12 = 19% of the captures are dropped, and each drop sets
+TS_STATUS.overflow.
+
+The rate follows from how the merger hands captures on. It passes a port's
+captures in time order, at most one record per core cycle, each once the
+frontier of every port has passed it, and the release overhead of an event
+lies between about 19 ns (a watermark written, crossed and taken through the
+four read-side registers) and 85 ns (see Lossless envelope). Captures made
+26.88 ns apart can therefore reach the FIFO up to S = 85 - 19 = 66 ns closer
+together, and in any window of t at most 1 + (t + S) / 26.88 ns of them
+arrive. A host reading back to back arms a read at most 8 core cycles after a
+capture arrives and pops it 6 cycles later, so each capture leaves within 14
+core cycles (38.9 ns). In that window at most 1 + (38.9 + 66) / 26.88 = 4.9,
+so 4, captures arrive, which the FIFO holds, and since the host pops one
+capture every 8 cycles against one made every 9.68 the backlog does not grow.
+With a read every 9 cycles the window is 41.7 ns and the same sum reaches 5,
+so the margin is gone.
+
+Note that a frontier that stalls for longer than the envelope allows, such as
+that of a port whose clock has stopped and that is not yet excluded, holds
+every port's captures and can release more than 4 of one port back to back.
+Captures are then dropped whatever the host's rate.
 
 Merger
 ~~~~~~
@@ -1167,8 +1261,11 @@ Requests that meet
 +------------------------------------------------+----------------------------------------------+
 | latency write while the port is enabled        | ignored                                      |
 +------------------------------------------------+----------------------------------------------+
-| TS_FRAME_ID read whose setup phase meets the   | the capture is queued behind the pop, and    |
-| arrival of a capture                           | is kept even if the FIFO was full before     |
+| TS_SEC_HI read that pops a capture, in the     | the capture is queued behind the pop, and    |
+| cycle a capture arrives                        | is kept even if the FIFO was full before     |
++------------------------------------------------+----------------------------------------------+
+| a capture arriving between the TS_FRAME_ID     | the read is not armed, its later words read  |
+| read of an empty FIFO and its TS_SEC_HI read   | 0 and the capture stays for the next read    |
 +------------------------------------------------+----------------------------------------------+
 | FREQ_ADJ write while the rate unit is busy     | the newest word is applied after the current |
 |                                                | computation                                  |
