@@ -434,17 +434,19 @@ module elt_regs
     .gated_clk  (addend_clk)
   );
 
-  logic [FracWidth-1:0] addend_base_frac_q;
+  // The copy holds the complement, so that the PHC's rate adder, which
+  // starts at these bits, sees the flip-flops' outputs with no inverter.
+  logic [FracWidth-1:0] addend_base_frac_n_q;
 
   always_ff @(posedge addend_clk or negedge rst_n) begin
     if (!rst_n) begin
-      addend_base_frac_q <= AddendFracReset;
+      addend_base_frac_n_q <= ~AddendFracReset;
     end else begin
-      addend_base_frac_q <= addend_frac_q;
+      addend_base_frac_n_q <= ~addend_frac_q;
     end
   end
 
-  assign addend_base_q[FracWidth-1:0] = addend_base_frac_q;
+  assign addend_base_q[FracWidth-1:0] = ~addend_base_frac_n_q;
 
   // Saturated and clamped fields
   //
