@@ -345,8 +345,9 @@ The register block decodes the address and selects the read data in the
 setup phase, into the one register that drives ``prdata``, so the wide read
 multiplexer has a whole cycle and the slave needs no wait states. Most
 settings are plain fields, one flip-flop a bit behind a clock gate per byte
-lane, holding the complement because the library's flip-flops have only an
-inverted output. Registers that only hold data (the time read shadow, the
+lane, so that ``pstrb`` needs no hold multiplexer. They hold the complement,
+because the library's flip-flops have only an inverted output and the
+inverters then sit once on the shared write data. Registers that only hold data (the time read shadow, the
 read data register and the epoch seconds of the completion rebuild) have no
 reset.
 
