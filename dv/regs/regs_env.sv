@@ -1339,8 +1339,8 @@ module regs_env
 
   // Completion reads racing pushes
   //
-  // A push is placed in every cycle of a four-word read, from the cycle before
-  // its first setup phase to the cycle after its last access phase, starting
+  // A push is placed in every cycle of a four-word read, from its first setup
+  // phase to the cycle after its last access phase, starting
   // from an empty, a partly filled and a full FIFO, with the words back to back
   // or with idle cycles between them. A stream of pushes in every cycle is also
   // run against reads. Every accepted capture must be read exactly once.
