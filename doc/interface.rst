@@ -1117,7 +1117,10 @@ keeps the four reads atomic:
   remaining words then read 0, and its capture stays for its next read.
 
 The valid bit (TS_SEC_HI bit 31) tells whether the four words returned a
-capture. For example, a driver reads TS_FRAME_ID of an empty FIFO and gets 0,
+capture. Frame ID 0 is a legal frame ID, so a driver should tell an empty
+FIFO by the TS_STATUS fill level or by the valid bit. A driver that stops
+reading when TS_FRAME_ID returns 0 leaves a capture with frame ID 0 at the
+head, where it holds back the captures behind it. For example, a driver reads TS_FRAME_ID of an empty FIFO and gets 0,
 and a capture arrives before it reads TS_SEC_HI. That read returns 0 with valid
 clear and leaves the capture in the FIFO, and the next four-word read returns
 it whole. A driver that reads completions of several ports from more than one
