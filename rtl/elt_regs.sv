@@ -3,8 +3,9 @@
 // The slave has no wait states. The address is decoded and the read data
 // selected in the setup phase into a register that drives prdata in the
 // access phase, so the wide read multiplexer gets a whole cycle. Read side
-// effects (the time shadow latch and the two-step pop) happen in that same
-// setup cycle, and writes take effect at the end of the access phase.
+// effects (the time shadow latch and the two-step read arming and pop) happen
+// in that same setup cycle, and writes take effect at the end of the access
+// phase.
 module elt_regs
   import elt_pkg::*;
 #(
@@ -172,7 +173,7 @@ module elt_regs
   localparam logic [9:0] SlewRateMax = 10'd500;
   localparam logic [4:0] RingLog2Min = 5'd12;
   localparam logic [4:0] RingLog2Max = 5'd30;
-  localparam logic [31:0] TimeoutBoundReset = 32'd1024;
+  localparam logic [31:0] TimeoutBoundReset = 32'd24;
   localparam logic [NsWidth-1:0] NsMax = NsPerSec - 1'b1;
 
   // STATUS bits
@@ -433,17 +434,19 @@ module elt_regs
     .gated_clk  (addend_clk)
   );
 
-  logic [FracWidth-1:0] addend_base_frac_q;
+  // The copy holds the complement, so that the PHC's rate adder, which
+  // starts at these bits, sees the flip-flops' outputs with no inverter.
+  logic [FracWidth-1:0] addend_base_frac_n_q;
 
   always_ff @(posedge addend_clk or negedge rst_n) begin
     if (!rst_n) begin
-      addend_base_frac_q <= AddendFracReset;
+      addend_base_frac_n_q <= ~AddendFracReset;
     end else begin
-      addend_base_frac_q <= addend_frac_q;
+      addend_base_frac_n_q <= ~addend_frac_q;
     end
   end
 
-  assign addend_base_q[FracWidth-1:0] = addend_base_frac_q;
+  assign addend_base_q[FracWidth-1:0] = ~addend_base_frac_n_q;
 
   // Saturated and clamped fields
   //
@@ -491,21 +494,28 @@ module elt_regs
     .gated_clk  (ring_log2_clk)
   );
 
+  // The nanosecond words hold the complement, like the plain fields
+  logic [NsWidth-1:0] set_ns_n_q;
+  logic [NsWidth-1:0] step_ns_n_q;
+
   always_ff @(posedge set_ns_clk or negedge rst_n) begin
     if (!rst_n) begin
-      set_ns_q <= '0;
+      set_ns_n_q <= '1;
     end else begin
-      set_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(set_ns_q), wdata, byte_mask)));
+      set_ns_n_q <= ~saturate_ns(NsWidth'(merge_bytes(32'(set_ns_q), wdata, byte_mask)));
     end
   end
 
   always_ff @(posedge step_ns_clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_ns_q <= '0;
+      step_ns_n_q <= '1;
     end else begin
-      step_ns_q <= saturate_ns(NsWidth'(merge_bytes(32'(step_ns_q), wdata, byte_mask)));
+      step_ns_n_q <= ~saturate_ns(NsWidth'(merge_bytes(32'(step_ns_q), wdata, byte_mask)));
     end
   end
+
+  assign set_ns_q  = ~set_ns_n_q;
+  assign step_ns_q = ~step_ns_n_q;
 
   always_ff @(posedge slew_rate_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -601,11 +611,15 @@ module elt_regs
   logic         [     NumPorts-1:0]                locked_fall;
   logic         [     NumPorts-1:0]                timeout_rise;
   logic         [     NumPorts-1:0]                ts_pop;
-  logic         [     NumPorts-1:0]                ts_high_sec_load;
+  logic         [     NumPorts-1:0]                ts_armed;
   logic         [ HighSecWidth-1:0]                ts_high_sec;
   logic         [     NumPorts-1:0]                ts_head_valid;
   elt_capture_t [     NumPorts-1:0]                ts_head_capture;
   elt_capture_t                                    ts_capture;
+  logic                                            ts_arm_read;
+  logic                                            ts_last_read;
+  logic                                            ts_armed_q;
+  logic         [              1:0]                ts_armed_port_q;
 
   assign port_write_block = write_valid & (address[11:8] == PortBlock);
   assign port_read_block = read_decode & (address[11:8] == PortBlock);
@@ -626,7 +640,8 @@ module elt_regs
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     localparam logic [1:0] PortIndex = 2'(p);
 
-    assign ts_pop[p] = port_read_block && port_select == PortIndex && port_word == TsFrameIdWord;
+    assign ts_pop[p]   = ts_last_read && ts_armed[p] && port_select == PortIndex;
+    assign ts_armed[p] = ts_armed_q && ts_armed_port_q == PortIndex;
 
     elt_regs_port #(
       .Cfg        (Cfg),
@@ -634,146 +649,128 @@ module elt_regs
       .LevelWidth (TsLevelWidth),
       .LoadSpacing(LoadSpacing)
     ) u_port (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .write           (port_write_block && port_select == PortIndex),
-      .pop             (ts_pop[p]),
-      .word            (port_word),
-      .wdata           (wdata),
-      .byte_mask       (byte_mask),
-      .read_value      (port_read_value[p]),
-      .port_cfg        (port_cfg[p]),
-      .port_cfg_load   (port_cfg_load[p]),
-      .acquired        (port_acquired[p]),
-      .locked          (port_locked[p]),
-      .timeout         (port_timeout[p]),
-      .included        (port_included[p]),
-      .stream_included (stream_included[2*p+:2]),
-      .phase_error     (port_phase_error[p]),
-      .locked_rise     (locked_rise[p]),
-      .locked_fall     (locked_fall[p]),
-      .timeout_rise    (timeout_rise[p]),
-      .ts_push         (ts_cpl.valid && ts_cpl.port == PortIndex),
-      .ts_frame_id     (ts_cpl.frame_id),
-      .ts_capture      (ts_capture),
-      .ts_accepted     (ts_accepted[p]),
-      .ts_dropped      (ts_dropped[p]),
-      .ts_high_sec_load(ts_high_sec_load[p]),
-      .ts_high_sec     (ts_high_sec),
-      .ts_head_valid   (ts_head_valid[p]),
-      .ts_head_capture (ts_head_capture[p])
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .write          (port_write_block && port_select == PortIndex),
+      .ts_pop         (ts_pop[p]),
+      .ts_armed       (ts_armed[p]),
+      .word           (port_word),
+      .wdata          (wdata),
+      .byte_mask      (byte_mask),
+      .read_value     (port_read_value[p]),
+      .port_cfg       (port_cfg[p]),
+      .port_cfg_load  (port_cfg_load[p]),
+      .acquired       (port_acquired[p]),
+      .locked         (port_locked[p]),
+      .timeout        (port_timeout[p]),
+      .included       (port_included[p]),
+      .stream_included(stream_included[2*p+:2]),
+      .phase_error    (port_phase_error[p]),
+      .locked_rise    (locked_rise[p]),
+      .locked_fall    (locked_fall[p]),
+      .timeout_rise   (timeout_rise[p]),
+      .ts_push        (ts_cpl.valid && ts_cpl.port == PortIndex),
+      .ts_frame_id    (ts_cpl.frame_id),
+      .ts_capture     (ts_capture),
+      .ts_accepted    (ts_accepted[p]),
+      .ts_dropped     (ts_dropped[p]),
+      .ts_high_sec    (ts_high_sec),
+      .ts_head_valid  (ts_head_valid[p]),
+      .ts_head_capture(ts_head_capture[p])
     );
+  end
+
+  // Completion reads
+  //
+  // One read is armed at a time, by a TS_FRAME_ID read of a port whose FIFO
+  // holds a capture. Any TS_FRAME_ID read moves or clears the arming, and a
+  // TS_SEC_HI read of the armed port pops its head and clears it. The head
+  // holds still while armed, because only that pop moves it.
+  assign ts_arm_read  = port_read_block && port_word == TsFrameIdWord;
+  assign ts_last_read = port_read_block && port_word == TsSecHiWord;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_armed_q <= 1'b0;
+      ts_armed_port_q <= '0;
+    end else if (ts_arm_read) begin
+      ts_armed_q <= 32'(port_select) < NumPorts && ts_head_valid[port_select];
+      ts_armed_port_q <= port_select;
+    end else if (ts_last_read && port_select == ts_armed_port_q) begin
+      ts_armed_q <= 1'b0;
+    end
   end
 
   // Completion seconds rebuild
   //
   // The seconds of the current epoch and of the one before are kept apart by
   // epoch parity, each register following the PHC while its parity is the
-  // current one. A popped capture takes the seconds nearest those of its own
-  // epoch, the way the merger extends a capture. The pop cycle compares the
-  // low 10 bits against the value the reference register takes at that edge,
-  // and the next cycle adds the resulting -1, 0 or +1 to the upper bits, so
-  // the two cycles see one sample. One datapath serves every port, because
-  // pops are at least two cycles apart.
-  logic [    SecWidth-1:0] epoch_sec         [2];
-  logic [ LowSecWidth-1:0] pop_ref_low;
-  logic [ LowSecWidth-1:0] pop_low;
-  logic [ LowSecWidth-1:0] pop_distance;
-  logic                    pop_borrow;
-  logic                    pop_parity;
-  logic                    rebuild_q;
-  logic [             1:0] rebuild_port_q;
-  logic                    rebuild_valid_q;
+  // current one. The arming read compares the head's low 10 bits with the
+  // reference of its own epoch and keeps the result with the reference's
+  // upper bits, and the later words add the resulting -1, 0 or +1, so the
+  // head takes the seconds nearest those of its epoch at the arming read, the
+  // way the merger extends a capture.
+  logic [    SecWidth-1:0] epoch_sec          [2];
+  logic [    SecWidth-1:0] head_ref_sec;
+  logic [ LowSecWidth-1:0] head_low;
+  logic [ LowSecWidth-1:0] head_distance;
+  logic                    head_borrow;
+  logic                    head_parity;
   logic                    rebuild_earlier_q;
   logic                    rebuild_later_q;
-  logic [HighSecWidth-1:0] rebuild_ref_high;
-  logic [HighSecWidth-1:0] rebuild_high;
+  logic [HighSecWidth-1:0] rebuild_ref_high_q;
 
+  // The registers hold data only, so they have no reset. A parity becomes
+  // the previous epoch's only after it has followed the PHC through a whole
+  // epoch.
   for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
     logic                epoch_sec_clk;
     logic [SecWidth-1:0] epoch_sec_q;
 
     elt_clock_gate u_gate (
       .clk        (clk),
-      .enable     (phc_epoch[0] == 1'(parity) || !rst_n),
+      .enable     (phc_epoch[0] == 1'(parity)),
       .test_enable(1'b0),
       .gated_clk  (epoch_sec_clk)
     );
 
-    always_ff @(posedge epoch_sec_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        epoch_sec_q <= '0;
-      end else begin
-        epoch_sec_q <= phc_time.sec;
-      end
+    always_ff @(posedge epoch_sec_clk) begin
+      epoch_sec_q <= phc_time.sec;
     end
 
     assign epoch_sec[parity] = epoch_sec_q;
   end
 
-  // Pop cycle: where the capture lies against the reference
-  assign pop_parity = ts_head_capture[port_select].epoch[0];
-  assign pop_low = ts_head_capture[port_select].sec;
-  assign pop_ref_low = (phc_epoch[0] == pop_parity) ? phc_time.sec[LowSecWidth-1:0] :
-      epoch_sec[pop_parity][LowSecWidth-1:0];
-  assign {pop_borrow, pop_distance} = {1'b0, pop_low} - {1'b0, pop_ref_low};
+  // Arming read: where the capture lies against the reference
+  assign head_parity = ts_head_capture[port_select].epoch[0];
+  assign head_low = ts_head_capture[port_select].sec;
+  assign head_ref_sec = (phc_epoch[0] == head_parity) ? phc_time.sec : epoch_sec[head_parity];
+  assign {head_borrow, head_distance} = {1'b0, head_low} - {1'b0, head_ref_sec[LowSecWidth-1:0]};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_q <= 1'b0;
-      rebuild_port_q <= '0;
-      rebuild_valid_q <= 1'b0;
-      rebuild_earlier_q <= 1'b0;
-      rebuild_later_q <= 1'b0;
-    end else begin
-      rebuild_q <= |ts_pop;
-      if (|ts_pop) begin
-        rebuild_port_q <= port_select;
-        rebuild_valid_q <= ts_head_valid[port_select];
-        rebuild_earlier_q <= pop_distance[LowSecWidth-1] & ~pop_borrow;
-        rebuild_later_q <= ~pop_distance[LowSecWidth-1] & pop_borrow;
-      end
-    end
-  end
+  logic rebuild_clk;
 
-  // The reference's upper bits are taken in the pop cycle, with the low bits they were
-  // compared against, so the next cycle is only the increment or decrement
-  logic rebuild_ref_clk;
-
-  elt_clock_gate u_rebuild_ref_gate (
+  elt_clock_gate u_rebuild_gate (
     .clk        (clk),
-    .enable     (|ts_pop || !rst_n),
+    .enable     (ts_arm_read),
     .test_enable(1'b0),
-    .gated_clk  (rebuild_ref_clk)
+    .gated_clk  (rebuild_clk)
   );
 
-  always_ff @(posedge rebuild_ref_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rebuild_ref_high <= '0;
-    end else begin
-      rebuild_ref_high <= (phc_epoch[0] == pop_parity) ? phc_time.sec[SecWidth-1:LowSecWidth] :
-          epoch_sec[pop_parity][SecWidth-1:LowSecWidth];
-    end
+  always_ff @(posedge rebuild_clk) begin
+    rebuild_earlier_q  <= head_distance[LowSecWidth-1] & ~head_borrow;
+    rebuild_later_q    <= ~head_distance[LowSecWidth-1] & head_borrow;
+    rebuild_ref_high_q <= head_ref_sec[SecWidth-1:LowSecWidth];
   end
 
-  // Next cycle: the upper bits
-
+  // Later words: the upper bits
   always_comb begin
-    if (!rebuild_valid_q) begin
-      rebuild_high = '0;
-    end else if (rebuild_earlier_q) begin
-      rebuild_high = rebuild_ref_high - 1'b1;
+    if (rebuild_earlier_q) begin
+      ts_high_sec = rebuild_ref_high_q - 1'b1;
     end else if (rebuild_later_q) begin
-      rebuild_high = rebuild_ref_high + 1'b1;
+      ts_high_sec = rebuild_ref_high_q + 1'b1;
     end else begin
-      rebuild_high = rebuild_ref_high;
+      ts_high_sec = rebuild_ref_high_q;
     end
-  end
-
-  assign ts_high_sec = rebuild_high;
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_rebuild_load
-    assign ts_high_sec_load[p] = rebuild_q && rebuild_port_q == 2'(p);
   end
 
   for (genvar p = NumPorts; p < MaxPorts; p++) begin : g_absent_port
@@ -822,21 +819,16 @@ module elt_regs
 
   elt_clock_gate u_time_gate (
     .clk        (clk),
-    .enable     (time_latch | ~rst_n),
+    .enable     (time_latch),
     .test_enable(1'b0),
     .gated_clk  (time_clk)
   );
 
-  always_ff @(posedge time_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      time_sec_shadow_q   <= '0;
-      time_epoch_shadow_q <= '0;
-      time_frac_shadow_q  <= '0;
-    end else begin
-      time_sec_shadow_q   <= phc_time.sec;
-      time_epoch_shadow_q <= phc_epoch;
-      time_frac_shadow_q  <= phc_time.frac;
-    end
+  // The shadow is undefined until the first TIME_NS read, so it has no reset
+  always_ff @(posedge time_clk) begin
+    time_sec_shadow_q   <= phc_time.sec;
+    time_epoch_shadow_q <= phc_epoch;
+    time_frac_shadow_q  <= phc_time.frac;
   end
 
   // Read multiplexer
@@ -923,7 +915,7 @@ module elt_regs
   end
 
   // Response register
-  logic [DataWidth-1:0] read_data_q;
+  logic [DataWidth-1:0] read_data_n_q;
   logic                 error_q;
   logic                 response_clk;
 
@@ -936,16 +928,21 @@ module elt_regs
 
   always_ff @(posedge response_clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_data_q <= '0;
       error_q <= 1'b0;
     end else begin
-      read_data_q <= read_value;
       error_q <= ~read_hit;
     end
   end
 
+  // prdata counts only in an access phase, which always follows a decode. The
+  // register holds the complement, so prdata comes from the flip-flops'
+  // inverted outputs and the inversion folds into the read multiplexer.
+  always_ff @(posedge response_clk) begin
+    read_data_n_q <= ~read_value;
+  end
+
   assign apb_rsp.pready = ready_q;
-  assign apb_rsp.prdata = read_data_q;
+  assign apb_rsp.prdata = ~read_data_n_q;
   assign apb_rsp.pslverr = error_q;
   assign irq = irq_q;
 
@@ -1041,6 +1038,19 @@ module elt_regs
       ring_log2_q >= RingLog2Min && ring_log2_q <= RingLog2Max;
   endproperty
   assert property (p_fields_in_range);
+
+  // An armed completion read has a head, and only an armed read pops
+  property p_armed_has_head;
+    @(posedge clk) disable iff (!rst_n) ts_armed_q |-> ts_head_valid[ts_armed_port_q];
+  endproperty
+  assert property (p_armed_has_head);
+
+  property p_pop_armed;
+    @(posedge clk) disable iff (!rst_n) |ts_pop |-> ts_armed_q && $onehot(
+        ts_pop
+    );
+  endproperty
+  assert property (p_pop_armed);
 `endif
 
 endmodule
