@@ -1270,6 +1270,11 @@ Requests that meet
 | a capture arriving between the TS_FRAME_ID     | the read is not armed, its later words read  |
 | read of an empty FIFO and its TS_SEC_HI read   | 0 and the capture stays for the next read    |
 +------------------------------------------------+----------------------------------------------+
+| a capture pushed into an empty FIFO in the     | the frame ID, the arming and the seconds     |
+| setup cycle of a TS_FRAME_ID read              | rebuild all take the FIFO before the push:   |
+|                                                | the read returns 0, is not armed, and the    |
+|                                                | capture stays for the next read              |
++------------------------------------------------+----------------------------------------------+
 | FREQ_ADJ write while the rate unit is busy     | the newest word is applied after the current |
 |                                                | computation                                  |
 +------------------------------------------------+----------------------------------------------+
