@@ -25,6 +25,7 @@ module elt_merger
 
     // Port state (core clock)
     input logic [Cfg.NumPorts-1:0] port_acquired,
+    input logic [Cfg.NumPorts-1:0] port_locked,
     input logic [Cfg.NumPorts-1:0] port_timeout,
     input logic [Cfg.NumPorts-1:0] port_in_reset,
     input logic [Cfg.NumPorts-1:0] port_enable,
@@ -224,19 +225,18 @@ module elt_merger
 
       elt_rx_payload_t                    rx_payload;
       logic                               rx_wr_en;
-      logic            [RxEntryWidth-1:0] rx_wr_data;
+      elt_rx_entry_t                      rx_wr_data;
       logic                               rx_wr_full;
       logic            [RxLevelWidth-1:0] rx_wr_level;
-      logic            [RxEntryWidth-1:0] rx_rd_data;
+      elt_rx_entry_t                      rx_rd_data;
 
-      assign rx_payload.locked = rx_event[p].locked;
-      assign rx_payload.ptp    = rx_event[p].ptp;
+      assign rx_payload.locked      = rx_event[p].locked;
+      assign rx_payload.msg_type    = rx_event[p].ptp.msg_type;
+      assign rx_payload.domain      = rx_event[p].ptp.domain;
+      assign rx_payload.sequence_id = rx_event[p].ptp.sequence_id;
 
-      elt_merger_writer #(
-          .Lanes            (1),
-          .EventPayloadWidth(RxPayloadWidth),
-          .SkidDepth        (2),
-          .FifoDepth        (Cfg.RxFifoDepth)
+      elt_merger_rx_writer #(
+          .FifoDepth(Cfg.RxFifoDepth)
       ) u_rx_writer (
           .clk          (port_clk[p]),
           .rst_n        (ptr_rst_n[p]),
@@ -252,7 +252,7 @@ module elt_merger
       );
 
       elt_async_fifo #(
-          .data_t(logic [RxEntryWidth-1:0]),
+          .data_t(elt_rx_entry_t),
           .Depth (Cfg.RxFifoDepth)
       ) u_rx_fifo (
           .wr_clk       (port_clk[p]),
@@ -272,10 +272,7 @@ module elt_merger
           .rd_next_data ()
       );
 
-      elt_merger_reader #(
-          .EventPayloadWidth(RxPayloadWidth),
-          .IsRx             (1'b1)
-      ) u_rx_reader (
+      elt_merger_rx_reader u_rx_reader (
           .clk            (clk),
           .rst_n          (rst_n),
           .rd_valid       (fifo_valid[S]),
@@ -368,6 +365,7 @@ module elt_merger
       .frontier_valid(frontier_valid),
       .frontier      (frontier),
       .gating        (gating),
+      .port_locked   (port_locked),
       .head_valid    (source_head_valid),
       .head_pop      (source_pop),
       .release_enable(release_enable),

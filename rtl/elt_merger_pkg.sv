@@ -26,14 +26,16 @@ package elt_merger_pkg;
     logic [FrameIdWidth-1:0] frame_id;
   } elt_tx_payload_t;
 
+  // RX events travel whole, without the reserved bits of the PTP fields
   typedef struct packed {
     logic        locked;
-    elt_rx_ptp_t ptp;
+    logic [3:0]  msg_type;
+    logic [7:0]  domain;
+    logic [15:0] sequence_id;
   } elt_rx_payload_t;
 
   localparam int unsigned TxPayloadWidth = $bits(elt_tx_payload_t);
   localparam int unsigned TxTwoStepBit = FrameIdWidth;
-  localparam int unsigned RxPayloadWidth = $bits(elt_rx_payload_t);
 
   function automatic int unsigned entry_body_width(int unsigned payload_width);
     int unsigned event_width = payload_width + EntryDeltaWidth;
@@ -41,7 +43,14 @@ package elt_merger_pkg;
   endfunction
 
   localparam int unsigned TxEntryWidth = EntryTagWidth + entry_body_width(TxPayloadWidth);
-  localparam int unsigned RxEntryWidth = EntryTagWidth + entry_body_width(RxPayloadWidth);
+
+  // An RX entry has the tag, the payload and the full capture. A mark or restart uses
+  // the capture field and a loss entry its low 16 bits.
+  typedef struct packed {
+    elt_entry_tag_e  tag;
+    elt_rx_payload_t payload;
+    elt_capture_t    capture;
+  } elt_rx_entry_t;
 
   // Record on the read side, before extension. An inclusion record is marked at_last
   // and takes the time of the last released record at the output.

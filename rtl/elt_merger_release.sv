@@ -25,6 +25,9 @@ module elt_merger_release
     input elt_capture_t [Sources-1:0] frontier,
     input logic         [Sources-1:0] gating,
 
+    // Port lock, applied to every record as it is released
+    input logic [Sources-1:0] port_locked,
+
     // Heads and the released record
     output logic            [Sources-1:0] head_valid,
     output logic            [Sources-1:0] head_pop,
@@ -224,8 +227,9 @@ module elt_merger_release
       pop_rec   <= '0;
       for (int i = 0; i < Sources; i++) begin
         if (pop[i]) begin
-          pop_rec      <= head_q[i];
-          pop_rec.port <= 2'(i);
+          pop_rec          <= head_q[i];
+          pop_rec.port     <= 2'(i);
+          pop_rec.unlocked <= head_q[i].unlocked || !port_locked[i];
         end
       end
     end

@@ -318,6 +318,7 @@ module elt_tsu
     .rx_event       (rx_event),
     .rx_frontier    (rx_frontier),
     .port_acquired  (port_acquired),
+    .port_locked    (port_locked),
     .port_timeout   (port_timeout),
     .port_in_reset  (port_in_reset),
     .port_enable    (port_enable),

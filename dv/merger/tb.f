@@ -6,6 +6,8 @@ rtl/elt_sync_reset.sv
 rtl/elt_async_fifo.sv
 rtl/elt_merger_writer.sv
 rtl/elt_merger_reader.sv
+rtl/elt_merger_rx_writer.sv
+rtl/elt_merger_rx_reader.sv
 rtl/elt_merger_premerge.sv
 rtl/elt_merger_release.sv
 rtl/elt_merger_output.sv

@@ -83,6 +83,7 @@ module tb_merger;
   elt_rx_event_t [  NumPorts-1:0]      rx_event;
   elt_capture_t  [  NumPorts-1:0]      rx_frontier;
   logic          [  NumPorts-1:0]      port_acquired = '0;
+  logic          [  NumPorts-1:0]      port_locked = '1;
   logic          [  NumPorts-1:0]      port_timeout = '0;
   logic          [  NumPorts-1:0]      port_in_reset = '0;
   logic          [  NumPorts-1:0]      port_enable = '0;
@@ -118,6 +119,7 @@ module tb_merger;
       .rx_event       (rx_event),
       .rx_frontier    (rx_frontier),
       .port_acquired  (port_acquired),
+      .port_locked    (port_locked),
       .port_timeout   (port_timeout),
       .port_in_reset  (port_in_reset),
       .port_enable    (port_enable),
@@ -146,6 +148,7 @@ module tb_merger;
       .rx_event       (rx_event),
       .rx_frontier    (rx_frontier),
       .port_acquired  (port_acquired),
+      .port_locked    (port_locked),
       .port_timeout   (port_timeout),
       .port_in_reset  (port_in_reset),
       .port_enable    (port_enable),
@@ -196,6 +199,34 @@ module tb_merger;
         gap_records_seen_full++;
       end
     end
+  end
+
+  // Port lock history. A record reaches the log within LockBound core cycles of its
+  // release, so its flag is settled only where the lock has not changed for that long.
+  localparam int unsigned LockBound = 64;
+
+  int unsigned                lock_steady           [NumPorts];
+  logic        [NumPorts-1:0] port_locked_seen = '1;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NumPorts && sb_full != null; p++) begin
+      if (port_locked[p] != port_locked_seen[p]) begin
+        lock_steady[p] = 0;
+      end else if (lock_steady[p] < LockBound) begin
+        lock_steady[p]++;
+      end
+      if (lock_steady[p] < LockBound) begin
+        sb_full.lock_state[p] = sb_full.LockChanging;
+        sb_min.lock_state[p]  = sb_min.LockChanging;
+      end else if (port_locked[p]) begin
+        sb_full.lock_state[p] = sb_full.LockHeld;
+        sb_min.lock_state[p]  = sb_min.LockHeld;
+      end else begin
+        sb_full.lock_state[p] = sb_full.LockLost;
+        sb_min.lock_state[p]  = sb_min.LockLost;
+      end
+    end
+    port_locked_seen <= port_locked;
   end
 
   // Release cases that the order checks need to have seen
@@ -260,6 +291,7 @@ module tb_merger;
     int unsigned        frame_index = 0;
     int unsigned        decision_at = 0;
     int unsigned        rx_at = 0;
+    int unsigned        next_rx = 0;
     logic        [31:0] pending                                 [$];
     bit                 single_done = 1'b0;
     stamp_t             tx_last = '{epoch: 99, sec: 0, fine: 0};
@@ -390,7 +422,9 @@ module tb_merger;
           // Line rate at most: frames and decisions each at least 11 cycles apart
           sof      = cycle >= next_sof && ($urandom % 4) == 0;
           decision = cycle >= decision_at && ($urandom % 4) == 0 && pending.size() != 0;
-          rx       = ($urandom % 60) == 0;
+          // An RX event per received frame at most, so never closer than a frame
+          rx       = cycle >= next_rx && ($urandom % 60) == 0;
+          if (rx) next_rx = cycle + 11;
           if (sof) next_sof = cycle + 11;
           if (decision) decision_at = cycle + 11;
         end
@@ -402,8 +436,7 @@ module tb_merger;
       end
       if (sof) begin
         frame_id = {2'(p), 30'(frame_count)};
-        two_step = (mode == ModeRandom && ($urandom % 8) == 0) ||
-                   (single[p] && single_two_step[p]);
+        two_step = (mode == ModeRandom && ($urandom % 8) == 0) || (single[p] && single_two_step[p]);
         frame_count++;
         tx_next[1] = make_tx(KindTxSof, frame_id, tx_time, two_step);
         pending.push_back(frame_id);
@@ -463,9 +496,13 @@ module tb_merger;
   task automatic check_queued(int p);
     quiet_rx[p] = 1'b0;
     if (!u_full.fifo_valid[p] || u_full.head_valid[NumPorts+p]) begin
-      sb_full.fail($sformatf("port %0d: TX queue %0d, RX queue %0d RX head %0d when it closed", p,
-                             u_full.fifo_valid[p], u_full.fifo_valid[NumPorts+p],
-                             u_full.head_valid[NumPorts+p]));
+      sb_full.fail($sformatf(
+                   "port %0d: TX queue %0d, RX queue %0d RX head %0d when it closed",
+                   p,
+                   u_full.fifo_valid[p],
+                   u_full.fifo_valid[NumPorts+p],
+                   u_full.head_valid[NumPorts+p]
+                   ));
     end else begin
       sb_full.passed++;
     end
@@ -481,9 +518,9 @@ module tb_merger;
     int unsigned min_incl;
     string       tag = $sformatf("p%0d r2", p);
     full_excl = sb_full.excl_count.exists(tag) ? sb_full.excl_count[tag] : 0;
-    min_excl  = sb_min.excl_count.exists(tag) ? sb_min.excl_count[tag] : 0;
+    min_excl = sb_min.excl_count.exists(tag) ? sb_min.excl_count[tag] : 0;
     full_incl = sb_full.markers(1'b1, p);
-    min_incl  = sb_min.markers(1'b1, p);
+    min_incl = sb_min.markers(1'b1, p);
     may_lose[p] = 1'b1;
     if (with_loss) begin
       global_may_lose = 1'b1;
@@ -542,9 +579,15 @@ module tb_merger;
     end
     may_lose[p] = 1'b0;
     wait_ns(4000);
-    if ((sb_full.excl_count.exists(tag) ? sb_full.excl_count[tag] : 0) != full_excl + 1 ||
-        (sb_min.excl_count.exists(tag) ? sb_min.excl_count[tag] : 0) != min_excl + 1 ||
-        sb_full.markers(1'b1, p) != full_incl + 1 || sb_min.markers(1'b1, p) != min_incl + 1) begin
+    if ((sb_full.excl_count.exists(
+            tag
+        ) ? sb_full.excl_count[tag] : 0) != full_excl + 1 || (sb_min.excl_count.exists(
+            tag
+        ) ? sb_min.excl_count[tag] : 0) != min_excl + 1 || sb_full.markers(
+            1'b1, p
+        ) != full_incl + 1 || sb_min.markers(
+            1'b1, p
+        ) != min_incl + 1) begin
       sb_full.fail($sformatf("port %0d reset: not excluded once and included once", p));
     end else begin
       sb_full.passed++;
@@ -601,8 +644,11 @@ module tb_merger;
     single[0] = 1'b0;
     wait_ns(180);
     if (sb_full.reset_gaps != 1 || sb_min.reset_gaps != 1) begin
-      sb_full.fail($sformatf("gap records at the reset time: %0d default, %0d minimal",
-                             sb_full.reset_gaps, sb_min.reset_gaps));
+      sb_full.fail($sformatf(
+                   "gap records at the reset time: %0d default, %0d minimal",
+                   sb_full.reset_gaps,
+                   sb_min.reset_gaps
+                   ));
     end
     for (int p = 0; p < NumPorts; p++) set_port_ok(p, 1'b1);
     wait_ns(500);
@@ -613,14 +659,34 @@ module tb_merger;
     mode = ModeRate;
     wait_ns(24000);
     if (full_lost != full_lost_before || min_lost != min_lost_before) begin
-      sb_full.fail($sformatf("losses at the sustained rate: %0d default, %0d minimal",
-                             full_lost - full_lost_before, min_lost - min_lost_before));
+      sb_full.fail($sformatf(
+                   "losses at the sustained rate: %0d default, %0d minimal",
+                   full_lost - full_lost_before,
+                   min_lost - min_lost_before
+                   ));
     end else begin
       sb_full.passed++;
     end
     if (full_stream_included != 8'hff || min_stream_included != 8'h0f) begin
       sb_full.fail($sformatf(
                    "streams not included: %b %b", full_stream_included, min_stream_included));
+    end
+
+    // Port 1 loses lock for 2 us at full load: its records released meanwhile are unlocked
+    @(posedge clk);
+    port_locked[1] <= 1'b0;
+    wait_ns(2000);
+    @(posedge clk);
+    port_locked[1] <= 1'b1;
+    wait_ns(500);
+    if (sb_full.forced_unlocked == 0 || sb_min.forced_unlocked == 0) begin
+      sb_full.fail($sformatf(
+                   "no record marked unlocked by the port lock: %0d default, %0d minimal",
+                   sb_full.forced_unlocked,
+                   sb_min.forced_unlocked
+                   ));
+    end else begin
+      sb_full.passed++;
     end
 
     // Still at full load, with stamps on a 10 ns grid so that ports tie, port 0 leaves and
@@ -637,8 +703,11 @@ module tb_merger;
     may_lose[0] = 1'b0;
     wait_ns(3000);
     coarse = 1'b0;
-    if (sb_full.markers(1'b1, 0) != full_markers_before + 1 ||
-        sb_min.markers(1'b1, 0) != min_markers_before + 1) begin
+    if (sb_full.markers(
+            1'b1, 0
+        ) != full_markers_before + 1 || sb_min.markers(
+            1'b1, 0
+        ) != min_markers_before + 1) begin
       sb_full.fail("port 0 not included once after leaving under full load");
     end else begin
       sb_full.passed++;
@@ -726,9 +795,11 @@ module tb_merger;
     @(posedge clk);
     port_timeout[2] <= 1'b0;
     wait_ns(1500);
-    if (sb_full.markers(1'b1, 2) != full_markers_before ||
-        sb_min.markers(1'b1, 2) != min_markers_before || full_port_included[2] ||
-        min_port_included[2]) begin
+    if (sb_full.markers(
+            1'b1, 2
+        ) != full_markers_before || sb_min.markers(
+            1'b1, 2
+        ) != min_markers_before || full_port_included[2] || min_port_included[2]) begin
       sb_full.fail("port 2 included on the acquisition from before its timeout");
     end else begin
       sb_full.passed++;
@@ -744,8 +815,11 @@ module tb_merger;
     set_port_ok(2, 1'b1);
     may_lose[2] = 1'b0;
     wait_ns(4000);
-    if (sb_full.markers(1'b1, 2) != full_markers_before + 1 ||
-        sb_min.markers(1'b1, 2) != min_markers_before + 1) begin
+    if (sb_full.markers(
+            1'b1, 2
+        ) != full_markers_before + 1 || sb_min.markers(
+            1'b1, 2
+        ) != min_markers_before + 1) begin
       sb_full.fail("port 2 not included exactly once after it was acquired again");
     end else begin
       sb_full.passed++;
@@ -780,8 +854,11 @@ module tb_merger;
     min_markers_before  = sb_min.markers(1'b1, 1);
     set_port_enable(1, 1'b1);
     wait_ns(2000);
-    if (sb_full.markers(1'b1, 1) != full_markers_before ||
-        sb_min.markers(1'b1, 1) != min_markers_before) begin
+    if (sb_full.markers(
+            1'b1, 1
+        ) != full_markers_before || sb_min.markers(
+            1'b1, 1
+        ) != min_markers_before) begin
       sb_full.fail("port 1 included on the acquisition from before its exclusion");
     end else begin
       sb_full.passed++;
@@ -818,9 +895,11 @@ module tb_merger;
     wait_ns(2000);
     if (sb_full.gap_records != full_gaps_before + 1 || sb_min.gap_records != min_gaps_before + 1 ||
         sb_full.gap_sum != full_gap_sum_before + 1 || sb_min.gap_sum != min_gap_sum_before + 1) begin
-      sb_full.fail($sformatf("stale epoch: %0d gap records carrying %0d, expected one carrying 1",
-                             sb_full.gap_records - full_gaps_before,
-                             sb_full.gap_sum - full_gap_sum_before));
+      sb_full.fail($sformatf(
+                   "stale epoch: %0d gap records carrying %0d, expected one carrying 1",
+                   sb_full.gap_records - full_gaps_before,
+                   sb_full.gap_sum - full_gap_sum_before
+                   ));
     end else begin
       sb_full.passed++;
     end
@@ -843,7 +922,7 @@ module tb_merger;
     single[2] = 1'b0;
     wait_ns(2000);
     full_expected_lost = sb_full.log_events_since(2, closed_since);
-    min_expected_lost = sb_min.log_events_since(2, closed_since);
+    min_expected_lost  = sb_min.log_events_since(2, closed_since);
     if (sb_full.gap_sum - full_gap_sum_before != full_expected_lost ||
         sb_min.gap_sum - min_gap_sum_before != min_expected_lost) begin
       sb_full.fail($sformatf(
@@ -894,12 +973,19 @@ module tb_merger;
       sb_full.fail("no inclusion record at the reset time");
     end
     if (sb_full.rollover_epochs != 2'b11 || sb_min.rollover_epochs != 2'b11) begin
-      sb_full.fail($sformatf("records either side of second %0d in two epochs: %b", rollover_sec,
-                             sb_full.rollover_epochs));
+      sb_full.fail($sformatf(
+                   "records either side of second %0d in two epochs: %b",
+                   rollover_sec,
+                   sb_full.rollover_epochs
+                   ));
     end
     if (cover_fill_pop == 0 || cover_two_fills == 0 || cover_tx_held == 0) begin
-      sb_full.fail($sformatf("release cases not reached: fill with pop %0d, two fills %0d, TX held %0d",
-                             cover_fill_pop, cover_two_fills, cover_tx_held));
+      sb_full.fail($sformatf(
+                   "release cases not reached: fill with pop %0d, two fills %0d, TX held %0d",
+                   cover_fill_pop,
+                   cover_two_fills,
+                   cover_tx_held
+                   ));
     end
     $display("release cases: fill with pop %0d, two fills %0d, TX held behind RX %0d",
              cover_fill_pop, cover_two_fills, cover_tx_held);

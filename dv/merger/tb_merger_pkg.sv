@@ -50,31 +50,42 @@ package tb_merger_pkg;
   endfunction
 
   class merger_scoreboard;
-    string           name;
-    bit              has_rx;
-    expected_t       expected[longint];
-    int unsigned     passed;
-    int unsigned     failed;
-    int unsigned     generated;
-    int unsigned     logged;
-    int unsigned     completions;
-    longint unsigned gap_sum;
-    int unsigned     gap_records;
-    int unsigned     short_records;
-    int unsigned     long_records;
-    int unsigned     marker_records;
-    int unsigned     excl_count[string];
-    int unsigned     incl_count[string];
-    bit              prev_valid;
-    stamp_t          prev;
-    bit              prev_is_reset;
-    bit              ready_since_prev;
-    int unsigned     reset_gaps;
-    int unsigned     reset_inclusions;
-    longint          watch_sec = -1;
-    int unsigned     watch_epoch;
-    bit [1:0]        rollover_epochs;
-    bit              port_open[int unsigned];
+    string                 name;
+    bit                    has_rx;
+    expected_t             expected[longint];
+    int unsigned           passed;
+    int unsigned           failed;
+    int unsigned           generated;
+    int unsigned           logged;
+    int unsigned           completions;
+    longint unsigned       gap_sum;
+    int unsigned           gap_records;
+    int unsigned           short_records;
+    int unsigned           long_records;
+    int unsigned           marker_records;
+    int unsigned           excl_count[string];
+    int unsigned           incl_count[string];
+    bit                    prev_valid;
+    stamp_t                prev;
+    bit                    prev_is_reset;
+    bit                    ready_since_prev;
+    int unsigned           reset_gaps;
+    int unsigned           reset_inclusions;
+    longint                watch_sec                = -1;
+    int unsigned           watch_epoch;
+    bit              [1:0] rollover_epochs;
+    bit                    port_open[int unsigned];
+
+    // Port lock as the records of a port leave: steadily locked, steadily unlocked, or
+    // changed within the release-to-log bound, where either flag is right
+    typedef enum int {
+      LockHeld,
+      LockLost,
+      LockChanging
+    } lock_state_e;
+
+    lock_state_e lock_state[int unsigned];
+    int unsigned forced_unlocked;
 
     function new(string name, bit has_rx);
       this.name   = name;
@@ -196,15 +207,17 @@ package tb_merger_pkg;
       end
       if ((kind == KindGap || kind == KindIncl) && (!prev_valid || prev_is_reset)) begin
         if (stamp.epoch != 0 || stamp.sec != 0 || stamp.fine != 0) begin
-          fail($sformatf("kind %0d before any released record at %s, not at time zero", kind,
-                         stamp_text(stamp)));
+          fail(
+              $sformatf(
+              "kind %0d before any released record at %s, not at time zero", kind, stamp_text(stamp)
+              ));
         end else begin
           passed++;
         end
         if (kind == KindGap) reset_gaps++;
         if (kind == KindIncl) reset_inclusions++;
       end
-      prev_is_reset = (kind == KindGap || kind == KindIncl) && (!prev_valid || prev_is_reset);
+      prev_is_reset    = (kind == KindGap || kind == KindIncl) && (!prev_valid || prev_is_reset);
       prev_valid       = 1'b1;
       prev             = stamp;
       ready_since_prev = 1'b1;
@@ -308,9 +321,22 @@ package tb_merger_pkg;
       end else begin
         passed++;
       end
-      if (!is_completion && (expected[key].speculative != speculative ||
-                             expected[key].unlocked != unlocked)) begin
-        fail($sformatf("flags of %0h", payload));
+      if (!is_completion && expected[key].speculative != speculative) begin
+        fail($sformatf("speculative flag of %0h", payload));
+      end
+      if (!is_completion) begin
+        lock_state_e lock = lock_state.exists(port) ? lock_state[port] : LockHeld;
+        if (lock == LockLost && !unlocked) begin
+          fail($sformatf(
+               "record %0h released while port %0d was unlocked, flag clear", payload, port));
+        end
+        if (lock == LockHeld && expected[key].unlocked != unlocked) begin
+          fail($sformatf("unlocked flag of %0h", payload));
+        end
+        if (lock == LockChanging && !unlocked && expected[key].unlocked) begin
+          fail($sformatf("unlocked flag of %0h cleared", payload));
+        end
+        if (lock == LockLost && !expected[key].unlocked) forced_unlocked++;
       end
     endfunction
 

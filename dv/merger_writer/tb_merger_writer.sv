@@ -1,4 +1,4 @@
-// Event writer test: a TX writer (two lanes) and an RX writer (one lane, lagging frontier)
+// Event writer test: a TX writer with two lanes and an RX writer
 module tb_merger_writer;
   timeunit 1ps; timeprecision 1ps;
   import elt_merger_pkg::*;
@@ -21,11 +21,8 @@ module tb_merger_writer;
       .fails (fails_tx)
   );
 
-  merger_writer_harness #(
-      .Lanes       (1),
-      .PayloadWidth(RxPayloadWidth),
-      .Depth       (4),
-      .FrontierLag (4000)
+  rx_writer_harness #(
+      .Depth(4)
   ) u_rx (
       .done  (done_rx),
       .passes(passes_rx),
