@@ -31,8 +31,9 @@ foreach word $defines {
 # as its top keeps the merger's parts apart instead.
 if {$top eq "elt_merger"} {
   set units {
-    elt_merger_writer elt_async_fifo elt_merger_reader elt_merger_premerge
-    elt_merger_release elt_merger_matrix elt_merger_output
+    elt_merger_writer elt_merger_rx_writer elt_async_fifo elt_merger_reader
+    elt_merger_rx_reader elt_merger_premerge elt_merger_release elt_merger_matrix
+    elt_merger_output
   }
 } else {
   set units {
