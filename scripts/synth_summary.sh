@@ -62,7 +62,7 @@ for build in "$@"; do
         file == 1 && $2 ~ /^elt_port/ && match($1, /\[[0-9]+\]/) {
           p = substr($1, RSTART + 1, RLENGTH - 2); cells[p] += $3; flops[p] += $4; seen[p] = 1
         }
-        file == 2 && $2 ~ /^elt_(merger_writer|async_fifo)/ && match($1, /\[[0-9]+\]/) {
+        file == 2 && $2 ~ /^elt_(merger_writer|merger_rx_writer|async_fifo)/ && match($1, /\[[0-9]+\]/) {
           p = substr($1, RSTART + 1, RLENGTH - 2); cells[p] += $3; flops[p] += $4
         }
         END { for (p in seen) printf "    port %d: %d cells, %d flip-flops\n", p, cells[p], flops[p] }
