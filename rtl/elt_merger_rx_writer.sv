@@ -120,24 +120,38 @@ module elt_merger_rx_writer
   end
 
 `ifndef SYNTHESIS
+  // The writer's state is random until this domain has been reset once. Its reset comes
+  // through a synchronizer whose output is itself random before its first edge, so the
+  // checks wait for the first reset rather than for rst_n alone.
+  logic reset_seen;
+  logic checked;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checked = rst_n && reset_seen;
+
   // Handshake
   a_no_write_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !wr_full);
+  assert property (@(posedge clk) disable iff (!checked) wr_en |-> !wr_full);
 
   a_no_write_in_port_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) port_reset |-> !wr_en);
+  assert property (@(posedge clk) disable iff (!checked) port_reset |-> !wr_en);
 
   a_write_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_data.tag));
+  assert property (@(posedge clk) disable iff (!checked) wr_en |-> !$isunknown(wr_data.tag));
 
   // Stream invariants
   a_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!checked) $onehot0(
       {write_restart, write_event, write_loss, write_mark}
   ));
 
   a_watermark_only_marks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked)
       write_mark |-> wr_level < LevelWidth'(MarksQueued));
 `endif
 

@@ -389,55 +389,69 @@ module elt_merger_writer
   end
 
 `ifndef SYNTHESIS
+  // The writer's state is random until this domain has been reset once. Its reset comes
+  // through a synchronizer whose output is itself random before its first edge, so the
+  // checks wait for the first reset rather than for rst_n alone.
+  logic reset_seen;
+  logic checked;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  assign checked = rst_n && reset_seen;
+
   if (Lanes < 1 || Lanes > 2) begin : g_bad_lanes
     $error("elt_merger_writer takes one or two lanes");
   end
 
   // Handshake
   a_no_write_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !wr_full);
+  assert property (@(posedge clk) disable iff (!checked) wr_en |-> !wr_full);
 
   a_no_write_in_port_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) port_reset |-> !wr_en);
+  assert property (@(posedge clk) disable iff (!checked) port_reset |-> !wr_en);
 
   a_write_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_data));
+  assert property (@(posedge clk) disable iff (!checked) wr_en |-> !$isunknown(wr_data));
 
   // Lanes of one cycle carry one stamp
   if (Lanes == 2) begin : g_lane_check
     a_lanes_one_stamp :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checked)
         event_valid[0] && event_valid[1] |-> event_stamp[0] == event_stamp[1]);
   end
 
   // Ordering of marks and events
   a_event_after_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) event_written |-> ref_valid_q);
+  assert property (@(posedge clk) disable iff (!checked) event_written |-> ref_valid_q);
 
   a_direct_mark_with_event :
-  assert property (@(posedge clk) disable iff (!rst_n) direct_written |-> take_first && need_mark);
+  assert property (@(posedge clk) disable iff (!checked) direct_written |-> take_first && need_mark);
 
   a_one_mark :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mark_front_q && mark_mid_q));
+  assert property (@(posedge clk) disable iff (!checked) !(mark_front_q && mark_mid_q));
 
   a_mid_mark_between_events :
-  assert property (@(posedge clk) disable iff (!rst_n) mark_mid_q |-> out_valid_q && held_valid_q);
+  assert property (@(posedge clk) disable iff (!checked) mark_mid_q |-> out_valid_q && held_valid_q);
 
   a_held_behind_out :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid_q |-> out_valid_q);
+  assert property (@(posedge clk) disable iff (!checked) held_valid_q |-> out_valid_q);
 
   a_reference_pinned :
-  assert property (@(posedge clk) disable iff (!rst_n) left_mark |-> !ref_load);
+  assert property (@(posedge clk) disable iff (!checked) left_mark |-> !ref_load);
 
   a_watermark_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked)
       write_watermark |-> wr_level < LevelWidth'(MarksQueued) && !out_valid_q && !held_valid_q);
 
   a_loss_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) loss_pending_q == (loss_q != '0));
+  assert property (@(posedge clk) disable iff (!checked) loss_pending_q == (loss_q != '0));
 
   a_mark_then_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checked)
       mark_front_q && !wr_full && !port_reset |-> wr_en);
 `endif
 
