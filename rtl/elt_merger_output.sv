@@ -92,23 +92,19 @@ module elt_merger_output
     end
   end
 
-  // The gated registers below keep their gate open in reset, so they reset even when
-  // rst_n never falls after power-up.
+  // Data registers below have no reset. The previous written record is the exception,
+  // because a gap record before any record takes its reset value.
   logic last_clk;
 
   elt_clock_gate u_last_gate (
       .clk        (clk),
-      .enable     (last_load || !rst_n),
+      .enable     (last_load),
       .test_enable(1'b0),
       .gated_clk  (last_clk)
   );
 
-  always_ff @(posedge last_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_key <= '0;
-    end else begin
-      last_key <= check_rec.key;
-    end
+  always_ff @(posedge last_clk) begin
+    last_key <= check_rec.key;
   end
 
   // Record queue
@@ -124,17 +120,13 @@ module elt_merger_output
 
     elt_clock_gate u_gate (
         .clk        (clk),
-        .enable     ((check_push && queue_tail_q == QueueIndexWidth'(entry)) || !rst_n),
+        .enable     (check_push && queue_tail_q == QueueIndexWidth'(entry)),
         .test_enable(1'b0),
         .gated_clk  (entry_clk)
     );
 
-    always_ff @(posedge entry_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_q <= '0;
-      end else begin
-        entry_q <= check_rec;
-      end
+    always_ff @(posedge entry_clk) begin
+      entry_q <= check_rec;
     end
 
     assign queue_q[entry] = entry_q;
@@ -322,7 +314,7 @@ module elt_merger_output
 
   elt_clock_gate u_ext_gate (
       .clk        (clk),
-      .enable     (ext_load || cpl_load || !rst_n),
+      .enable     (ext_load || cpl_load),
       .test_enable(1'b0),
       .gated_clk  (ext_clk)
   );
@@ -330,14 +322,9 @@ module elt_merger_output
   // The time plus one second, for compaction across a second rollover
   logic [FineWidth:0] ext_next_q;
 
-  always_ff @(posedge ext_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ext_q      <= '0;
-      ext_next_q <= '0;
-    end else begin
-      ext_q      <= extended;
-      ext_next_q <= {1'b0, queue_head.key.ns, queue_head.key.subns} + {1'b0, FinePerSec};
-    end
+  always_ff @(posedge ext_clk) begin
+    ext_q      <= extended;
+    ext_next_q <= {1'b0, queue_head.key.ns, queue_head.key.subns} + {1'b0, FinePerSec};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -568,6 +555,29 @@ module elt_merger_output
     short_form.payload     = ext_q.payload;
   end
 
+  // Offered record
+  logic out_clk;
+
+  elt_clock_gate u_out_gate (
+      .clk        (clk),
+      .enable     (next_gap || next_record),
+      .test_enable(1'b0),
+      .gated_clk  (out_clk)
+  );
+
+  always_ff @(posedge out_clk) begin
+    out_count_q <= pending_next;
+    if (next_gap) begin
+      out_long_q  <= 1'b1;
+      out_data_q  <= long_form;
+      out_stamp_q <= gap_time;
+    end else begin
+      out_long_q  <= !compact;
+      out_data_q  <= compact ? {64'd0, short_form} : long_form;
+      out_stamp_q <= ext_q.stamp;
+    end
+  end
+
   logic prev_clk;
 
   elt_clock_gate u_prev_gate (
@@ -589,10 +599,6 @@ module elt_merger_output
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
       out_gap_q    <= 1'b0;
-      out_long_q   <= 1'b0;
-      out_data_q   <= '0;
-      out_stamp_q  <= '0;
-      out_count_q  <= '0;
       prev_valid_q <= 1'b0;
       pending_q    <= '0;
       stream_sum_q <= '0;
@@ -601,16 +607,6 @@ module elt_merger_output
     end else begin
       out_valid_q <= next_gap || next_record;
       out_gap_q   <= next_gap;
-      out_count_q <= pending_next;
-      if (next_gap) begin
-        out_long_q  <= 1'b1;
-        out_data_q  <= long_form;
-        out_stamp_q <= gap_time;
-      end else begin
-        out_long_q  <= !compact;
-        out_data_q  <= compact ? {64'd0, short_form} : long_form;
-        out_stamp_q <= ext_q.stamp;
-      end
 
       prev_valid_q <= prev_valid;
 

@@ -183,20 +183,18 @@ module elt_merger_premerge
     end
   end
 
-  // Successor behind a clock gate, which is also open in reset
+  // Successor behind a clock gate, with no reset
   logic succ_clk;
 
   elt_clock_gate u_succ_gate (
       .clk        (clk),
-      .enable     (load || !rst_n),
+      .enable     (load),
       .test_enable(1'b0),
       .gated_clk  (succ_clk)
   );
 
-  always_ff @(posedge succ_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      succ <= '0;
-    end else if (insert_incl || insert_excl) begin
+  always_ff @(posedge succ_clk) begin
+    if (insert_incl || insert_excl) begin
       succ <= marker_rec;
     end else if (tx_take) begin
       succ <= tx_head;
@@ -225,11 +223,13 @@ module elt_merger_premerge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frontier_valid <= 1'b0;
-      frontier       <= '0;
     end else begin
       frontier_valid <= tx_next_valid && rx_next_valid;
-      frontier       <= low_next;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    frontier <= low_next;
   end
 
   // Port state

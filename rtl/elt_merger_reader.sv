@@ -153,41 +153,34 @@ module elt_merger_reader
     end
   end
 
-  // Head and frontier behind clock gates. Each gate is also open in reset, so the
-  // registers reset even when rst_n never falls after power-up.
+  // Head and frontier behind clock gates, with no reset: the valid bits cover them
   logic frontier_clk;
   logic head_clk;
 
   elt_clock_gate u_frontier_gate (
       .clk        (clk),
-      .enable     (take_mark || take_event || (drop_event && frontier_valid) || !rst_n),
+      .enable     (take_mark || take_event || (drop_event && frontier_valid)),
       .test_enable(1'b0),
       .gated_clk  (frontier_clk)
   );
 
   elt_clock_gate u_head_gate (
       .clk        (clk),
-      .enable     (take_event || !rst_n),
+      .enable     (take_event),
       .test_enable(1'b0),
       .gated_clk  (head_clk)
   );
 
-  always_ff @(posedge frontier_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frontier <= '0;
-    end else if (take_mark) begin
+  always_ff @(posedge frontier_clk) begin
+    if (take_mark) begin
       frontier <= mark_capture;
     end else begin
       frontier <= rebuilt;
     end
   end
 
-  always_ff @(posedge head_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head <= '0;
-    end else begin
-      head <= event_rec;
-    end
+  always_ff @(posedge head_clk) begin
+    head <= event_rec;
   end
 
   // Losses seen by this stream. A two-step capture is dropped without a count, because it

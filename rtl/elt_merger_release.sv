@@ -77,12 +77,14 @@ module elt_merger_release
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      min_valid    <= 1'b0;
-      min_frontier <= '0;
+      min_valid <= 1'b0;
     end else begin
-      min_valid    <= min_next_valid;
-      min_frontier <= min_next;
+      min_valid <= min_next_valid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    min_frontier <= min_next;
   end
 
   // Comparisons from registers: successor against head and against other successors
@@ -162,25 +164,20 @@ module elt_merger_release
   assign succ_take = change & succ_offer;
   assign head_pop  = pop;
 
-  // Heads behind clock gates. Each gate is also open in reset, so the head resets even
-  // when rst_n never falls after power-up.
+  // Heads behind clock gates, with no reset
   for (genvar i = 0; i < Sources; i++) begin : g_head
     logic            head_clk;
     elt_merger_rec_t head_entry_q;
 
     elt_clock_gate u_gate (
         .clk        (clk),
-        .enable     (change[i] || !rst_n),
+        .enable     (change[i]),
         .test_enable(1'b0),
         .gated_clk  (head_clk)
     );
 
-    always_ff @(posedge head_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_entry_q <= '0;
-      end else begin
-        head_entry_q <= succ[i];
-      end
+    always_ff @(posedge head_clk) begin
+      head_entry_q <= succ[i];
     end
 
     assign head_q[i] = head_entry_q;
@@ -221,18 +218,36 @@ module elt_merger_release
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_valid <= 1'b0;
-      pop_rec   <= '0;
     end else begin
       pop_valid <= pop != '0;
-      pop_rec   <= '0;
-      for (int i = 0; i < Sources; i++) begin
-        if (pop[i]) begin
-          pop_rec          <= head_q[i];
-          pop_rec.port     <= 2'(i);
-          pop_rec.unlocked <= head_q[i].unlocked || !port_locked[i];
-        end
-      end
     end
+  end
+
+  logic pop_clk;
+
+  elt_clock_gate u_pop_gate (
+      .clk        (clk),
+      .enable     (pop != '0),
+      .test_enable(1'b0),
+      .gated_clk  (pop_clk)
+  );
+
+  // The pops are one-hot, so the record is an AND-OR over the heads
+  elt_merger_rec_t popped;
+
+  always_comb begin
+    popped = '0;
+    for (int i = 0; i < Sources; i++) begin
+      elt_merger_rec_t candidate;
+      candidate = head_q[i];
+      candidate.port = 2'(i);
+      candidate.unlocked = head_q[i].unlocked || !port_locked[i];
+      popped = elt_merger_rec_t'(popped | ({$bits(elt_merger_rec_t) {pop[i]}} & candidate));
+    end
+  end
+
+  always_ff @(posedge pop_clk) begin
+    pop_rec <= popped;
   end
 
 `ifndef SYNTHESIS
