@@ -780,10 +780,11 @@ module tb_merger;
     wait_ns(30);
     @(posedge port_clk[2]);
     port_stopped[2] = 1'b1;
-    wait_ns(100);
+    // The clock-alive detector times a stopped port out 16 to 24 core cycles after its
+    // last edge, so the exclusion starts while its last entries may still be crossing
+    repeat (4) @(posedge clk);
     check_queued(2);
-    wait_ns(900);
-    @(posedge clk);
+    repeat (16) @(posedge clk);
     port_timeout[2] <= 1'b1;
     wait_ns(1000);
     global_may_lose = 1'b0;
