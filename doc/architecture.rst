@@ -246,9 +246,14 @@ of a stream, so a stream is in time order, but TX and RX of one port are not
 in order with each other (a TX stamp is in the future, an RX stamp in the
 past).
 
-FIFO entries carry their time as a delta from the stream's previous entry,
+TX entries carry their time as a delta from the stream's previous entry,
 with a full base entry after reset, on an epoch change or when the delta does
-not fit. When a stream has been idle for 2 MAC cycles and its writer sees no
+not fit. An RX stream has at most one event per frame, so its entries carry
+the whole capture. The RX writer then needs no reference, no delta logic and
+no output register, and writes each RX event in the cycle it arrives. The
+wider RX entries cost 116 flip-flops a port in the FIFO, about what the
+writer saves, and the RX stream of a port drops from about 1,740 to about
+1,300 cells. When a stream has been idle for 2 MAC cycles and its writer sees no
 event in the FIFO, the writer adds a watermark with the stream's frontier,
 the lowest time it can still produce. Watermarks never go behind waiting
 events, because such a watermark cannot be used early, and at full load it
@@ -260,9 +265,13 @@ cycles, where now they come every 3. An event that finds the FIFO full is
 dropped and counted, and the count follows as a loss entry.
 
 We release in two steps, because a precedence network over eight streams
-costs about a hundred wide comparators. Each stream keeps only its rebuilt
-head and its frontier (the newest entry taken); the next entry waits in the
-FIFO. A per-port pre-merge moves the smaller of the TX and RX heads into the
+costs about a hundred wide comparators. Each stream keeps only its head
+(rebuilt from its delta in a TX stream) and its frontier (the newest entry
+taken); the next entry waits in the FIFO. The RX head is still a register and
+not the FIFO's own head entry. Marks behind a waiting RX event could then not
+be read, the RX writer would see no read and write no watermark while the
+event waits, and the RX frontier would fall some 30 ns behind after every RX
+event, which at full load overflowed the TX FIFOs. A per-port pre-merge moves the smaller of the TX and RX heads into the
 port's successor slot once it is not above the other stream's next possible
 time, which is that stream's head, or its frontier when it has no head. So a
 TX SOF stamped 100 ns ahead waits until the RX watermark has passed it.
@@ -302,6 +311,11 @@ the TX entries, and with them every port, for the whole outage. A port comes
 back on a fresh acquisition only. Its frontier gates at once, and its
 inclusion record waits in key order at the last released time. Events below
 that time are lost.
+
+A record released while the port time core reports its port unlocked
+(``port_locked`` low) is marked unlocked as it leaves the matrix, so records
+of a port whose clock-alive detector has seen a shortfall carry the flag at
+once, before the port's next marker.
 
 Released records go through an order check, a four-entry queue and the
 extension, which finds the 48-bit seconds nearest the PHC seconds of the

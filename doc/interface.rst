@@ -654,48 +654,84 @@ its FIFO holds no event as seen by the writer.
 Two-step TX SOF events (``tuser.two_step``) do not enter the log. They go to
 the port's two-step completion FIFO, read over APB.
 
+A record's unlocked flag is set when its port was not locked at the capture,
+and also when the record is released while the port time core reports the
+port unlocked. The merger takes that report as ``port_locked``, one bit per
+port in the core clock, which the port time core clears at once when its
+clock-alive detector sees a shortfall. The flag is decided in the cycle of
+release, and outside a pending step a record reaches the log buffer within
+64 core cycles of its release. So every record of port p written to the log
+while ``port_locked[p]`` has been low for the last 64 core cycles is marked
+unlocked, and a record written while it has been high for that long carries
+its own lock flag. Exclusion and inclusion records of the port are marked the
+same way.
+
+The merger takes the state of each port from the port time core:
+
+=====================  ====  =====  =========================================
+Merger input           Dir   Clock  Description
+=====================  ====  =====  =========================================
+``port_locked[p]``     in    core   port p locked
+``port_acquired[p]``   in    core   port p acquired
+``port_timeout[p]``    in    core   port p timed out (clock stopped)
+``port_in_reset[p]``   in    core   port p in reset
+=====================  ====  =====  =========================================
+
 Event FIFO entries
 ~~~~~~~~~~~~~~~~~~
 
 The entries are not visible at the ports, but their format sets the FIFO
-depths and the loss behaviour. A TX entry is 54 bits and an RX entry 50
-bits, with a 2-bit tag on top.
+depths and the loss behaviour. A TX entry is 54 bits and an RX entry 79
+bits, each with a 2-bit tag on top. TX entries carry their time as a delta
+from the stream's previous entry. An RX stream has at most one event per
+frame, so RX entries carry the whole capture and need no base entries.
 
 ===  ========  ===============================================================
-Tag  Entry     Body
+Tag  Entry     TX body
 ===  ========  ===============================================================
-0    event     payload in bits 51:15 (TX: kind, locked, speculative, two-step,
-               frame ID) or 47:15 (RX: locked, PTP fields), and the time in
-               bits 14:0 as a delta in 1/16 ns from the stream's previous
-               entry (up to 2,047.9375 ns)
+0    event     payload in bits 51:15 (kind, locked, speculative, two-step,
+               frame ID), and the time in bits 14:0 as a delta in 1/16 ns
+               from the stream's previous entry (up to 2,047.9375 ns)
 1    mark      the full 48-bit capture (epoch, 10-bit seconds, ns, sub-ns),
                written as a watermark and as the base for later deltas
 2    loss      number of events dropped at the writer, 16 bits, saturating
 3    restart   a mark that is the first entry after a writer reset
 ===  ========  ===============================================================
 
-A mark is written first after a reset, on an epoch change, whenever a delta
-does not fit, and as a watermark. The event that needed it follows with a
-delta of 0.
+===  ========  ===============================================================
+Tag  Entry     RX body
+===  ========  ===============================================================
+0    event     payload in bits 76:48 (locked, messageType, domainNumber,
+               sequenceId) and the full 48-bit capture in bits 47:0
+1    mark      the frontier in bits 47:0, written as a watermark
+2    loss      number of events dropped at the writer in bits 15:0,
+               saturating
+3    restart   a mark that is the first entry after a writer reset
+===  ========  ===============================================================
 
-The writer encodes each event in the cycle it arrives and writes at most one
-entry per port cycle, from an output register. Behind that register the TX
-writer can hold one more event, and a mark that is still to be written waits
-in the writer's reference register. A decision and a SOF offered in one cycle
+TX streams
+^^^^^^^^^^
+
+In a TX stream a mark is written first after a reset, on an epoch change,
+whenever a delta does not fit, and as a watermark. The event that needed it
+follows with a delta of 0.
+
+The TX writer encodes each event in the cycle it arrives and writes at most
+one entry per port cycle, from an output register. Behind that register it
+can hold one more event, and a mark that is still to be written waits in
+the writer's reference register. A decision and a SOF offered in one cycle
 carry the same stamp, and both are kept even when the decision needs a mark.
-The RX writer holds no second event, because an RX stream has at most one
-event per frame. When the writer is empty and an event arrives in a new epoch
-or after a restart, its mark is written to the FIFO in that same cycle, which
-leaves room for an event in each of the following cycles.
+When the writer is empty and an event arrives in a new epoch or after a
+restart, its mark is written to the FIFO in that same cycle, which leaves
+room for an event in each of the following cycles.
 
 An event is dropped and counted when, after that cycle's write, the writer
-still holds a mark from an earlier cycle, or an event in the place the new
-one would take (behind the output register for TX, in it for RX). The second
-event of a cycle is also dropped when the output register is still taken.
-No event is lost while the FIFO has room and a stream's events arrive in
-cycles at least 3 port cycles apart, with one or two events in each. Nor is
-one lost when a decision and a SOF open a new epoch at an empty writer and
-an event follows in every cycle after them.
+still holds a mark from an earlier cycle, or an event behind the output
+register. The second event of a cycle is also dropped when the output
+register is still taken. No event is lost while the FIFO has room and a
+stream's events arrive in cycles at least 3 port cycles apart, with one or
+two events in each. Nor is one lost when a decision and a SOF open a new
+epoch at an empty writer and an event follows in every cycle after them.
 
 The writer decides on a watermark once 2 port cycles have passed with no
 event and no write, nothing waits in the writer, no loss count is pending,
@@ -710,6 +746,27 @@ in the next cycle, ahead of any event that arrives then. If that event opens
 a new epoch or follows a restart, its own mark is written instead of the
 watermark. A loss entry is written in a cycle when no mark or event waits.
 Events still waiting at a port reset are added to the loss count.
+
+RX streams
+^^^^^^^^^^
+
+The RX writer keeps no event. It writes an RX event to the FIFO in the cycle
+the event arrives, and drops and counts it when the FIFO is full as the
+writer sees it or the port is in reset. The first entry after a reset is the
+restart mark, written as soon as the FIFO has room. An RX event in that
+cycle gives the restart its time and is counted as lost, as the reader would
+count it, since the port is closed until the restart is read. A loss entry
+is written in a cycle with no event.
+
+A watermark is written under the TX stream's idle, loss and FIFO conditions,
+in the cycle that ends the second idle cycle, with the frontier of that
+cycle. The RX writer does not compare the frontier with the last written
+time, so an idle RX stream writes a watermark every 2 port cycles while the
+FIFO, as it sees it, holds fewer than three marks. RX events come at least a
+frame (10.5 port cycles) apart, longer than the writer's view of the read
+pointer lags, so the marks ahead of one RX event have left the FIFO before
+the next arrives. Two RX events closer than that can find the FIFO full of
+marks, and the second is then counted as lost.
 
 Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -803,10 +860,10 @@ No event is lost while all of the following hold:
 A TX event waits in its FIFO for the egress latency plus the largest
 ingress latency plus the release overhead. The overhead has two parts. The
 first is the age of the frontier that lets the event go. An idle RX stream
-writes a watermark every 3 port cycles (7.7 ns), the watermark takes one port
-cycle to be written and two to three core cycles to cross, and the reader,
+writes a watermark every 2 port cycles (5.1 ns), in the cycle it is decided,
+the watermark takes two to three core cycles to cross, and the reader,
 the pre-merge register, the minimum register and the eligibility register
-add four core cycles, so the frontier is at most about 32 ns old.
+add four core cycles, so the frontier is at most about 27 ns old.
 The second part is the wait for the release itself. The release serves one
 record per core cycle, the four ports bring 0.83 per cycle at full load, and
 a record queues behind the records of the other ports that the same
