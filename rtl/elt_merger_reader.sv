@@ -59,22 +59,51 @@ module elt_merger_reader
   assign loss_count   = body[EntryLossWidth-1:0];
 
   // Rebuild from the frontier, which is the newest entry taken. A delta is below 2^15, so
-  // after a second rollover only the low 15 bits of the time can be nonzero.
-  localparam logic [EntryDeltaWidth-1:0] WrapLow = FinePerSec[EntryDeltaWidth-1:0];
+  // after a second rollover only the low 15 bits of the time can be nonzero. Everything
+  // that depends on the frontier alone is formed beside the FIFO read, so the read path
+  // is a 15-bit add, a 15-bit compare and the selects.
+  localparam int unsigned HighWidth = FineWidth - EntryDeltaWidth;
+  localparam logic [HighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:EntryDeltaWidth];
+  localparam logic [EntryDeltaWidth-1:0] SecondLow = FinePerSec[EntryDeltaWidth-1:0];
 
-  elt_capture_t                 rebuilt;
-  logic         [FineWidth-1:0] fine_sum;
+  logic         [    FineWidth-1:0] base_fine;
+  logic         [    HighWidth-1:0] base_high;
+  logic         [    HighWidth-1:0] base_high_up;
+  logic         [  LowSecWidth-1:0] base_sec_up;
+  logic                             high_above;
+  logic                             high_equal;
+  logic                             high_up_above;
+  logic                             high_up_equal;
+  logic         [EntryDeltaWidth:0] low_sum;
+  logic                             low_at_second;
+  logic                             wrap;
+  elt_capture_t                     rebuilt;
+
+  // From the frontier alone
+  assign base_fine = {frontier.ns, frontier.subns};
+  assign base_high = base_fine[FineWidth-1:EntryDeltaWidth];
+  assign base_high_up = base_high + 1'b1;
+  assign base_sec_up = frontier.sec + 1'b1;
+  assign high_above = base_high > SecondHigh;
+  assign high_equal = base_high == SecondHigh;
+  assign high_up_above = base_high_up > SecondHigh;
+  assign high_up_equal = base_high_up == SecondHigh;
+
+  // On the read path
+  assign low_sum = {1'b0, base_fine[EntryDeltaWidth-1:0]} + {1'b0, delta};
+  assign low_at_second = low_sum[EntryDeltaWidth-1:0] >= SecondLow;
+  assign wrap = low_sum[EntryDeltaWidth] ? high_up_above || (high_up_equal && low_at_second) :
+                                           high_above || (high_equal && low_at_second);
 
   always_comb begin
-    fine_sum = {frontier.ns, frontier.subns} + {{(FineWidth - EntryDeltaWidth) {1'b0}}, delta};
-    rebuilt  = frontier;
-    if (fine_sum >= FinePerSec) begin
-      {rebuilt.ns, rebuilt.subns} = {
-        {(FineWidth - EntryDeltaWidth) {1'b0}}, fine_sum[EntryDeltaWidth-1:0] - WrapLow
-      };
-      rebuilt.sec = frontier.sec + 1'b1;
+    rebuilt = frontier;
+    if (wrap) begin
+      {rebuilt.ns, rebuilt.subns} = {{HighWidth{1'b0}}, low_sum[EntryDeltaWidth-1:0] - SecondLow};
+      rebuilt.sec = base_sec_up;
     end else begin
-      {rebuilt.ns, rebuilt.subns} = fine_sum;
+      {rebuilt.ns, rebuilt.subns} = {
+        low_sum[EntryDeltaWidth] ? base_high_up : base_high, low_sum[EntryDeltaWidth-1:0]
+      };
     end
   end
 
