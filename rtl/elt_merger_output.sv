@@ -245,13 +245,18 @@ module elt_merger_output
   assign sec_up = !sec_step[LowSecWidth-1] && queue_head.key.sec < ref_low;
   assign sec_down = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
 
-  // Neighbours of both references, registered while the queue settles after a change,
-  // so the head only selects among them and no carry chain follows the head
+  // Neighbour of each reference, registered while the queue settles after a change, so
+  // the head only selects and no carry chain follows the head. Captures lie within 512 s
+  // of the reference, so the low seconds can wrap upwards only when the reference is in
+  // the upper half of its 1,024 s and downwards only in the lower half, and one
+  // neighbour per reference is enough.
   logic                    neighbour_clk;
-  logic [HighSecWidth-1:0] current_up_q;
-  logic [HighSecWidth-1:0] current_down_q;
-  logic [HighSecWidth-1:0] previous_up_q;
-  logic [HighSecWidth-1:0] previous_down_q;
+  logic [HighSecWidth-1:0] current_next_q;
+  logic [HighSecWidth-1:0] previous_next_q;
+
+  function automatic logic [HighSecWidth-1:0] neighbour(logic [SecWidth-1:0] sec);
+    return sec[SecWidth-1:LowSecWidth] + (sec[LowSecWidth-1] ? HighSecWidth'(1) : '1);
+  endfunction
 
   elt_clock_gate u_neighbour_gate (
       .clk        (clk),
@@ -262,25 +267,19 @@ module elt_merger_output
 
   always_ff @(posedge neighbour_clk or negedge rst_n) begin
     if (!rst_n) begin
-      current_up_q    <= HighSecWidth'(1);
-      current_down_q  <= '1;
-      previous_up_q   <= HighSecWidth'(1);
-      previous_down_q <= '1;
+      current_next_q  <= '1;
+      previous_next_q <= '1;
     end else begin
-      current_up_q    <= phc_sec[SecWidth-1:LowSecWidth] + 1'b1;
-      current_down_q  <= phc_sec[SecWidth-1:LowSecWidth] - 1'b1;
-      previous_up_q   <= prev_sec_q[SecWidth-1:LowSecWidth] + 1'b1;
-      previous_down_q <= prev_sec_q[SecWidth-1:LowSecWidth] - 1'b1;
+      current_next_q  <= neighbour(phc_sec);
+      previous_next_q <= neighbour(prev_sec_q);
     end
   end
 
   always_comb begin
     if (queue_head.at_last) begin
       sec_high = '0;
-    end else if (sec_up) begin
-      sec_high = head_current ? current_up_q : previous_up_q;
-    end else if (sec_down) begin
-      sec_high = head_current ? current_down_q : previous_down_q;
+    end else if (sec_up || sec_down) begin
+      sec_high = head_current ? current_next_q : previous_next_q;
     end else begin
       sec_high = ref_sec[SecWidth-1:LowSecWidth];
     end
@@ -352,7 +351,6 @@ module elt_merger_output
   logic               out_long_q;
   logic       [127:0] out_data_q;
   elt_stamp_t         out_stamp_q;
-  logic       [ 31:0] out_count_q;
 
   logic               written;
   logic               record_lost;
@@ -362,7 +360,6 @@ module elt_merger_output
 
   assign log_rec.valid    = written;
   assign log_rec.long_rec = out_long_q;
-  assign log_rec.data     = out_data_q;
   assign gap_written      = written && out_gap_q;
 
   // Previous written record. After a core reset it reads as epoch 0, time 0.
@@ -413,10 +410,15 @@ module elt_merger_output
     end
   end
 
-  assign local_lost = 2'(check_lost_q) + 2'(stale_lost_q) + 2'(record_lost);
+  assign local_lost   = 2'(check_lost_q) + 2'(stale_lost_q) + 2'(record_lost);
+
+  // An offered gap record carries the pending count, which holds still while it is offered
+  // because it was registered in the cycle the gap was chosen. Taking it here keeps the
+  // count adders out of the offered record's register.
+  assign log_rec.data = out_gap_q ? {pending_q, out_data_q[95:0]} : out_data_q;
 
   always_comb begin
-    pending_add  = {1'b0, (written && out_gap_q) ? pending_q - out_count_q : pending_q} +
+    pending_add  = {1'b0, (written && out_gap_q) ? 32'd0 : pending_q} +
                    33'(stream_sum_q) + 33'(local_lost);
     pending_next = pending_add[32] ? '1 : pending_add[31:0];
     total_add = {1'b0, lost_count} + 33'(stream_sum_q) + 33'(local_lost);
@@ -532,7 +534,6 @@ module elt_merger_output
       long_form.ns       = gap_time.ns;
       long_form.sec_high = gap_time.sec[SecWidth-1:32];
       long_form.sec_low  = gap_time.sec[31:0];
-      long_form.payload  = pending_next;
     end else begin
       long_form.kind        = ext_q.kind;
       long_form.size        = 1'b1;
@@ -566,7 +567,6 @@ module elt_merger_output
   );
 
   always_ff @(posedge out_clk) begin
-    out_count_q <= pending_next;
     if (next_gap) begin
       out_long_q  <= 1'b1;
       out_data_q  <= long_form;
@@ -628,6 +628,12 @@ module elt_merger_output
   assert property (@(posedge clk) disable iff (!rst_n)
     check_push |-> queue_count_q < QueueCountWidth'(QueueDepth) || queue_pop);
 
+  // The one neighbour kept per reference is on the side the capture wraps to
+  a_neighbour_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_pop && !queue_head.at_last && !head_stale |->
+      !(sec_up && !ref_low[LowSecWidth-1]) && !(sec_down && ref_low[LowSecWidth-1]));
+
   a_queue_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_q != '0);
 
@@ -640,7 +646,7 @@ module elt_merger_output
 
   // Gap records carry a nonzero count and never come twice in a row
   a_gap_count :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> out_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> pending_q != '0);
 
   a_gap_at_last_written :
   assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> out_stamp_q == prev_q);
