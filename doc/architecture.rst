@@ -248,7 +248,13 @@ past).
 
 TX entries carry their time as a delta from the stream's previous entry,
 with a full base entry after reset, on an epoch change or when the delta does
-not fit. An RX stream has at most one event per frame, so its entries carry
+not fit. The delta has 11 bits (up to 128 ns), which makes an event entry as
+wide as a base entry (48 bits of body) and saves 256 flip-flops over four
+TX FIFOs against a 15-bit delta. The events of a busy stream come within a
+frame or two of each other, and an idle stream writes watermarks, so a base
+entry ahead of an event is needed only when the event comes more than 128 ns
+after the previous entry while the FIFO still holds events. At that rate the
+FIFO has room for it. An RX stream has at most one event per frame, so its entries carry
 the whole capture. The RX writer then needs no reference, no delta logic and
 no output register, and writes each RX event in the cycle it arrives. The
 wider RX entries cost 116 flip-flops a port in the FIFO, about what the

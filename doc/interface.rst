@@ -681,7 +681,7 @@ Event FIFO entries
 ~~~~~~~~~~~~~~~~~~
 
 The entries are not visible at the ports, but their format sets the FIFO
-depths and the loss behaviour. A TX entry is 54 bits and an RX entry 79
+depths and the loss behaviour. A TX entry is 50 bits and an RX entry 79
 bits, each with a 2-bit tag on top. TX entries carry their time as a delta
 from the stream's previous entry. An RX stream has at most one event per
 frame, so RX entries carry the whole capture and need no base entries.
@@ -689,9 +689,9 @@ frame, so RX entries carry the whole capture and need no base entries.
 ===  ========  ===============================================================
 Tag  Entry     TX body
 ===  ========  ===============================================================
-0    event     payload in bits 51:15 (kind, locked, speculative, two-step,
-               frame ID), and the time in bits 14:0 as a delta in 1/16 ns
-               from the stream's previous entry (up to 2,047.9375 ns)
+0    event     payload in bits 47:11 (kind, locked, speculative, two-step,
+               frame ID), and the time in bits 10:0 as a delta in 1/16 ns
+               from the stream's previous entry (up to 127.9375 ns)
 1    mark      the full 48-bit capture (epoch, 10-bit seconds, ns, sub-ns),
                written as a watermark and as the base for later deltas
 2    loss      number of events dropped at the writer, 16 bits, saturating

@@ -6,7 +6,7 @@ package elt_merger_pkg;
   // Event FIFO entries: a 2-bit tag above a body. A restart is the first mark after a
   // writer reset, so the read side can tell entries of a new port life from old ones.
   localparam int unsigned EntryTagWidth = 2;
-  localparam int unsigned EntryDeltaWidth = 15;
+  localparam int unsigned EntryDeltaWidth = 11;
   localparam int unsigned EntryLossWidth = 16;
   localparam int unsigned CaptureWidth = $bits(elt_capture_t);
 

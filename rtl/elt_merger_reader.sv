@@ -58,47 +58,37 @@ module elt_merger_reader
   assign mark_capture = body[CaptureWidth-1:0];
   assign loss_count   = body[EntryLossWidth-1:0];
 
-  // Rebuild from the frontier, which is the newest entry taken. A delta is below 2^15, so
-  // after a second rollover only the low 15 bits of the time can be nonzero. Everything
-  // that depends on the frontier alone is formed beside the FIFO read, so the read path
-  // is a 15-bit add, a 15-bit compare and the selects.
+  // Rebuild from the frontier, which is the newest entry taken. A second is a whole number
+  // of 2^13 steps of 1/16 ns, so it has no bits below the delta, and a valid frontier is
+  // below one second. The sum therefore reaches the next second exactly when the delta
+  // carries into an upper part that is one short of the second, and the time then keeps
+  // only its low bits. The upper part and its increment depend on the frontier alone,
+  // so the FIFO read is followed by the low add and the selects.
   localparam int unsigned HighWidth = FineWidth - EntryDeltaWidth;
   localparam logic [HighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:EntryDeltaWidth];
-  localparam logic [EntryDeltaWidth-1:0] SecondLow = FinePerSec[EntryDeltaWidth-1:0];
 
   logic         [    FineWidth-1:0] base_fine;
   logic         [    HighWidth-1:0] base_high;
   logic         [    HighWidth-1:0] base_high_up;
   logic         [  LowSecWidth-1:0] base_sec_up;
-  logic                             high_above;
-  logic                             high_equal;
-  logic                             high_up_above;
-  logic                             high_up_equal;
+  logic                             last_high;
   logic         [EntryDeltaWidth:0] low_sum;
-  logic                             low_at_second;
   logic                             wrap;
   elt_capture_t                     rebuilt;
 
-  // From the frontier alone
-  assign base_fine = {frontier.ns, frontier.subns};
-  assign base_high = base_fine[FineWidth-1:EntryDeltaWidth];
+  assign base_fine    = {frontier.ns, frontier.subns};
+  assign base_high    = base_fine[FineWidth-1:EntryDeltaWidth];
   assign base_high_up = base_high + 1'b1;
-  assign base_sec_up = frontier.sec + 1'b1;
-  assign high_above = base_high > SecondHigh;
-  assign high_equal = base_high == SecondHigh;
-  assign high_up_above = base_high_up > SecondHigh;
-  assign high_up_equal = base_high_up == SecondHigh;
+  assign base_sec_up  = frontier.sec + 1'b1;
+  assign last_high    = base_high_up == SecondHigh;
 
-  // On the read path
-  assign low_sum = {1'b0, base_fine[EntryDeltaWidth-1:0]} + {1'b0, delta};
-  assign low_at_second = low_sum[EntryDeltaWidth-1:0] >= SecondLow;
-  assign wrap = low_sum[EntryDeltaWidth] ? high_up_above || (high_up_equal && low_at_second) :
-                                           high_above || (high_equal && low_at_second);
+  assign low_sum      = {1'b0, base_fine[EntryDeltaWidth-1:0]} + {1'b0, delta};
+  assign wrap         = low_sum[EntryDeltaWidth] && last_high;
 
   always_comb begin
     rebuilt = frontier;
     if (wrap) begin
-      {rebuilt.ns, rebuilt.subns} = {{HighWidth{1'b0}}, low_sum[EntryDeltaWidth-1:0] - SecondLow};
+      {rebuilt.ns, rebuilt.subns} = {{HighWidth{1'b0}}, low_sum[EntryDeltaWidth-1:0]};
       rebuilt.sec = base_sec_up;
     end else begin
       {rebuilt.ns, rebuilt.subns} = {
@@ -219,6 +209,10 @@ module elt_merger_reader
                     (EntryLossWidth + 1)'(drop_event && !entry_two_step);
 
 `ifndef SYNTHESIS
+  if (FinePerSec[EntryDeltaWidth-1:0] != '0) begin : g_bad_delta
+    $error("elt_merger_reader needs a second with no bits below the delta");
+  end
+
   // Handshakes
   a_take_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_valid);

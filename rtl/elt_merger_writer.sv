@@ -155,7 +155,7 @@ module elt_merger_writer
     assign second_payload = event_payload[1];
   end
 
-  // Delta from the reference, on the low 15 bits only. The upper bits need just
+  // Delta from the reference, on the low 11 bits only. The upper bits need just
   // equality checks, and the next-second case is the same difference plus the low
   // part of one second.
   logic [      FineWidth-1:0] stamp_fine;
@@ -184,8 +184,8 @@ module elt_merger_writer
         stamp_fine[FineWidth-1:EntryDeltaWidth] == ref_fine[FineWidth-1:EntryDeltaWidth] + 1'b1 :
         stamp_fine[FineWidth-1:EntryDeltaWidth] == ref_fine[FineWidth-1:EntryDeltaWidth]);
 
-    // Across the second the stamp must sit in its first 2 us and the reference in
-    // the last 2 us of the second before, so the upper part compares to constants
+    // Across the second the stamp must sit in its first 128 ns and the reference in
+    // the last 128 ns of the second before, so the upper part compares to constants
     next_fits = next_sec && stamp_fine[FineWidth-1:EntryDeltaWidth] == '0 && (
         (next_diff[EntryDeltaWidth+1:EntryDeltaWidth] == 2'b00 &&
          ref_fine[FineWidth-1:EntryDeltaWidth] == SecondHigh) ||

@@ -298,7 +298,7 @@ module merger_writer_harness
         mark_ahead = expect_restart || !base_valid || capture.epoch != base.epoch ||
             distance(base, capture) > 0;
         mark_needed = expect_restart || !base_valid || capture.epoch != base.epoch ||
-            distance(base, capture) < 0 || distance(base, capture) >= 32768;
+            distance(base, capture) < 0 || distance(base, capture) >= (64'd1 << EntryDeltaWidth);
         expect_restart = 1'b0;
         base = capture;
         base_valid = 1'b1;
