@@ -254,8 +254,23 @@ module elt_merger_output
   logic [HighSecWidth-1:0] current_next_q;
   logic [HighSecWidth-1:0] previous_next_q;
 
+  // An increment flips every bit up to the lowest zero and a decrement every bit up to
+  // the lowest one. Written as flips the chain is AND gates, where a plain +1 or -1 was
+  // mapped to a carry chain of full adders that missed the core clock.
   function automatic logic [HighSecWidth-1:0] neighbour(logic [SecWidth-1:0] sec);
-    return sec[SecWidth-1:LowSecWidth] + (sec[LowSecWidth-1] ? HighSecWidth'(1) : '1);
+    logic [HighSecWidth-1:0] high;
+    logic [HighSecWidth-1:0] flip;
+    logic                    ones_below;
+    logic                    zeros_below;
+    high        = sec[SecWidth-1:LowSecWidth];
+    ones_below  = 1'b1;
+    zeros_below = 1'b1;
+    for (int i = 0; i < HighSecWidth; i++) begin
+      flip[i]     = sec[LowSecWidth-1] ? ones_below : zeros_below;
+      ones_below  = ones_below && high[i];
+      zeros_below = zeros_below && !high[i];
+    end
+    return high ^ flip;
   endfunction
 
   elt_clock_gate u_neighbour_gate (
