@@ -18,14 +18,12 @@ module elt_async_fifo #(
     output logic wr_empty,
     output logic [$clog2(Depth):0] wr_level,
 
-    // Read side: head and the entry after it
+    // Read side: the head entry
     input  logic  rd_clk,
     input  logic  rd_rst_n,
     input  logic  rd_en,
     output logic  rd_valid,
-    output data_t rd_data,
-    output logic  rd_next_valid,
-    output data_t rd_next_data
+    output data_t rd_data
 );
 
   localparam int unsigned AddrWidth = $clog2(Depth);
@@ -91,14 +89,8 @@ module elt_async_fifo #(
       .q    (rd_gray_at_wr)
   );
 
-  // Storage, in an even and an odd bank so that the head and its successor
-  // always come from different banks
-  localparam int unsigned HalfWidth = AddrWidth - 1;
-
-  typedef logic [HalfWidth-1:0] half_addr_t;
-
-  data_t even_bank[Depth/2];
-  data_t odd_bank [Depth/2];
+  // Storage
+  data_t entries[Depth];
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     logic  entry_clk;
@@ -115,35 +107,23 @@ module elt_async_fifo #(
       entry_q <= wr_data;
     end
 
-    if (i % 2 == 0) begin : g_even
-      assign even_bank[i/2] = entry_q;
-    end else begin : g_odd
-      assign odd_bank[i/2] = entry_q;
-    end
+    assign entries[i] = entry_q;
   end
 
-  // Read pointer, with the even bank's index kept one step ahead when the
-  // head is odd
-  ptr_t       rd_bin_next;
-  ptr_t       fill_next;
-  half_addr_t even_index_q;
-  logic       read_fire;
+  // Read pointer
+  ptr_t rd_bin_next;
+  logic read_fire;
 
   assign read_fire   = rd_en && rd_valid;
   assign rd_bin_next = rd_bin_q + ptr_t'(read_fire);
-  assign fill_next   = gray_to_bin(wr_gray_at_rd) - rd_bin_next;
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_bin_q      <= '0;
-      rd_gray_q     <= '0;
-      even_index_q  <= '0;
-      rd_next_valid <= 1'b0;
+      rd_bin_q  <= '0;
+      rd_gray_q <= '0;
     end else begin
-      rd_bin_q      <= rd_bin_next;
-      rd_gray_q     <= bin_to_gray(rd_bin_next);
-      even_index_q  <= rd_bin_next[AddrWidth-1:1] + half_addr_t'(rd_bin_next[0]);
-      rd_next_valid <= fill_next > ptr_t'(1);
+      rd_bin_q  <= rd_bin_next;
+      rd_gray_q <= bin_to_gray(rd_bin_next);
     end
   end
 
@@ -162,16 +142,7 @@ module elt_async_fifo #(
       .q    (wr_gray_at_rd)
   );
 
-  // Head and successor
-  logic  head_odd;
-  data_t even_data;
-  data_t odd_data;
-
-  assign head_odd     = rd_bin_q[0];
-  assign even_data    = even_bank[even_index_q];
-  assign odd_data     = odd_bank[rd_bin_q[AddrWidth-1:1]];
-  assign rd_data      = head_odd ? odd_data : even_data;
-  assign rd_next_data = head_odd ? even_data : odd_data;
+  assign rd_data = entries[rd_bin_q[AddrWidth-1:0]];
 
 `ifndef SYNTHESIS
   if (Depth < 4 || (1 << AddrWidth) != Depth) begin : g_bad_depth
@@ -185,15 +156,6 @@ module elt_async_fifo #(
   a_pop_when_empty :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_en |-> rd_valid)
   else $error("pop from an empty FIFO");
-
-  a_even_index :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
-      even_index_q == half_addr_t'((rd_bin_q[AddrWidth-1:0] + addr_t'(1)) >> 1))
-  else $error("even bank index out of step with the read pointer");
-
-  a_next_implies_head :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_next_valid |-> rd_valid)
-  else $error("successor valid without a head");
 
   // Each attempt spans two edges with the pointer out of reset throughout, so
   // the first edge and a reset between two edges are never compared.

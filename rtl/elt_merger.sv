@@ -178,22 +178,19 @@ module elt_merger
         .data_t(logic [TxEntryWidth-1:0]),
         .Depth (Cfg.TxFifoDepth)
     ) u_tx_fifo (
-        .wr_clk       (port_clk[p]),
-        .wr_ptr_rst_n (ptr_rst_n[p]),
-        .wr_rst_n     (writer_rst_n[p]),
-        .wr_en        (tx_wr_en),
-        .wr_data      (tx_wr_data),
-        .wr_full      (tx_wr_full),
-        .wr_empty     (),
-        .wr_level     (tx_wr_level),
-        .rd_clk       (clk),
-        .rd_rst_n     (rst_n),
-        .rd_en        (fifo_take[p]),
-        .rd_valid     (fifo_valid[p]),
-        .rd_data      (tx_rd_data),
-        // The successor is kept in the reader's own slot, so the FIFO lookahead is unused
-        .rd_next_valid(),
-        .rd_next_data ()
+        .wr_clk      (port_clk[p]),
+        .wr_ptr_rst_n(ptr_rst_n[p]),
+        .wr_rst_n    (writer_rst_n[p]),
+        .wr_en       (tx_wr_en),
+        .wr_data     (tx_wr_data),
+        .wr_full     (tx_wr_full),
+        .wr_empty    (),
+        .wr_level    (tx_wr_level),
+        .rd_clk      (clk),
+        .rd_rst_n    (rst_n),
+        .rd_en       (fifo_take[p]),
+        .rd_valid    (fifo_valid[p]),
+        .rd_data     (tx_rd_data)
     );
 
     elt_merger_reader #(
@@ -255,21 +252,19 @@ module elt_merger
           .data_t(elt_rx_entry_t),
           .Depth (Cfg.RxFifoDepth)
       ) u_rx_fifo (
-          .wr_clk       (port_clk[p]),
-          .wr_ptr_rst_n (ptr_rst_n[p]),
-          .wr_rst_n     (writer_rst_n[p]),
-          .wr_en        (rx_wr_en),
-          .wr_data      (rx_wr_data),
-          .wr_full      (rx_wr_full),
-          .wr_empty     (),
-          .wr_level     (rx_wr_level),
-          .rd_clk       (clk),
-          .rd_rst_n     (rst_n),
-          .rd_en        (fifo_take[S]),
-          .rd_valid     (fifo_valid[S]),
-          .rd_data      (rx_rd_data),
-          .rd_next_valid(),
-          .rd_next_data ()
+          .wr_clk      (port_clk[p]),
+          .wr_ptr_rst_n(ptr_rst_n[p]),
+          .wr_rst_n    (writer_rst_n[p]),
+          .wr_en       (rx_wr_en),
+          .wr_data     (rx_wr_data),
+          .wr_full     (rx_wr_full),
+          .wr_empty    (),
+          .wr_level    (rx_wr_level),
+          .rd_clk      (clk),
+          .rd_rst_n    (rst_n),
+          .rd_en       (fifo_take[S]),
+          .rd_valid    (fifo_valid[S]),
+          .rd_data     (rx_rd_data)
       );
 
       elt_merger_rx_reader u_rx_reader (

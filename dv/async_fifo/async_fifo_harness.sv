@@ -66,8 +66,6 @@ module async_fifo_harness #(
   logic  rd_en;
   logic  rd_valid;
   item_t rd_data;
-  logic  rd_next_valid;
-  item_t rd_next_data;
 
   elt_async_fifo #(
     .data_t(item_t),
@@ -85,9 +83,7 @@ module async_fifo_harness #(
     .rd_rst_n     (rd_rst_n),
     .rd_en        (rd_en),
     .rd_valid     (rd_valid),
-    .rd_data      (rd_data),
-    .rd_next_valid(rd_next_valid),
-    .rd_next_data (rd_next_data)
+    .rd_data      (rd_data)
   );
 
   // Stimulus state
@@ -106,7 +102,6 @@ module async_fifo_harness #(
   // Coverage counters
   int unsigned        full_cycles;
   int unsigned        empty_checks;
-  int unsigned        next_checks;
   int unsigned        poison_offers;
   int unsigned        port_resets;
   int unsigned        first_cycle_writes;
@@ -193,14 +188,6 @@ module async_fifo_harness #(
           check(rd_data == scoreboard[0], $sformatf("head %h expected %h", rd_data, scoreboard[0]));
         end
       end
-      if (rd_next_valid) begin
-        next_checks++;
-        check(scoreboard.size() > 1, "successor shown with one entry written");
-        if (scoreboard.size() > 1) begin
-          check(rd_next_data == scoreboard[1], $sformatf(
-                "successor %h expected %h", rd_next_data, scoreboard[1]));
-        end
-      end
       if (rd_en && rd_valid && scoreboard.size() > 0) begin
         void'(scoreboard.pop_front());
         delivered++;
@@ -254,14 +241,13 @@ module async_fifo_harness #(
             "phase %0d: %0d entries lost", phase, scoreboard.size()));
       check(delivered == accepted, $sformatf(
             "phase %0d: %0d written, %0d read", phase, accepted, delivered));
-      check(!rd_valid && !rd_next_valid, "valid after drain");
+      check(!rd_valid, "valid after drain");
       check(wr_empty, "wr_empty low after drain");
       scoreboard.delete();
     end
 
     check(full_cycles > 0, "FIFO never full");
     check(empty_checks > 0, "wr_empty never seen");
-    check(next_checks > 0, "successor never checked");
     check(poison_offers > 0, "no write offered in port reset");
     check(port_resets > 0, "no port reset");
     check(first_cycle_writes > 0, "no write in the first cycle after a port reset");
