@@ -758,11 +758,11 @@ cycle gives the restart its time and is counted as lost, as the reader would
 count it, since the port is closed until the restart is read. A loss entry
 is written in a cycle with no event.
 
-A watermark is written under the TX stream's idle, loss and FIFO conditions,
-in the cycle that ends the second idle cycle, with the frontier of that
-cycle. The RX writer does not compare the frontier with the last written
-time, so an idle RX stream writes a watermark every 2 port cycles while the
-FIFO, as it sees it, holds fewer than three marks. RX events come at least a
+An RX watermark is written in the second of two cycles with no event and no
+write, under the TX stream's loss and FIFO conditions, and carries the
+frontier of that cycle. The RX writer does not compare the frontier with the
+last written time, so an idle RX stream writes a watermark every 2 port
+cycles while the FIFO, as it sees it, holds fewer than three marks. RX events come at least a
 frame (10.5 port cycles) apart, longer than the writer's view of the read
 pointer lags, so the marks ahead of one RX event have left the FIFO before
 the next arrives. Two RX events closer than that can find the FIFO full of
