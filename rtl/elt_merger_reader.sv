@@ -58,23 +58,42 @@ module elt_merger_reader
   assign mark_capture = body[CaptureWidth-1:0];
   assign loss_count   = body[EntryLossWidth-1:0];
 
-  // Rebuild from the frontier, which is the newest entry taken. A delta is below 2^15, so
-  // after a second rollover only the low 15 bits of the time can be nonzero.
-  localparam logic [EntryDeltaWidth-1:0] WrapLow = FinePerSec[EntryDeltaWidth-1:0];
+  // Rebuild from the frontier, which is the newest entry taken. A second is a whole number
+  // of 2^13 steps of 1/16 ns, so it has no bits below the delta, and a valid frontier is
+  // below one second. The sum therefore reaches the next second exactly when the delta
+  // carries into an upper part that is one short of the second, and the time then keeps
+  // only its low bits. The upper part and its increment depend on the frontier alone,
+  // so the FIFO read is followed by the low add and the selects.
+  localparam int unsigned HighWidth = FineWidth - EntryDeltaWidth;
+  localparam logic [HighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:EntryDeltaWidth];
 
-  elt_capture_t                 rebuilt;
-  logic         [FineWidth-1:0] fine_sum;
+  logic         [    FineWidth-1:0] base_fine;
+  logic         [    HighWidth-1:0] base_high;
+  logic         [    HighWidth-1:0] base_high_up;
+  logic         [  LowSecWidth-1:0] base_sec_up;
+  logic                             last_high;
+  logic         [EntryDeltaWidth:0] low_sum;
+  logic                             wrap;
+  elt_capture_t                     rebuilt;
+
+  assign base_fine    = {frontier.ns, frontier.subns};
+  assign base_high    = base_fine[FineWidth-1:EntryDeltaWidth];
+  assign base_high_up = base_high + 1'b1;
+  assign base_sec_up  = frontier.sec + 1'b1;
+  assign last_high    = base_high_up == SecondHigh;
+
+  assign low_sum      = {1'b0, base_fine[EntryDeltaWidth-1:0]} + {1'b0, delta};
+  assign wrap         = low_sum[EntryDeltaWidth] && last_high;
 
   always_comb begin
-    fine_sum = {frontier.ns, frontier.subns} + {{(FineWidth - EntryDeltaWidth) {1'b0}}, delta};
-    rebuilt  = frontier;
-    if (fine_sum >= FinePerSec) begin
-      {rebuilt.ns, rebuilt.subns} = {
-        {(FineWidth - EntryDeltaWidth) {1'b0}}, fine_sum[EntryDeltaWidth-1:0] - WrapLow
-      };
-      rebuilt.sec = frontier.sec + 1'b1;
+    rebuilt = frontier;
+    if (wrap) begin
+      {rebuilt.ns, rebuilt.subns} = {{HighWidth{1'b0}}, low_sum[EntryDeltaWidth-1:0]};
+      rebuilt.sec = base_sec_up;
     end else begin
-      {rebuilt.ns, rebuilt.subns} = fine_sum;
+      {rebuilt.ns, rebuilt.subns} = {
+        low_sum[EntryDeltaWidth] ? base_high_up : base_high, low_sum[EntryDeltaWidth-1:0]
+      };
     end
   end
 
@@ -153,41 +172,34 @@ module elt_merger_reader
     end
   end
 
-  // Head and frontier behind clock gates. Each gate is also open in reset, so the
-  // registers reset even when rst_n never falls after power-up.
+  // Head and frontier behind clock gates, with no reset: the valid bits cover them
   logic frontier_clk;
   logic head_clk;
 
   elt_clock_gate u_frontier_gate (
       .clk        (clk),
-      .enable     (take_mark || take_event || (drop_event && frontier_valid) || !rst_n),
+      .enable     (take_mark || take_event || (drop_event && frontier_valid)),
       .test_enable(1'b0),
       .gated_clk  (frontier_clk)
   );
 
   elt_clock_gate u_head_gate (
       .clk        (clk),
-      .enable     (take_event || !rst_n),
+      .enable     (take_event),
       .test_enable(1'b0),
       .gated_clk  (head_clk)
   );
 
-  always_ff @(posedge frontier_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frontier <= '0;
-    end else if (take_mark) begin
+  always_ff @(posedge frontier_clk) begin
+    if (take_mark) begin
       frontier <= mark_capture;
     end else begin
       frontier <= rebuilt;
     end
   end
 
-  always_ff @(posedge head_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head <= '0;
-    end else begin
-      head <= event_rec;
-    end
+  always_ff @(posedge head_clk) begin
+    head <= event_rec;
   end
 
   // Losses seen by this stream. A two-step capture is dropped without a count, because it
@@ -197,6 +209,10 @@ module elt_merger_reader
                     (EntryLossWidth + 1)'(drop_event && !entry_two_step);
 
 `ifndef SYNTHESIS
+  if (FinePerSec[EntryDeltaWidth-1:0] != '0) begin : g_bad_delta
+    $error("elt_merger_reader needs a second with no bits below the delta");
+  end
+
   // Handshakes
   a_take_needs_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_valid);
