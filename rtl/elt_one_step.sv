@@ -1,12 +1,12 @@
 // One-step engine: rewrites PTP version 2 Sync messages on the TX wires
 //
 // Beats are counted at the MAC handshake, and two flags say whether the frame
-// still matches a Sync and whether it came over UDP. The high seconds of the
-// SOF stamp are copied in the SOF cycle and the rest a cycle later, when the TX
-// stamp unit reports it, which is before any beat that needs them. Each patched
-// byte is picked by beat position from that copy, with at most one bit or
-// nibble of its own beat, so a beat held by backpressure is patched the same
-// way in every cycle it waits.
+// still matches a Sync and whether it came over UDP. The SOF stamp is copied
+// whole in the SOF cycle, and a frame is rewritten only if that copy was
+// loaded, so a frame is either rewritten throughout with its own SOF stamp or
+// passed unchanged. Each patched byte is picked by beat position from the
+// copy, with at most one bit or nibble of its own beat, so a beat held by
+// backpressure is patched the same way in every cycle it waits.
 module elt_one_step
   import elt_pkg::*;
 #(
@@ -15,7 +15,7 @@ module elt_one_step
   input  logic                    port_clk,
   input  logic                    stream_rst_n,
 
-  // SOF stamp from the TX stamp unit, high seconds a cycle earlier
+  // SOF stamp from the TX stamp unit, in the SOF cycle
   input  logic                    sof_stamp_valid,
   input  elt_capture_t            sof_stamp,
   input  logic [HighSecWidth-1:0] sof_high_sec,
@@ -45,9 +45,10 @@ module elt_one_step
   typedef logic [Lanes-1:0][7:0] lanes_t;
 
   typedef struct packed {
-    logic [LowSecWidth-1:0] sec;
-    logic [NsWidth-1:0]     ns;
-    logic [SubNsWidth-1:0]  subns;
+    logic [HighSecWidth-1:0] high_sec;
+    logic [LowSecWidth-1:0]  sec;
+    logic [NsWidth-1:0]      ns;
+    logic [SubNsWidth-1:0]   subns;
   } stamp_t;
 
   lanes_t in_bytes;
@@ -114,31 +115,18 @@ module elt_one_step
     end
   end
 
-  // A new SOF drops the old stamp at once, and the new one arrives a cycle
-  // later. A stamp reported in the SOF cycle of the next frame is the old
-  // frame's, so the SOF wins.
+  // A frame is stamped if the TX stamp unit stamped its SOF
   always_ff @(posedge port_clk or negedge stream_rst_n) begin
     if (!stream_rst_n) begin
       stamped_q <= 1'b0;
     end else if (sof) begin
-      stamped_q <= 1'b0;
-    end else if (sof_stamp_valid) begin
-      stamped_q <= 1'b1;
+      stamped_q <= sof_stamp_valid;
     end
   end
 
-  // Stamp copy: high seconds in the SOF cycle, the rest a cycle later
-  logic high_clk;
-  logic stamp_clk;
-  logic [HighSecWidth-1:0] high_sec_q;
+  // Stamp copy
+  logic   stamp_clk;
   stamp_t stamp_q;
-
-  elt_clock_gate u_high_gate (
-    .clk        (port_clk),
-    .enable     (sof),
-    .test_enable(1'b0),
-    .gated_clk  (high_clk)
-  );
 
   elt_clock_gate u_stamp_gate (
     .clk        (port_clk),
@@ -147,14 +135,11 @@ module elt_one_step
     .gated_clk  (stamp_clk)
   );
 
-  always_ff @(posedge high_clk) begin
-    high_sec_q <= sof_high_sec;
-  end
-
   always_ff @(posedge stamp_clk) begin
-    stamp_q.sec   <= sof_stamp.sec;
-    stamp_q.ns    <= sof_stamp.ns;
-    stamp_q.subns <= sof_stamp.subns;
+    stamp_q.high_sec <= sof_high_sec;
+    stamp_q.sec      <= sof_stamp.sec;
+    stamp_q.ns       <= sof_stamp.ns;
+    stamp_q.subns    <= sof_stamp.subns;
   end
 
   // Epoch and the lane no field lives in
@@ -165,7 +150,7 @@ module elt_one_step
   logic [    OriginBytes*8-1:0] origin;
   logic [CorrectionBytes*8-1:0] correction;
 
-  assign origin = {high_sec_q, stamp_q.sec, 2'b00, stamp_q.ns};
+  assign origin = {stamp_q.high_sec, stamp_q.sec, 2'b00, stamp_q.ns};
   // correctionField counts 2^-16 ns, so the 1/16 ns nibble lands at bit 12
   assign correction = 64'(stamp_q.subns) << 12;
 
@@ -271,10 +256,9 @@ module elt_one_step
         tx_out.tuser == tx_in.tuser)
   else $error("one-step engine changed a control field");
 
-  a_stamp_before_field :
-  assert property (@(posedge port_clk) disable iff (!stream_rst_n)
-    sof_stamp_valid |-> beat_q <= beat_t'(1))
-  else $error("SOF stamp arrived after a patched beat could pass");
+  a_stamp_at_sof :
+  assert property (@(posedge port_clk) disable iff (!stream_rst_n) sof_stamp_valid |-> sof)
+  else $error("SOF stamp away from the SOF handshake");
 `endif
 
 endmodule

@@ -2,11 +2,9 @@
 //
 // The first beat the MAC accepts after a port reset or after tlast is a frame
 // start, and decisions arrive on their own interface. Local time plus egress
-// latency is formed every cycle in one stage. Unregistered it is the
-// frontier, the lowest stamp an event can still get, and registered it is the
-// stamp of every event leaving in the next cycle, so a decision and a SOF in
-// one cycle share it. The high seconds are only needed by the one-step engine,
-// which takes them unregistered in the SOF cycle and keeps its own copy.
+// latency is formed every cycle. It is the frontier, and it is the stamp of
+// every event of the cycle, so events leave in the cycle of their handshake
+// and nothing is held here. The one-step engine keeps the SOF stamp it needs.
 module elt_tx_stamp
   import elt_pkg::*;
 #(
@@ -97,12 +95,8 @@ module elt_tx_stamp
   assign sec_next = rollover ? sec_up : local_time.sec;
   assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
 
-  // Stamp and event flags
+  // Stamp
   elt_capture_t stamp_next;
-  elt_capture_t stamp_q;
-  logic         locked_q;
-  logic         decision_valid_q;
-  logic         sof_valid_q;
 
   always_comb begin
     stamp_next.epoch = local_epoch;
@@ -111,50 +105,27 @@ module elt_tx_stamp
     stamp_next.subns = low_sum[LatencyFracWidth-1:SubNsShift];
   end
 
-  always_ff @(posedge port_clk or negedge port_rst_n) begin
-    if (!port_rst_n) begin
-      decision_valid_q <= 1'b0;
-      sof_valid_q      <= 1'b0;
-    end else begin
-      decision_valid_q <= port_cfg.enable && decision.valid;
-      sof_valid_q      <= port_cfg.enable && sof;
-    end
-  end
+  // Events, in the cycle of their handshake
+  logic stamping;
 
-  // Stamp and payload, read only with a valid flag
-  logic                    is_abort_q;
-  logic [FrameIdWidth-1:0] decision_id_q;
-  logic                    speculative_q;
-  logic                    two_step_q;
-  logic [FrameIdWidth-1:0] sof_id_q;
+  assign stamping = port_rst_n && port_cfg.enable;
 
-  always_ff @(posedge port_clk) begin
-    stamp_q       <= stamp_next;
-    locked_q      <= local_locked;
-    is_abort_q    <= decision.is_abort;
-    decision_id_q <= decision.frame_id;
-    speculative_q <= tx_mac.tuser.speculative;
-    two_step_q    <= tx_mac.tuser.two_step;
-    sof_id_q      <= tx_mac.tuser.frame_id;
-  end
-
-  // Outputs
   always_comb begin
-    tx_event[0].valid       = decision_valid_q;
-    tx_event[0].kind        = is_abort_q ? KindAbort : KindCommit;
-    tx_event[0].stamp       = stamp_q;
-    tx_event[0].locked      = locked_q;
+    tx_event[0].valid       = stamping && decision.valid;
+    tx_event[0].kind        = decision.is_abort ? KindAbort : KindCommit;
+    tx_event[0].stamp       = stamp_next;
+    tx_event[0].locked      = local_locked;
     tx_event[0].speculative = 1'b0;
     tx_event[0].two_step    = 1'b0;
-    tx_event[0].frame_id    = decision_id_q;
+    tx_event[0].frame_id    = decision.frame_id;
 
-    tx_event[1].valid       = sof_valid_q;
+    tx_event[1].valid       = stamping && sof;
     tx_event[1].kind        = KindTxSof;
-    tx_event[1].stamp       = stamp_q;
-    tx_event[1].locked      = locked_q;
-    tx_event[1].speculative = speculative_q;
-    tx_event[1].two_step    = two_step_q;
-    tx_event[1].frame_id    = sof_id_q;
+    tx_event[1].stamp       = stamp_next;
+    tx_event[1].locked      = local_locked;
+    tx_event[1].speculative = tx_mac.tuser.speculative;
+    tx_event[1].two_step    = tx_mac.tuser.two_step;
+    tx_event[1].frame_id    = tx_mac.tuser.frame_id;
   end
 
   assign tx_frontier     = stamp_next;
@@ -193,12 +164,12 @@ module elt_tx_stamp
 
   a_no_event_disabled :
   assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    !port_cfg.enable |=> !tx_event[0].valid && !tx_event[1].valid)
+    !port_cfg.enable |-> !tx_event[0].valid && !tx_event[1].valid)
   else $error("event produced while the port was disabled");
 
   a_sof_from_first_beat :
   assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    port_rst_n && port_cfg.enable && sof |=> tx_event[1].valid)
+    port_rst_n && port_cfg.enable && sof |-> tx_event[1].valid)
   else $error("frame start not reported");
 `endif
 

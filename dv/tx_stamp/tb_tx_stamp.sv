@@ -3,8 +3,6 @@ module tb_tx_stamp;
   timeunit 1ps; timeprecision 1ps;
   import elt_pkg::*;
 
-  // Events leave this many port cycles after their handshake
-  localparam int StampLatency = 1;
 
   localparam int NumSegments = 24;
   localparam int SegmentCycles = 1500;
@@ -100,7 +98,6 @@ module tb_tx_stamp;
     logic [FrameIdWidth-1:0] sof_id;
   } expect_t;
 
-  expect_t history            [StampLatency];
   bit      model_in_frame;
 
   // Results
@@ -255,11 +252,6 @@ module tb_tx_stamp;
       // Reset flushes the pipeline
       now.in_reset   = 1'b1;
       model_in_frame = 1'b0;
-      for (int i = 0; i < StampLatency; i++) begin
-        history[i].in_reset       = 1'b1;
-        history[i].decision_valid = 1'b0;
-        history[i].sof_valid      = 1'b0;
-      end
     end else begin
       handshake     = tx_mac.tvalid && tx_mac_ready;
       now.local_sec = full_sec;
@@ -288,20 +280,15 @@ module tb_tx_stamp;
     end
     reset_release = 1'b0;
 
-    // Compare outputs with the cycle StampLatency back
+    // Events leave in the cycle of their handshake
     if (rst_n !== 1'b1) begin
       check(!tx_event[0].valid && !tx_event[1].valid, "event during reset");
-    end else if (segment > 0 || segment_cycle > StampLatency) begin
-      check_outputs(history[StampLatency-1], now);
-      if (history[StampLatency-1].stamp.sec != history[StampLatency-1].local_sec &&
-          history[StampLatency-1].stamp.sec[LowSecWidth-1:0] == 0) begin
+    end else begin
+      check_outputs(now, now);
+      if (now.stamp.sec != now.local_sec && now.stamp.sec[LowSecWidth-1:0] == 0) begin
         wrap_events++;
       end
     end
-    for (int i = StampLatency - 1; i > 0; i--) begin
-      history[i] = history[i-1];
-    end
-    history[0] = now;
 
     // Next local time
     next_frac  = time_frac + (PortStep % FracPerNs);
