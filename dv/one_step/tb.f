@@ -1,5 +1,6 @@
 rtl/elt_pkg.sv
 rtl/elt_clock_gate.sv
+rtl/elt_sync_reset.sv
 rtl/elt_tx_stamp.sv
 rtl/elt_one_step.sv
 dv/common/elt_ptp_frames.sv

@@ -13,7 +13,10 @@ module tb_one_step;
 
   // DUT
   bit                                clk;
-  logic                              rst_n;
+  logic                              port_rst_n;
+  logic                              core_rst_n;
+  logic                              stream_rst_n;
+  logic                              event_rst_n;
   elt_port_cfg_t                     port_cfg;
   elt_port_time_t                    local_time;
   logic           [  EpochWidth-1:0] local_epoch;
@@ -28,16 +31,35 @@ module tb_one_step;
 
   always #1280 clk = ~clk;
 
+  // Resets as the port wires them: the stream from the port reset alone, the
+  // TX stamp unit's events from either reset
+  elt_sync_reset #(
+    .Stages    (3),
+    .SyncAssert(1'b0)
+  ) u_stream_reset (
+    .clk      (clk),
+    .rst_n_in (port_rst_n),
+    .rst_n_out(stream_rst_n)
+  );
+
+  elt_sync_reset #(
+    .SyncAssert(1'b1)
+  ) u_event_reset (
+    .clk      (clk),
+    .rst_n_in (port_rst_n & core_rst_n),
+    .rst_n_out(event_rst_n)
+  );
+
   // The port closes the stream in reset
   always_comb begin
     tx_open        = tx_client;
-    tx_open.tvalid = tx_client.tvalid && rst_n;
+    tx_open.tvalid = tx_client.tvalid && stream_rst_n;
   end
 
   elt_tx_stamp u_tx_stamp (
     .port_clk       (clk),
-    .port_rst_n     (rst_n),
-    .stream_rst_n   (rst_n),
+    .port_rst_n     (event_rst_n),
+    .stream_rst_n   (stream_rst_n),
     .port_cfg       (port_cfg),
     .local_time     (local_time),
     .local_epoch    (local_epoch),
@@ -52,7 +74,7 @@ module tb_one_step;
 
   elt_one_step u_dut (
     .port_clk       (clk),
-    .stream_rst_n   (rst_n),
+    .stream_rst_n   (stream_rst_n),
     .sof_stamp_valid(tx_event[1].valid),
     .sof_stamp      (tx_event[1].stamp),
     .sof_high_sec   (egress_high_sec),
@@ -143,6 +165,20 @@ module tb_one_step;
   int          steps_in_frame;
   int          reset_left;
   bit          reset_release;
+  bit          reset_is_core;
+  bit          reset_udp;
+  int          reset_beat;
+  bit          reset_armed;
+  int          enable_at;
+
+  // Resets asserted at each beat of a one-step Sync, by kind and encapsulation
+  localparam int SyncBeats = 11;
+  localparam int EthernetSyncBeats = 8;
+  localparam int UdpSyncBeats = 11;
+  int          reset_hits[2][2][SyncBeats];
+  int          cut_prefixes;
+
+  int reset_draws;
 
   function automatic elt_axis_tx_t beat_of(int index);
     elt_axis_tx_t beat;
@@ -253,12 +289,22 @@ module tb_one_step;
   always @(posedge clk) begin
     bit     handshake;
     bit     stalled;
+    bit     client_ready;
     longint next_sec;
     longint next_ns;
     longint next_frac;
 
-    // MAC side of the cycle just ending
-    if (rst_n !== 1'b1) begin
+    // MAC side of the cycle just ending. A frame cut by a port reset must be
+    // the start of what it would have been whole, rewritten or unchanged.
+    if (stream_rst_n !== 1'b1) begin
+      if (mac_in_frame) begin
+        byte_q_t expected;
+        expected = one_step(frame, mac_stamped, mac_sec, mac_ns, mac_subns);
+        check(mac_bytes.size() <= expected.size() && mac_bytes == expected[0:mac_bytes.size()-1],
+              $sformatf("cut frame\n  sent     %s\n  expected %s\n  got      %s", hex(frame),
+                        hex(expected), hex(mac_bytes)));
+        cut_prefixes++;
+      end
       mac_in_frame = 1'b0;
       mac_bytes.delete();
     end else begin
@@ -273,6 +319,27 @@ module tb_one_step;
           mac_beat = 0;
         end
         if (mac_beat == 6 || mac_beat == 9) field_local_sec = full_sec;
+
+        // A reset armed for this beat of a one-step Sync falls after it
+        if (reset_armed && reset_left == 0 && mac_beat == reset_beat) begin
+          ptp_view_t ptp;
+          ptp = view(frame);
+          if (ptp.ptp && ptp.msg_type == 0 && !ptp.two_step && mac_stamped &&
+              ptp.udp == reset_udp) begin
+            reset_hits[reset_is_core][ptp.udp][mac_beat]++;
+            reset_armed = 1'b0;
+            reset_left  = reset_is_core ? $urandom_range(1, 24) : $urandom_range(1, 4);
+            reset_pulses++;
+            if (reset_is_core) begin
+              core_rst_n <= 1'b0;
+              port_cfg.enable <= 1'b0;
+              enable_at = -1;
+            end else begin
+              port_rst_n <= 1'b0;
+            end
+          end
+        end
+
         mac_beat++;
         for (int lane = 0; lane < 8; lane++) begin
           if (tx_mac.tkeep[lane]) mac_bytes.push_back(tx_mac.tdata[8*lane+:8]);
@@ -282,28 +349,40 @@ module tb_one_step;
       end
     end
 
-    // Reset in mid-traffic, and a frame in the first cycle after it
-    if (segment_cycle == reset_at) begin
-      reset_left = $urandom_range(1, 4);
-      reset_pulses++;
-      rst_n <= 1'b0;
+    // Resets in mid-traffic, and a frame in the first cycle after each
+    if (segment_cycle == reset_at && !reset_armed && reset_left == 0) begin
+      // Kind, encapsulation and beat step through every combination
+      reset_armed   = 1'b1;
+      reset_is_core = reset_draws[0];
+      reset_udp     = reset_draws[1];
+      reset_beat    = (reset_draws / 4) % (reset_udp ? UdpSyncBeats : EthernetSyncBeats);
+      reset_draws++;
     end else if (reset_left > 0) begin
       reset_left--;
       if (reset_left == 0) begin
-        rst_n <= 1'b1;
-        reset_release = 1'b1;
+        if (reset_is_core) begin
+          core_rst_n <= 1'b1;
+          enable_at = segment_cycle + 8;
+        end else begin
+          port_rst_n <= 1'b1;
+          reset_release = 1'b1;
+        end
+        reset_at = segment_cycle + $urandom_range(10, 60);
       end
     end
+    if (segment_cycle == enable_at) port_cfg.enable <= 1'b1;
 
-    // Client side: a stalled beat is held
-    stalled = rst_n === 1'b1 && tx_client.tvalid && !tx_mac_ready;
-    if (rst_n !== 1'b1) frame_active = 1'b0;
-    if (rst_n !== 1'b1 && !reset_release) begin
+    // Client side: a stalled beat is held. Ready is the MAC's ready while the
+    // port's stream is open.
+    client_ready = tx_mac_ready && stream_rst_n === 1'b1;
+    stalled = port_rst_n === 1'b1 && tx_client.tvalid && !client_ready;
+    if (port_rst_n !== 1'b1) frame_active = 1'b0;
+    if (port_rst_n !== 1'b1 && !reset_release) begin
       tx_client <= '0;
     end else begin
-      if (frame_active && tx_client.tvalid && !tx_mac_ready) stalled_on[beat_index] = 1'b1;
+      if (frame_active && tx_client.tvalid && !client_ready) stalled_on[beat_index] = 1'b1;
       if (frame_active && !tx_client.tvalid && beat_index > 0) bubble_before[beat_index] = 1'b1;
-      if (frame_active && tx_client.tvalid && tx_mac_ready) begin
+      if (frame_active && tx_client.tvalid && client_ready) begin
         beat_index++;
         if (tx_client.tlast) frame_active = 1'b0;
       end
@@ -358,12 +437,16 @@ module tb_one_step;
       next_frac = 64'($urandom) % FracPerNs;
       ready_percent = (segment % 4 == 3) ? 100 : 10 * $urandom_range(3, 9);
       valid_percent = (segment % 4 == 2) ? 100 : 10 * $urandom_range(5, 10);
-      reset_at = (segment % 5 == 4) ? $urandom_range(100, SegmentCycles - 100) : -1;
+      reset_at = (segment % 3 != 0) ? 100 : -1;
       step_at = (segment % 2 == 1) ? $urandom_range(200, SegmentCycles - 200) : -1;
     end else if (segment_cycle == 16) begin
       port_cfg.enable <= 1'b1;
     end else if (segment_cycle > 16 && $urandom_range(1999) == 0) begin
       port_cfg.enable <= !port_cfg.enable;
+    end
+    if (segment_cycle > SegmentCycles - 200) begin
+      reset_at    = -1;
+      reset_armed = 1'b0;
     end
 
     // Step under traffic: time jumps up to 1,000 s either way in a new epoch
@@ -385,7 +468,9 @@ module tb_one_step;
 
   // Start and finish
   initial begin
-    rst_n         = 1'b1;
+    port_rst_n    = 1'b1;
+    core_rst_n    = 1'b1;
+    enable_at     = -1;
     port_cfg      = '0;
     local_epoch   = '0;
     local_locked  = 1'b0;
@@ -401,9 +486,11 @@ module tb_one_step;
     segment       = 0;
     segment_cycle = 0;
     #1;
-    rst_n = 1'b0;
+    port_rst_n = 1'b0;
+    core_rst_n = 1'b0;
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    port_rst_n <= 1'b1;
+    core_rst_n <= 1'b1;
 
     wait (segment == NumSegments);
     for (int k = 0; k < NumFrameKinds; k++) begin
@@ -423,6 +510,15 @@ module tb_one_step;
     check(egress_rollover > 0, "egress never carried into the seconds");
     check(wrap_crossed > 0, "1,024 s wrap never crossed");
     check(reset_pulses > 0 && first_cycle_frames > 0, "no frame in the first cycle after reset");
+    check(cut_prefixes > 0, "no frame cut by a port reset");
+    for (int k = 0; k < 2; k++) begin
+      for (int u = 0; u < 2; u++) begin
+        for (int b = 0; b < (u ? UdpSyncBeats : EthernetSyncBeats); b++) begin
+          check(reset_hits[k][u][b] > 0, $sformatf("no %s reset after beat %0d of a one-step %s Sync",
+                                                   k ? "core" : "port", b, u ? "UDP" : "Ethernet"));
+        end
+      end
+    end
     $display("%0d frames, %0d one-step Ethernet, %0d one-step UDP, %0d two-step UDP",
              frames_checked, one_step_ethernet, one_step_udp, two_step_udp);
     $display("stalls on the first and second correctionField beat: %0d/%0d Ethernet, %0d/%0d UDP",
