@@ -87,6 +87,20 @@ module elt_port
     .rst_n_out(rx_gate_rst_n)
   );
 
+  // RX frame tracking, reset only while the port and the core are both in reset
+  logic track_reset_in_n;
+  logic track_rst_n;
+
+  assign track_reset_in_n = port_rst_n | rst_n;
+
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_track_reset (
+    .clk      (port_clk),
+    .rst_n_in (track_reset_in_n),
+    .rst_n_out(track_rst_n)
+  );
+
   // Settings survive a port reset, so they are cleared by the core reset only
   logic settings_rst_n;
 
@@ -219,6 +233,7 @@ module elt_port
       .port_clk    (port_clk),
       .port_rst_n  (event_rst_n),
       .stream_rst_n(rx_gate_rst_n),
+      .track_rst_n (track_rst_n),
       .port_cfg    (port_cfg_local),
       .local_time  (local_time),
       .local_epoch (local_epoch),
@@ -229,9 +244,33 @@ module elt_port
       .rx_frontier (rx_frontier)
     );
   end else begin : g_no_rx
+    // Frame boundaries as in the RX stamp unit, so that no frame reaches the
+    // client without its first beat
+    logic mac_in_frame_q;
+    logic pass_q;
+    logic take;
+
+    always_ff @(posedge port_clk or negedge track_rst_n) begin
+      if (!track_rst_n) begin
+        mac_in_frame_q <= 1'b1;
+      end else if (rx_mac.tvalid) begin
+        mac_in_frame_q <= !rx_mac.tlast;
+      end
+    end
+
+    always_ff @(posedge port_clk or negedge rx_gate_rst_n) begin
+      if (!rx_gate_rst_n) begin
+        pass_q <= 1'b0;
+      end else if (rx_mac.tvalid && !mac_in_frame_q) begin
+        pass_q <= 1'b1;
+      end
+    end
+
+    assign take = rx_mac.tvalid && rx_gate_rst_n && (pass_q || !mac_in_frame_q);
+
     always_comb begin
       rx_client        = '0;
-      rx_client.tvalid = rx_mac.tvalid && rx_gate_rst_n;
+      rx_client.tvalid = take;
       rx_client.tdata  = rx_mac.tdata;
       rx_client.tkeep  = rx_mac.tkeep;
       rx_client.tlast  = rx_mac.tlast;

@@ -1,11 +1,14 @@
 // RX stamp unit: SOF sideband stamp and PTP event messages
 //
-// The stream is registered once into rx_client. At the SOF we load one copy of
-// local time minus the ingress latency through a clock gate, and the sideband
-// of the last beat reads that copy. A parser on rx_mac counts beats and raises
-// the RX event the cycle after the beat holding sequenceId, which rx_client
-// then holds, so the sequenceId is read from there. The frontier is the live
-// difference, held at the copy while a frame may still give an event.
+// The stream is registered once into rx_client. A frame reaches the client
+// only if its first beat was taken, so after a port reset we follow frame
+// boundaries at rx_mac and drop a frame that began before the stream opened.
+// At the SOF we load one copy of local time minus the ingress latency through
+// a clock gate, and the sideband of the last beat reads that copy. A parser
+// counts taken beats and raises the RX event the cycle after the beat holding
+// sequenceId, which rx_client then holds, so the sequenceId is read from
+// there. The frontier is the live difference, held at the copy while a frame
+// may still give an event.
 module elt_rx_stamp
   import elt_pkg::*;
 #(
@@ -15,6 +18,7 @@ module elt_rx_stamp
   input  logic                  port_clk,
   input  logic                  port_rst_n,
   input  logic                  stream_rst_n,
+  input  logic                  track_rst_n,
 
   // Settings (port clock, quasi-static)
   input  elt_port_cfg_t         port_cfg,
@@ -110,6 +114,34 @@ module elt_rx_stamp
     now.subns    = low_diff[LatencyFracWidth-1:SubNsShift];
   end
 
+  // Frame boundaries at rx_mac
+  // This runs through a port reset, so that the rest of a frame that began
+  // before the stream opened is recognized and dropped. Its reset, taken only
+  // when both the port and the core are reset, leaves it inside a frame of
+  // unknown length, which drops beats up to the first tlast.
+  logic mac_in_frame_q;
+  logic pass_q;
+  logic take;
+
+  always_ff @(posedge port_clk or negedge track_rst_n) begin
+    if (!track_rst_n) begin
+      mac_in_frame_q <= 1'b1;
+    end else if (rx_mac.tvalid) begin
+      mac_in_frame_q <= !rx_mac.tlast;
+    end
+  end
+
+  // A frame passes if the stream was open at its first beat
+  always_ff @(posedge port_clk or negedge stream_rst_n) begin
+    if (!stream_rst_n) begin
+      pass_q <= 1'b0;
+    end else if (rx_mac.tvalid && !mac_in_frame_q) begin
+      pass_q <= 1'b1;
+    end
+  end
+
+  assign take = rx_mac.tvalid && (pass_q || !mac_in_frame_q);
+
   // Client register
   logic valid_q;
   logic last_q;
@@ -121,7 +153,7 @@ module elt_rx_stamp
     if (!stream_rst_n) begin
       valid_q <= 1'b0;
     end else begin
-      valid_q <= rx_mac.tvalid;
+      valid_q <= take;
     end
   end
 
@@ -146,7 +178,7 @@ module elt_rx_stamp
 
   assign in_bytes = rx_mac.tdata;
   assign held_bytes = data_q;
-  assign sof = rx_mac.tvalid && beat_q == '0;
+  assign sof = take && beat_q == '0;
 
   assign ethernet_event = {in_bytes[4], in_bytes[5]} == EtherTypePtp &&
       in_bytes[6][3:2] == 2'b00 && in_bytes[7][3:0] == VersionPtp;
@@ -155,19 +187,14 @@ module elt_rx_stamp
 
   always_ff @(posedge port_clk or negedge stream_rst_n) begin
     if (!stream_rst_n) begin
-      beat_q    <= '0;
-      match_q   <= 1'b0;
-      udp_q     <= 1'b0;
-      stamped_q <= 1'b0;
-    end else if (rx_mac.tvalid) begin
+      beat_q  <= '0;
+      match_q <= 1'b0;
+      udp_q   <= 1'b0;
+    end else if (take) begin
       if (rx_mac.tlast) begin
         beat_q <= '0;
       end else if (beat_q != '1) begin
         beat_q <= beat_q + 1'b1;
-      end
-
-      if (sof) begin
-        stamped_q <= port_cfg.enable;
       end
 
       // A frame stops holding the frontier once it cannot give an event
@@ -203,6 +230,15 @@ module elt_rx_stamp
     end
   end
 
+  // The stamp of a frame in flight is dropped by a core reset as well
+  always_ff @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      stamped_q <= 1'b0;
+    end else if (sof) begin
+      stamped_q <= port_cfg.enable;
+    end
+  end
+
   // Stamp copy, loaded at every SOF
   logic   stamp_clk;
   stamp_t stamp_q;
@@ -226,8 +262,8 @@ module elt_rx_stamp
   logic [3:0] msg_type_q;
   logic [7:0] domain_q;
 
-  assign type_load   = rx_mac.tvalid && (beat_q == beat_t'(1) || (udp_q && beat_q == beat_t'(5)));
-  assign domain_load = rx_mac.tvalid && beat_q == (udp_q ? beat_t'(5) : beat_t'(2));
+  assign type_load   = take && (beat_q == beat_t'(1) || (udp_q && beat_q == beat_t'(5)));
+  assign domain_load = take && beat_q == (udp_q ? beat_t'(5) : beat_t'(2));
 
   elt_clock_gate u_type_gate (
     .clk        (port_clk),
@@ -262,7 +298,7 @@ module elt_rx_stamp
     if (!port_rst_n) begin
       event_valid_q <= 1'b0;
     end else begin
-      event_valid_q <= rx_mac.tvalid && stamped_q && sequence_beat && sequence_whole;
+      event_valid_q <= take && stamped_q && sequence_beat && sequence_whole;
     end
   end
 
@@ -340,8 +376,19 @@ module elt_rx_stamp
 
   a_count_saturates :
   assert property (@(posedge port_clk) disable iff (!stream_rst_n)
-    stream_rst_n && rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)
+    stream_rst_n && take && !rx_mac.tlast |=> beat_q != '0)
   else $error("beat count wrapped inside a frame");
+
+  // Every frame given to the client begins with the beat that followed a tlast
+  a_client_from_first_beat :
+  assert property (@(posedge port_clk) disable iff (!stream_rst_n || !track_rst_n)
+    take && beat_q == '0 |-> !mac_in_frame_q)
+  else $error("frame passed to the client without its first beat");
+
+  a_parser_follows_mac :
+  assert property (@(posedge port_clk) disable iff (!stream_rst_n || !track_rst_n)
+    take |-> (beat_q == '0) == !mac_in_frame_q)
+  else $error("taken beats out of step with the frame boundaries at rx_mac");
 `endif
 
 endmodule

@@ -23,8 +23,10 @@ module elt_mac_rx_source
   int frame_count;
   int unsigned sequence_id;
   int edges_after_reset;
-  int client_edges;
-  elt_axis_rx_t mac_before;
+  elt_axis_rx_t mac_taken;
+  bit mac_in_frame;
+  bit frame_passes;
+  bit take;
   bit [7:0] frame_bytes[$];
 
   initial begin
@@ -38,9 +40,30 @@ module elt_mac_rx_source
     frame_count = 0;
     sequence_id = 32'(Port) << 12;
     edges_after_reset = 0;
-    client_edges = 0;
-    mac_before = '0;
+    mac_taken = '0;
+    // Both resets are asserted at power-up, which leaves the design inside a
+    // frame of unknown length until the first tlast
+    mac_in_frame = 1;
+    frame_passes = 0;
+    take = 0;
   end
+
+  // Beats the design passes: those of frames whose first beat came while the
+  // stream was open, from the third edge after the port reset. Frame
+  // boundaries are followed through the reset, so a frame cut by it is taken
+  // to go on until the next tlast.
+  function automatic bit taken_beat();
+    bit open;
+    bit result;
+    open = edges_after_reset >= elt_tb_pkg::RxOpenEdge;
+    result = 0;
+    if (rx_mac.tvalid) begin
+      if (open && !mac_in_frame) frame_passes = 1;
+      result = open && (frame_passes || !mac_in_frame);
+      mac_in_frame = !rx_mac.tlast;
+    end
+    return result;
+  endfunction
 
   // Frames built whole: order traffic, PTP event messages and look-alikes
   function automatic void new_ptp_mode_frame();
@@ -83,6 +106,9 @@ module elt_mac_rx_source
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_mac <= '0;
+      frame_passes = 0;
+      take = 0;
+      mac_taken = '0;
       beat_index = 0;
       frame_beats = 0;
       gap_left = 1;
@@ -101,10 +127,18 @@ module elt_mac_rx_source
         end
       end
     end else if (elt_tb_pkg::rx_ptp_mode[Port]) begin
-      // Beats before the third edge after a reset are dropped by the design,
-      // and the first beat taken is a SOF even in the middle of a frame
+      // With RX stamping the client sees each taken beat one cycle later
+      if (elt_tb_pkg::has_rx) begin
+        elt_tb_pkg::check(
+            rx_client.tvalid == mac_taken.tvalid && (!mac_taken.tvalid ||
+                          (rx_client.tdata == mac_taken.tdata && rx_client.tkeep == mac_taken.tkeep &&
+                           rx_client.tlast == mac_taken.tlast)),
+            $sformatf("port %0d rx_client is not the beat taken from rx_mac the cycle before", Port));
+      end
       edges_after_reset++;
-      if (rx_mac.tvalid && edges_after_reset >= elt_tb_pkg::RxOpenEdge) begin
+      take = taken_beat();
+      mac_taken = take ? rx_mac : '0;
+      if (take) begin
         elt_tb_pkg::tb_beat_t sent;
         sent.data = rx_mac.tdata;
         sent.keep = rx_mac.tkeep;
@@ -139,7 +173,9 @@ module elt_mac_rx_source
         rx_mac <= '0;
       end
     end else begin
-      if (rx_mac.tvalid) begin
+      edges_after_reset++;
+      take = taken_beat();
+      if (take) begin
         elt_tb_pkg::tb_beat_t sent;
         sent.data = rx_mac.tdata;
         sent.keep = rx_mac.tkeep;
@@ -174,22 +210,6 @@ module elt_mac_rx_source
       end else begin
         rx_mac <= '0;
       end
-    end
-  end
-
-  // With RX stamping the client sees each taken beat one cycle later
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      client_edges = 0;
-      mac_before   = '0;
-    end else if (elt_tb_pkg::rx_ptp_mode[Port] && elt_tb_pkg::has_rx) begin
-      elt_tb_pkg::check(
-          rx_client.tvalid == mac_before.tvalid && (!mac_before.tvalid ||
-                        (rx_client.tdata == mac_before.tdata && rx_client.tkeep == mac_before.tkeep &&
-                         rx_client.tlast == mac_before.tlast)),
-          $sformatf("port %0d rx_client is not rx_mac of the cycle before", Port));
-      client_edges++;
-      mac_before = (client_edges >= elt_tb_pkg::RxOpenEdge) ? rx_mac : '0;
     end
   end
 

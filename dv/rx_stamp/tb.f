@@ -1,5 +1,6 @@
 rtl/elt_pkg.sv
 rtl/elt_clock_gate.sv
+rtl/elt_sync_reset.sv
 rtl/elt_rx_stamp.sv
 dv/common/elt_ptp_frames.sv
 dv/rx_stamp/tb_rx_stamp.sv

@@ -12,7 +12,11 @@ module tb_rx_stamp;
 
   // DUT
   bit                                   clk;
-  logic                                 rst_n;
+  logic                                 port_rst_n;
+  logic                                 core_rst_n;
+  logic                                 stream_rst_n;
+  logic                                 event_rst_n;
+  logic                                 track_rst_n;
   elt_port_cfg_t                        port_cfg;
   elt_port_time_t                       local_time;
   logic                [EpochWidth-1:0] local_epoch;
@@ -24,10 +28,37 @@ module tb_rx_stamp;
 
   always #1280 clk = ~clk;
 
+  // Resets as the port wires them: the stream gate from the port reset, the
+  // event reset from either reset, frame tracking from both together
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_stream_reset (
+    .clk      (clk),
+    .rst_n_in (port_rst_n),
+    .rst_n_out(stream_rst_n)
+  );
+
+  elt_sync_reset #(
+    .SyncAssert(1'b1)
+  ) u_event_reset (
+    .clk      (clk),
+    .rst_n_in (port_rst_n & core_rst_n),
+    .rst_n_out(event_rst_n)
+  );
+
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_track_reset (
+    .clk      (clk),
+    .rst_n_in (port_rst_n | core_rst_n),
+    .rst_n_out(track_rst_n)
+  );
+
   elt_rx_stamp u_dut (
     .port_clk    (clk),
-    .port_rst_n  (rst_n),
-    .stream_rst_n(rst_n),
+    .port_rst_n  (event_rst_n),
+    .stream_rst_n(stream_rst_n),
+    .track_rst_n (track_rst_n),
     .port_cfg    (port_cfg),
     .local_time  (local_time),
     .local_epoch (local_epoch),
@@ -120,7 +151,7 @@ module tb_rx_stamp;
     return {a.ns, a.subns} <= {b.ns, b.subns};
   endfunction
 
-  // Model of the frame arriving at rx_mac
+  // Model of the frames the client sees
   typedef struct {
     bit           valid;
     elt_axis_rx_t beat;
@@ -132,21 +163,48 @@ module tb_rx_stamp;
   bit            frame_stamped;
   bit            frame_pending;
   bit            frame_will_event;
-  bit            frame_after_reset;
   int            frame_beats;
   taken_t        taken_last;
   bit            event_due;
   elt_rx_event_t event_expected;
   int            idle_cycles;
 
+  // Model of the resets, counted in edges since each reset input last rose
+  int            stream_edges;
+  int            track_edges;
+  bit            both_seen       [2];
+  bit            mac_in_frame;
+  bit            frame_passes;
+
   // Stimulus settings
   int            segment;
   int            segment_cycle;
   int            reset_at;
+  int            reset_armed;
+  int            reset_left;
+  int            reset_count;
+  int            reset_kind;
+  bit            mac_cuts;
+  int            restart_delay;
+  int            enable_at;
   int            step_at;
   int            steps;
   int            steps_in_frame;
-  int            reset_left;
+
+  typedef enum int {
+    ResetPort,
+    ResetCore,
+    ResetBoth
+  } reset_kind_e;
+
+  localparam int Positions = 10;
+  localparam int Restarts = 6;
+
+  // Coverage of beat positions around each reset edge
+  int            start_hits      [3][Positions];
+  int            end_hits        [3][Positions];
+  int            dropped_frames;
+  int            headless_drops;
 
   // Frames sent by the MAC
   frame_spec_t   spec;
@@ -157,7 +215,8 @@ module tb_rx_stamp;
   int            gap_left;
   int            valid_percent;
   bit            reset_release;
-  bit            after_reset;
+  bit            core_release;
+  int            core_release_pos;
 
   function automatic void new_frame();
     int pick;
@@ -207,8 +266,17 @@ module tb_rx_stamp;
     if (sent.size() > frame_bytes.size() + 64 && sending) long_event_frames++;
   endfunction
 
+  // Position of the MAC in its frame, for coverage: the beat it sends next
+  function automatic int mac_position();
+    if (!sending) return 0;
+    return (sent_index < Positions) ? sent_index : -1;
+  endfunction
+
   always @(posedge clk) begin
     bit           take;
+    bit           open;
+    bit           event_held;
+    bit           event_clears;
     elt_axis_rx_t beat;
     ref_stamp_t   now_stamp;
     elt_capture_t now_capture;
@@ -217,7 +285,14 @@ module tb_rx_stamp;
     longint       next_frac;
 
     // Outputs in the cycle just ending
-    if (rst_n === 1'b1) begin
+    // From the second edge: a reset that is low from the start reaches the
+    // flops at the first
+    if (port_rst_n !== 1'b1) begin
+      if (segment > 0 || segment_cycle > 1) begin
+        check(rx_client.tvalid === 1'b0 && !rx_client.stamp.valid,
+              "rx_client valid in port reset");
+      end
+    end else begin
       // Client stream: the beat taken one edge earlier
       check(rx_client.tvalid === taken_last.valid, $sformatf(
             "rx_client.tvalid %b expected %b", rx_client.tvalid, taken_last.valid));
@@ -247,7 +322,9 @@ module tb_rx_stamp;
       end else begin
         check(!rx_client.stamp.valid, "sideband valid without a beat");
       end
+    end
 
+    if (port_rst_n === 1'b1 && core_rst_n === 1'b1) begin
       // Events, the cycle after the sequenceId beat
       check(rx_event.valid === event_due, $sformatf(
             "rx_event.valid %b expected %b, frame %0d bytes %p stamped %b",
@@ -279,25 +356,60 @@ module tb_rx_stamp;
               "idle frontier %p expected %p", rx_frontier, now_capture));
         idle_frontier_checks++;
       end
+    end else if (segment > 0 || segment_cycle > 1) begin
+      check(!rx_event.valid || both_seen[1], "RX event in reset");
     end
     event_due = 1'b0;
 
-    // Beat taken at this edge
-    take = rst_n === 1'b1 && rx_mac.tvalid;
+    // Reset inputs seen at this edge. The stream opens at the third edge after
+    // the port reset rises, and frame tracking at the third after either rises.
+    if (port_rst_n !== 1'b1) stream_edges = 0;
+    else stream_edges++;
+    if (port_rst_n !== 1'b1 && core_rst_n !== 1'b1) begin
+      track_edges  = 0;
+      mac_in_frame = 1'b1;
+    end else begin
+      track_edges++;
+    end
+    open = stream_edges >= 3;
+    if (!open) frame_passes = 1'b0;
+
+    // The event reset follows both inputs through two edges: a flop it clears
+    // does not load if the inputs were low two edges back, and is cleared
+    // after this edge if they were low one edge back.
+    event_held   = !both_seen[1];
+    event_clears = !both_seen[0];
+    both_seen[1] = both_seen[0];
+    both_seen[0] = port_rst_n === 1'b1 && core_rst_n === 1'b1;
+
+    // Beat taken at this edge: only frames whose first beat came while the
+    // stream was open
+    take = 1'b0;
+    if (rx_mac.tvalid) begin
+      if (open && !mac_in_frame) frame_passes = 1'b1;
+      take = open && (frame_passes || !mac_in_frame);
+      if (!take && !mac_in_frame) dropped_frames++;
+      if (!take && open && mac_in_frame) headless_drops++;
+      if (track_edges >= 3) mac_in_frame = !rx_mac.tlast;
+    end
     taken_last.valid = take;
-    taken_last.beat = rx_mac;
-    if (rst_n !== 1'b1) begin
+    taken_last.beat  = rx_mac;
+    if (!open) begin
       if (in_frame) cut_frames++;
       in_frame = 1'b0;
       frame_pending = 1'b0;
       idle_cycles = 0;
-    end else if (take) begin
+    end
+    if (event_held) begin
+      frame_stamped = 1'b0;
+      frame_pending = 1'b0;
+    end
+    if (take) begin
       if (!in_frame) begin
         frame_stamp = reference_stamp();
-        frame_stamped = port_cfg.enable;
+        frame_stamped = port_cfg.enable && !event_held;
         frame_pending = 1'b1;
-        frame_will_event = port_cfg.enable && sent_index == 0 && rx_event_expected(sent);
-        frame_after_reset = after_reset;
+        frame_will_event = frame_stamped && rx_event_expected(sent);
         frame_bytes.delete();
         frame_beats = 0;
         if (frame_stamped) begin
@@ -306,7 +418,7 @@ module tb_rx_stamp;
             borrow_second++;
             if (full_sec % 1024 == 0) borrow_wrap++;
           end
-          if (frame_after_reset) first_cycle_frames++;
+          if (stream_edges == 3) first_cycle_frames++;
         end else begin
           frames_unstamped++;
         end
@@ -315,7 +427,7 @@ module tb_rx_stamp;
         if (rx_mac.tkeep[lane]) frame_bytes.push_back(rx_mac.tdata[8*lane+:8]);
       end
       frame_beats++;
-      look_for_event();
+      if (!event_held && !event_clears) look_for_event();
       in_frame = !rx_mac.tlast;
       idle_cycles = 0;
     end else if (!in_frame) begin
@@ -323,21 +435,64 @@ module tb_rx_stamp;
     end else begin
       idle_cycles = 0;
     end
-    after_reset = 1'b0;
+    if (event_clears) begin
+      frame_stamped = 1'b0;
+      frame_pending = 1'b0;
+      frame_will_event = 1'b0;
+      event_due = 1'b0;
+      idle_cycles = 0;
+    end
 
-    // Reset in mid-frame: the MAC keeps sending, and a beat is offered in the
-    // first cycle after the reset
-    if (segment_cycle == reset_at) begin
-      reset_left = $urandom_range(1, 4);
+    // Resets under traffic. A reset is armed for the next frame start, and
+    // asserted at a beat position that steps through the frame. The MAC either
+    // follows the port reset, cutting its frame and starting again a chosen
+    // number of edges after it, or runs on through it.
+    if (reset_left == 0 && reset_armed == 0 && segment_cycle == reset_at) begin
+      reset_armed = 1;
+    end
+    if (reset_armed == 1 && sending && sent_index == 0) begin
+      reset_armed = 2;
+      reset_at = segment_cycle + $urandom_range(0, Positions);
+    end
+    if (reset_armed == 2 && segment_cycle == reset_at) begin
+      int position;
+      reset_armed = 0;
+      reset_kind = (reset_count % 5 == 4) ? ResetBoth : (reset_count % 2 ? ResetCore : ResetPort);
+      mac_cuts = (reset_count / 2) % 2 == 0;
+      restart_delay = (reset_count / 4) % Restarts;
+      position = mac_position();
+      if (position >= 0) start_hits[reset_kind][position]++;
+      reset_left = $urandom_range(1, 5);
+      reset_count++;
       reset_pulses++;
-      rst_n <= 1'b0;
+      if (reset_kind != ResetCore) port_rst_n <= 1'b0;
+      if (reset_kind != ResetPort) begin
+        core_rst_n <= 1'b0;
+        port_cfg.enable <= 1'b0;
+        enable_at = -1;
+      end
+      reset_at = segment_cycle + $urandom_range(40, 120);
+      if (reset_kind != ResetCore && mac_cuts) sending = 1'b0;
     end else if (reset_left > 0) begin
       reset_left--;
       if (reset_left == 0) begin
-        rst_n <= 1'b1;
-        reset_release = 1'b1;
+        if (reset_kind != ResetCore) begin
+          port_rst_n <= 1'b1;
+          reset_release = 1'b1;
+          if (mac_cuts) begin
+            sending  = 1'b0;
+            gap_left = restart_delay;
+            end_hits[reset_kind][restart_delay]++;
+          end
+        end
+        if (reset_kind != ResetPort) begin
+          core_rst_n <= 1'b1;
+          enable_at = segment_cycle + 6;
+          core_release = 1'b1;
+        end
       end
     end
+    if (segment_cycle == enable_at) port_cfg.enable <= 1'b1;
 
     // MAC: frames with gaps, and bubbles inside some frames
     if (sending && rx_mac.tvalid) begin
@@ -347,19 +502,26 @@ module tb_rx_stamp;
         gap_left = ($urandom_range(3) == 0) ? $urandom_range(0, 12) : 0;
       end
     end
-    if (!sending) begin
-      if (gap_left > 0 && !reset_release) begin
-        gap_left--;
-      end else if (reset_release || $urandom_range(99) < 60) begin
-        new_frame();
-      end
+    if (core_release) begin
+      int position;
+      position = mac_position();
+      if (position >= 0 && reset_kind == ResetCore) end_hits[ResetCore][position]++;
+      core_release = 1'b0;
     end
     beat = '0;
     beat.tdata = {$urandom, $urandom};
-    if (sending && (reset_release || $urandom_range(99) < valid_percent))
-      beat = beat_of(sent_index);
+    if (!(port_rst_n === 1'b0 && mac_cuts && reset_kind != ResetCore && reset_left > 0)) begin
+      if (!sending) begin
+        if (gap_left > 0) begin
+          gap_left--;
+        end else if (reset_release || $urandom_range(99) < 60) begin
+          new_frame();
+        end
+      end
+      if (sending && (reset_release || $urandom_range(99) < valid_percent))
+        beat = beat_of(sent_index);
+    end
     rx_mac <= beat;
-    if (reset_release) after_reset = 1'b1;
     reset_release = 1'b0;
 
     // Next local time
@@ -399,12 +561,16 @@ module tb_rx_stamp;
       next_ns = NsPerSecond - 64'($urandom_range(0, 400));
       next_frac = 64'($urandom) % FracPerNs;
       valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
-      reset_at = (segment % 5 == 4) ? $urandom_range(100, SegmentCycles - 100) : -1;
+      reset_at = (segment % 3 == 2) ? 100 : -1;
       step_at = (segment % 2 == 1) ? $urandom_range(200, SegmentCycles - 200) : -1;
     end else if (segment_cycle == 16) begin
       port_cfg.enable <= 1'b1;
     end else if (segment_cycle > 16 && $urandom_range(1999) == 0) begin
       port_cfg.enable <= !port_cfg.enable;
+    end
+    if (segment_cycle > SegmentCycles - 300) begin
+      reset_at = -1;
+      if (reset_armed == 1) reset_armed = 0;
     end
 
     // Step under traffic: time jumps up to 1,000 s either way in a new epoch
@@ -426,7 +592,8 @@ module tb_rx_stamp;
 
   // Start and finish
   initial begin
-    rst_n         = 1'b1;
+    port_rst_n    = 1'b1;
+    core_rst_n    = 1'b1;
     port_cfg      = '0;
     local_epoch   = '0;
     local_locked  = 1'b0;
@@ -436,13 +603,17 @@ module tb_rx_stamp;
     time_frac     = 0;
     valid_percent = 100;
     reset_at      = -1;
+    enable_at     = -1;
     step_at       = -1;
     segment       = 0;
     segment_cycle = 0;
+    mac_in_frame  = 1'b1;
     #1;
-    rst_n = 1'b0;
+    port_rst_n = 1'b0;
+    core_rst_n = 1'b0;
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    port_rst_n <= 1'b1;
+    core_rst_n <= 1'b1;
 
     wait (segment == NumSegments);
     check(events_seen > 200, "too few RX events");
@@ -455,12 +626,26 @@ module tb_rx_stamp;
     check(borrow_second > 0, "ingress never borrowed from the seconds");
     check(borrow_wrap > 0, "ingress never borrowed across the 1,024 s wrap");
     check(idle_frontier_checks > 1000 && pending_frontier_checks > 1000, "frontier rarely checked");
-    check(reset_pulses > 0 && first_cycle_frames > 0, "no frame in the first cycle after reset");
+    check(reset_pulses > 0 && first_cycle_frames > 0, "no frame stamped in the first open cycle");
     check(cut_frames > 0, "no frame cut by a reset");
+    check(dropped_frames > 0 && headless_drops > 0, "no frame dropped for a missed first beat");
+    for (int k = ResetPort; k <= ResetCore; k++) begin
+      for (int i = 0; i < Positions; i++) begin
+        check(start_hits[k][i] > 0, $sformatf(
+              "%s reset never asserted at beat %0d of a frame", reset_kind_e'(k).name(), i));
+      end
+    end
+    for (int i = 0; i < Restarts; i++) begin
+      check(end_hits[ResetPort][i] > 0, $sformatf(
+            "no frame starting %0d edges after a port reset ends", i + 1));
+    end
+    for (int i = 0; i < Positions; i++) begin
+      check(end_hits[ResetCore][i] > 0, $sformatf("core reset never ended at beat %0d", i));
+    end
     $display("%0d stamped frames, %0d events (%0d UDP, %0d Ethernet), %0d long", frames_stamped,
              events_seen, events_udp, events_ethernet, long_event_frames);
-    $display("%0d borrows, %0d across the wrap, %0d resets, %0d cut frames", borrow_second,
-             borrow_wrap, reset_pulses, cut_frames);
+    $display("%0d borrows, %0d across the wrap, %0d resets, %0d cut frames, %0d dropped",
+             borrow_second, borrow_wrap, reset_pulses, cut_frames, dropped_frames);
     check(steps_in_frame > 0, "no step while a frame was in flight");
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
     $display("%0d passed, %0d failed", passes, fails);
