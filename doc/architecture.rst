@@ -189,20 +189,25 @@ the high seconds only take a carry. Their increments are computed from local
 time in parallel with the add, and the carry picks them. The second rolls
 over exactly when the carry meets the top value of the upper nanoseconds
 (1e9 / 128 - 1), so no 30-bit compare is needed. The RX side does the same
-with a borrow. The result is registered once as the stamp of both event
-slots. Unregistered, it is also the TX frontier, because a frame starting in
-that cycle would get exactly that stamp.
+with a borrow. The stamp is also the TX frontier, because a frame starting in
+that cycle gets exactly that stamp.
+
+The TX stamp unit stores nothing but its frame flag. Both event slots carry
+the stamp of the cycle together with the frame ID and flags straight from
+``tuser`` or the decision, and the event writer takes them in that cycle. The
+writer already works from the unregistered frontier whenever no event comes,
+so this adds no new path to it, and it saves a register stage of about 115
+flip-flops a port that only held copies of the stream.
 
 The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
 counts beats, keeps two flags (the frame still matches, and which
-encapsulation) and takes a copy of the SOF stamp in the cycle the TX stamp
-unit reports it. That is one cycle after the SOF, and the earliest beat that
-needs the copy (beat 2 of an Ethernet II Sync) cannot reach the MAC before the
-cycle after that. The 38 high bits of the seconds are only needed here, so
-the TX stamp unit does not register them. The engine copies them straight
-from the carry logic in the SOF cycle itself. Every patched byte is then a
-function of the beat count, the two flags, the stamp copy and at most one bit
-or nibble of the same beat:
+encapsulation) and, in the SOF cycle, copies the whole SOF stamp with its 38
+high bits of seconds through one clock gate. The copy is loaded only when
+the TX stamp unit stamps the SOF, and a flag says so. Since the stamp and the
+decision to rewrite are taken once, in one cycle, a frame is either rewritten
+with its own SOF stamp throughout or passed unchanged, whatever resets come
+while it passes. Every patched byte is a function of the beat count, the two
+flags, the stamp copy and at most one bit or nibble of the same beat:
 
 ===============  ===========  ==============================================
 Encapsulation    Beat         Bytes written
@@ -222,7 +227,7 @@ field. A held beat is patched the same way in every cycle it waits.
 The RX stamp unit registers ``rx_mac`` once into ``rx_client``. At the SOF it
 loads one copy of local time minus the ingress latency (epoch, 48-bit seconds,
 nanoseconds, sub-ns and lock), through a clock gate, and the sideband of the
-last beat reads that copy. The parser runs on ``rx_mac`` beside it with the
+last beat reads that copy. The parser runs on the beats it takes, with the
 same beat count and match flags as the one-step engine, and raises the event
 one cycle after the beat that holds sequenceId. The sequenceId itself is read
 from the ``rx_client`` register, which holds that beat in that cycle, so
@@ -230,12 +235,24 @@ nothing else is stored for it. The RX frontier is local time minus the
 ingress latency, taken straight from the subtractor, except while a frame
 that can still give an event is in flight, when it is the copy.
 
-Frame tracking in all three units is reset by the port reset alone, because
-the streams keep flowing through a core reset. Stamps and events need
-``PORT_CTRL.enable``, which the core reset clears, so nothing is stamped
-until the host turns the port back on. Without the one-step engine the TX
-wires carry the stream unchanged, and without RX stamping ``rx_client`` is
-``rx_mac`` in the same cycle with a zero sideband and no RX logic at all.
+RX has no ready, so after a port reset the unit cannot hold the MAC off while
+its stream opens. It follows frame boundaries at ``rx_mac`` with one flag that
+runs through the port reset, and a second flag, cleared by the port reset,
+says whether the current frame passes. A frame passes only if the stream was
+open at its first beat, so a frame that began during the reset or in the two
+cycles before the stream opens is dropped up to its tlast instead of reaching
+the client without its header. The boundary flag is reset only when the port
+and the core are both in reset, and then to "inside a frame", because nothing
+tells us where ``rx_mac`` is at that point. A core reset alone leaves both
+flags alone. Without RX stamping the same two flags gate the wires from
+``rx_mac`` to ``rx_client``.
+
+Beat counts and match flags in all three units are reset by the port reset
+alone, because the streams keep flowing through a core reset. Stamps and
+events need ``PORT_CTRL.enable``, which the core reset clears at once, so
+nothing is stamped until the host turns the port back on, and the RX unit
+also drops the stamp of the frame in flight. Without the one-step engine the
+TX wires carry the stream unchanged.
 
 Event streams and the merger
 ----------------------------

@@ -44,12 +44,13 @@ core reset also resets every port's stamping logic.
 +-------------------+---------------------------------------------------------------+
 
 The TX stream closes as soon as ``port_rst_n[p]`` falls, and the event writer
-stops two port cycles later, so the stamps of frames that the MAC took just
-before the reset are still recorded. The writer starts again one port cycle
-before the TX stream opens, so the first frame after a reset is recorded (as
-lost while the port is not yet acquired). A decision offered while the port is
-in reset is ignored. The port's settings (enable and latencies) are kept
-through a port reset and cleared only by the core reset.
+stops two port cycles later. The writer starts again one port cycle before
+the TX stream opens, so the first frame after a reset is recorded (as lost
+while the port is not yet acquired). A decision offered while the port is in
+reset is ignored. The port's settings (enable and latencies) are kept through
+a port reset and cleared only by the core reset. What each stream shows when
+a reset starts or ends in the middle of a frame is given with the stream
+below.
 
 Top-level ports
 ---------------
@@ -187,6 +188,21 @@ across the port's 1,024 s wrap of its low seconds, across a second rollover
 between the SOF and the field, and across a step, because the stamp is taken
 once at the SOF and kept for the frame.
 
+A Sync is either rewritten whole with the stamp of its own SOF or passed
+unchanged, never partly rewritten. Whether it is rewritten is decided once,
+in the cycle the MAC takes its SOF, and resets that come later do not change
+it:
+
+* The core reset does not touch the stream or the engine. A Sync whose SOF
+  the MAC took before ``rst_n`` fell is rewritten whole, even when the reset
+  falls or rises between its fields. A Sync whose SOF is taken while
+  ``rst_n`` is low, or later while the port is still disabled, passes
+  unchanged.
+* A port reset cuts the frame in flight, as described under TX stream. The
+  beats the MAC took before it are the start of the frame as it would have
+  left whole, rewritten or unchanged, and the rest never follows. The MAC is
+  reset with the port and must discard a frame that ends without tlast.
+
 RX stream
 ~~~~~~~~~
 
@@ -230,14 +246,48 @@ The RX stream's watermark is local time minus the ingress latency while no
 event is expected. From the SOF of a frame that may still give an event until
 that event is sent, it stays at the frame's SOF stamp.
 
-A port reset closes the RX stream at once: ``rx_client.tvalid`` is low from
-the cycle ``port_rst_n[p]`` falls, and beats at ``rx_mac`` are dropped until
-the third rising edge of ``port_clk[p]`` after ``port_rst_n[p]`` rises. A beat
-taken at that edge is a SOF and is stamped. A frame cut by the reset gives no
-sideband and no event, and its remaining beats after the reset start a new
-frame. As on TX, the core reset does not touch the stream, frame boundaries
-are tracked through it, and frames are stamped again once the host enables
-the port.
+A frame reaches ``rx_client`` only whole, from its first beat, and the
+sideband is valid only on the last beat of a frame whose SOF was stamped. The
+RX stamp unit follows frame boundaries at ``rx_mac`` in every cycle, also
+while the port is in reset, so that it can tell a first beat from the rest of
+a frame whose start it did not pass. The same holds without RX stamping,
+where ``rx_client`` follows ``rx_mac`` in the same cycle.
+
+A port reset closes the stream at once: ``rx_client.tvalid`` is low from the
+cycle ``port_rst_n[p]`` falls. Beats at ``rx_mac`` are dropped until the third
+rising edge of ``port_clk[p]`` after ``port_rst_n[p]`` rises (the stream opens
+at that edge). From then on a frame is passed if its first beat, the first
+beat after a beat with tlast, arrives while the stream is open. Any other
+frame is dropped up to and including its tlast. Note that ``rx_mac`` is taken
+to be still inside a frame that it left without tlast when the reset started.
+A MAC that abandons such a frame therefore loses its next frame as well.
+
+The core reset does not touch the stream, and frame boundaries are tracked
+through it. It clears ``PORT_CTRL.enable`` at once, so frames whose SOF
+arrives while ``rst_n`` is low or later, until the host enables the port
+again, are not stamped. It also drops the stamp of the frame in flight: from
+the second rising edge of ``port_clk[p]`` after ``rst_n`` falls, that frame
+gives no RX event, and its sideband is valid only if its last beat came at
+the first edge. When the port and the core are reset together (at power-up,
+for example) there is no frame boundary to follow, and beats are dropped up
+to and including the first beat with tlast.
+
+In this table the edges are the rising edges of ``port_clk[p]`` counted from
+the one after ``port_rst_n[p]`` rises.
+
+==========================================  ====================================
+Frame at ``rx_mac``                         What ``rx_client`` shows
+==========================================  ====================================
+in flight when ``port_rst_n[p]`` falls      the beats taken before that cycle,
+                                            no last beat and no sideband
+starts at edge 1 or 2                       nothing
+starts after a tlast, at edge 3 or later    the whole frame, stamped if enabled
+running through the port reset              nothing after the reset
+in flight when ``rst_n`` falls or rises     the whole frame, sideband only as
+                                            stated above
+starts while ``rst_n`` is low               the whole frame, no sideband
+first after both resets together            nothing
+==========================================  ====================================
 
 Time formats
 ------------
