@@ -2,8 +2,8 @@
 //
 // Everything clocked by port_clk is grouped here, so that synthesis reports
 // the flip-flops of one port. The TX stream runs on wires through the
-// one-step engine, and the RX stream takes one register in the RX stamp unit.
-// Both keep passing while the stamping logic is in reset.
+// one-step engine and the RX stream through the RX stamp unit. Both keep
+// passing while the stamping logic is in reset.
 module elt_port
   import elt_pkg::*;
 #(
@@ -167,6 +167,7 @@ module elt_port
 
   // TX stream
   axis_tx_t                    tx_open;
+  logic                        sof_stamping;
   logic     [HighSecWidth-1:0] egress_high_sec;
 
   always_comb begin
@@ -182,8 +183,8 @@ module elt_port
     ) u_one_step (
       .port_clk       (port_clk),
       .stream_rst_n   (stream_rst_n),
-      .sof_stamp_valid(tx_event[1].valid),
-      .sof_stamp      (tx_event[1].stamp),
+      .sof_stamp_valid(sof_stamping),
+      .sof_stamp      (tx_frontier),
       .sof_high_sec   (egress_high_sec),
       .tx_in          (tx_open),
       .tx_ready       (tx_mac_ready),
@@ -192,8 +193,8 @@ module elt_port
   end else begin : g_no_one_step
     assign tx_mac = tx_open;
 
-    logic unused_high_sec;
-    assign unused_high_sec = ^egress_high_sec;
+    logic unused_one_step;
+    assign unused_one_step = ^{sof_stamping, egress_high_sec};
   end
 
   // Decisions have no ready, so one offered while the port is in reset is ignored
@@ -221,6 +222,7 @@ module elt_port
     .decision       (decision_gated),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
+    .sof_stamping   (sof_stamping),
     .egress_high_sec(egress_high_sec)
   );
 

@@ -2,9 +2,11 @@
 //
 // The first beat the MAC accepts after a port reset or after tlast is a frame
 // start, and decisions arrive on their own interface. Local time plus egress
-// latency is formed every cycle. It is the frontier, and it is the stamp of
-// every event of the cycle, so events leave in the cycle of their handshake
-// and nothing is held here. The one-step engine keeps the SOF stamp it needs.
+// latency is formed every cycle in one stage. Unregistered it is the
+// frontier, the lowest stamp an event can still get, and the SOF stamp that
+// the one-step engine copies in the SOF cycle. Registered it is the stamp of
+// every event leaving in the next cycle, so a decision and a SOF in one cycle
+// share it.
 module elt_tx_stamp
   import elt_pkg::*;
 #(
@@ -32,6 +34,9 @@ module elt_tx_stamp
   // Events, slot 0 decision, slot 1 SOF
   output elt_tx_event_t [1:0]     tx_event,
   output elt_capture_t            tx_frontier,
+
+  // SOF being stamped in this cycle, for the one-step engine
+  output logic                    sof_stamping,
   output logic [HighSecWidth-1:0] egress_high_sec
 );
 
@@ -91,12 +96,36 @@ module elt_tx_stamp
   logic [HighSecWidth-1:0] high_sec_up;
 
   assign sec_up = local_time.sec + 1'b1;
-  assign high_sec_up = local_time.high_sec + 1'b1;
+  // The 38-bit increment is cut into groups whose carries come from all-ones
+  // checks, because one ripple through the whole width misses the clock.
+  localparam int unsigned HighGroup = 13;
+  localparam int unsigned HighGroups = (HighSecWidth + HighGroup - 1) / HighGroup;
+
+  logic [HighGroups*HighGroup-1:0] high_sum;
+  logic                            unused_high_pad;
+
+  always_comb begin
+    logic [HighGroups*HighGroup-1:0] padded;
+    logic                            carry_in;
+    padded   = (HighGroups * HighGroup)'(local_time.high_sec);
+    carry_in = 1'b1;
+    for (int unsigned g = 0; g < HighGroups; g++) begin
+      high_sum[g*HighGroup+:HighGroup] = padded[g*HighGroup+:HighGroup] + HighGroup'(carry_in);
+      carry_in = carry_in && &padded[g*HighGroup+:HighGroup];
+    end
+  end
+
+  assign high_sec_up = high_sum[HighSecWidth-1:0];
+  assign unused_high_pad = ^high_sum[HighGroups*HighGroup-1:HighSecWidth];
   assign sec_next = rollover ? sec_up : local_time.sec;
   assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
 
-  // Stamp
+  // Stamp and event flags
   elt_capture_t stamp_next;
+  elt_capture_t stamp_q;
+  logic         locked_q;
+  logic         decision_valid_q;
+  logic         sof_valid_q;
 
   always_comb begin
     stamp_next.epoch = local_epoch;
@@ -105,30 +134,54 @@ module elt_tx_stamp
     stamp_next.subns = low_sum[LatencyFracWidth-1:SubNsShift];
   end
 
-  // Events, in the cycle of their handshake
-  logic stamping;
+  always_ff @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      decision_valid_q <= 1'b0;
+      sof_valid_q      <= 1'b0;
+    end else begin
+      decision_valid_q <= port_cfg.enable && decision.valid;
+      sof_valid_q      <= sof_stamping;
+    end
+  end
 
-  assign stamping = port_rst_n && port_cfg.enable;
+  // Stamp and payload, read only with a valid flag
+  logic                    is_abort_q;
+  logic [FrameIdWidth-1:0] decision_id_q;
+  logic                    speculative_q;
+  logic                    two_step_q;
+  logic [FrameIdWidth-1:0] sof_id_q;
 
+  always_ff @(posedge port_clk) begin
+    stamp_q       <= stamp_next;
+    locked_q      <= local_locked;
+    is_abort_q    <= decision.is_abort;
+    decision_id_q <= decision.frame_id;
+    speculative_q <= tx_mac.tuser.speculative;
+    two_step_q    <= tx_mac.tuser.two_step;
+    sof_id_q      <= tx_mac.tuser.frame_id;
+  end
+
+  // Outputs
   always_comb begin
-    tx_event[0].valid       = stamping && decision.valid;
-    tx_event[0].kind        = decision.is_abort ? KindAbort : KindCommit;
-    tx_event[0].stamp       = stamp_next;
-    tx_event[0].locked      = local_locked;
+    tx_event[0].valid       = decision_valid_q;
+    tx_event[0].kind        = is_abort_q ? KindAbort : KindCommit;
+    tx_event[0].stamp       = stamp_q;
+    tx_event[0].locked      = locked_q;
     tx_event[0].speculative = 1'b0;
     tx_event[0].two_step    = 1'b0;
-    tx_event[0].frame_id    = decision.frame_id;
+    tx_event[0].frame_id    = decision_id_q;
 
-    tx_event[1].valid       = stamping && sof;
+    tx_event[1].valid       = sof_valid_q;
     tx_event[1].kind        = KindTxSof;
-    tx_event[1].stamp       = stamp_next;
-    tx_event[1].locked      = local_locked;
-    tx_event[1].speculative = tx_mac.tuser.speculative;
-    tx_event[1].two_step    = tx_mac.tuser.two_step;
-    tx_event[1].frame_id    = tx_mac.tuser.frame_id;
+    tx_event[1].stamp       = stamp_q;
+    tx_event[1].locked      = locked_q;
+    tx_event[1].speculative = speculative_q;
+    tx_event[1].two_step    = two_step_q;
+    tx_event[1].frame_id    = sof_id_q;
   end
 
   assign tx_frontier     = stamp_next;
+  assign sof_stamping    = port_rst_n && port_cfg.enable && sof;
   assign egress_high_sec = high_sec_next;
 
   // Ingress latency belongs to the RX side
@@ -136,6 +189,10 @@ module elt_tx_stamp
   assign unused_ingress = ^port_cfg.ingress;
 
 `ifndef SYNTHESIS
+  a_high_step :
+  assert property (@(posedge port_clk) high_sec_up == local_time.high_sec + 1'b1)
+  else $error("grouped high seconds step wrong");
+
   if (Cfg.FrameIdWidth != FrameIdWidth) begin : g_bad_frame_id
     $error("elt_tx_stamp carries %0d-bit frame IDs", FrameIdWidth);
   end
@@ -152,24 +209,35 @@ module elt_tx_stamp
   assert property (@(posedge port_clk) disable iff (!stream_rst_n) stalled |=> $stable(tx_mac))
   else $error("TX beat changed or withdrawn while stalled");
 
+  // The event reset is asserted synchronously, so from a random start it can
+  // read high for two edges while local time still holds its start state.
+  // The range checks wait until the reset has been seen once.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge port_clk) begin
+    if (!port_rst_n) reset_seen <= 1'b1;
+  end
+
   a_ns_in_range :
-  assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    1'b1 ##1 1'b1 |-> tx_frontier.ns < NsPerSec)
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    tx_frontier.ns < NsPerSec)
   else $error("stamp nanoseconds out of range");
 
   a_local_ns_in_range :
-  assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    1'b1 ##1 1'b1 |-> local_time.ns < NsPerSec)
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    local_time.ns < NsPerSec)
   else $error("local time nanoseconds out of range");
 
   a_no_event_disabled :
   assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    !port_cfg.enable |-> !tx_event[0].valid && !tx_event[1].valid)
+    !port_cfg.enable |=> !tx_event[0].valid && !tx_event[1].valid)
   else $error("event produced while the port was disabled");
 
   a_sof_from_first_beat :
   assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    port_rst_n && port_cfg.enable && sof |-> tx_event[1].valid)
+    port_rst_n && port_cfg.enable && sof |=> tx_event[1].valid)
   else $error("frame start not reported");
 `endif
 

@@ -27,6 +27,7 @@ module tb_one_step;
   logic                              tx_mac_ready;
   elt_tx_event_t  [             1:0] tx_event;
   elt_capture_t                      tx_frontier;
+  logic                              sof_stamping;
   logic           [HighSecWidth-1:0] egress_high_sec;
 
   always #1280 clk = ~clk;
@@ -69,14 +70,15 @@ module tb_one_step;
     .decision       ('0),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
+    .sof_stamping   (sof_stamping),
     .egress_high_sec(egress_high_sec)
   );
 
   elt_one_step u_dut (
     .port_clk       (clk),
     .stream_rst_n   (stream_rst_n),
-    .sof_stamp_valid(tx_event[1].valid),
-    .sof_stamp      (tx_event[1].stamp),
+    .sof_stamp_valid(sof_stamping),
+    .sof_stamp      (tx_frontier),
     .sof_high_sec   (egress_high_sec),
     .tx_in          (tx_open),
     .tx_ready       (tx_mac_ready),
@@ -433,6 +435,7 @@ module tb_one_step;
       next_sec = {$urandom, $urandom};
       next_sec = next_sec & ((64'd1 << SecWidth) - 1);
       if (segment % 3 == 0) next_sec = next_sec | 64'h3ff;
+      if (segment % 6 == 3) next_sec = next_sec | 64'hF_FFFF_FFFF;
       next_ns = NsPerSecond - lead;
       next_frac = 64'($urandom) % FracPerNs;
       ready_percent = (segment % 4 == 3) ? 100 : 10 * $urandom_range(3, 9);

@@ -3,6 +3,8 @@ module tb_tx_stamp;
   timeunit 1ps; timeprecision 1ps;
   import elt_pkg::*;
 
+  // Events leave this many port cycles after their handshake
+  localparam int StampLatency = 1;
 
   localparam int NumSegments = 24;
   localparam int SegmentCycles = 1500;
@@ -25,6 +27,7 @@ module tb_tx_stamp;
   elt_decision_t                     decision;
   elt_tx_event_t  [             1:0] tx_event;
   elt_capture_t                      tx_frontier;
+  logic                              sof_stamping;
   logic           [HighSecWidth-1:0] egress_high_sec;
 
   always #1280 clk = ~clk;
@@ -44,6 +47,7 @@ module tb_tx_stamp;
     .decision       (decision),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
+    .sof_stamping   (sof_stamping),
     .egress_high_sec(egress_high_sec)
   );
 
@@ -98,6 +102,7 @@ module tb_tx_stamp;
     logic [FrameIdWidth-1:0] sof_id;
   } expect_t;
 
+  expect_t history            [StampLatency];
   bit      model_in_frame;
 
   // Results
@@ -252,6 +257,11 @@ module tb_tx_stamp;
       // Reset flushes the pipeline
       now.in_reset   = 1'b1;
       model_in_frame = 1'b0;
+      for (int i = 0; i < StampLatency; i++) begin
+        history[i].in_reset       = 1'b1;
+        history[i].decision_valid = 1'b0;
+        history[i].sof_valid      = 1'b0;
+      end
     end else begin
       handshake     = tx_mac.tvalid && tx_mac_ready;
       now.local_sec = full_sec;
@@ -265,6 +275,8 @@ module tb_tx_stamp;
       now.is_abort       = decision.is_abort;
       now.decision_id    = decision.frame_id;
       now.sof_valid      = port_cfg.enable && handshake && !model_in_frame;
+      check(sof_stamping == now.sof_valid, $sformatf(
+            "sof_stamping %b expected %b", sof_stamping, now.sof_valid));
       now.speculative    = tx_mac.tuser.speculative;
       now.two_step       = tx_mac.tuser.two_step;
       now.sof_id         = tx_mac.tuser.frame_id;
@@ -280,15 +292,20 @@ module tb_tx_stamp;
     end
     reset_release = 1'b0;
 
-    // Events leave in the cycle of their handshake
+    // Compare outputs with the cycle StampLatency back
     if (rst_n !== 1'b1) begin
       check(!tx_event[0].valid && !tx_event[1].valid, "event during reset");
-    end else begin
-      check_outputs(now, now);
-      if (now.stamp.sec != now.local_sec && now.stamp.sec[LowSecWidth-1:0] == 0) begin
+    end else if (segment > 0 || segment_cycle > StampLatency) begin
+      check_outputs(history[StampLatency-1], now);
+      if (history[StampLatency-1].stamp.sec != history[StampLatency-1].local_sec &&
+          history[StampLatency-1].stamp.sec[LowSecWidth-1:0] == 0) begin
         wrap_events++;
       end
     end
+    for (int i = StampLatency - 1; i > 0; i--) begin
+      history[i] = history[i-1];
+    end
+    history[0] = now;
 
     // Next local time
     next_frac  = time_frac + (PortStep % FracPerNs);
@@ -326,6 +343,9 @@ module tb_tx_stamp;
       next_sec = next_sec & ((64'd1 << SecWidth) - 1);
       if (segment % 3 == 0) begin
         next_sec = next_sec | 64'h3ff;
+      end
+      if (segment % 6 == 3) begin
+        next_sec = next_sec | 64'hF_FFFF_FFFF;
       end
       next_ns   = (segment % 5 == 4) ? 64'($urandom_range(0, 1000)) : NsPerSecond - lead;
       next_frac = 64'($urandom) % FracPerNs;
