@@ -1,14 +1,13 @@
 // RX stamp unit: SOF sideband stamp and PTP event messages
 //
-// The stream is registered once into rx_client. A frame reaches the client
-// only if its first beat was taken, so after a port reset we follow frame
-// boundaries at rx_mac and drop a frame that began before the stream opened.
-// At the SOF we load one copy of local time minus the ingress latency through
-// a clock gate, and the sideband of the last beat reads that copy. A parser
-// counts taken beats and raises the RX event the cycle after the beat holding
-// sequenceId, which rx_client then holds, so the sequenceId is read from
-// there. The frontier is the live difference, held at the copy while a frame
-// may still give an event.
+// The stream passes from rx_mac to rx_client on wires. A frame reaches the
+// client only if its first beat was taken, so after a port reset we follow
+// frame boundaries at rx_mac and drop a frame that began before the stream
+// opened. At the SOF we load one copy of local time minus the ingress latency
+// through a clock gate, and the sideband of the last beat reads that copy. A
+// parser on the taken beats raises the RX event the cycle after the beat
+// holding sequenceId. The frontier is the live difference, held at the copy
+// while a frame may still give an event.
 module elt_rx_stamp
   import elt_pkg::*;
 #(
@@ -103,7 +102,27 @@ module elt_rx_stamp
   logic [HighSecWidth-1:0] high_sec_down;
 
   assign sec_down = local_time.sec - 1'b1;
-  assign high_sec_down = local_time.high_sec - 1'b1;
+  // The 38-bit decrement is cut into groups whose borrows come from all-zeros
+  // checks, because one ripple through the whole width misses the clock.
+  localparam int unsigned HighGroup = 13;
+  localparam int unsigned HighGroups = (HighSecWidth + HighGroup - 1) / HighGroup;
+
+  logic [HighGroups*HighGroup-1:0] high_difference;
+  logic                            unused_high_pad;
+
+  always_comb begin
+    logic [HighGroups*HighGroup-1:0] padded;
+    logic                            borrow_in;
+    padded    = (HighGroups * HighGroup)'(local_time.high_sec);
+    borrow_in = 1'b1;
+    for (int unsigned g = 0; g < HighGroups; g++) begin
+      high_difference[g*HighGroup+:HighGroup] = padded[g*HighGroup+:HighGroup] - HighGroup'(borrow_in);
+      borrow_in = borrow_in && !(|padded[g*HighGroup+:HighGroup]);
+    end
+  end
+
+  assign high_sec_down = high_difference[HighSecWidth-1:0];
+  assign unused_high_pad = ^high_difference[HighGroups*HighGroup-1:HighSecWidth];
 
   always_comb begin
     now.locked   = local_locked;
@@ -140,33 +159,11 @@ module elt_rx_stamp
     end
   end
 
-  assign take = rx_mac.tvalid && (pass_q || !mac_in_frame_q);
-
-  // Client register
-  logic valid_q;
-  logic last_q;
-  logic [AxisDataWidth-1:0] data_q;
-  logic [AxisKeepWidth-1:0] keep_q;
-  logic user_q;
-
-  always_ff @(posedge port_clk or negedge stream_rst_n) begin
-    if (!stream_rst_n) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= take;
-    end
-  end
-
-  always_ff @(posedge port_clk) begin
-    data_q <= rx_mac.tdata;
-    keep_q <= rx_mac.tkeep;
-    last_q <= rx_mac.tlast;
-    user_q <= rx_mac.tuser;
-  end
+  // The gate is the only term that can fall between clock edges
+  assign take = rx_mac.tvalid && stream_rst_n && (pass_q || !mac_in_frame_q);
 
   // Beat count and match flags
   lanes_t in_bytes;
-  lanes_t held_bytes;
   beat_t  beat_q;
   logic   sof;
   logic   match_q;
@@ -177,7 +174,6 @@ module elt_rx_stamp
   logic   sequence_beat;
 
   assign in_bytes = rx_mac.tdata;
-  assign held_bytes = data_q;
   assign sof = take && beat_q == '0;
 
   assign ethernet_event = {in_bytes[4], in_bytes[5]} == EtherTypePtp &&
@@ -287,6 +283,24 @@ module elt_rx_stamp
     domain_q <= udp_q ? in_bytes[6] : in_bytes[2];
   end
 
+  // sequenceId, from the beat that ends it
+  logic        sequence_load;
+  logic        sequence_clk;
+  logic [15:0] sequence_q;
+
+  assign sequence_load = take && sequence_beat;
+
+  elt_clock_gate u_sequence_gate (
+    .clk        (port_clk),
+    .enable     (sequence_load),
+    .test_enable(1'b0),
+    .gated_clk  (sequence_clk)
+  );
+
+  always_ff @(posedge sequence_clk) begin
+    sequence_q <= udp_q ? {in_bytes[0], in_bytes[1]} : {in_bytes[4], in_bytes[5]};
+  end
+
   // Event, a cycle after the sequenceId beat, if the frame did not end inside it
   logic event_valid_q;
   logic sequence_whole;
@@ -312,8 +326,7 @@ module elt_rx_stamp
     rx_event.ptp.msg_type = msg_type_q;
     rx_event.ptp.reserved = '0;
     rx_event.ptp.domain = domain_q;
-    rx_event.ptp.sequence_id   = udp_q ? {held_bytes[0], held_bytes[1]} :
-                                         {held_bytes[4], held_bytes[5]};
+    rx_event.ptp.sequence_id = sequence_q;
   end
 
   // Frontier
@@ -335,15 +348,17 @@ module elt_rx_stamp
     end
   end
 
-  // Client stream with the sideband on the last beat
+  // Client stream with the sideband on the last beat. A frame of one beat
+  // ends before its copy is loaded and gets no sideband, which costs nothing
+  // real, because no Ethernet frame is that short.
   always_comb begin
     rx_client              = '0;
-    rx_client.tvalid       = valid_q;
-    rx_client.tdata        = data_q;
-    rx_client.tkeep        = keep_q;
-    rx_client.tlast        = last_q;
-    rx_client.tuser        = user_q;
-    rx_client.stamp.valid  = valid_q && last_q && stamped_q;
+    rx_client.tvalid       = take;
+    rx_client.tdata        = rx_mac.tdata;
+    rx_client.tkeep        = rx_mac.tkeep;
+    rx_client.tlast        = rx_mac.tlast;
+    rx_client.tuser        = rx_mac.tuser;
+    rx_client.stamp.valid  = take && rx_mac.tlast && !sof && stamped_q;
     rx_client.stamp.locked = stamp_q.locked;
     rx_client.stamp.epoch  = stamp_q.epoch;
     rx_client.stamp.sec    = {stamp_q.high_sec, stamp_q.sec};
@@ -353,22 +368,39 @@ module elt_rx_stamp
 
   // Egress latency and the bytes no field lives in
   logic unused_fields;
-  assign unused_fields = ^{port_cfg.egress, in_bytes[1:0], held_bytes[7:6], held_bytes[3:2]};
+  assign unused_fields = ^port_cfg.egress;
 
 `ifndef SYNTHESIS
+  a_high_step :
+  assert property (@(posedge port_clk) high_sec_down == local_time.high_sec - 1'b1)
+  else $error("grouped high seconds step wrong");
+
   if ((NsPerSec & ((1 << LowNsWidth) - 1)) != 0) begin : g_bad_split
     $error("the second is not a whole number of upper ns steps");
   end
 
+  // The event reset is asserted synchronously, so from a random start it can
+  // read high for two edges while local time still holds its start state.
+  // The range check waits until the reset has been seen once.
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge port_clk) begin
+    if (!port_rst_n) reset_seen <= 1'b1;
+  end
+
   a_ns_in_range :
-  assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    1'b1 ##1 1'b1 |-> rx_frontier.ns < NsPerSec)
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    rx_frontier.ns < NsPerSec)
   else $error("RX stamp nanoseconds out of range");
 
-  a_event_on_sequence :
+  a_event_after_sequence :
   assert property (@(posedge port_clk) disable iff (!port_rst_n || !stream_rst_n)
-    rx_event.valid |-> valid_q)
-  else $error("RX event without the sequenceId beat in rx_client");
+    rx_event.valid |-> $past(
+      sequence_load
+  ))
+  else $error("RX event without the sequenceId beat the cycle before");
 
   a_sideband_on_last :
   assert property (@(posedge port_clk) rx_client.stamp.valid |-> rx_client.tvalid && rx_client.tlast)

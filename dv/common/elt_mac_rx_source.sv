@@ -127,17 +127,16 @@ module elt_mac_rx_source
         end
       end
     end else if (elt_tb_pkg::rx_ptp_mode[Port]) begin
-      // With RX stamping the client sees each taken beat one cycle later
-      if (elt_tb_pkg::has_rx) begin
-        elt_tb_pkg::check(
-            rx_client.tvalid == mac_taken.tvalid && (!mac_taken.tvalid ||
-                          (rx_client.tdata == mac_taken.tdata && rx_client.tkeep == mac_taken.tkeep &&
-                           rx_client.tlast == mac_taken.tlast)),
-            $sformatf("port %0d rx_client is not the beat taken from rx_mac the cycle before", Port));
-      end
       edges_after_reset++;
       take = taken_beat();
       mac_taken = take ? rx_mac : '0;
+
+      // The client sees each taken beat in the same cycle
+      elt_tb_pkg::check(
+          rx_client.tvalid == mac_taken.tvalid && (!mac_taken.tvalid ||
+                        (rx_client.tdata == mac_taken.tdata && rx_client.tkeep == mac_taken.tkeep &&
+                         rx_client.tlast == mac_taken.tlast)),
+          $sformatf("port %0d rx_client is not the beat taken from rx_mac", Port));
       if (take) begin
         elt_tb_pkg::tb_beat_t sent;
         sent.data = rx_mac.tdata;

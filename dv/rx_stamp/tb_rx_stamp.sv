@@ -152,11 +152,6 @@ module tb_rx_stamp;
   endfunction
 
   // Model of the frames the client sees
-  typedef struct {
-    bit           valid;
-    elt_axis_rx_t beat;
-  } taken_t;
-
   bit            in_frame;
   byte_q_t       frame_bytes;
   ref_stamp_t    frame_stamp;
@@ -164,7 +159,7 @@ module tb_rx_stamp;
   bit            frame_pending;
   bit            frame_will_event;
   int            frame_beats;
-  taken_t        taken_last;
+  int            single_beat_frames;
   bit            event_due;
   elt_rx_event_t event_expected;
   int            idle_cycles;
@@ -285,45 +280,6 @@ module tb_rx_stamp;
     longint       next_frac;
 
     // Outputs in the cycle just ending
-    // From the second edge: a reset that is low from the start reaches the
-    // flops at the first
-    if (port_rst_n !== 1'b1) begin
-      if (segment > 0 || segment_cycle > 1) begin
-        check(rx_client.tvalid === 1'b0 && !rx_client.stamp.valid,
-              "rx_client valid in port reset");
-      end
-    end else begin
-      // Client stream: the beat taken one edge earlier
-      check(rx_client.tvalid === taken_last.valid, $sformatf(
-            "rx_client.tvalid %b expected %b", rx_client.tvalid, taken_last.valid));
-      if (taken_last.valid && rx_client.tvalid) begin
-        check(
-          rx_client.tdata == taken_last.beat.tdata && rx_client.tkeep == taken_last.beat.tkeep &&
-              rx_client.tlast == taken_last.beat.tlast && rx_client.tuser == taken_last.beat.tuser,
-          "rx_client beat differs from rx_mac");
-        if (!taken_last.beat.tlast || !frame_stamped) begin
-          check(!rx_client.stamp.valid, "sideband valid on a beat that is not a stamped last beat");
-        end else begin
-          check(rx_client.stamp.valid, "sideband missing on the last beat");
-          check(
-            rx_client.stamp.locked == frame_stamp.locked &&
-                rx_client.stamp.epoch == frame_stamp.epoch &&
-                rx_client.stamp.sec == frame_stamp.sec[SecWidth-1:0] &&
-                rx_client.stamp.ns == frame_stamp.ns[NsWidth-1:0] &&
-                rx_client.stamp.subns == frame_stamp.subns[SubNsWidth-1:0],
-            $sformatf(
-            "sideband %p expected sec %0d ns %0d subns %0d",
-            rx_client.stamp,
-            frame_stamp.sec,
-            frame_stamp.ns,
-            frame_stamp.subns
-            ));
-        end
-      end else begin
-        check(!rx_client.stamp.valid, "sideband valid without a beat");
-      end
-    end
-
     if (port_rst_n === 1'b1 && core_rst_n === 1'b1) begin
       // Events, the cycle after the sequenceId beat
       check(rx_event.valid === event_due, $sformatf(
@@ -392,8 +348,38 @@ module tb_rx_stamp;
       if (!take && open && mac_in_frame) headless_drops++;
       if (track_edges >= 3) mac_in_frame = !rx_mac.tlast;
     end
-    taken_last.valid = take;
-    taken_last.beat  = rx_mac;
+
+    // Client stream: the beat taken at this edge, in the same cycle, with the
+    // sideband on a stamped last beat. A reset that is low from the start
+    // reaches the flops only at the first edge.
+    if (segment > 0 || segment_cycle > 1) begin
+      check(rx_client.tvalid === take, $sformatf(
+            "rx_client.tvalid %b expected %b", rx_client.tvalid, take));
+    end
+    if (take && rx_client.tvalid) begin
+      bit         stamped;
+      ref_stamp_t stamp;
+      // A frame of a single beat has no sideband
+      stamped = in_frame && frame_stamped;
+      stamp   = frame_stamp;
+      check(rx_client.tdata == rx_mac.tdata && rx_client.tkeep == rx_mac.tkeep &&
+                rx_client.tlast == rx_mac.tlast && rx_client.tuser == rx_mac.tuser,
+            "rx_client beat differs from rx_mac");
+      if (rx_mac.tlast && !in_frame) single_beat_frames++;
+      if (!rx_mac.tlast || !stamped) begin
+        check(!rx_client.stamp.valid, "sideband valid on a beat that is not a stamped last beat");
+      end else begin
+        check(rx_client.stamp.valid, "sideband missing on the last beat");
+        check(rx_client.stamp.locked == stamp.locked && rx_client.stamp.epoch == stamp.epoch &&
+                  rx_client.stamp.sec == stamp.sec[SecWidth-1:0] &&
+                  rx_client.stamp.ns == stamp.ns[NsWidth-1:0] &&
+                  rx_client.stamp.subns == stamp.subns[SubNsWidth-1:0],
+              $sformatf("sideband %p expected sec %0d ns %0d subns %0d", rx_client.stamp,
+                        stamp.sec, stamp.ns, stamp.subns));
+      end
+    end else if (segment > 0 || segment_cycle > 1) begin
+      check(!rx_client.stamp.valid, "sideband valid without a beat");
+    end
     if (!open) begin
       if (in_frame) cut_frames++;
       in_frame = 1'b0;
@@ -558,6 +544,7 @@ module tb_rx_stamp;
       next_sec = {$urandom, $urandom};
       next_sec = next_sec & ((64'd1 << SecWidth) - 1);
       if (segment % 3 == 0) next_sec = next_sec | 64'h3ff;
+      if (segment % 6 == 3) next_sec = next_sec | 64'hF_FFFF_FFFF;
       next_ns = NsPerSecond - 64'($urandom_range(0, 400));
       next_frac = 64'($urandom) % FracPerNs;
       valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
@@ -629,6 +616,7 @@ module tb_rx_stamp;
     check(reset_pulses > 0 && first_cycle_frames > 0, "no frame stamped in the first open cycle");
     check(cut_frames > 0, "no frame cut by a reset");
     check(dropped_frames > 0 && headless_drops > 0, "no frame dropped for a missed first beat");
+    check(single_beat_frames > 0, "no frame of a single beat");
     for (int k = ResetPort; k <= ResetCore; k++) begin
       for (int i = 0; i < Positions; i++) begin
         check(start_hits[k][i] > 0, $sformatf(
