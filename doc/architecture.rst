@@ -170,9 +170,8 @@ Port data path
 
 Everything on the port side is built around one idea: a stamp is formed once
 per frame, from local time in the cycle the frame meets the MAC, and every
-later use reads that copy. The TX and RX streams pass the port with no stall.
-TX has no register stage at all, and RX has one, because its sideband has to
-wait for the stamp.
+later use reads that copy. The TX and RX streams pass the port on wires, with
+no register stage and no stall.
 
 The TX stamp unit watches the handshake at ``tx_mac``. The first beat the MAC
 accepts is the SOF, and its stamp is local time plus the egress latency, which
@@ -189,25 +188,27 @@ the high seconds only take a carry. Their increments are computed from local
 time in parallel with the add, and the carry picks them. The second rolls
 over exactly when the carry meets the top value of the upper nanoseconds
 (1e9 / 128 - 1), so no 30-bit compare is needed. The RX side does the same
-with a borrow. The stamp is also the TX frontier, because a frame starting in
-that cycle gets exactly that stamp.
+with a borrow. The result is registered once as the stamp of both event
+slots. Unregistered, it is also the TX frontier, because a frame starting in
+that cycle would get exactly that stamp.
 
-The TX stamp unit stores nothing but its frame flag. Both event slots carry
-the stamp of the cycle together with the frame ID and flags straight from
-``tuser`` or the decision, and the event writer takes them in that cycle. The
-writer already works from the unregistered frontier whenever no event comes,
-so this adds no new path to it, and it saves a register stage of about 115
-flip-flops a port that only held copies of the stream.
+The event register holds copies of the stream (the frame IDs and flags) as
+well as the stamp, and we tried giving the events in the handshake cycle
+without it. The event writer's control then starts from the port inputs
+(``decision`` and ``tx_mac_ready``, with their 30% input budget) instead of
+from flip-flops, and misses the port clock by about 0.35 ns, so the register
+stays.
 
 The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
 counts beats, keeps two flags (the frame still matches, and which
 encapsulation) and, in the SOF cycle, copies the whole SOF stamp with its 38
-high bits of seconds through one clock gate. The copy is loaded only when
-the TX stamp unit stamps the SOF, and a flag says so. Since the stamp and the
-decision to rewrite are taken once, in one cycle, a frame is either rewritten
-with its own SOF stamp throughout or passed unchanged, whatever resets come
-while it passes. Every patched byte is a function of the beat count, the two
-flags, the stamp copy and at most one bit or nibble of the same beat:
+high bits of seconds through one clock gate, straight from the TX stamp
+unit's adder. The copy is loaded only when the TX stamp unit stamps the SOF,
+and a flag says so. Since the stamp and the decision to rewrite are taken
+once, in one cycle, a frame is either rewritten with its own SOF stamp
+throughout or passed unchanged, whatever resets come while it passes. Every
+patched byte is a function of the beat count, the two flags, the stamp copy
+and at most one bit or nibble of the same beat:
 
 ===============  ===========  ==============================================
 Encapsulation    Beat         Bytes written
@@ -224,14 +225,18 @@ UDP              9, 10        originTimestamp
 Because nothing is registered on the data path, backpressure cannot split a
 field. A held beat is patched the same way in every cycle it waits.
 
-The RX stamp unit registers ``rx_mac`` once into ``rx_client``. At the SOF it
+The RX stamp unit passes ``rx_mac`` to ``rx_client`` on wires. At the SOF it
 loads one copy of local time minus the ingress latency (epoch, 48-bit seconds,
 nanoseconds, sub-ns and lock), through a clock gate, and the sideband of the
-last beat reads that copy. The parser runs on the beats it takes, with the
-same beat count and match flags as the one-step engine, and raises the event
-one cycle after the beat that holds sequenceId. The sequenceId itself is read
-from the ``rx_client`` register, which holds that beat in that cycle, so
-nothing else is stored for it. The RX frontier is local time minus the
+last beat reads that copy. A frame of a single beat ends in its SOF cycle,
+before the copy is loaded, and gets no sideband. No Ethernet frame is that
+short, and taking its sideband from the subtractor would cost an 87-bit
+multiplexer on the output. The parser runs on the beats the unit passes, with
+the same beat count and match flags as the one-step engine, and raises the
+event one cycle after the beat that holds sequenceId, from which it keeps the
+16 bits of sequenceId. An earlier version registered the whole stream (75
+flip-flops) so that the sequenceId could be read from that register and the
+one-beat frame had its stamp. The RX frontier is local time minus the
 ingress latency, taken straight from the subtractor, except while a frame
 that can still give an event is in flight, when it is the copy.
 

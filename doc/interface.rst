@@ -206,11 +206,11 @@ it:
 RX stream
 ~~~~~~~~~
 
-The RX stream has no ready. In builds with RX stamping ``rx_client`` repeats
-``rx_mac`` one cycle later and adds the stamp sideband (``stamp``). Without
-RX stamping ``rx_client`` repeats ``rx_mac`` in the same cycle and the
-sideband is zero. The first beat with ``tvalid`` after a port reset or after a
-beat with ``tlast`` is the SOF of a received frame.
+The RX stream has no ready. ``rx_client`` repeats the beats of ``rx_mac`` in
+the same cycle, with no register stage. In builds with RX stamping it adds
+the stamp sideband (``stamp``), and without RX stamping the sideband is zero.
+The first beat with ``tvalid`` after a beat with ``tlast`` is the SOF of a
+received frame.
 
 While ``PORT_CTRL.enable`` is 1 the SOF is stamped with the port's local time
 in the cycle it arrives at ``rx_mac`` minus the ingress latency, which is the
@@ -221,7 +221,8 @@ beat only.
 Field           Width     Meaning
 ==============  ========  ==================================================
 ``valid``       1         high with ``tvalid`` and ``tlast`` of a frame whose
-                          SOF was stamped, low on every other beat
+                          SOF was stamped and which has more than one beat,
+                          low on every other beat
 ``locked``      1         the port was locked at the SOF
 ``epoch``       4         epoch of the stamp
 ``sec``         48        PHC seconds
@@ -229,7 +230,9 @@ Field           Width     Meaning
 ``subns``       4         1/16 ns, truncated
 ==============  ========  ==================================================
 
-The other fields are defined only while ``valid`` is high.
+The other fields are defined only while ``valid`` is high. A frame of a
+single beat (8 bytes at most, shorter than any Ethernet frame) ends in its
+SOF cycle and has no sideband.
 
 The RX stamp unit also looks for PTP event messages, in the same two
 encapsulations as the one-step engine with messageType 0 to 3 (Sync,
@@ -250,8 +253,7 @@ A frame reaches ``rx_client`` only whole, from its first beat, and the
 sideband is valid only on the last beat of a frame whose SOF was stamped. The
 RX stamp unit follows frame boundaries at ``rx_mac`` in every cycle, also
 while the port is in reset, so that it can tell a first beat from the rest of
-a frame whose start it did not pass. The same holds without RX stamping,
-where ``rx_client`` follows ``rx_mac`` in the same cycle.
+a frame whose start it did not pass. The same holds without RX stamping.
 
 A port reset closes the stream at once: ``rx_client.tvalid`` is low from the
 cycle ``port_rst_n[p]`` falls. Beats at ``rx_mac`` are dropped until the third
@@ -265,12 +267,12 @@ A MAC that abandons such a frame therefore loses its next frame as well.
 The core reset does not touch the stream, and frame boundaries are tracked
 through it. It clears ``PORT_CTRL.enable`` at once, so frames whose SOF
 arrives while ``rst_n`` is low or later, until the host enables the port
-again, are not stamped. It also drops the stamp of the frame in flight: from
-the second rising edge of ``port_clk[p]`` after ``rst_n`` falls, that frame
-gives no RX event, and its sideband is valid only if its last beat came at
-the first edge. When the port and the core are reset together (at power-up,
-for example) there is no frame boundary to follow, and beats are dropped up
-to and including the first beat with tlast.
+again, are not stamped. It also drops the stamp of the frame in flight. From
+the second rising edge of ``port_clk[p]`` after ``rst_n`` falls that frame
+gives no RX event, and its sideband is valid only if its last beat is taken
+at the first or second edge. When the port and the core are reset together
+(at power-up, for example) there is no frame boundary to follow, and beats
+are dropped up to and including the first beat with tlast.
 
 In this table the edges are the rising edges of ``port_clk[p]`` counted from
 the one after ``port_rst_n[p]`` rises.
