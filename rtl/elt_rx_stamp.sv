@@ -83,51 +83,64 @@ module elt_rx_stamp
   stamp_t                    now;
 
   assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
-  assign low_diff = {1'b0, local_time.ns[LowNsWidth-1:0],
-                     local_time.frac[PortFracWidth-1-:LatencyFracWidth]} - {1'b0, port_cfg.ingress};
+  // Borrow select on the nanosecond part, so that the fraction's borrow only
+  // picks a result
+  logic [LatencyFracWidth:0] frac_diff;
+  logic [      LowNsWidth:0] ns_diff;
+  logic [      LowNsWidth:0] ns_diff_down;
+
+  assign frac_diff = {1'b0, local_time.frac[PortFracWidth-1-:LatencyFracWidth]} -
+      {1'b0, port_cfg.ingress[LatencyFracWidth-1:0]};
+  assign ns_diff = {1'b0, local_time.ns[LowNsWidth-1:0]} -
+      {1'b0, port_cfg.ingress[LatencyWidth-1:LatencyFracWidth]};
+  assign ns_diff_down = ns_diff - 1'b1;
+  assign low_diff = {
+    frac_diff[LatencyFracWidth] ? ns_diff_down : ns_diff, frac_diff[LatencyFracWidth-1:0]
+  };
   assign borrow = low_diff[LatencyWidth];
   assign underflow = borrow && upper_ns == '0;
   assign sec_wrap = underflow && local_time.sec == '0;
+
+  // Decrements are cut into 8-bit groups whose borrows come from all-zeros
+  // checks, because a ripple through 23 or 38 bits misses the clock
+  localparam int unsigned StepGroup = 8;
+  localparam int unsigned StepWidth = 40;
+
+  function automatic logic [StepWidth-1:0] decrement(input logic [StepWidth-1:0] value);
+    logic [StepWidth-1:0] result;
+    logic                 borrow_in;
+    borrow_in = 1'b1;
+    for (int unsigned g = 0; g < StepWidth / StepGroup; g++) begin
+      result[g*StepGroup+:StepGroup] = value[g*StepGroup+:StepGroup] - StepGroup'(borrow_in);
+      borrow_in = borrow_in && !(|value[g*StepGroup+:StepGroup]);
+    end
+    return result;
+  endfunction
+
+  logic [  StepWidth-1:0] upper_down;
+  logic [  StepWidth-1:0] high_sec_down;
+  logic [LowSecWidth-1:0] sec_down;
+  logic                   unused_step_bits;
+
+  assign upper_down = decrement(StepWidth'(upper_ns));
+  assign high_sec_down = decrement(StepWidth'(local_time.high_sec));
+  assign sec_down = local_time.sec - 1'b1;
+  assign unused_step_bits = ^{upper_down[StepWidth-1:UpperNsWidth],
+                              high_sec_down[StepWidth-1:HighSecWidth]};
 
   always_comb begin
     upper_next = upper_ns;
     if (underflow) begin
       upper_next = LastUpperNs;
     end else if (borrow) begin
-      upper_next = upper_ns - 1'b1;
+      upper_next = upper_down[UpperNsWidth-1:0];
     end
   end
-
-  logic [ LowSecWidth-1:0] sec_down;
-  logic [HighSecWidth-1:0] high_sec_down;
-
-  assign sec_down = local_time.sec - 1'b1;
-  // The 38-bit decrement is cut into groups whose borrows come from all-zeros
-  // checks, because one ripple through the whole width misses the clock.
-  localparam int unsigned HighGroup = 13;
-  localparam int unsigned HighGroups = (HighSecWidth + HighGroup - 1) / HighGroup;
-
-  logic [HighGroups*HighGroup-1:0] high_difference;
-  logic                            unused_high_pad;
-
-  always_comb begin
-    logic [HighGroups*HighGroup-1:0] padded;
-    logic                            borrow_in;
-    padded    = (HighGroups * HighGroup)'(local_time.high_sec);
-    borrow_in = 1'b1;
-    for (int unsigned g = 0; g < HighGroups; g++) begin
-      high_difference[g*HighGroup+:HighGroup] = padded[g*HighGroup+:HighGroup] - HighGroup'(borrow_in);
-      borrow_in = borrow_in && !(|padded[g*HighGroup+:HighGroup]);
-    end
-  end
-
-  assign high_sec_down = high_difference[HighSecWidth-1:0];
-  assign unused_high_pad = ^high_difference[HighGroups*HighGroup-1:HighSecWidth];
 
   always_comb begin
     now.locked   = local_locked;
     now.epoch    = local_epoch;
-    now.high_sec = sec_wrap ? high_sec_down : local_time.high_sec;
+    now.high_sec = sec_wrap ? high_sec_down[HighSecWidth-1:0] : local_time.high_sec;
     now.sec      = underflow ? sec_down : local_time.sec;
     now.ns       = {upper_next, low_diff[LatencyWidth-1:LatencyFracWidth]};
     now.subns    = low_diff[LatencyFracWidth-1:SubNsShift];
@@ -371,9 +384,11 @@ module elt_rx_stamp
   assign unused_fields = ^port_cfg.egress;
 
 `ifndef SYNTHESIS
-  a_high_step :
-  assert property (@(posedge port_clk) high_sec_down == local_time.high_sec - 1'b1)
-  else $error("grouped high seconds step wrong");
+  a_grouped_decrement :
+  assert property (@(posedge port_clk)
+    high_sec_down[HighSecWidth-1:0] == local_time.high_sec - 1'b1 &&
+        upper_down[UpperNsWidth-1:0] == upper_ns - 1'b1)
+  else $error("grouped decrement wrong");
 
   if ((NsPerSec & ((1 << LowNsWidth) - 1)) != 0) begin : g_bad_split
     $error("the second is not a whole number of upper ns steps");

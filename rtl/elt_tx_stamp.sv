@@ -77,48 +77,62 @@ module elt_tx_stamp
   logic                    sec_wrap;
 
   assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
-  assign low_sum = {1'b0, local_time.ns[LowNsWidth-1:0],
-                    local_time.frac[PortFracWidth-1-:LatencyFracWidth]} + {1'b0, port_cfg.egress};
+  // Carry select on the nanosecond part, so that the fraction's carry only
+  // picks a result
+  logic [LatencyFracWidth:0] frac_sum;
+  logic [      LowNsWidth:0] ns_sum;
+  logic [      LowNsWidth:0] ns_sum_up;
+
+  assign frac_sum = {1'b0, local_time.frac[PortFracWidth-1-:LatencyFracWidth]} +
+      {1'b0, port_cfg.egress[LatencyFracWidth-1:0]};
+  assign ns_sum = {1'b0, local_time.ns[LowNsWidth-1:0]} +
+      {1'b0, port_cfg.egress[LatencyWidth-1:LatencyFracWidth]};
+  assign ns_sum_up = ns_sum + 1'b1;
+  assign low_sum = {
+    frac_sum[LatencyFracWidth] ? ns_sum_up : ns_sum, frac_sum[LatencyFracWidth-1:0]
+  };
   assign carry = low_sum[LatencyWidth];
   assign rollover = carry && upper_ns == LastUpperNs;
   assign sec_wrap = rollover && local_time.sec == '1;
+
+  // Increments are cut into 8-bit groups whose carries come from all-ones
+  // checks, because a ripple through 23 or 38 bits misses the clock
+  localparam int unsigned StepGroup = 8;
+  localparam int unsigned StepWidth = 40;
+
+  function automatic logic [StepWidth-1:0] increment(input logic [StepWidth-1:0] value);
+    logic [StepWidth-1:0] result;
+    logic                 carry_in;
+    carry_in = 1'b1;
+    for (int unsigned g = 0; g < StepWidth / StepGroup; g++) begin
+      result[g*StepGroup+:StepGroup] = value[g*StepGroup+:StepGroup] + StepGroup'(carry_in);
+      carry_in = carry_in && &value[g*StepGroup+:StepGroup];
+    end
+    return result;
+  endfunction
+
+  logic [  StepWidth-1:0] upper_up;
+  logic [  StepWidth-1:0] high_sec_up;
+  logic [LowSecWidth-1:0] sec_up;
+  logic                   unused_step_bits;
+
+  assign upper_up = increment(StepWidth'(upper_ns));
+  assign high_sec_up = increment(StepWidth'(local_time.high_sec));
+  assign sec_up = local_time.sec + 1'b1;
+  assign unused_step_bits = ^{upper_up[StepWidth-1:UpperNsWidth],
+                              high_sec_up[StepWidth-1:HighSecWidth]};
 
   always_comb begin
     upper_next = upper_ns;
     if (rollover) begin
       upper_next = '0;
     end else if (carry) begin
-      upper_next = upper_ns + 1'b1;
+      upper_next = upper_up[UpperNsWidth-1:0];
     end
   end
 
-  logic [ LowSecWidth-1:0] sec_up;
-  logic [HighSecWidth-1:0] high_sec_up;
-
-  assign sec_up = local_time.sec + 1'b1;
-  // The 38-bit increment is cut into groups whose carries come from all-ones
-  // checks, because one ripple through the whole width misses the clock.
-  localparam int unsigned HighGroup = 13;
-  localparam int unsigned HighGroups = (HighSecWidth + HighGroup - 1) / HighGroup;
-
-  logic [HighGroups*HighGroup-1:0] high_sum;
-  logic                            unused_high_pad;
-
-  always_comb begin
-    logic [HighGroups*HighGroup-1:0] padded;
-    logic                            carry_in;
-    padded   = (HighGroups * HighGroup)'(local_time.high_sec);
-    carry_in = 1'b1;
-    for (int unsigned g = 0; g < HighGroups; g++) begin
-      high_sum[g*HighGroup+:HighGroup] = padded[g*HighGroup+:HighGroup] + HighGroup'(carry_in);
-      carry_in = carry_in && &padded[g*HighGroup+:HighGroup];
-    end
-  end
-
-  assign high_sec_up = high_sum[HighSecWidth-1:0];
-  assign unused_high_pad = ^high_sum[HighGroups*HighGroup-1:HighSecWidth];
   assign sec_next = rollover ? sec_up : local_time.sec;
-  assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
+  assign high_sec_next = sec_wrap ? high_sec_up[HighSecWidth-1:0] : local_time.high_sec;
 
   // Stamp and event flags
   elt_capture_t stamp_next;
@@ -189,9 +203,11 @@ module elt_tx_stamp
   assign unused_ingress = ^port_cfg.ingress;
 
 `ifndef SYNTHESIS
-  a_high_step :
-  assert property (@(posedge port_clk) high_sec_up == local_time.high_sec + 1'b1)
-  else $error("grouped high seconds step wrong");
+  a_grouped_increment :
+  assert property (@(posedge port_clk)
+    high_sec_up[HighSecWidth-1:0] == local_time.high_sec + 1'b1 &&
+        upper_up[UpperNsWidth-1:0] == upper_ns + 1'b1)
+  else $error("grouped increment wrong");
 
   if (Cfg.FrameIdWidth != FrameIdWidth) begin : g_bad_frame_id
     $error("elt_tx_stamp carries %0d-bit frame IDs", FrameIdWidth);
