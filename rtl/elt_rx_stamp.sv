@@ -397,12 +397,19 @@ module elt_rx_stamp
   // The event reset is asserted synchronously, so from a random start it can
   // read high for two edges while local time still holds its start state.
   // The range check waits until the reset has been seen once.
+  // The flag rises an edge after the reset is sampled, because disable iff
+  // reads it after the edge that sets it.
+  logic reset_sampled;
   logic reset_seen;
 
-  initial reset_seen = 1'b0;
+  initial begin
+    reset_sampled = 1'b0;
+    reset_seen    = 1'b0;
+  end
 
   always @(posedge port_clk) begin
-    if (!port_rst_n) reset_seen <= 1'b1;
+    if (!port_rst_n) reset_sampled <= 1'b1;
+    reset_seen <= reset_sampled;
   end
 
   a_ns_in_range :
