@@ -2,13 +2,11 @@
 module tb_one_step;
   timeunit 1ps; timeprecision 1ps;
   import elt_pkg::*;
+  import elt_port_stim_pkg::*;
   import elt_ptp_frames::*;
 
   localparam int NumSegments = 48;
   localparam int SegmentCycles = 2500;
-  localparam longint FracPerNs = 64'd1 << 24;
-  localparam longint NsPerSecond = 64'd1_000_000_000;
-  localparam longint PortStep = 64'd42_949_673;  // 2.56 ns in 2^-24 ns
   localparam int MaxBeats = 64;
 
   // DUT
@@ -401,14 +399,7 @@ module tb_one_step;
     reset_release = 1'b0;
 
     // Next local time
-    next_frac = time_frac + (PortStep % FracPerNs);
-    next_ns = time_ns + PortStep / FracPerNs + next_frac / FracPerNs;
-    next_frac = next_frac % FracPerNs;
-    next_sec = full_sec;
-    if (next_ns >= NsPerSecond) begin
-      next_ns  = next_ns - NsPerSecond;
-      next_sec = next_sec + 1;
-    end
+    advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
 
     // Segment boundary: new time, egress and backpressure while disabled
     segment_cycle++;
@@ -421,21 +412,14 @@ module tb_one_step;
     end else if (segment_cycle == 8) begin
       longint lead;
       int     egress;
-      case (segment % 4)
-        0: egress = 0;
-        1: egress = (1 << LatencyWidth) - 1;
-        default: egress = int'($urandom_range(0, (1 << LatencyWidth) - 1));
-      endcase
+      egress = segment_latency(segment);
       port_cfg.egress <= LatencyWidth'(egress);
       port_cfg.ingress <= LatencyWidth'($urandom);
       local_epoch <= EpochWidth'(segment);
 
       // Start shortly before a second, often at the end of a 1,024 s span
       lead     = 64'($urandom_range(20, 1200)) * PortStep / FracPerNs;
-      next_sec = {$urandom, $urandom};
-      next_sec = next_sec & ((64'd1 << SecWidth) - 1);
-      if (segment % 3 == 0) next_sec = next_sec | 64'h3ff;
-      if (segment % 6 == 3) next_sec = next_sec | 64'hF_FFFF_FFFF;
+      next_sec = segment_seconds(segment);
       next_ns = NsPerSecond - lead;
       next_frac = 64'($urandom) % FracPerNs;
       ready_percent = (segment % 4 == 3) ? 100 : 10 * $urandom_range(3, 9);
@@ -454,10 +438,7 @@ module tb_one_step;
 
     // Step under traffic: time jumps up to 1,000 s either way in a new epoch
     if (segment_cycle == step_at) begin
-      longint jump;
-      jump = longint'($urandom_range(0, 2000)) - 64'd1000;
-      next_sec = (next_sec + jump < 0) ? next_sec - jump : next_sec + jump;
-      next_ns = 64'($urandom_range(0, NsPerSecond - 1));
+      step(next_sec, next_ns);
       local_epoch <= local_epoch + 1'b1;
       steps++;
       if (mac_in_frame) steps_in_frame++;

@@ -2,13 +2,11 @@
 module tb_rx_stamp;
   timeunit 1ps; timeprecision 1ps;
   import elt_pkg::*;
+  import elt_port_stim_pkg::*;
   import elt_ptp_frames::*;
 
   localparam int NumSegments = 48;
   localparam int SegmentCycles = 2500;
-  localparam longint FracPerNs = 64'd1 << 24;
-  localparam longint NsPerSecond = 64'd1_000_000_000;
-  localparam longint PortStep = 64'd42_949_673;  // 2.56 ns in 2^-24 ns
 
   // DUT
   bit                                   clk;
@@ -511,14 +509,7 @@ module tb_rx_stamp;
     reset_release = 1'b0;
 
     // Next local time
-    next_frac = time_frac + (PortStep % FracPerNs);
-    next_ns = time_ns + PortStep / FracPerNs + next_frac / FracPerNs;
-    next_frac = next_frac % FracPerNs;
-    next_sec = full_sec;
-    if (next_ns >= NsPerSecond) begin
-      next_ns  = next_ns - NsPerSecond;
-      next_sec = next_sec + 1;
-    end
+    advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
 
     // Segment boundary: new time, ingress and epoch while disabled
     segment_cycle++;
@@ -530,21 +521,14 @@ module tb_rx_stamp;
       port_cfg.enable <= 1'b0;
     end else if (segment_cycle == 8) begin
       int ingress;
-      case (segment % 4)
-        0: ingress = 0;
-        1: ingress = (1 << LatencyWidth) - 1;
-        default: ingress = int'($urandom_range(0, (1 << LatencyWidth) - 1));
-      endcase
+      ingress = segment_latency(segment);
       port_cfg.ingress <= LatencyWidth'(ingress);
       port_cfg.egress  <= LatencyWidth'($urandom);
       local_epoch      <= EpochWidth'(segment);
 
       // Start just before a second, often at the end of a 1,024 s span, so
       // that early frames borrow from the new second
-      next_sec = {$urandom, $urandom};
-      next_sec = next_sec & ((64'd1 << SecWidth) - 1);
-      if (segment % 3 == 0) next_sec = next_sec | 64'h3ff;
-      if (segment % 6 == 3) next_sec = next_sec | 64'hF_FFFF_FFFF;
+      next_sec = segment_seconds(segment);
       next_ns = NsPerSecond - 64'($urandom_range(0, 400));
       next_frac = 64'($urandom) % FracPerNs;
       valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
@@ -562,10 +546,7 @@ module tb_rx_stamp;
 
     // Step under traffic: time jumps up to 1,000 s either way in a new epoch
     if (segment_cycle == step_at) begin
-      longint jump;
-      jump = longint'($urandom_range(0, 2000)) - 64'd1000;
-      next_sec = (next_sec + jump < 0) ? next_sec - jump : next_sec + jump;
-      next_ns = 64'($urandom_range(0, NsPerSecond - 1));
+      step(next_sec, next_ns);
       local_epoch <= local_epoch + 1'b1;
       steps++;
       if (in_frame) steps_in_frame++;
@@ -620,7 +601,7 @@ module tb_rx_stamp;
     for (int k = ResetPort; k <= ResetCore; k++) begin
       for (int i = 0; i < Positions; i++) begin
         check(start_hits[k][i] > 0, $sformatf(
-              "%s reset never asserted at beat %0d of a frame", reset_kind_e'(k).name(), i));
+              "%s reset never asserted at beat %0d of a frame", k == ResetPort ? "port" : "core", i));
       end
     end
     for (int i = 0; i < Restarts; i++) begin

@@ -2,15 +2,13 @@
 module tb_tx_stamp;
   timeunit 1ps; timeprecision 1ps;
   import elt_pkg::*;
+  import elt_port_stim_pkg::*;
 
   // Events leave this many port cycles after their handshake
   localparam int StampLatency = 1;
 
   localparam int NumSegments = 24;
   localparam int SegmentCycles = 1500;
-  localparam longint FracPerNs = 64'd1 << 24;
-  localparam longint NsPerSecond = 64'd1_000_000_000;
-  localparam longint PortStep = 64'd42_949_673;  // 2.56 ns in 2^-24 ns
   localparam longint ExactCycle = 40;
 
   // DUT
@@ -308,14 +306,7 @@ module tb_tx_stamp;
     history[0] = now;
 
     // Next local time
-    next_frac  = time_frac + (PortStep % FracPerNs);
-    next_ns    = time_ns + PortStep / FracPerNs + next_frac / FracPerNs;
-    next_frac  = next_frac % FracPerNs;
-    next_sec   = full_sec;
-    if (next_ns >= NsPerSecond) begin
-      next_ns  = next_ns - NsPerSecond;
-      next_sec = next_sec + 1;
-    end
+    advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
 
     // Segment boundary: new epoch, time, egress and backpressure while disabled
     segment_cycle++;
@@ -329,24 +320,13 @@ module tb_tx_stamp;
       longint lead;
       longint exact_start;
       int     egress;
-      case (segment % 4)
-        0: egress = 0;
-        1: egress = (1 << LatencyWidth) - 1;
-        default: egress = int'($urandom_range(0, (1 << LatencyWidth) - 1));
-      endcase
+      egress = segment_latency(segment);
       port_cfg.egress <= LatencyWidth'(egress);
       local_epoch     <= EpochWidth'(segment);
 
       // Start time: shortly before a second, sometimes in the first microsecond
       lead     = 64'($urandom_range(50, 1200)) * PortStep / FracPerNs;
-      next_sec = {$urandom, $urandom};
-      next_sec = next_sec & ((64'd1 << SecWidth) - 1);
-      if (segment % 3 == 0) begin
-        next_sec = next_sec | 64'h3ff;
-      end
-      if (segment % 6 == 3) begin
-        next_sec = next_sec | 64'hF_FFFF_FFFF;
-      end
+      next_sec = segment_seconds(segment);
       next_ns   = (segment % 5 == 4) ? 64'($urandom_range(0, 1000)) : NsPerSecond - lead;
       next_frac = 64'($urandom) % FracPerNs;
 
