@@ -74,20 +74,21 @@ module elt_rx_stamp
   // The latency is below 128 ns, so only the low 7 ns bits and the kept
   // fraction are subtracted. The upper ns, seconds and high seconds take the
   // borrow through decrements formed beside it.
-  logic   [  LatencyWidth:0] low_diff;
-  logic   [UpperNsWidth-1:0] upper_ns;
-  logic   [UpperNsWidth-1:0] upper_next;
-  logic                      borrow;
-  logic                      underflow;
-  logic                      sec_wrap;
-  stamp_t                    now;
+  logic   [    LatencyWidth:0] low_diff;
+  logic   [  UpperNsWidth-1:0] upper_ns;
+  logic   [  UpperNsWidth-1:0] upper_next;
+  logic                        borrow;
+  logic                        underflow;
+  logic                        sec_wrap;
+  stamp_t                      now;
 
-  assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
   // Borrow select on the nanosecond part, so that the fraction's borrow only
   // picks a result
-  logic [LatencyFracWidth:0] frac_diff;
-  logic [      LowNsWidth:0] ns_diff;
-  logic [      LowNsWidth:0] ns_diff_down;
+  logic   [LatencyFracWidth:0] frac_diff;
+  logic   [      LowNsWidth:0] ns_diff;
+  logic   [      LowNsWidth:0] ns_diff_down;
+
+  assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
 
   assign frac_diff = {1'b0, local_time.frac[PortFracWidth-1-:LatencyFracWidth]} -
       {1'b0, port_cfg.ingress[LatencyFracWidth-1:0]};
@@ -172,7 +173,7 @@ module elt_rx_stamp
     end
   end
 
-  // The gate is the only term that can fall between clock edges
+  // The stream gate closes the client side as soon as the port reset falls
   assign take = rx_mac.tvalid && stream_rst_n && (pass_q || !mac_in_frame_q);
 
   // Beat count and match flags

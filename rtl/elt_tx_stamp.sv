@@ -67,21 +67,22 @@ module elt_tx_stamp
   // The latency is below 128 ns, so only the low 7 ns bits and the kept
   // fraction are added. The upper ns, seconds and high seconds take the
   // carry through increments formed beside the add.
-  logic [  LatencyWidth:0] low_sum;
-  logic [UpperNsWidth-1:0] upper_ns;
-  logic [UpperNsWidth-1:0] upper_next;
-  logic [ LowSecWidth-1:0] sec_next;
-  logic [HighSecWidth-1:0] high_sec_next;
-  logic                    carry;
-  logic                    rollover;
-  logic                    sec_wrap;
+  logic [    LatencyWidth:0] low_sum;
+  logic [  UpperNsWidth-1:0] upper_ns;
+  logic [  UpperNsWidth-1:0] upper_next;
+  logic [   LowSecWidth-1:0] sec_next;
+  logic [  HighSecWidth-1:0] high_sec_next;
+  logic                      carry;
+  logic                      rollover;
+  logic                      sec_wrap;
 
-  assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
   // Carry select on the nanosecond part, so that the fraction's carry only
   // picks a result
   logic [LatencyFracWidth:0] frac_sum;
   logic [      LowNsWidth:0] ns_sum;
   logic [      LowNsWidth:0] ns_sum_up;
+
+  assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
 
   assign frac_sum = {1'b0, local_time.frac[PortFracWidth-1-:LatencyFracWidth]} +
       {1'b0, port_cfg.egress[LatencyFracWidth-1:0]};
