@@ -188,7 +188,10 @@ the high seconds only take a carry. Their increments are computed from local
 time in parallel with the add, and the carry picks them. The second rolls
 over exactly when the carry meets the top value of the upper nanoseconds
 (1e9 / 128 - 1), so no 30-bit compare is needed. The RX side does the same
-with a borrow. The result is registered once as the stamp of both event
+with a borrow. Plain ripples through 23 and 38 bits came within a few
+picoseconds of the port clock, so the increments are cut into 8-bit groups
+whose carries come from all-ones checks, and the fraction's carry only
+selects between two sums of the low nanoseconds. The result is registered once as the stamp of both event
 slots. Unregistered, it is also the TX frontier, because a frame starting in
 that cycle would get exactly that stamp.
 
