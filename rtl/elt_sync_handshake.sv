@@ -2,7 +2,8 @@
 //
 // The bundle is held in a source register and sampled by the destination only
 // after the request toggle has passed the synchronizer, so the data lines need
-// no synchronizer of their own. After a reset of the destination alone, it
+// no synchronizer of their own. src_load must be given only while src_busy is
+// low, because every load toggles the request. After a reset of the destination alone, it
 // copies the source register once its request synchronizer has settled, with
 // no dst_update, because nothing new was sent. A reset of the source alone
 // can deliver ResetValue with one dst_update.
