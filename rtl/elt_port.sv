@@ -2,8 +2,8 @@
 //
 // Everything clocked by port_clk is grouped here, so that synthesis reports
 // the flip-flops of one port. The TX stream runs on wires through the
-// one-step engine, and the RX stream takes one register in the RX stamp unit.
-// Both keep passing while the stamping logic is in reset.
+// one-step engine and the RX stream through the RX stamp unit. Both keep
+// passing while the stamping logic is in reset.
 module elt_port
   import elt_pkg::*;
 #(
@@ -87,6 +87,20 @@ module elt_port
     .rst_n_out(rx_gate_rst_n)
   );
 
+  // RX frame tracking, reset only while the port and the core are both in reset
+  logic track_reset_in_n;
+  logic track_rst_n;
+
+  assign track_reset_in_n = port_rst_n | rst_n;
+
+  elt_sync_reset #(
+    .SyncAssert(1'b0)
+  ) u_track_reset (
+    .clk      (port_clk),
+    .rst_n_in (track_reset_in_n),
+    .rst_n_out(track_rst_n)
+  );
+
   // Settings survive a port reset, so they are cleared by the core reset only
   logic settings_rst_n;
 
@@ -153,6 +167,7 @@ module elt_port
 
   // TX stream
   axis_tx_t                    tx_open;
+  logic                        sof_stamping;
   logic     [HighSecWidth-1:0] egress_high_sec;
 
   always_comb begin
@@ -168,8 +183,8 @@ module elt_port
     ) u_one_step (
       .port_clk       (port_clk),
       .stream_rst_n   (stream_rst_n),
-      .sof_stamp_valid(tx_event[1].valid),
-      .sof_stamp      (tx_event[1].stamp),
+      .sof_stamp_valid(sof_stamping),
+      .sof_stamp      (tx_frontier),
       .sof_high_sec   (egress_high_sec),
       .tx_in          (tx_open),
       .tx_ready       (tx_mac_ready),
@@ -178,8 +193,8 @@ module elt_port
   end else begin : g_no_one_step
     assign tx_mac = tx_open;
 
-    logic unused_high_sec;
-    assign unused_high_sec = ^egress_high_sec;
+    logic unused_one_step;
+    assign unused_one_step = ^{sof_stamping, egress_high_sec};
   end
 
   // Decisions have no ready, so one offered while the port is in reset is ignored
@@ -207,6 +222,7 @@ module elt_port
     .decision       (decision_gated),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
+    .sof_stamping   (sof_stamping),
     .egress_high_sec(egress_high_sec)
   );
 
@@ -219,6 +235,7 @@ module elt_port
       .port_clk    (port_clk),
       .port_rst_n  (event_rst_n),
       .stream_rst_n(rx_gate_rst_n),
+      .track_rst_n (track_rst_n),
       .port_cfg    (port_cfg_local),
       .local_time  (local_time),
       .local_epoch (local_epoch),
@@ -229,9 +246,33 @@ module elt_port
       .rx_frontier (rx_frontier)
     );
   end else begin : g_no_rx
+    // Frame boundaries as in the RX stamp unit, so that no frame reaches the
+    // client without its first beat
+    logic mac_in_frame_q;
+    logic pass_q;
+    logic take;
+
+    always_ff @(posedge port_clk or negedge track_rst_n) begin
+      if (!track_rst_n) begin
+        mac_in_frame_q <= 1'b1;
+      end else if (rx_mac.tvalid) begin
+        mac_in_frame_q <= !rx_mac.tlast;
+      end
+    end
+
+    always_ff @(posedge port_clk or negedge rx_gate_rst_n) begin
+      if (!rx_gate_rst_n) begin
+        pass_q <= 1'b0;
+      end else if (rx_mac.tvalid && !mac_in_frame_q) begin
+        pass_q <= 1'b1;
+      end
+    end
+
+    assign take = rx_mac.tvalid && rx_gate_rst_n && (pass_q || !mac_in_frame_q);
+
     always_comb begin
       rx_client        = '0;
-      rx_client.tvalid = rx_mac.tvalid && rx_gate_rst_n;
+      rx_client.tvalid = take;
       rx_client.tdata  = rx_mac.tdata;
       rx_client.tkeep  = rx_mac.tkeep;
       rx_client.tlast  = rx_mac.tlast;

@@ -1,11 +1,13 @@
 // RX stamp unit: SOF sideband stamp and PTP event messages
 //
-// The stream is registered once into rx_client. At the SOF we load one copy of
-// local time minus the ingress latency through a clock gate, and the sideband
-// of the last beat reads that copy. A parser on rx_mac counts beats and raises
-// the RX event the cycle after the beat holding sequenceId, which rx_client
-// then holds, so the sequenceId is read from there. The frontier is the live
-// difference, held at the copy while a frame may still give an event.
+// The stream passes from rx_mac to rx_client on wires. A frame reaches the
+// client only if its first beat was taken, so after a port reset we follow
+// frame boundaries at rx_mac and drop a frame that began before the stream
+// opened. At the SOF we load one copy of local time minus the ingress latency
+// through a clock gate, and the sideband of the last beat reads that copy. A
+// parser on the taken beats raises the RX event the cycle after the beat
+// holding sequenceId. The frontier is the live difference, held at the copy
+// while a frame may still give an event.
 module elt_rx_stamp
   import elt_pkg::*;
 #(
@@ -15,6 +17,7 @@ module elt_rx_stamp
   input  logic                  port_clk,
   input  logic                  port_rst_n,
   input  logic                  stream_rst_n,
+  input  logic                  track_rst_n,
 
   // Settings (port clock, quasi-static)
   input  elt_port_cfg_t         port_cfg,
@@ -71,70 +74,110 @@ module elt_rx_stamp
   // The latency is below 128 ns, so only the low 7 ns bits and the kept
   // fraction are subtracted. The upper ns, seconds and high seconds take the
   // borrow through decrements formed beside it.
-  logic   [  LatencyWidth:0] low_diff;
-  logic   [UpperNsWidth-1:0] upper_ns;
-  logic   [UpperNsWidth-1:0] upper_next;
-  logic                      borrow;
-  logic                      underflow;
-  logic                      sec_wrap;
-  stamp_t                    now;
+  logic   [    LatencyWidth:0] low_diff;
+  logic   [  UpperNsWidth-1:0] upper_ns;
+  logic   [  UpperNsWidth-1:0] upper_next;
+  logic                        borrow;
+  logic                        underflow;
+  logic                        sec_wrap;
+  stamp_t                      now;
+
+  // Borrow select on the nanosecond part, so that the fraction's borrow only
+  // picks a result
+  logic   [LatencyFracWidth:0] frac_diff;
+  logic   [      LowNsWidth:0] ns_diff;
+  logic   [      LowNsWidth:0] ns_diff_down;
 
   assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
-  assign low_diff = {1'b0, local_time.ns[LowNsWidth-1:0],
-                     local_time.frac[PortFracWidth-1-:LatencyFracWidth]} - {1'b0, port_cfg.ingress};
+
+  assign frac_diff = {1'b0, local_time.frac[PortFracWidth-1-:LatencyFracWidth]} -
+      {1'b0, port_cfg.ingress[LatencyFracWidth-1:0]};
+  assign ns_diff = {1'b0, local_time.ns[LowNsWidth-1:0]} -
+      {1'b0, port_cfg.ingress[LatencyWidth-1:LatencyFracWidth]};
+  assign ns_diff_down = ns_diff - 1'b1;
+  assign low_diff = {
+    frac_diff[LatencyFracWidth] ? ns_diff_down : ns_diff, frac_diff[LatencyFracWidth-1:0]
+  };
   assign borrow = low_diff[LatencyWidth];
   assign underflow = borrow && upper_ns == '0;
   assign sec_wrap = underflow && local_time.sec == '0;
+
+  // Decrements are cut into 8-bit groups whose borrows come from all-zeros
+  // checks, because a ripple through 23 or 38 bits misses the clock
+  localparam int unsigned StepGroup = 8;
+  localparam int unsigned StepWidth = 40;
+
+  function automatic logic [StepWidth-1:0] decrement(input logic [StepWidth-1:0] value);
+    logic [StepWidth-1:0] result;
+    logic                 borrow_in;
+    borrow_in = 1'b1;
+    for (int unsigned g = 0; g < StepWidth / StepGroup; g++) begin
+      result[g*StepGroup+:StepGroup] = value[g*StepGroup+:StepGroup] - StepGroup'(borrow_in);
+      borrow_in = borrow_in && !(|value[g*StepGroup+:StepGroup]);
+    end
+    return result;
+  endfunction
+
+  logic [  StepWidth-1:0] upper_down;
+  logic [  StepWidth-1:0] high_sec_down;
+  logic [LowSecWidth-1:0] sec_down;
+  logic                   unused_step_bits;
+
+  assign upper_down = decrement(StepWidth'(upper_ns));
+  assign high_sec_down = decrement(StepWidth'(local_time.high_sec));
+  assign sec_down = local_time.sec - 1'b1;
+  assign unused_step_bits = ^{upper_down[StepWidth-1:UpperNsWidth],
+                              high_sec_down[StepWidth-1:HighSecWidth]};
 
   always_comb begin
     upper_next = upper_ns;
     if (underflow) begin
       upper_next = LastUpperNs;
     end else if (borrow) begin
-      upper_next = upper_ns - 1'b1;
+      upper_next = upper_down[UpperNsWidth-1:0];
     end
   end
-
-  logic [ LowSecWidth-1:0] sec_down;
-  logic [HighSecWidth-1:0] high_sec_down;
-
-  assign sec_down = local_time.sec - 1'b1;
-  assign high_sec_down = local_time.high_sec - 1'b1;
 
   always_comb begin
     now.locked   = local_locked;
     now.epoch    = local_epoch;
-    now.high_sec = sec_wrap ? high_sec_down : local_time.high_sec;
+    now.high_sec = sec_wrap ? high_sec_down[HighSecWidth-1:0] : local_time.high_sec;
     now.sec      = underflow ? sec_down : local_time.sec;
     now.ns       = {upper_next, low_diff[LatencyWidth-1:LatencyFracWidth]};
     now.subns    = low_diff[LatencyFracWidth-1:SubNsShift];
   end
 
-  // Client register
-  logic valid_q;
-  logic last_q;
-  logic [AxisDataWidth-1:0] data_q;
-  logic [AxisKeepWidth-1:0] keep_q;
-  logic user_q;
+  // Frame boundaries at rx_mac
+  // This runs through a port reset, so that the rest of a frame that began
+  // before the stream opened is recognized and dropped. Its reset, taken only
+  // when both the port and the core are reset, leaves it inside a frame of
+  // unknown length, which drops beats up to the first tlast.
+  logic mac_in_frame_q;
+  logic pass_q;
+  logic take;
 
-  always_ff @(posedge port_clk or negedge stream_rst_n) begin
-    if (!stream_rst_n) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= rx_mac.tvalid;
+  always_ff @(posedge port_clk or negedge track_rst_n) begin
+    if (!track_rst_n) begin
+      mac_in_frame_q <= 1'b1;
+    end else if (rx_mac.tvalid) begin
+      mac_in_frame_q <= !rx_mac.tlast;
     end
   end
 
-  always_ff @(posedge port_clk) begin
-    data_q <= rx_mac.tdata;
-    keep_q <= rx_mac.tkeep;
-    last_q <= rx_mac.tlast;
-    user_q <= rx_mac.tuser;
+  // A frame passes if the stream was open at its first beat
+  always_ff @(posedge port_clk or negedge stream_rst_n) begin
+    if (!stream_rst_n) begin
+      pass_q <= 1'b0;
+    end else if (rx_mac.tvalid && !mac_in_frame_q) begin
+      pass_q <= 1'b1;
+    end
   end
+
+  // The stream gate closes the client side as soon as the port reset falls
+  assign take = rx_mac.tvalid && stream_rst_n && (pass_q || !mac_in_frame_q);
 
   // Beat count and match flags
   lanes_t in_bytes;
-  lanes_t held_bytes;
   beat_t  beat_q;
   logic   sof;
   logic   match_q;
@@ -145,8 +188,7 @@ module elt_rx_stamp
   logic   sequence_beat;
 
   assign in_bytes = rx_mac.tdata;
-  assign held_bytes = data_q;
-  assign sof = rx_mac.tvalid && beat_q == '0;
+  assign sof = take && beat_q == '0;
 
   assign ethernet_event = {in_bytes[4], in_bytes[5]} == EtherTypePtp &&
       in_bytes[6][3:2] == 2'b00 && in_bytes[7][3:0] == VersionPtp;
@@ -155,19 +197,14 @@ module elt_rx_stamp
 
   always_ff @(posedge port_clk or negedge stream_rst_n) begin
     if (!stream_rst_n) begin
-      beat_q    <= '0;
-      match_q   <= 1'b0;
-      udp_q     <= 1'b0;
-      stamped_q <= 1'b0;
-    end else if (rx_mac.tvalid) begin
+      beat_q  <= '0;
+      match_q <= 1'b0;
+      udp_q   <= 1'b0;
+    end else if (take) begin
       if (rx_mac.tlast) begin
         beat_q <= '0;
       end else if (beat_q != '1) begin
         beat_q <= beat_q + 1'b1;
-      end
-
-      if (sof) begin
-        stamped_q <= port_cfg.enable;
       end
 
       // A frame stops holding the frontier once it cannot give an event
@@ -203,6 +240,15 @@ module elt_rx_stamp
     end
   end
 
+  // The stamp of a frame in flight is dropped by a core reset as well
+  always_ff @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      stamped_q <= 1'b0;
+    end else if (sof) begin
+      stamped_q <= port_cfg.enable;
+    end
+  end
+
   // Stamp copy, loaded at every SOF
   logic   stamp_clk;
   stamp_t stamp_q;
@@ -226,8 +272,8 @@ module elt_rx_stamp
   logic [3:0] msg_type_q;
   logic [7:0] domain_q;
 
-  assign type_load   = rx_mac.tvalid && (beat_q == beat_t'(1) || (udp_q && beat_q == beat_t'(5)));
-  assign domain_load = rx_mac.tvalid && beat_q == (udp_q ? beat_t'(5) : beat_t'(2));
+  assign type_load   = take && (beat_q == beat_t'(1) || (udp_q && beat_q == beat_t'(5)));
+  assign domain_load = take && beat_q == (udp_q ? beat_t'(5) : beat_t'(2));
 
   elt_clock_gate u_type_gate (
     .clk        (port_clk),
@@ -251,6 +297,24 @@ module elt_rx_stamp
     domain_q <= udp_q ? in_bytes[6] : in_bytes[2];
   end
 
+  // sequenceId, from the beat that ends it
+  logic        sequence_load;
+  logic        sequence_clk;
+  logic [15:0] sequence_q;
+
+  assign sequence_load = take && sequence_beat;
+
+  elt_clock_gate u_sequence_gate (
+    .clk        (port_clk),
+    .enable     (sequence_load),
+    .test_enable(1'b0),
+    .gated_clk  (sequence_clk)
+  );
+
+  always_ff @(posedge sequence_clk) begin
+    sequence_q <= udp_q ? {in_bytes[0], in_bytes[1]} : {in_bytes[4], in_bytes[5]};
+  end
+
   // Event, a cycle after the sequenceId beat, if the frame did not end inside it
   logic event_valid_q;
   logic sequence_whole;
@@ -262,7 +326,7 @@ module elt_rx_stamp
     if (!port_rst_n) begin
       event_valid_q <= 1'b0;
     end else begin
-      event_valid_q <= rx_mac.tvalid && stamped_q && sequence_beat && sequence_whole;
+      event_valid_q <= take && stamped_q && sequence_beat && sequence_whole;
     end
   end
 
@@ -276,8 +340,7 @@ module elt_rx_stamp
     rx_event.ptp.msg_type = msg_type_q;
     rx_event.ptp.reserved = '0;
     rx_event.ptp.domain = domain_q;
-    rx_event.ptp.sequence_id   = udp_q ? {held_bytes[0], held_bytes[1]} :
-                                         {held_bytes[4], held_bytes[5]};
+    rx_event.ptp.sequence_id = sequence_q;
   end
 
   // Frontier
@@ -299,15 +362,17 @@ module elt_rx_stamp
     end
   end
 
-  // Client stream with the sideband on the last beat
+  // Client stream with the sideband on the last beat. A frame of one beat
+  // ends before its copy is loaded and gets no sideband, which costs nothing
+  // real, because no Ethernet frame is that short.
   always_comb begin
     rx_client              = '0;
-    rx_client.tvalid       = valid_q;
-    rx_client.tdata        = data_q;
-    rx_client.tkeep        = keep_q;
-    rx_client.tlast        = last_q;
-    rx_client.tuser        = user_q;
-    rx_client.stamp.valid  = valid_q && last_q && stamped_q;
+    rx_client.tvalid       = take;
+    rx_client.tdata        = rx_mac.tdata;
+    rx_client.tkeep        = rx_mac.tkeep;
+    rx_client.tlast        = rx_mac.tlast;
+    rx_client.tuser        = rx_mac.tuser;
+    rx_client.stamp.valid  = take && rx_mac.tlast && !sof && stamped_q;
     rx_client.stamp.locked = stamp_q.locked;
     rx_client.stamp.epoch  = stamp_q.epoch;
     rx_client.stamp.sec    = {stamp_q.high_sec, stamp_q.sec};
@@ -317,22 +382,48 @@ module elt_rx_stamp
 
   // Egress latency and the bytes no field lives in
   logic unused_fields;
-  assign unused_fields = ^{port_cfg.egress, in_bytes[1:0], held_bytes[7:6], held_bytes[3:2]};
+  assign unused_fields = ^port_cfg.egress;
 
 `ifndef SYNTHESIS
+  a_grouped_decrement :
+  assert property (@(posedge port_clk)
+    high_sec_down[HighSecWidth-1:0] == local_time.high_sec - 1'b1 &&
+        upper_down[UpperNsWidth-1:0] == upper_ns - 1'b1)
+  else $error("grouped decrement wrong");
+
   if ((NsPerSec & ((1 << LowNsWidth) - 1)) != 0) begin : g_bad_split
     $error("the second is not a whole number of upper ns steps");
   end
 
+  // The event reset is asserted synchronously, so from a random start it can
+  // read high for two edges while local time still holds its start state.
+  // The range check waits until the reset has been seen once.
+  // The flag rises an edge after the reset is sampled, because disable iff
+  // reads it after the edge that sets it.
+  logic reset_sampled;
+  logic reset_seen;
+
+  initial begin
+    reset_sampled = 1'b0;
+    reset_seen    = 1'b0;
+  end
+
+  always @(posedge port_clk) begin
+    if (!port_rst_n) reset_sampled <= 1'b1;
+    reset_seen <= reset_sampled;
+  end
+
   a_ns_in_range :
-  assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    1'b1 ##1 1'b1 |-> rx_frontier.ns < NsPerSec)
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    rx_frontier.ns < NsPerSec)
   else $error("RX stamp nanoseconds out of range");
 
-  a_event_on_sequence :
+  a_event_after_sequence :
   assert property (@(posedge port_clk) disable iff (!port_rst_n || !stream_rst_n)
-    rx_event.valid |-> valid_q)
-  else $error("RX event without the sequenceId beat in rx_client");
+    rx_event.valid |-> $past(
+      sequence_load
+  ))
+  else $error("RX event without the sequenceId beat the cycle before");
 
   a_sideband_on_last :
   assert property (@(posedge port_clk) rx_client.stamp.valid |-> rx_client.tvalid && rx_client.tlast)
@@ -340,8 +431,19 @@ module elt_rx_stamp
 
   a_count_saturates :
   assert property (@(posedge port_clk) disable iff (!stream_rst_n)
-    stream_rst_n && rx_mac.tvalid && !rx_mac.tlast |=> beat_q != '0)
+    stream_rst_n && take && !rx_mac.tlast |=> beat_q != '0)
   else $error("beat count wrapped inside a frame");
+
+  // Every frame given to the client begins with the beat that followed a tlast
+  a_client_from_first_beat :
+  assert property (@(posedge port_clk) disable iff (!stream_rst_n || !track_rst_n)
+    take && beat_q == '0 |-> !mac_in_frame_q)
+  else $error("frame passed to the client without its first beat");
+
+  a_parser_follows_mac :
+  assert property (@(posedge port_clk) disable iff (!stream_rst_n || !track_rst_n)
+    take |-> (beat_q == '0) == !mac_in_frame_q)
+  else $error("taken beats out of step with the frame boundaries at rx_mac");
 `endif
 
 endmodule

@@ -3,10 +3,10 @@
 // The first beat the MAC accepts after a port reset or after tlast is a frame
 // start, and decisions arrive on their own interface. Local time plus egress
 // latency is formed every cycle in one stage. Unregistered it is the
-// frontier, the lowest stamp an event can still get, and registered it is the
-// stamp of every event leaving in the next cycle, so a decision and a SOF in
-// one cycle share it. The high seconds are only needed by the one-step engine,
-// which takes them unregistered in the SOF cycle and keeps its own copy.
+// frontier, the lowest stamp an event can still get, and the SOF stamp that
+// the one-step engine copies in the SOF cycle. Registered it is the stamp of
+// every event leaving in the next cycle, so a decision and a SOF in one cycle
+// share it.
 module elt_tx_stamp
   import elt_pkg::*;
 #(
@@ -34,6 +34,9 @@ module elt_tx_stamp
   // Events, slot 0 decision, slot 1 SOF
   output elt_tx_event_t [1:0]     tx_event,
   output elt_capture_t            tx_frontier,
+
+  // SOF being stamped in this cycle, for the one-step engine
+  output logic                    sof_stamping,
   output logic [HighSecWidth-1:0] egress_high_sec
 );
 
@@ -64,38 +67,73 @@ module elt_tx_stamp
   // The latency is below 128 ns, so only the low 7 ns bits and the kept
   // fraction are added. The upper ns, seconds and high seconds take the
   // carry through increments formed beside the add.
-  logic [  LatencyWidth:0] low_sum;
-  logic [UpperNsWidth-1:0] upper_ns;
-  logic [UpperNsWidth-1:0] upper_next;
-  logic [ LowSecWidth-1:0] sec_next;
-  logic [HighSecWidth-1:0] high_sec_next;
-  logic                    carry;
-  logic                    rollover;
-  logic                    sec_wrap;
+  logic [    LatencyWidth:0] low_sum;
+  logic [  UpperNsWidth-1:0] upper_ns;
+  logic [  UpperNsWidth-1:0] upper_next;
+  logic [   LowSecWidth-1:0] sec_next;
+  logic [  HighSecWidth-1:0] high_sec_next;
+  logic                      carry;
+  logic                      rollover;
+  logic                      sec_wrap;
+
+  // Carry select on the nanosecond part, so that the fraction's carry only
+  // picks a result
+  logic [LatencyFracWidth:0] frac_sum;
+  logic [      LowNsWidth:0] ns_sum;
+  logic [      LowNsWidth:0] ns_sum_up;
 
   assign upper_ns = local_time.ns[NsWidth-1:LowNsWidth];
-  assign low_sum = {1'b0, local_time.ns[LowNsWidth-1:0],
-                    local_time.frac[PortFracWidth-1-:LatencyFracWidth]} + {1'b0, port_cfg.egress};
+
+  assign frac_sum = {1'b0, local_time.frac[PortFracWidth-1-:LatencyFracWidth]} +
+      {1'b0, port_cfg.egress[LatencyFracWidth-1:0]};
+  assign ns_sum = {1'b0, local_time.ns[LowNsWidth-1:0]} +
+      {1'b0, port_cfg.egress[LatencyWidth-1:LatencyFracWidth]};
+  assign ns_sum_up = ns_sum + 1'b1;
+  assign low_sum = {
+    frac_sum[LatencyFracWidth] ? ns_sum_up : ns_sum, frac_sum[LatencyFracWidth-1:0]
+  };
   assign carry = low_sum[LatencyWidth];
   assign rollover = carry && upper_ns == LastUpperNs;
   assign sec_wrap = rollover && local_time.sec == '1;
+
+  // Increments are cut into 8-bit groups whose carries come from all-ones
+  // checks, because a ripple through 23 or 38 bits misses the clock
+  localparam int unsigned StepGroup = 8;
+  localparam int unsigned StepWidth = 40;
+
+  function automatic logic [StepWidth-1:0] increment(input logic [StepWidth-1:0] value);
+    logic [StepWidth-1:0] result;
+    logic                 carry_in;
+    carry_in = 1'b1;
+    for (int unsigned g = 0; g < StepWidth / StepGroup; g++) begin
+      result[g*StepGroup+:StepGroup] = value[g*StepGroup+:StepGroup] + StepGroup'(carry_in);
+      carry_in = carry_in && &value[g*StepGroup+:StepGroup];
+    end
+    return result;
+  endfunction
+
+  logic [  StepWidth-1:0] upper_up;
+  logic [  StepWidth-1:0] high_sec_up;
+  logic [LowSecWidth-1:0] sec_up;
+  logic                   unused_step_bits;
+
+  assign upper_up = increment(StepWidth'(upper_ns));
+  assign high_sec_up = increment(StepWidth'(local_time.high_sec));
+  assign sec_up = local_time.sec + 1'b1;
+  assign unused_step_bits = ^{upper_up[StepWidth-1:UpperNsWidth],
+                              high_sec_up[StepWidth-1:HighSecWidth]};
 
   always_comb begin
     upper_next = upper_ns;
     if (rollover) begin
       upper_next = '0;
     end else if (carry) begin
-      upper_next = upper_ns + 1'b1;
+      upper_next = upper_up[UpperNsWidth-1:0];
     end
   end
 
-  logic [ LowSecWidth-1:0] sec_up;
-  logic [HighSecWidth-1:0] high_sec_up;
-
-  assign sec_up = local_time.sec + 1'b1;
-  assign high_sec_up = local_time.high_sec + 1'b1;
   assign sec_next = rollover ? sec_up : local_time.sec;
-  assign high_sec_next = sec_wrap ? high_sec_up : local_time.high_sec;
+  assign high_sec_next = sec_wrap ? high_sec_up[HighSecWidth-1:0] : local_time.high_sec;
 
   // Stamp and event flags
   elt_capture_t stamp_next;
@@ -117,7 +155,7 @@ module elt_tx_stamp
       sof_valid_q      <= 1'b0;
     end else begin
       decision_valid_q <= port_cfg.enable && decision.valid;
-      sof_valid_q      <= port_cfg.enable && sof;
+      sof_valid_q      <= sof_stamping;
     end
   end
 
@@ -158,6 +196,7 @@ module elt_tx_stamp
   end
 
   assign tx_frontier     = stamp_next;
+  assign sof_stamping    = port_rst_n && port_cfg.enable && sof;
   assign egress_high_sec = high_sec_next;
 
   // Ingress latency belongs to the RX side
@@ -165,6 +204,12 @@ module elt_tx_stamp
   assign unused_ingress = ^port_cfg.ingress;
 
 `ifndef SYNTHESIS
+  a_grouped_increment :
+  assert property (@(posedge port_clk)
+    high_sec_up[HighSecWidth-1:0] == local_time.high_sec + 1'b1 &&
+        upper_up[UpperNsWidth-1:0] == upper_ns + 1'b1)
+  else $error("grouped increment wrong");
+
   if (Cfg.FrameIdWidth != FrameIdWidth) begin : g_bad_frame_id
     $error("elt_tx_stamp carries %0d-bit frame IDs", FrameIdWidth);
   end
@@ -181,14 +226,32 @@ module elt_tx_stamp
   assert property (@(posedge port_clk) disable iff (!stream_rst_n) stalled |=> $stable(tx_mac))
   else $error("TX beat changed or withdrawn while stalled");
 
+  // The event reset is asserted synchronously, so from a random start it can
+  // read high for two edges while local time still holds its start state.
+  // The range checks wait until the reset has been seen once.
+  // The flag rises an edge after the reset is sampled, because disable iff
+  // reads it after the edge that sets it.
+  logic reset_sampled;
+  logic reset_seen;
+
+  initial begin
+    reset_sampled = 1'b0;
+    reset_seen    = 1'b0;
+  end
+
+  always @(posedge port_clk) begin
+    if (!port_rst_n) reset_sampled <= 1'b1;
+    reset_seen <= reset_sampled;
+  end
+
   a_ns_in_range :
-  assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    1'b1 ##1 1'b1 |-> tx_frontier.ns < NsPerSec)
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    tx_frontier.ns < NsPerSec)
   else $error("stamp nanoseconds out of range");
 
   a_local_ns_in_range :
-  assert property (@(posedge port_clk) disable iff (!port_rst_n)
-    1'b1 ##1 1'b1 |-> local_time.ns < NsPerSec)
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    local_time.ns < NsPerSec)
   else $error("local time nanoseconds out of range");
 
   a_no_event_disabled :

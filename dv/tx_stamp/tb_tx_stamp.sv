@@ -2,15 +2,13 @@
 module tb_tx_stamp;
   timeunit 1ps; timeprecision 1ps;
   import elt_pkg::*;
+  import elt_port_stim_pkg::*;
 
   // Events leave this many port cycles after their handshake
   localparam int StampLatency = 1;
 
   localparam int NumSegments = 24;
   localparam int SegmentCycles = 1500;
-  localparam longint FracPerNs = 64'd1 << 24;
-  localparam longint NsPerSecond = 64'd1_000_000_000;
-  localparam longint PortStep = 64'd42_949_673;  // 2.56 ns in 2^-24 ns
   localparam longint ExactCycle = 40;
 
   // DUT
@@ -27,6 +25,7 @@ module tb_tx_stamp;
   elt_decision_t                     decision;
   elt_tx_event_t  [             1:0] tx_event;
   elt_capture_t                      tx_frontier;
+  logic                              sof_stamping;
   logic           [HighSecWidth-1:0] egress_high_sec;
 
   always #1280 clk = ~clk;
@@ -46,6 +45,7 @@ module tb_tx_stamp;
     .decision       (decision),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
+    .sof_stamping   (sof_stamping),
     .egress_high_sec(egress_high_sec)
   );
 
@@ -273,6 +273,8 @@ module tb_tx_stamp;
       now.is_abort       = decision.is_abort;
       now.decision_id    = decision.frame_id;
       now.sof_valid      = port_cfg.enable && handshake && !model_in_frame;
+      check(sof_stamping == now.sof_valid, $sformatf(
+            "sof_stamping %b expected %b", sof_stamping, now.sof_valid));
       now.speculative    = tx_mac.tuser.speculative;
       now.two_step       = tx_mac.tuser.two_step;
       now.sof_id         = tx_mac.tuser.frame_id;
@@ -304,14 +306,7 @@ module tb_tx_stamp;
     history[0] = now;
 
     // Next local time
-    next_frac  = time_frac + (PortStep % FracPerNs);
-    next_ns    = time_ns + PortStep / FracPerNs + next_frac / FracPerNs;
-    next_frac  = next_frac % FracPerNs;
-    next_sec   = full_sec;
-    if (next_ns >= NsPerSecond) begin
-      next_ns  = next_ns - NsPerSecond;
-      next_sec = next_sec + 1;
-    end
+    advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
 
     // Segment boundary: new epoch, time, egress and backpressure while disabled
     segment_cycle++;
@@ -325,21 +320,13 @@ module tb_tx_stamp;
       longint lead;
       longint exact_start;
       int     egress;
-      case (segment % 4)
-        0: egress = 0;
-        1: egress = (1 << LatencyWidth) - 1;
-        default: egress = int'($urandom_range(0, (1 << LatencyWidth) - 1));
-      endcase
+      egress = segment_latency(segment);
       port_cfg.egress <= LatencyWidth'(egress);
       local_epoch     <= EpochWidth'(segment);
 
       // Start time: shortly before a second, sometimes in the first microsecond
       lead     = 64'($urandom_range(50, 1200)) * PortStep / FracPerNs;
-      next_sec = {$urandom, $urandom};
-      next_sec = next_sec & ((64'd1 << SecWidth) - 1);
-      if (segment % 3 == 0) begin
-        next_sec = next_sec | 64'h3ff;
-      end
+      next_sec = segment_seconds(segment);
       next_ns   = (segment % 5 == 4) ? 64'($urandom_range(0, 1000)) : NsPerSecond - lead;
       next_frac = 64'($urandom) % FracPerNs;
 
