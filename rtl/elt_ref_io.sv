@@ -128,6 +128,8 @@ module elt_ref_io
   // Missing pulses
   logic                                served_prev_q;
   logic                                served_next_q;
+  logic                                serve_prev_q;
+  logic                                serve_next_q;
   logic                                missing;
 
   // Discards and the lost reference
@@ -258,7 +260,8 @@ module elt_ref_io
   assign free_mode = (servo_state == ServoFreeRun) || (servo_state == ServoAcquire) || free_take_q;
   assign check_mode = cfg.ref_enable && !free_mode && !refinding_q;
   assign glitch = check_mode && !refind && (pulse_short || (pulse_valid && early));
-  assign missing = check_mode && (advance || rollover) && !served_prev_q;
+  assign missing = check_mode && (advance || rollover) && !served_prev_q
+                && !(pulse_valid && serve_prev_q);
   assign discard = glitch || missing;
 
   // One pair of window compares judges the offset, then the spacing a cycle later
@@ -293,6 +296,8 @@ module elt_ref_io
       width_count_q   <= '0;
       served_prev_q   <= 1'b1;
       served_next_q   <= 1'b0;
+      serve_prev_q    <= 1'b0;
+      serve_next_q    <= 1'b0;
       discard_count_q <= '0;
       good_count_q    <= '0;
       lost_q          <= 1'b0;
@@ -368,13 +373,37 @@ module elt_ref_io
         advanced_q <= 1'b1;
       end
 
-      // An edge within the window serves its expected edge
+      // A pulse within the window serves its expected edge once it is valid,
+      // so a short pulse at an expected edge leaves that edge missing. Until
+      // then the edge it will serve moves back with every passed edge.
+      if (advance || rollover) begin
+        serve_prev_q <= serve_next_q;
+        serve_next_q <= 1'b0;
+      end
       if (cap_q == CapServe && !judge_low && !judge_high) begin
         if (near_next_q && !advanced_q && !(advance || rollover)) begin
-          served_next_q <= 1'b1;
+          serve_next_q <= 1'b1;
         end else if (near_next_q || (!advanced_q && !(advance || rollover))) begin
-          served_prev_q <= 1'b1;
+          serve_prev_q <= 1'b1;
         end
+      end
+      if (pulse_valid && !refind) begin
+        if (advance || rollover) begin
+          if (serve_next_q) begin
+            served_prev_q <= 1'b1;
+          end
+        end else begin
+          if (serve_next_q) begin
+            served_next_q <= 1'b1;
+          end
+          if (serve_prev_q) begin
+            served_prev_q <= 1'b1;
+          end
+        end
+      end
+      if (refind || (pulse_q && (pulse_short || pulse_valid))) begin
+        serve_prev_q <= 1'b0;
+        serve_next_q <= 1'b0;
       end
 
       // Width count
@@ -452,11 +481,11 @@ module elt_ref_io
 
   assign sample = '{valid: sample_valid_q, offset: offset_q};
   assign status = '{
-      offset_ns: 32'(offset_ns_q),
-      glitch: glitch_q,
-      missing: missing_q,
-      lost: lost_q
-    };
+          offset_ns: 32'(offset_ns_q),
+          glitch: glitch_q,
+          missing: missing_q,
+          lost: lost_q
+      };
 
   // Periodic output, first stage: the level from the next-cycle time. It
   // skips the cycle in which the second stage moves the rise and fall times.
@@ -561,14 +590,14 @@ module elt_ref_io
 
   // A sample carries an offset within half a gap
   assert property (@(posedge clk) disable iff (!rst_n) sample_valid_q |-> (offset_q <= $signed(
-    OffsetWidth'({NsPerSec, 7'd0})
+      OffsetWidth'({NsPerSec, 7'd0})
   )) && (offset_q >= -$signed(
-    OffsetWidth'({NsPerSec, 7'd0})
+      OffsetWidth'({NsPerSec, 7'd0})
   )));
 
   // Discards are reported only under the window rules
   assert property (@(posedge clk) disable iff (!rst_n) (glitch_q || missing_q) |-> $past(
-    check_mode
+      check_mode
   ));
 `endif
 

@@ -221,7 +221,7 @@ module tb_ref_io;
   real grid;
   int  edge_count;
 
-  task automatic pulse(input real offset_ns, output real true_offset);
+  task automatic pulse_width(input real offset_ns, input real width_ns, output real true_offset);
     real jitter;
     realtime at;
     jitter = JitterNs * normal();
@@ -233,8 +233,97 @@ module tb_ref_io;
     ref_in = 1'b1;
     true_offset = wrap(phc_ns_at($realtime) - jitter, grid);
     edge_count++;
-    #(OutWidthNs);
+    #(width_ns);
     ref_in = 1'b0;
+  endtask
+
+  task automatic pulse(input real offset_ns, output real true_offset);
+    pulse_width(offset_ns, OutWidthNs, true_offset);
+  endtask
+
+  // A lone short pulse at a reference time
+  task automatic short_pulse(input real at, input real width_ns);
+    #(at - $realtime);
+    ref_in = 1'b1;
+    #(width_ns);
+    ref_in = 1'b0;
+  endtask
+
+  // Short pulses while locked. One at an expected edge is a glitch, and the
+  // edge it fails to serve is also missing. One between edges is only a
+  // glitch. Two discards stay under the limit, so the servo stays locked.
+  task automatic test_short_pulse();
+    real true_offset;
+    real widths[3] = '{6.0, 40.0, 90.0};
+    int  glitches_before;
+    int  missing_before;
+    int  samples_before;
+    lock_and_hold("acquire", 10, 0.0);
+    foreach (widths[w]) begin
+      glitches_before = glitches;
+      missing_before = missing;
+      samples_before = samples;
+      phase += grid * scale;
+      short_pulse(phase, widths[w]);
+      pulse(0.0, true_offset);
+      #(1_000.0);
+      check(glitches - glitches_before == 1 && missing - missing_before == 1, $sformatf(
+            "%.0f ns pulse at an edge: %0d glitches and %0d missing, expected one each",
+            widths[w], glitches - glitches_before, missing - missing_before));
+      check(samples - samples_before == 1, $sformatf(
+            "%.0f ns pulse at an edge: %0d samples, expected only the next pulse's",
+            widths[w], samples - samples_before));
+      check(servo_status.state == ServoLocked, "short pulse at an edge: still locked");
+      for (int k = 0; k < 3; k++) begin
+        pulse(0.0, true_offset);
+      end
+
+      glitches_before = glitches;
+      missing_before = missing;
+      samples_before = samples;
+      short_pulse(phase + grid * scale * 0.4, widths[w]);
+      pulse(0.0, true_offset);
+      #(1_000.0);
+      check(glitches - glitches_before == 1 && missing == missing_before, $sformatf(
+            "%.0f ns pulse between edges: %0d glitches and %0d missing, expected one glitch",
+            widths[w], glitches - glitches_before, missing - missing_before));
+      check(samples - samples_before == 1, "short pulse between edges: one sample");
+      for (int k = 0; k < 3; k++) begin
+        pulse(0.0, true_offset);
+      end
+    end
+    check(servo_status.state == ServoLocked, "short pulses: still locked");
+  endtask
+
+  // A period that divides the second without being a power of ten, held
+  // across a second boundary with no discard
+  task automatic test_period();
+    real  true_offset;
+    real  worst;
+    int   glitches_before;
+    int   missing_before;
+    logic first_sec;
+    grid = 64_000.0;
+    ref_cfg.period = NsWidth'(int'(grid));
+    servo_cfg.kp = GainWidth'(longint'(0.3 * 1048576.0 * 1.0e6 / grid));
+    servo_cfg.ki = GainWidth'(longint'(0.05 * 16777216.0 * 1.0e6 / grid));
+    lock_and_hold("acquire at 64 us", 10, 0.0);
+    glitches_before = glitches;
+    missing_before = missing;
+    first_sec = phc_time.sec[0];
+    worst = 0.0;
+    for (int k = 0; k < 80; k++) begin
+      pulse(0.0, true_offset);
+      if (true_offset > worst || -true_offset > worst) begin
+        worst = (true_offset > 0.0) ? true_offset : -true_offset;
+      end
+    end
+    check(phc_time.sec[0] != first_sec, "64 us period: crossed a second boundary");
+    check(glitches == glitches_before && missing == missing_before, $sformatf(
+          "64 us period: %0d glitches and %0d missing across the second",
+          glitches - glitches_before, missing - missing_before));
+    check(worst < LockedLimitNs, $sformatf("64 us period: offset %.3f ns", worst));
+    check(servo_status.state == ServoLocked, "64 us period: still locked");
   endtask
 
   task automatic skip();
@@ -272,12 +361,16 @@ module tb_ref_io;
   endtask
 
   initial begin
-    real true_offset;
-    real worst;
-    int  glitches_before;
-    int  missing_before;
-    int  steps_before;
+    real   true_offset;
+    real   worst;
+    int    glitches_before;
+    int    missing_before;
+    int    steps_before;
+    string test;
 
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "loop";
+    end
     if (!$value$plusargs("ppm=%f", ppm)) begin
       ppm = 50.0;
     end
@@ -320,6 +413,30 @@ module tb_ref_io;
     #(10_000.0);
     servo_cfg.enable = 1'b1;
     phase = $realtime + 37_123.4;
+
+    if (test == "short_pulse") begin
+      test_short_pulse();
+    end else if (test == "period") begin
+      test_period();
+    end else begin
+      loop_sequence();
+    end
+
+    $display("%0d samples, %0d glitches, %0d missing, %0d steps", samples, glitches, missing,
+             steps);
+    $display("%0d passed, %0d failed", passes, fails);
+    if (fails != 0) begin
+      $fatal(1, "reference and servo loop test failed");
+    end
+    $finish;
+  end
+
+  task automatic loop_sequence();
+    real true_offset;
+    real worst;
+    int  glitches_before;
+    int  missing_before;
+    int  steps_before;
 
     // Acquisition from an arbitrary phase and a frequency error
     lock_and_hold("acquire", 60, 0.0);
@@ -372,15 +489,7 @@ module tb_ref_io;
     // Periodic output
     check(rises > 10, $sformatf("output: %0d rises", rises));
     check(rise_errors == 0, $sformatf("output: %0d rises off their cycle", rise_errors));
-
-    $display("%0d samples, %0d glitches, %0d missing, %0d steps", samples, glitches, missing,
-             steps);
-    $display("%0d passed, %0d failed", passes, fails);
-    if (fails != 0) begin
-      $fatal(1, "reference and servo loop test failed");
-    end
-    $finish;
-  end
+  endtask
 
   initial begin
     #200ms;

@@ -304,9 +304,11 @@ module tb_servo;
     bit busy;
     elt_step_t expected_step;
     longint saturated;
+    logic [31:0] held_offset;
     clear_seen();
     @(negedge clk);
     busy = step_pending;
+    held_offset = status.last_offset;
     sample_cycle = cycle + 1;
     if (from_host) begin
       host_offset = HostOffsetWidth'(offset);
@@ -373,6 +375,13 @@ module tb_servo;
     if (result != ServoIgnored)
       check(status.last_offset == 32'(saturated), $sformatf(
             "SERVO_LAST_OFFSET %0d after sample %0d", int'(status.last_offset), offset));
+    else
+      check(status.last_offset == held_offset, $sformatf(
+            "SERVO_LAST_OFFSET %0d after ignored sample %0d, was %0d",
+            int'(status.last_offset),
+            offset,
+            int'(held_offset)
+            ));
     check_state($sformatf("after sample %0d", offset));
   endtask
 
@@ -681,6 +690,61 @@ module tb_servo;
     end
   endtask
 
+  // Ignored samples leave SERVO_LAST_OFFSET alone: in free-run, while a
+  // sample is being processed, while a step is pending and in holdover
+  task automatic test_ignored();
+    servo_result_e result;
+    int ignored_before;
+    logic [31:0] held_offset;
+    ignored_before = ignored_checked;
+    apply_cfg(make_cfg(0, 0, 0, 0, 0, 0, 0, 0));
+    send(12_345, 0, result);
+    check(result == ServoIgnored && status.last_offset == 0, "free-run sample changed the offset");
+    send(-23_456, 1, result);
+
+    apply_cfg(default_cfg(1, 0));
+    send(2_000, 0, result);
+    check(status.last_offset == 2_000, "first sample in acquire");
+    gap();
+
+    // The second of a pair arrives while the first is processed
+    @(negedge clk);
+    drive_sample(3_000, 0);
+    void'(model.sample(3_000, 0, step_pending));
+    @(negedge clk);
+    release_sample();
+    cycles(3);
+    drive_sample(-7_000, 0);
+    @(negedge clk);
+    release_sample();
+    cycles(UpdateCycles + 4);
+    check(status.last_offset == 3_000, $sformatf(
+          "SERVO_LAST_OFFSET %0d after a sample during an update, expected 3000",
+          int'(status.last_offset)));
+    gap();
+
+    // A step and a sample while it is pending
+    send(1_000_000, 0, result);
+    check(result == ServoStepped && step_pending, "large offset stepped");
+    held_offset = status.last_offset;
+    send(4_444, 0, result);
+    check(result == ServoIgnored && status.last_offset == held_offset,
+          "sample during a pending step changed the offset");
+    wait_step_idle();
+
+    // Holdover
+    set_lost(0);
+    closed_loop(40, 0.0, 20.0, 0, 0);
+    check(model.state == ServoLocked, "locked before holdover");
+    held_offset = status.last_offset;
+    set_lost(1);
+    send(5_555, 0, result);
+    check(result == ServoIgnored && status.last_offset == held_offset,
+          "sample in holdover changed the offset");
+    check(ignored_checked - ignored_before >= 4, $sformatf(
+          "%0d ignored samples checked", ignored_checked - ignored_before));
+  endtask
+
   // Reset in mid-operation, from a random state and with a sample in flight
   task automatic test_reset();
     servo_result_e result;
@@ -743,6 +807,7 @@ module tb_servo;
       "loop": test_loop();
       "holdover": test_holdover(6);
       "reset": test_reset();
+      "ignored": test_ignored();
       default: check(0, $sformatf("unknown test %s", test));
     endcase
 
