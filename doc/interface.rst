@@ -503,7 +503,11 @@ most 100 core cycles after the sample, and the PHC applies it within 100 more.
 A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
-must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles.
+must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles. An
+ignored sample changes nothing in the servo, and ``SERVO_LAST_OFFSET`` keeps
+the last sample that stepped or updated the loop, the one the servo last
+acted on. The reference unit's ``REF_OFFSET`` shows every
+valid pulse, taken or not.
 
 Reference input and periodic output
 -----------------------------------
@@ -532,10 +536,15 @@ Expected edges
 
 The reference is expected at whole multiples of ``REF_PERIOD`` after every
 second boundary of the PHC: at n x ``REF_PERIOD`` ns for every n >= 0 with
-n x ``REF_PERIOD`` < 10^9. ``REF_PERIOD`` must divide 10^9 (10 us, 100 us,
-1 ms and 1 s all do), so the expected edges are evenly spaced across the
-second boundary. The offset of an edge is its capture minus the nearest
-expected edge. With E the last expected edge at or before the capture cycle,
+n x ``REF_PERIOD`` < 10^9. ``REF_PERIOD`` must divide 10^9 (10 us, 64 us,
+100 us, 1 ms and 1 s all do). A reference traceable to GNSS time puts its
+edges on the second, and only a period that divides the second keeps every
+edge at the same phase from one second to the next, so that is the only kind
+of reference the unit can judge. With any other period the expected edges
+still restart at every second boundary and the last interval of each second
+is shorter than the period, so captures, windows and missing pulses in that
+interval are judged against the wrong edge. The offset of an edge is its
+capture minus the nearest expected edge. With E the last expected edge at or before the capture cycle,
 P the period in 2^-8 ns and D the capture minus E:
 
 .. code-block:: text
@@ -575,9 +584,16 @@ W = ``REF_WINDOW``.
   -W <= Xn <= W gives a sample. A pulse shorter than the minimum width, and
   a valid pulse with Xn < -W, are glitches. A valid pulse with Xn > W is late
   and is ignored, because its expected edge will be reported missing.
-- In locked and holdover, an expected edge E is missing when no rising edge
+- In locked and holdover, an expected edge E is missing when no valid pulse
   with -W <= Xn <= W has been nearest to it. This is found, and reported,
-  when the PHC reaches the expected edge after E.
+  when the PHC reaches the expected edge after E. A pulse serves E only if
+  it becomes valid before then.
+
+A short pulse never serves an expected edge. A short pulse at an expected
+edge in locked or holdover is therefore a glitch when it ends and a missing
+pulse when the PHC reaches the following edge, two discards, because the
+servo got no sample for that edge. A short pulse between expected edges is
+only a glitch.
 
 Every valid pulse, whether it gave a sample or not, sets ``REF_OFFSET``.
 
@@ -1123,7 +1139,7 @@ Addr    Name               Access  Reset  Vol   Fields
 0x41C   SERVO_FREQ         RO      0      yes   frequency word in force
 0x420   SERVO_LOCK_TH      RW      0      no    15:0 lock threshold, 2^-8 ns
 0x424   SERVO_LOCK_COUNT   RW      0      no    7:0 samples under the threshold to lock
-0x428   SERVO_LAST_OFFSET  RO      0      yes   last offset sample, signed 2^-8 ns
+0x428   SERVO_LAST_OFFSET  RO      0      yes   last sample taken, signed 2^-8 ns
 ======  =================  ======  =====  ====  ========================================
 
 A write to SERVO_OFFSET feeds one sample, the merged word, to the servo in the
