@@ -141,13 +141,11 @@ module elt_servo
   work_t                                        alu_b_eff;
   logic             [          AluLowWidth-1:0] alu_low;
   logic                                         alu_low_carry;
-  logic             [          AluLowWidth-1:0] alu_low_q;
   logic                                         alu_carry_q;
   logic             [WorkWidth-AluLowWidth-1:0] alu_high;
   logic                                         alu_phase;
   logic                                         half_q;
   logic                                         alu_low_write;
-  logic                                         alu_low_clk;
   phase_e                                       phase_act;
   phase_e                                       phase_d;
   work_t                                        clamp_value;
@@ -222,7 +220,7 @@ module elt_servo
       product_sat = WorkWidth'($signed(product[ProductSatWidth-1:0]));
     end else begin
       product_sat = WorkWidth
-        '($signed({product[ProductWidth-1], {(ProductSatWidth - 1) {!product[ProductWidth-1]}}}));
+          '($signed({product[ProductWidth-1], {(ProductSatWidth - 1) {!product[ProductWidth-1]}}}));
     end
   end
 
@@ -249,8 +247,8 @@ module elt_servo
         || host_freq[FreqWidth-1:WorkWidth-FracBits-1] == '1) begin
       host_scaled = work_t'({host_freq[WorkWidth-FracBits-1:0], FracBits'(0)});
     end else begin
-      host_scaled =
-        WorkWidth'($signed({host_freq[FreqWidth-1], {(WorkWidth - 2) {!host_freq[FreqWidth-1]}}}));
+      host_scaled = WorkWidth
+          '($signed({host_freq[FreqWidth-1], {(WorkWidth - 2) {!host_freq[FreqWidth-1]}}}));
     end
   end
 
@@ -271,14 +269,16 @@ module elt_servo
     if (alu_sel.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
   end
 
-  // The add takes two cycles, low half first, because a 45-bit ripple add does
-  // not fit in one core cycle at the slow corner
+  // The add takes two cycles, because a 45-bit ripple add does not fit in one
+  // core cycle at the slow corner. The first keeps only the low half's carry.
+  // The operands hold still until the second, which adds the high half on
+  // that carry and the low half again beside it, so no low half is stored.
   assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel.sub}};
   assign {alu_low_carry, alu_low} = {1'b0, alu_a[AluLowWidth-1:0]}
                                   + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel.sub);
   assign alu_high = alu_a[WorkWidth-1:AluLowWidth] + alu_b_eff[WorkWidth-1:AluLowWidth]
                   + (WorkWidth - AluLowWidth)'(alu_carry_q);
-  assign alu_sum = {alu_high, alu_low_q};
+  assign alu_sum = {alu_high, alu_low};
 
   assign alu_low_write = alu_phase && !half_q;
 
@@ -290,25 +290,13 @@ module elt_servo
     end
   end
 
+  always_ff @(posedge clk) begin
+    alu_carry_q <= alu_low_carry;
+  end
+
   // Every bank's gate also opens while rst_n is low, so a bank takes its reset
   // value on a clock edge even when rst_n is low from power-up with no falling
   // edge to trigger the asynchronous reset.
-  elt_clock_gate u_low_gate (
-    .clk        (clk),
-    .enable     (alu_low_write | ~rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (alu_low_clk)
-  );
-
-  always_ff @(posedge alu_low_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alu_carry_q <= 1'b0;
-      alu_low_q   <= '0;
-    end else begin
-      alu_carry_q <= alu_low_carry;
-      alu_low_q   <= alu_low;
-    end
-  end
 
   // Thresholds against the offset magnitude in work_q
   assign step_enabled = (cfg.step_threshold != '0);
