@@ -61,7 +61,13 @@ The PHC adds a 40-bit addend (8.32 ns) to {nanoseconds, fraction} every core
 cycle and wraps at 10^9 ns. The 62-bit accumulate with a rollover compare
 does not fit in 2.78 ns, so the rollover decision for the next cycle is made
 one cycle ahead from registered values and the fraction and nanosecond adds
-are split.
+are split. The fraction carry is also known a cycle ahead: the carry of the
+next cycle is floor(S / 2^32) less this cycle's carry, where S is the
+fraction plus both addends' fractions. Every select on the carry then starts
+at a register. The addend reaches the accumulator through two registers, the
+next cycle's addend and the one in force, because the rollover lookahead
+needs both. The first of them is where the frequency-adjusted addend and the
+slew extra are added.
 
 The rate unit turns the frequency word (signed, 2^-16 ppm) into
 ``addend = base + round(base x adj x 2^-16 x 10^-6)`` with a serial shift-add
@@ -85,11 +91,15 @@ extend captures of the previous epoch.
 The step scheduler has 2 us to get ready, so it works in small pieces. Over
 five cycles after the request it forms T, the signed step (for a time write,
 the written time minus now) and the stepped time at T, with one adder a stage
-and every 48-bit seconds add done as two 24-bit halves. The command goes to
-the port time core in the sixth cycle, with the step as a positive add modulo
-1,024 s, which is all a port needs. While the step waits, the scheduler
-tracks how far time_now is from T in whole nanoseconds, so the crossing
-cycle only adds a small distance to the prepared time.
+and every 48-bit seconds add done as two 24-bit halves. The step and T are
+turned into their final values in the registers that first held the request
+and the current time, so the scheduler keeps one copy of each. The command
+goes to the port time core in the sixth cycle, with the step as a positive
+add modulo 1,024 s, which is all a port needs, and it is read straight from
+those registers. While the step waits, the scheduler tracks how far time_now
+is from T in whole nanoseconds, and it keeps the landing nanoseconds (the
+stepped time at T plus that distance) in the same way, so the crossing cycle
+only compares the landing value with 10^9 and picks it.
 
 Synthesis maps a plain adder as a ripple chain of about 55 ps a bit, so we
 keep late signals away from the start of long chains. Where a fraction carry
@@ -97,7 +107,40 @@ decides whether the seconds go up by one (the second rollover, the stepped
 seconds and the seconds offset of a step), the increment is written as a
 prefix of ones from the early operand that the carry only masks at the last
 gate. Written as a select between x and x + 1, synthesis folds the carry back
-into the incrementer's carry-in.
+into the incrementer's carry-in. Even a prefix of ones is a 48-gate chain,
+and synthesis moved the carry to its start, so the prefix is split into
+bytes. Six registered flags say whether every byte below a given byte is all
+ones, and only the chain inside one byte follows the carry. The flags of the
+running seconds trail them by a cycle. That is safe because a rollover is
+never followed by another in the next cycle, and after a step the flags are
+taken from the stepped seconds, which the scheduler prepared long before.
+
+The PHC keeps about 890 flip-flops, more than twice its budget of 400. The
+table gives what they hold. Time, the two addend registers and the slew
+remainder are the clock itself. The rate offset is registered twice (its
+unclamped sum and the clamped value), so that neither its adder nor its
+clamp sits in front of the port time core's shared adder. The step scheduler keeps the step, T
+and the stepped seconds, because the ports need the step and T, the merger
+needs the step's seconds and the crossing needs the stepped time.
+
+=================================================  ============
+Storage                                            Flip-flops
+=================================================  ============
+time (seconds, nanoseconds, fraction)                       110
+addend, next and in force                                    80
+slew remainder, extra, rate and state                       110
+rate offset for the ports, sum and clamped value             72
+epoch, seconds offset of the last step                       52
+carry, rollover and seconds byte flags                       15
+rate unit multiplier (accumulator, multiplier)               84
+rate unit results (addend, adjustment, slew extra)          109
+rate unit control                                            18
+step: request and stepped seconds                            48
+step: step value (seconds and nanoseconds)                   78
+step: T (nanoseconds, low seconds)                           40
+step: distance from T and landing nanoseconds                48
+step: control, pending ports, byte flags                     30
+=================================================  ============
 
 Port time transfer
 ------------------
@@ -346,8 +389,11 @@ multiplier for the two gain products and one 45-bit adder for everything
 else (integrator, clamps, rounding, average and the step value). The offset is
 saturated to 32 bits before it reaches the multiplier and the gains are 24
 bits, so a product takes 28 cycles and a whole update about 70. The adder
-takes two cycles per operation, low half first, because a 45-bit ripple add
-does not close at 360 MHz. The integrator and the holdover average keep 16
+takes two cycles per operation, because a 45-bit ripple add does not close at
+360 MHz. The first cycle keeps only the carry out of the low half. The
+operands do not change until the second cycle, which adds the high half on
+that carry and the low half again beside it, so the low half is never
+stored. The integrator and the holdover average keep 16
 fraction bits below the frequency LSB, because one frequency LSB moves the
 addend by only 0.18 of its LSB and an integrator rounded to whole LSBs would
 stall. A step needs no multiply and leaves within ten cycles.

@@ -1,11 +1,11 @@
 // PTP hardware clock: accumulator, rate unit, scheduled step, slew and epoch
 //
-// The accumulator adds the addend to {ns, frac} every cycle and keeps a
-// registered copy one cycle behind, so time_next and time_now both come from
-// flops. The ns sum is carry-selected on the fraction carry, and the second
-// rollover of the next cycle is decided from the selected ns one cycle ahead.
-// The addend runs through a short pipeline that joins the frequency-adjusted
-// addend from the rate unit and the per-cycle slew extra.
+// The accumulator adds the addend to {ns, frac} every cycle. The fraction
+// carry and the second rollover of the next cycle are both decided a cycle
+// ahead, and the ns sum is carry-selected on the carry. The addend runs
+// through a two-stage pipeline that joins the frequency-adjusted addend from
+// the rate unit and the per-cycle slew extra, so the rollover lookahead sees
+// the next addend.
 module elt_phc
   import elt_pkg::*;
 #(
@@ -62,6 +62,8 @@ module elt_phc
   localparam int unsigned SlewWidth = SlewExtraWidth + 1;
   localparam int unsigned AdjustWidth = 38;
   localparam int unsigned OffsetSumWidth = AdjustWidth + 1;
+  localparam int unsigned FracTotalWidth = FracWidth + 2;
+  localparam int unsigned SplitLow = 20;
   localparam logic [SlewRateWidth-1:0] SlewRateMax = 10'd500;
   localparam logic signed [RateWidth-1:0] RateMax = {1'b0, {(RateWidth - 1) {1'b1}}};
   localparam logic signed [RateWidth-1:0] RateMin = {1'b1, {(RateWidth - 1) {1'b0}}};
@@ -72,95 +74,121 @@ module elt_phc
   localparam logic [NsWidth-BlockShift-1:0] LastBlock = NsPerSec[NsWidth-1:BlockShift];
   localparam logic [BlockShift:0] LastBlockOffset = {1'b0, NsPerSec[BlockShift-1:0]};
 
-  // Seconds plus a late bit. Bit i flips when every bit below it is one, and
-  // the late bit enters only at the last gate. A plain + puts it at the
-  // start of a 48-bit carry chain.
-  function automatic logic [SecWidth-1:0] ones_below(input logic [SecWidth-1:0] value);
-    logic [SecWidth-1:0] ones;
+  // Seconds plus a late bit. Bit i flips when every bit below it is one. The
+  // test is split into bytes: whether every lower byte is all ones comes from
+  // a register, so only a chain within one byte follows the late bit. A plain
+  // + puts the late bit at the start of a 48-bit carry chain.
+  localparam int unsigned SecGroupWidth = 8;
+  localparam int unsigned SecGroups = SecWidth / SecGroupWidth;
+
+  function automatic logic [SecGroups-1:0] lower_groups_ones(input logic [SecWidth-1:0] value);
+    logic [SecGroups-1:0] ones;
     ones[0] = 1'b1;
-    for (int unsigned i = 1; i < SecWidth; i++) begin
-      ones[i] = ones[i-1] & value[i-1];
+    for (int unsigned g = 1; g < SecGroups; g++) begin
+      ones[g] = ones[g-1] & (&value[g*SecGroupWidth-1-:SecGroupWidth]);
+    end
+    return ones;
+  endfunction
+
+  function automatic logic [SecWidth-1:0] carry_mask(input logic [SecWidth-1:0] value,
+                                                     input logic [SecGroups-1:0] groups);
+    logic [SecWidth-1:0] ones;
+    for (int unsigned i = 0; i < SecWidth; i++) begin
+      if (i % SecGroupWidth == 0) begin
+        ones[i] = groups[i/SecGroupWidth];
+      end else begin
+        ones[i] = ones[i-1] & value[i-1];
+      end
     end
     return ones;
   endfunction
 
   // Rate unit
-  logic        [    AddendWidth-1:0] freq_addend;
-  logic signed [    AdjustWidth-1:0] freq_offset;
-  logic                              slew_valid;
-  logic        [ SlewExtraWidth-1:0] slew_extra;
-  logic        [  SlewRateWidth-1:0] slew_rate_clamped;
-  logic        [  SlewRateWidth-1:0] slew_rate_q;
-  logic                              slew_start;
+  logic        [            AddendWidth-1:0] freq_addend;
+  logic signed [            AdjustWidth-1:0] freq_offset;
+  logic                                      slew_valid;
+  logic        [         SlewExtraWidth-1:0] slew_extra;
+  logic        [          SlewRateWidth-1:0] slew_rate_clamped;
+  logic        [          SlewRateWidth-1:0] slew_rate_q;
+  logic                                      slew_start;
 
   // Slew
-  logic                              slew_wait_q;
-  logic                              slew_run_q;
-  logic                              slew_negative_q;
-  logic        [  SlewLeftWidth-1:0] slew_left_q;
-  logic        [  SlewLeftWidth-1:0] slew_left_after;
-  logic                              slew_last_next;
-  logic        [SlewOffsetWidth-1:0] slew_magnitude;
-  logic        [      FracWidth:0]   slew_frac_after;
-  logic        [SlewOffsetWidth-1:0] slew_whole_less;
+  logic                                      slew_wait_q;
+  logic                                      slew_run_q;
+  logic                                      slew_last_q;
+  logic                                      slew_negative_q;
+  logic        [          SlewLeftWidth-1:0] slew_left_q;
+  logic        [          SlewLeftWidth-1:0] slew_left_after;
+  logic                                      slew_last_next;
+  logic        [        SlewOffsetWidth-1:0] slew_magnitude;
+  logic        [                FracWidth:0] slew_frac_after;
+  logic        [        SlewOffsetWidth-1:0] slew_whole_less;
+  logic        [         SlewExtraWidth-1:0] slew_amount;
 
-  // Addend pipeline, the rate unit and slew outputs are three stages ahead
-  logic                              slew_last_q;
-  logic        [ SlewExtraWidth-1:0] slew_ahead_q;
-  logic                              slew_ahead_negative;
-  logic        [    AddendWidth-1:0] slew_ahead_addend;
-  logic        [ OffsetSumWidth-1:0] slew_ahead_offset;
-  logic        [    AddendWidth-1:0] addend_ahead_q;
-  logic        [    AddendWidth-1:0] addend_next_q;
-  logic        [    AddendWidth-1:0] addend_q;
-  logic signed [ OffsetSumWidth-1:0] offset_sum_q;
-  logic                              freq_valid;
-  logic                              freq_valid_q;
-  logic        [    AddendWidth-1:0] freq_q;
-  logic signed [ OffsetSumWidth-1:0] offset_sum;
-  logic signed [      RateWidth-1:0] offset_clamped;
+  // Addend pipeline. The slew extra of a cycle is held in ones' complement
+  // with its sign, so the sign is only a sign extension and a carry-in.
+  logic        [         SlewExtraWidth-1:0] slew_bits_q;
+  logic                                      slew_sign_q;
+  logic        [            AddendWidth-1:0] addend_next_q;
+  logic        [            AddendWidth-1:0] addend_q;
+  logic        [            AddendWidth-1:0] slew_wide;
+  logic        [            AddendWidth-1:0] addend_sum;
+  logic                                      addend_low_carry;
+  logic        [   AddendWidth-SplitLow-1:0] addend_high0;
+  logic        [   AddendWidth-SplitLow-1:0] addend_high1;
+  logic signed [         OffsetSumWidth-1:0] offset_sum;
+  logic        [         OffsetSumWidth-1:0] offset_wide;
+  logic                                      offset_low_carry;
+  logic        [OffsetSumWidth-SplitLow-1:0] offset_high0;
+  logic        [OffsetSumWidth-SplitLow-1:0] offset_high1;
+  logic signed [              RateWidth-1:0] offset_clamped;
+  logic signed [         OffsetSumWidth-1:0] offset_sum_q;
 
   // Accumulator, time_now is the state and time_next its sum
-  elt_time_t                         next_d;
-  logic        [ AddendIntWidth-1:0] addend_int;
-  logic        [ AddendIntWidth-1:0] addend_next_int;
-  logic        [      FracWidth-1:0] frac_sum;
-  logic                              carry;
-  logic        [        NsWidth-1:0] ns_plain0;
-  logic        [        NsWidth-1:0] ns_plain1;
-  logic        [        NsWidth-1:0] ns_wrapped0;
-  logic        [        NsWidth-1:0] ns_wrapped1;
-  logic                              wrap0_q;
-  logic                              wrap1_q;
-  logic                              wrap;
-  logic        [       SecWidth-1:0] sec_ones;
+  elt_time_t                                 next_d;
+  logic        [         AddendIntWidth-1:0] addend_int;
+  logic        [         AddendIntWidth-1:0] addend_next_int;
+  logic        [              FracWidth-1:0] frac_sum;
+  logic                                      carry;
+  logic        [         FracTotalWidth-1:0] frac_total;
+  logic                                      carry_next;
+  logic        [                NsWidth-1:0] ns_plain0;
+  logic        [                NsWidth-1:0] ns_plain1;
+  logic        [                NsWidth-1:0] ns_wrapped0;
+  logic        [                NsWidth-1:0] ns_wrapped1;
+  logic                                      wrap0_q;
+  logic                                      wrap1_q;
+  logic                                      wrap;
+  logic        [              SecGroups-1:0] sec_groups_q;
+  logic        [               SecWidth-1:0] sec_mask;
 
   // Rollover lookahead
-  logic                              now_last_block;
-  logic        [       BlockShift:0] now_block_sum;
-  logic                              plain_wrap0;
-  logic                              plain_wrap1;
-  logic                              swap_last_block0;
-  logic                              swap_last_block1;
-  logic        [       BlockShift:0] swap_block_sum0;
-  logic        [       BlockShift:0] swap_block_sum1;
-  logic                              swap_wrap0;
-  logic                              swap_wrap1;
+  logic                                      now_last_block;
+  logic        [               BlockShift:0] now_block_sum;
+  logic                                      plain_wrap0;
+  logic                                      plain_wrap1;
+  logic                                      swap_last_block0;
+  logic                                      swap_last_block1;
+  logic        [               BlockShift:0] swap_block_sum0;
+  logic        [               BlockShift:0] swap_block_sum1;
+  logic                                      swap_wrap0;
+  logic                                      swap_wrap1;
 
   // Step
-  logic                              swap;
-  logic        [       SecWidth-1:0] swap_sec;
-  logic        [        NsWidth-1:0] swap_ns;
-  logic        [        NsWidth-1:0] swap_ns_carry0;
-  logic        [        NsWidth-1:0] swap_ns_carry1;
-  logic        [       SecWidth-1:0] step_sec;
-  logic                              step_sec_carry0;
-  logic                              step_sec_carry1;
-  logic        [       SecWidth-1:0] step_sec_ones;
-  logic                              sec_offset_carry0;
-  logic                              sec_offset_carry1;
-  logic        [     EpochWidth-1:0] epoch_q;
-  logic        [       SecWidth-1:0] prev_sec_offset_q;
+  logic                                      swap;
+  logic        [               SecWidth-1:0] swap_sec;
+  logic        [              SecGroups-1:0] swap_sec_groups;
+  logic        [                NsWidth-1:0] swap_ns;
+  logic        [                NsWidth-1:0] swap_ns_carry0;
+  logic        [                NsWidth-1:0] swap_ns_carry1;
+  logic        [               SecWidth-1:0] step_sec;
+  logic                                      step_sec_carry0;
+  logic                                      step_sec_carry1;
+  logic        [              SecGroups-1:0] step_sec_groups_q;
+  logic                                      sec_offset_carry0;
+  logic                                      sec_offset_carry1;
+  logic        [             EpochWidth-1:0] epoch_q;
+  logic        [               SecWidth-1:0] prev_sec_offset_q;
 
   // Slew command, rate 0 means 1 ppm and the rate is capped at 500 ppm
   always_comb begin
@@ -189,7 +217,6 @@ module elt_phc
     .slew_load  (slew_start),
     .freq_addend(freq_addend),
     .freq_offset(freq_offset),
-    .freq_valid (freq_valid),
     .slew_valid (slew_valid),
     .slew_extra (slew_extra),
     .busy       (rate_busy)
@@ -202,11 +229,13 @@ module elt_phc
   // remainder before it is at most two.
   assign slew_frac_after = {1'b0, slew_left_q[FracWidth-1:0]} - (FracWidth + 1)'(slew_extra);
   assign slew_whole_less = slew_left_q[SlewLeftWidth-1:FracWidth] - 1'b1;
-  assign slew_left_after = {slew_frac_after[FracWidth] ? slew_whole_less
-                                                       : slew_left_q[SlewLeftWidth-1:FracWidth],
-                            slew_frac_after[FracWidth-1:0]};
+  assign slew_left_after = {
+    slew_frac_after[FracWidth] ? slew_whole_less : slew_left_q[SlewLeftWidth-1:FracWidth],
+    slew_frac_after[FracWidth-1:0]
+  };
   assign slew_last_next  = (slew_left_q[SlewLeftWidth-1:FracWidth] == '0)
                         && (slew_left_q[FracWidth-1:0] <= {slew_extra, 1'b0});
+  assign slew_amount = slew_last_q ? SlewExtraWidth'(slew_left_q) : slew_extra;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,17 +244,17 @@ module elt_phc
       slew_run_q      <= 1'b0;
       slew_last_q     <= 1'b0;
       slew_negative_q <= 1'b0;
-      slew_left_q     <= '0;
-      slew_ahead_q    <= '0;
+      slew_bits_q     <= '0;
+      slew_sign_q     <= 1'b0;
     end else begin
-      slew_ahead_q <= '0;
+      slew_bits_q <= '0;
+      slew_sign_q <= 1'b0;
       if (slew_load) begin
         // A new slew replaces the running one at once
         slew_rate_q     <= slew_rate_clamped;
         slew_wait_q     <= slew_start;
         slew_run_q      <= 1'b0;
         slew_negative_q <= slew_offset[SlewOffsetWidth-1];
-        slew_left_q     <= {slew_magnitude, {FracWidth{1'b0}}};
       end else if (slew_wait_q && slew_valid) begin
         // The offset is at least 1 ns and the extra below 1 ns, so the first
         // cycle is never the last
@@ -233,9 +262,9 @@ module elt_phc
         slew_run_q  <= 1'b1;
         slew_last_q <= 1'b0;
       end else if (slew_run_q) begin
-        slew_ahead_q <= slew_last_q ? SlewExtraWidth'(slew_left_q) : slew_extra;
-        slew_left_q  <= slew_last_q ? '0 : slew_left_after;
-        slew_last_q  <= slew_last_next;
+        slew_bits_q <= slew_amount ^ {SlewExtraWidth{slew_negative_q}};
+        slew_sign_q <= slew_negative_q;
+        slew_last_q <= slew_last_next;
         if (slew_last_q) begin
           slew_run_q <= 1'b0;
         end
@@ -243,16 +272,49 @@ module elt_phc
     end
   end
 
+  // Slew remainder, data only
+  logic slew_left_clk;
+
+  elt_clock_gate u_slew_left_gate (
+    .clk        (clk),
+    .enable     (slew_load | slew_run_q),
+    .test_enable(1'b0),
+    .gated_clk  (slew_left_clk)
+  );
+
+  always_ff @(posedge slew_left_clk) begin
+    if (slew_load) begin
+      slew_left_q <= {slew_magnitude, {FracWidth{1'b0}}};
+    end else begin
+      slew_left_q <= slew_last_q ? '0 : slew_left_after;
+    end
+  end
+
   assign slew_active = slew_wait_q || slew_run_q;
 
-  // Addend pipeline. The slew sign is applied in the adders. A new slew
-  // changes slew_negative_q only in a cycle that leaves slew_ahead_q zero.
-  assign slew_ahead_negative = slew_negative_q;
-  assign slew_ahead_addend = AddendWidth'(slew_ahead_q) ^ {AddendWidth{slew_ahead_negative}};
-  assign slew_ahead_offset = OffsetSumWidth'(slew_ahead_q) ^ {OffsetSumWidth{slew_ahead_negative}};
-  assign offset_sum = OffsetSumWidth'(freq_offset) + slew_ahead_offset
-                    + OffsetSumWidth'(slew_ahead_negative);
+  // Addend one stage after the slew extra, rate offset two
+  // Both sums are carry-selected at bit SplitLow, because a 40-bit ripple add
+  // does not fit in a core cycle
+  assign slew_wide = {{(AddendWidth - SlewExtraWidth) {slew_sign_q}}, slew_bits_q};
+  assign {addend_low_carry, addend_sum[SplitLow-1:0]} =
+      (SplitLow + 1)'(freq_addend[SplitLow-1:0]) + (SplitLow + 1)'(slew_wide[SplitLow-1:0])
+      + (SplitLow + 1)'(slew_sign_q);
+  assign addend_high0 = freq_addend[AddendWidth-1:SplitLow] + slew_wide[AddendWidth-1:SplitLow];
+  assign addend_high1 = freq_addend[AddendWidth-1:SplitLow] + slew_wide[AddendWidth-1:SplitLow]
+                      + 1'b1;
+  assign addend_sum[AddendWidth-1:SplitLow] = addend_low_carry ? addend_high1 : addend_high0;
 
+  assign offset_wide = OffsetSumWidth'(freq_offset);
+  assign {offset_low_carry, offset_sum[SplitLow-1:0]} =
+      (SplitLow + 1)'(offset_wide[SplitLow-1:0]) + (SplitLow + 1)'(slew_wide[SplitLow-1:0])
+      + (SplitLow + 1)'(slew_sign_q);
+  assign offset_high0 = offset_wide[OffsetSumWidth-1:SplitLow]
+                      + slew_wide[OffsetSumWidth-1:SplitLow];
+  assign offset_high1 = offset_wide[OffsetSumWidth-1:SplitLow]
+                      + slew_wide[OffsetSumWidth-1:SplitLow] + 1'b1;
+  assign offset_sum[OffsetSumWidth-1:SplitLow] = offset_low_carry ? offset_high1 : offset_high0;
+
+  // Rate offset clamp, in step with the addend in force
   always_comb begin
     offset_clamped = RateWidth'(offset_sum_q);
     if (offset_sum_q > OffsetSumWidth'(RateMax)) begin
@@ -265,58 +327,43 @@ module elt_phc
   // addend_q resets to zero so that time_next reads zero in the first cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      addend_ahead_q <= CoreAddendNominal;
-      addend_next_q  <= CoreAddendNominal;
-      addend_q       <= '0;
-      freq_valid_q   <= 1'b0;
-      offset_sum_q   <= '0;
-      rate_offset    <= '0;
-      rate_change    <= 1'b0;
+      addend_next_q <= CoreAddendNominal;
+      addend_q      <= '0;
+      offset_sum_q  <= '0;
+      rate_offset   <= '0;
+      rate_change   <= 1'b0;
     end else begin
-      addend_ahead_q <= freq_addend + slew_ahead_addend + AddendWidth'(slew_ahead_negative);
-      addend_next_q  <= addend_ahead_q;
-      addend_q       <= addend_next_q;
-      freq_valid_q   <= freq_valid;
+      addend_next_q <= addend_sum;
+      addend_q <= addend_next_q;
+      rate_offset <= offset_clamped;
       offset_sum_q <= offset_sum;
-      rate_offset  <= offset_clamped;
-      rate_change  <= (offset_clamped != rate_offset);
+      rate_change <= (offset_clamped != rate_offset);
     end
   end
 
-  // Addend readback, in step with the addend pipeline
-  logic freq_clk;
+  assign addend_current = freq_addend;
+  assign addend_int = addend_q[AddendWidth-1:FracWidth];
+  assign addend_next_int = addend_next_q[AddendWidth-1:FracWidth];
 
-  elt_clock_gate u_freq_gate (
-    .clk        (clk),
-    .enable     (freq_valid_q | ~rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (freq_clk)
-  );
-
-  always_ff @(posedge freq_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      freq_q <= CoreAddendNominal;
-    end else begin
-      freq_q <= freq_addend;
-    end
-  end
-
-  assign addend_current    = freq_q;
-  assign addend_int        = addend_q[AddendWidth-1:FracWidth];
-  assign addend_next_int   = addend_next_q[AddendWidth-1:FracWidth];
-
-  // Fraction add, ns carry-selected on its carry
-  assign {carry, frac_sum} = {1'b0, time_now.frac} + {1'b0, addend_q[FracWidth-1:0]};
-  assign ns_plain0         = time_now.ns + NsWidth'(addend_int);
-  assign ns_plain1         = time_now.ns + NsWidth'(addend_int) + 1'b1;
-  assign ns_wrapped0       = time_now.ns + NsWidth'(addend_int) - NsPerSec;
-  assign ns_wrapped1       = time_now.ns + NsWidth'(addend_int) + 1'b1 - NsPerSec;
-  assign wrap              = carry ? wrap1_q : wrap0_q;
-  assign sec_ones          = ones_below(time_now.sec);
+  // Fraction add, ns carry-selected on its carry. The carry of the next
+  // cycle's fraction add is found a cycle ahead from both addends, so every
+  // select on it starts at a register. With S the sum of the fraction and
+  // both addend fractions, the next carry is floor(S / 2^32) less this carry.
+  assign frac_sum = time_now.frac + addend_q[FracWidth-1:0];
+  assign frac_total = FracTotalWidth'(time_now.frac) + FracTotalWidth'(addend_q[FracWidth-1:0])
+                    + FracTotalWidth'(addend_next_q[FracWidth-1:0]);
+  assign carry_next = carry ? frac_total[FracWidth+1]
+                            : (frac_total[FracWidth+1] | frac_total[FracWidth]);
+  assign ns_plain0 = time_now.ns + NsWidth'(addend_int);
+  assign ns_plain1 = time_now.ns + NsWidth'(addend_int) + 1'b1;
+  assign ns_wrapped0 = time_now.ns + NsWidth'(addend_int) - NsPerSec;
+  assign ns_wrapped1 = time_now.ns + NsWidth'(addend_int) + 1'b1 - NsPerSec;
+  assign wrap = carry ? wrap1_q : wrap0_q;
+  assign sec_mask = carry_mask(time_now.sec, sec_groups_q);
 
   always_comb begin
     next_d.frac = frac_sum;
-    next_d.sec  = time_now.sec ^ (sec_ones & {SecWidth{wrap}});
+    next_d.sec  = time_now.sec ^ (sec_mask & {SecWidth{wrap}});
     if (carry) begin
       next_d.ns = wrap1_q ? ns_wrapped1 : ns_plain1;
     end else begin
@@ -350,15 +397,23 @@ module elt_phc
   assign swap_wrap1 = carry ? swap_last_block1 && (swap_block_sum1 + 1'b1 >= LastBlockOffset)
                             : swap_last_block0 && (swap_block_sum0 + 1'b1 >= LastBlockOffset);
 
+  // The byte flags of the seconds trail time_now by a cycle. That is safe,
+  // because a cycle with a rollover or a swap is never followed by a
+  // rollover, except a swap that lands below the boundary, whose seconds the
+  // step unit gives ahead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_now <= '0;
-      wrap0_q  <= 1'b0;
-      wrap1_q  <= 1'b0;
+      time_now     <= '0;
+      carry        <= 1'b0;
+      wrap0_q      <= 1'b0;
+      wrap1_q      <= 1'b0;
+      sec_groups_q <= SecGroups'(1);
     end else begin
-      time_now <= next_d;
-      wrap0_q  <= swap ? swap_wrap0 : plain_wrap0;
-      wrap1_q  <= swap ? swap_wrap1 : plain_wrap1;
+      time_now     <= next_d;
+      carry        <= carry_next;
+      wrap0_q      <= swap ? swap_wrap0 : plain_wrap0;
+      wrap1_q      <= swap ? swap_wrap1 : plain_wrap1;
+      sec_groups_q <= swap ? swap_sec_groups : lower_groups_ones(time_now.sec);
     end
   end
 
@@ -366,48 +421,49 @@ module elt_phc
   elt_phc_step #(
     .NumPorts(Cfg.NumPorts)
   ) u_step (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .step_value     (step_value),
-    .step_load      (step_load),
-    .set_sec        (set_sec),
-    .set_ns         (set_ns),
-    .set_load       (set_load),
-    .servo_step     (servo_step),
-    .servo_step_load(servo_step_load),
-    .now_sec        (time_now.sec),
-    .now_ns         (time_now.ns),
-    .addend_int     (addend_int),
-    .addend_next_int(addend_next_int),
-    .frac_carry     (carry),
-    .epoch          (epoch_q),
-    .swap           (swap),
-    .swap_sec       (swap_sec),
-    .swap_ns        (swap_ns),
-    .swap_ns_carry0 (swap_ns_carry0),
-    .swap_ns_carry1 (swap_ns_carry1),
-    .step_sec       (step_sec),
-    .step_sec_carry0(step_sec_carry0),
-    .step_sec_carry1(step_sec_carry1),
-    .step_pending   (step_pending),
-    .step_refused   (step_refused),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .step_value        (step_value),
+    .step_load         (step_load),
+    .set_sec           (set_sec),
+    .set_ns            (set_ns),
+    .set_load          (set_load),
+    .servo_step        (servo_step),
+    .servo_step_load   (servo_step_load),
+    .now_sec           (time_now.sec),
+    .now_ns            (time_now.ns),
+    .addend_int        (addend_int),
+    .addend_next_int   (addend_next_int),
+    .frac_carry        (carry),
+    .epoch             (epoch_q),
+    .swap              (swap),
+    .swap_sec          (swap_sec),
+    .swap_sec_groups   (swap_sec_groups),
+    .swap_ns           (swap_ns),
+    .swap_ns_carry0    (swap_ns_carry0),
+    .swap_ns_carry1    (swap_ns_carry1),
+    .step_sec          (step_sec),
+    .step_sec_carry0   (step_sec_carry0),
+    .step_sec_carry1   (step_sec_carry1),
+    .step_pending      (step_pending),
+    .step_refused      (step_refused),
     .servo_step_refused(servo_step_refused),
-    .step_done      (step_done),
-    .step_cmd       (step_cmd),
-    .step_cmd_valid (step_cmd_valid),
-    .step_echo      (step_echo),
-    .port_included  (port_included)
+    .step_done         (step_done),
+    .step_cmd          (step_cmd),
+    .step_cmd_valid    (step_cmd_valid),
+    .step_echo         (step_echo),
+    .port_included     (port_included)
   );
 
   // Epoch and seconds offset change with time_now, a cycle after the swap.
   // The offset is the step's seconds or one more, chosen last by the carry.
-  // The step's seconds are prepared microseconds before T, so the carry mask is taken from
-  // a register and only the carry select is left in the swap cycle
+  // The step's seconds are ready microseconds before T, so their byte flags
+  // come from a register and only a byte's chain follows the carry select.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_sec_ones <= '0;
+      step_sec_groups_q <= SecGroups'(1);
     end else begin
-      step_sec_ones <= ones_below(step_sec);
+      step_sec_groups_q <= lower_groups_ones(step_sec);
     end
   end
 
@@ -419,15 +475,15 @@ module elt_phc
       epoch_q           <= '0;
       prev_sec_offset_q <= '0;
     end else if (swap) begin
-      epoch_q           <= epoch_q + 1'b1;
-      prev_sec_offset_q <= step_sec ^ (step_sec_ones
-                                     & {SecWidth{carry ? sec_offset_carry1 : sec_offset_carry0}});
+      epoch_q <= epoch_q + 1'b1;
+      prev_sec_offset_q <= step_sec ^ (carry_mask(
+          step_sec, step_sec_groups_q
+      ) & {SecWidth{carry ? sec_offset_carry1 : sec_offset_carry0}});
     end
   end
 
   assign epoch           = epoch_q;
   assign prev_sec_offset = prev_sec_offset_q;
-
 `ifndef SYNTHESIS
   localparam int unsigned LinearWidth = 128;
 
@@ -436,21 +492,31 @@ module elt_phc
            | LinearWidth'(value.frac);
   endfunction
 
-  logic                        past_valid_q;
-  logic signed [SlewWidth-1:0] slew_next_q;
-  logic signed [SlewWidth-1:0] slew_q;
+  logic                          past_valid_q;
+  logic signed [  SlewWidth-1:0] slew_q;
+  logic        [AddendWidth-1:0] freq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       past_valid_q <= 1'b0;
-      slew_next_q  <= '0;
       slew_q       <= '0;
+      freq_q       <= CoreAddendNominal;
     end else begin
       past_valid_q <= 1'b1;
-      slew_next_q  <= slew_negative_q ? -SlewWidth'(slew_ahead_q) : SlewWidth'(slew_ahead_q);
-      slew_q       <= slew_next_q;
+      slew_q       <= $signed({slew_sign_q, slew_bits_q}) + SlewWidth'(slew_sign_q);
+      freq_q       <= freq_addend;
     end
   end
+
+  a_carry_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {32'd0, carry} == (({1'b0, time_now.frac} + {1'b0, addend_q[FracWidth-1:0]}) >> FracWidth));
+
+  a_sec_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wrap && !swap |-> sec_groups_q == lower_groups_ones(
+      time_now.sec
+  ));
 
   a_ns_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,7 +23,6 @@ module elt_phc_rate
 
   output logic        [   AddendWidth-1:0] freq_addend,
   output logic signed [   AdjustWidth-1:0] freq_offset,
-  output logic                             freq_valid,
   output logic                             slew_valid,
   output logic        [SlewExtraWidth-1:0] slew_extra,
   output logic                             busy
@@ -42,74 +41,143 @@ module elt_phc_rate
   localparam int unsigned CountWidth = 6;
   localparam int unsigned PpmScaleShift = 16;
 
-  // The accumulate is carry-selected at this bit to stay inside a cycle
-  localparam int unsigned SumLow = 22;
+  // Low term bits held ready in a register
+  localparam int unsigned TermLow = 15;
+  localparam logic [AccWidth-1:0] RoundHalf = AccWidth'(1) << (RoundShift - 1);
 
   typedef enum logic [2:0] {
     StIdle,
     StScale,
-    StLoad,
     StApply,
     StRound,
     StSum,
     StFinish
   } rate_state_e;
 
-  rate_state_e                   state_q;
-  logic                          job_slew_q;
-  logic                          freq_req_q;
-  logic                          slew_req_q;
-  logic        [ CountWidth-1:0] count_q;
-  logic                          scale_q;
-  logic                          last_q;
-  logic signed [   AccWidth-1:0] term_q;
-  logic                          negate_q;
-  logic signed [   AccWidth-1:0] acc_q;
-  logic        [  QuotWidth-1:0] mult_q;
+  rate_state_e                  state_q;
+  logic                         job_slew_q;
+  logic                         freq_req_q;
+  logic                         slew_req_q;
+  logic        [CountWidth-1:0] count_q;
+  logic                         last_q;
+  logic signed [  AccWidth-1:0] acc_q;
+  logic        [ QuotWidth-1:0] mult_q;
 
-  logic                          start;
-  logic                          start_slew;
-  logic        [  FreqWidth-1:0] start_word;
-  logic signed [   AccWidth-1:0] next_term;
-  logic                          next_bit;
-  logic                          next_last;
-  logic signed [   AccWidth-1:0] sum;
-  logic                          sum_carry;
-  logic        [AccWidth-SumLow-1:0] sum_high0;
-  logic        [AccWidth-SumLow-1:0] sum_high1;
-  logic signed [   AccWidth-1:0] rounded;
-  logic signed [   AccWidth-1:0] truncated;
-  logic signed [AddendWidth+1:0] new_addend;
-  logic                          abort;
+  logic                         start;
+  logic                         start_slew;
+  logic        [ FreqWidth-1:0] start_word;
+  logic signed [  AccWidth-1:0] term;
+  logic                         use_recip;
+  logic                         use_base;
+  logic                         use_round;
+  logic                         use_invert;
+  logic                         recip_q;
+  logic                         base_q;
+  logic                         round_q;
+  logic                         invert_q;
+  logic                         negate_q;
+  logic                         negate;
+  logic                         next_last;
+  logic signed [  AccWidth-1:0] sum;
+  logic        [   TermLow-1:0] term_low_d;
+  logic        [   TermLow-1:0] term_low_q;
+  logic                         abort;
 
   // Job selection, frequency first
   assign start      = (state_q == StIdle) && (freq_req_q || slew_req_q);
   assign start_slew = !freq_req_q;
   assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : freq_adj;
 
-  // Shift-add step, the top bit of each multiplier has negative weight. The
-  // term of each step is registered the cycle before, so the multiplier bit
-  // and its fanout of 43 stay off the carry chain, and the sum is
-  // carry-selected.
+  // Term of the next step. The top bit of each multiplier has negative
+  // weight. The rounding and the final add to the base use the same adder.
   always_comb begin
-    next_bit  = mult_q[1];
-    next_last = (state_q == StScale) ? count_q == CountWidth'(FreqWidth - 2)
-                                     : count_q == CountWidth'(QuotWidth - 2);
-    next_term = scale_q ? AccWidth'(Recip) : AccWidth'(addend_base);
-    if (next_last) begin
-      next_term = ~next_term;
-    end
-    {sum_carry, sum[SumLow-1:0]} = (SumLow + 1)'(acc_q[SumLow-1:0])
-                                 + (SumLow + 1)'(term_q[SumLow-1:0]) + (SumLow + 1)'(negate_q);
-    sum_high0 = acc_q[AccWidth-1:SumLow] + term_q[AccWidth-1:SumLow];
-    sum_high1 = acc_q[AccWidth-1:SumLow] + term_q[AccWidth-1:SumLow] + (AccWidth - SumLow)'(1);
-    sum[AccWidth-1:SumLow] = sum_carry ? sum_high1 : sum_high0;
+    next_last  = (state_q == StScale) ? count_q == CountWidth'(FreqWidth - 2)
+                                      : count_q == CountWidth'(QuotWidth - 2);
+    use_recip = 1'b0;
+    use_base = 1'b0;
+    use_round = 1'b0;
+    use_invert = 1'b0;
+    case (state_q)
+      StIdle:  use_recip = start && start_word[0];
+      StScale: begin
+        if (last_q) begin
+          use_base = sum[1];
+        end else begin
+          use_recip  = mult_q[1];
+          use_invert = mult_q[1] && next_last;
+        end
+      end
+      StApply: begin
+        if (last_q) begin
+          use_round = !job_slew_q;
+        end else begin
+          use_base   = mult_q[1];
+          use_invert = mult_q[1] && next_last;
+        end
+      end
+      StRound: use_base = 1'b1;
+      default: ;
+    endcase
   end
 
-  // Result
-  assign rounded    = (acc_q + (AccWidth'(1) <<< (RoundShift - 1))) >>> RoundShift;
-  assign truncated  = acc_q >>> RoundShift;
-  assign new_addend = $signed({2'b00, addend_base}) + (AddendWidth + 2)'(acc_q);
+  // Adder with a carry lookahead over bytes. Synthesis maps a + as a ripple
+  // of about 55 ps a bit, and 43 bits of it with the term logic in front do
+  // not fit in a core cycle, so the carries are written out as logic.
+  localparam int unsigned GroupWidth = 8;
+  localparam int unsigned Groups = (AccWidth + GroupWidth - 1) / GroupWidth;
+
+  function automatic logic [AccWidth-1:0] add_lookahead(
+      input logic [AccWidth-1:0] a, input logic [AccWidth-1:0] b, input logic carry_in);
+    logic [AccWidth-1:0] generate_bit;
+    logic [AccWidth-1:0] propagate_bit;
+    logic [AccWidth-1:0] carry;
+    logic [Groups:0] group_carry;
+    logic [Groups-1:0] group_generate;
+    logic [Groups-1:0] group_propagate;
+    generate_bit  = a & b;
+    propagate_bit = a ^ b;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_generate[g]  = 1'b0;
+      group_propagate[g] = 1'b1;
+      for (int unsigned i = g * GroupWidth; i < (g + 1) * GroupWidth && i < AccWidth; i++) begin
+        group_generate[g]  = generate_bit[i] | (propagate_bit[i] & group_generate[g]);
+        group_propagate[g] = group_propagate[g] & propagate_bit[i];
+      end
+    end
+    group_carry[0] = carry_in;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      group_carry[g+1] = group_generate[g] | (group_propagate[g] & group_carry[g]);
+    end
+    for (int unsigned i = 0; i < AccWidth; i++) begin
+      if (i % GroupWidth == 0) begin
+        carry[i] = group_carry[i/GroupWidth];
+      end else begin
+        carry[i] = generate_bit[i-1] | (propagate_bit[i-1] & carry[i-1]);
+      end
+    end
+    return propagate_bit ^ carry;
+  endfunction
+
+  // Shift-add step. The low term bits come straight from a register and the
+  // rest from two gates on registered choices.
+  always_comb begin
+    term_low_d = ({TermLow{use_recip}} & Recip[TermLow-1:0])
+               | ({TermLow{use_base}} & addend_base[TermLow-1:0])
+               | ({TermLow{use_round}} & RoundHalf[TermLow-1:0]);
+    term_low_d = term_low_d ^ {TermLow{use_invert}};
+
+    term = AccWidth'(term_low_q);
+    term[AccWidth-1:TermLow] = ({(AccWidth - TermLow) {recip_q}} & (AccWidth - TermLow)'(Recip >> TermLow))
+                             | ({(AccWidth - TermLow) {base_q}} & (AccWidth - TermLow)'(addend_base >> TermLow))
+                             | ({(AccWidth - TermLow) {round_q}} & RoundHalf[AccWidth-1:TermLow]);
+    term[AccWidth-1:TermLow] = term[AccWidth-1:TermLow] ^ {(AccWidth - TermLow) {invert_q}};
+    negate = negate_q;
+    sum = add_lookahead(acc_q, term, negate);
+  end
+
+  always_ff @(posedge clk) begin
+    term_low_q <= term_low_d;
+  end
 
   // A frequency load restarts any job, a slew load restarts a slew job. The
   // new word then lands within one job time, and a slew extra is never taken
@@ -118,22 +186,25 @@ module elt_phc_rate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= StIdle;
-      job_slew_q  <= 1'b0;
-      freq_req_q  <= 1'b1;
-      slew_req_q  <= 1'b0;
-      count_q     <= '0;
-      scale_q     <= 1'b0;
-      last_q      <= 1'b0;
-      term_q      <= '0;
-      negate_q    <= 1'b0;
-      acc_q       <= '0;
-      mult_q      <= '0;
-      freq_valid  <= 1'b0;
-      slew_valid  <= 1'b0;
-    end else begin
-      freq_valid <= 1'b0;
+      state_q    <= StIdle;
+      job_slew_q <= 1'b0;
+      freq_req_q <= 1'b1;
+      slew_req_q <= 1'b0;
+      count_q    <= '0;
+      last_q     <= 1'b0;
       slew_valid <= 1'b0;
+      recip_q    <= 1'b0;
+      base_q     <= 1'b0;
+      round_q    <= 1'b0;
+      invert_q   <= 1'b0;
+      negate_q   <= 1'b0;
+    end else begin
+      slew_valid <= 1'b0;
+      recip_q    <= use_recip && !abort;
+      base_q     <= use_base && !abort;
+      round_q    <= use_round && !abort;
+      invert_q   <= use_invert && !abort;
+      negate_q   <= use_invert && !abort;
 
       // Requests
       if (freq_load) begin
@@ -156,69 +227,37 @@ module elt_phc_rate
               state_q    <= StScale;
               job_slew_q <= start_slew;
               count_q    <= '0;
-              scale_q    <= 1'b1;
               last_q     <= 1'b0;
-              acc_q      <= '0;
-              mult_q     <= QuotWidth'(start_word);
-              term_q     <= start_word[0] ? AccWidth'(Recip) : '0;
-              negate_q   <= 1'b0;
             end
           end
 
           StScale: begin
-            count_q  <= count_q + 1'b1;
-            last_q   <= next_last;
-            acc_q    <= sum >>> 1;
-            mult_q   <= mult_q >> 1;
-            term_q   <= next_bit ? next_term : '0;
-            negate_q <= next_bit & next_last;
+            count_q <= count_q + 1'b1;
+            last_q  <= next_last;
             if (last_q) begin
-              state_q <= StLoad;
+              state_q <= StApply;
               count_q <= '0;
-              scale_q <= 1'b0;
               last_q  <= 1'b0;
-              acc_q   <= '0;
-              mult_q  <= QuotWidth'(sum >>> 1);
             end
           end
 
-          // First term of the second pass, from the quotient just formed
-          StLoad: begin
-            state_q  <= StApply;
-            term_q   <= mult_q[0] ? AccWidth'(addend_base) : '0;
-            negate_q <= 1'b0;
-          end
-
           StApply: begin
-            count_q  <= count_q + 1'b1;
-            last_q   <= next_last;
-            acc_q    <= sum >>> 1;
-            mult_q   <= mult_q >> 1;
-            term_q   <= next_bit ? next_term : '0;
-            negate_q <= next_bit & next_last;
+            count_q <= count_q + 1'b1;
+            last_q  <= next_last;
             if (last_q) begin
               state_q <= StRound;
               last_q  <= 1'b0;
             end
           end
 
-          StRound: begin
-            state_q <= StSum;
-            acc_q   <= job_slew_q ? truncated : rounded;
-          end
+          StRound: state_q <= StSum;
 
-          StSum: begin
-            state_q <= StFinish;
-            mult_q  <= QuotWidth'(acc_q);
-            acc_q   <= AccWidth'(new_addend);
-          end
+          StSum: state_q <= StFinish;
 
           StFinish: begin
             state_q <= StIdle;
             if (job_slew_q) begin
               slew_valid <= 1'b1;
-            end else begin
-              freq_valid <= 1'b1;
             end
           end
 
@@ -226,6 +265,46 @@ module elt_phc_rate
         endcase
       end
     end
+  end
+
+  // Multiplier datapath, data only. The first pass leaves its quotient in
+  // mult_q as the multiplier of the second.
+  logic datapath_write;
+  logic datapath_clk;
+
+  assign datapath_write = start || (!abort && (state_q inside {StScale, StApply, StRound, StSum}));
+
+  elt_clock_gate u_datapath_gate (
+    .clk        (clk),
+    .enable     (datapath_write),
+    .test_enable(1'b0),
+    .gated_clk  (datapath_clk)
+  );
+
+  always_ff @(posedge datapath_clk) begin
+    case (state_q)
+      StScale: begin
+        acc_q  <= sum >>> 1;
+        mult_q <= mult_q >> 1;
+        if (last_q) begin
+          acc_q  <= '0;
+          mult_q <= QuotWidth'(sum >>> 1);
+        end
+      end
+      StApply: begin
+        acc_q  <= sum >>> 1;
+        mult_q <= mult_q >> 1;
+      end
+      StRound: acc_q <= sum >>> RoundShift;
+      StSum: begin
+        mult_q <= QuotWidth'(acc_q);
+        acc_q  <= sum;
+      end
+      default: begin
+        acc_q  <= '0;
+        mult_q <= QuotWidth'(start_word);
+      end
+    endcase
   end
 
   // Results, each in its own clock-gated bank
@@ -248,7 +327,7 @@ module elt_phc_rate
 
   elt_clock_gate u_slew_gate (
     .clk        (clk),
-    .enable     (slew_done | ~rst_n),
+    .enable     (slew_done),
     .test_enable(1'b0),
     .gated_clk  (slew_clk)
   );
@@ -268,18 +347,14 @@ module elt_phc_rate
   end
 
   // A zero extra would never finish the slew, so take one LSB
-  always_ff @(posedge slew_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slew_extra <= '0;
-    end else begin
-      slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
-    end
+  always_ff @(posedge slew_clk) begin
+    slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
   end
 
   assign busy = (state_q != StIdle) || freq_req_q || slew_req_q;
 
 `ifndef SYNTHESIS
-  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 4;
+  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 3;
   logic [CountWidth+1:0] job_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

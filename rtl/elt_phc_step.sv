@@ -31,14 +31,15 @@ module elt_phc_step
   input logic [    EpochWidth-1:0] epoch,
 
   // Swap into the accumulator
-  output logic                swap,
-  output logic [SecWidth-1:0] swap_sec,
-  output logic [ NsWidth-1:0] swap_ns,
-  output logic [ NsWidth-1:0] swap_ns_carry0,
-  output logic [ NsWidth-1:0] swap_ns_carry1,
-  output logic [SecWidth-1:0] step_sec,
-  output logic                step_sec_carry0,
-  output logic                step_sec_carry1,
+  output logic                  swap,
+  output logic [  SecWidth-1:0] swap_sec,
+  output logic [SecWidth/8-1:0] swap_sec_groups,
+  output logic [   NsWidth-1:0] swap_ns,
+  output logic [   NsWidth-1:0] swap_ns_carry0,
+  output logic [   NsWidth-1:0] swap_ns_carry1,
+  output logic [  SecWidth-1:0] step_sec,
+  output logic                  step_sec_carry0,
+  output logic                  step_sec_carry1,
 
   output logic                         step_pending,
   output logic                         step_refused,
@@ -54,6 +55,11 @@ module elt_phc_step
   localparam int unsigned NsSumWidth = NsWidth + 2;
   localparam int unsigned HalfWidth = SecWidth / 2;
   localparam int unsigned Stages = 5;
+  localparam int unsigned WrapWidth = 10;
+  localparam logic signed [NsSumWidth-1:0] LandSecond = NsSumWidth'(NsPerSec);
+  localparam logic signed [NsSumWidth-1:0] LandSecondLess = LandSecond - 1;
+  localparam int unsigned SecGroupWidth = 8;
+  localparam int unsigned SecGroups = SecWidth / SecGroupWidth;
 
   // Request
   logic                          any_load;
@@ -83,7 +89,6 @@ module elt_phc_step
   logic        [LowSecWidth-1:0] apply_low_q;
   logic        [    NsWidth-1:0] apply_ns_q;
   elt_step_t                     delta_q;
-  logic        [    NsWidth-1:0] target_ns_q;
 
   // Stage arithmetic
   logic        [      NsWidth:0] lead_wrapped;
@@ -94,7 +99,7 @@ module elt_phc_step
 
   logic                          cmd_q;
   logic                          armed_q;
-  logic        [   SecWidth-1:0] target_sec_ones;
+  logic        [  SecGroups-1:0] target_groups_q;
 
   // Distance tracking
   logic                          tracking_q;
@@ -102,9 +107,11 @@ module elt_phc_step
   logic signed [  DistWidth-1:0] dist_init;
   logic signed [  DistWidth-1:0] dist_d;
   logic signed [ NsSumWidth-1:0] land_q;
-  logic signed [ NsSumWidth-1:0] land_wrapped_q;
   logic signed [ NsSumWidth-1:0] land_d;
-  logic signed [ NsSumWidth-1:0] land_wrapped_d;
+  logic        [  WrapWidth-1:0] land_wrapped;
+  logic        [  WrapWidth-1:0] land_wrapped1;
+  logic        [    NsWidth-1:0] target_plain;
+  logic                          land_clk;
   logic                          land_wrap;
   logic                          land_wrap0;
   logic                          land_wrap1;
@@ -117,13 +124,27 @@ module elt_phc_step
   logic        [   NumPorts-1:0] echoed_q;
   logic                          complete;
 
-  // Seconds plus a late bit: bit i flips when every bit below it is one, so
-  // the late bit enters at the last gate instead of the start of a carry chain
-  function automatic logic [SecWidth-1:0] ones_below(input logic [SecWidth-1:0] value);
-    logic [SecWidth-1:0] ones;
+  // Seconds plus a late bit: bit i flips when every bit below it is one. The
+  // flags of whole lower bytes are registered, so only one byte's chain
+  // follows the late bit.
+  function automatic logic [SecGroups-1:0] lower_groups_ones(input logic [SecWidth-1:0] value);
+    logic [SecGroups-1:0] ones;
     ones[0] = 1'b1;
-    for (int unsigned i = 1; i < SecWidth; i++) begin
-      ones[i] = ones[i-1] & value[i-1];
+    for (int unsigned g = 1; g < SecGroups; g++) begin
+      ones[g] = ones[g-1] & (&value[g*SecGroupWidth-1-:SecGroupWidth]);
+    end
+    return ones;
+  endfunction
+
+  function automatic logic [SecWidth-1:0] carry_mask(input logic [SecWidth-1:0] value,
+                                                     input logic [SecGroups-1:0] groups);
+    logic [SecWidth-1:0] ones;
+    for (int unsigned i = 0; i < SecWidth; i++) begin
+      if (i % SecGroupWidth == 0) begin
+        ones[i] = groups[i/SecGroupWidth];
+      end else begin
+        ones[i] = ones[i-1] & value[i-1];
+      end
     end
     return ones;
   endfunction
@@ -159,33 +180,61 @@ module elt_phc_step
                    - DistWidth'(StepLeadNs);
   assign dist_d = dist_q + DistWidth'(frac_carry) + DistWidth'(addend_next_int);
 
-  // Landing ns for the next cycle, carry-selected on this cycle's carry
+  // Landing ns: the stepped ns at T plus the distance, so this cycle's
+  // time_next after the step, less the fraction carry. The stepped ns is
+  // written in stage 2, the distance added in stage 3, and from then on the
+  // landing moves with the distance.
+  elt_clock_gate u_land_gate (
+    .clk        (clk),
+    .enable     (tracking_q),
+    .test_enable(1'b0),
+    .gated_clk  (land_clk)
+  );
+
+  assign target_plain = apply_ns_q + delta_ns_q;
+
   always_comb begin
-    if (frac_carry) begin
-      land_d = NsSumWidth'(target_ns_q) + NsSumWidth'(dist_q) + NsSumWidth'(addend_next_int) + 1'b1;
-      land_wrapped_d = NsSumWidth'(target_ns_q) - NsSumWidth'(NsPerSec) + NsSumWidth'(dist_q)
-                     + NsSumWidth'(addend_next_int) + 1'b1;
+    if (stage_q[2]) begin
+      land_d = NsSumWidth'(target_wrapped[NsWidth] ? target_plain : target_wrapped[NsWidth-1:0]);
+    end else if (stage_q[3]) begin
+      land_d = land_q + NsSumWidth'(dist_d);
     end else begin
-      land_d = NsSumWidth'(target_ns_q) + NsSumWidth'(dist_q) + NsSumWidth'(addend_next_int);
-      land_wrapped_d = NsSumWidth'(target_ns_q) - NsSumWidth'(NsPerSec) + NsSumWidth'(dist_q)
-                     + NsSumWidth'(addend_next_int);
+      land_d = land_q + NsSumWidth'(addend_next_int) + NsSumWidth'(frac_carry);
     end
   end
+
+  // Whether the landing passes the second is registered with it. A landing
+  // past the second is within 256 ns of it at the crossing, so its wrapped
+  // value needs only the low bits.
+  always_ff @(posedge land_clk) begin
+    land_q     <= land_d;
+    land_wrap0 <= (land_d >= LandSecond);
+    land_wrap1 <= (land_d >= LandSecondLess);
+  end
+
+  assign land_wrapped   = land_q[WrapWidth-1:0] - NsPerSec[WrapWidth-1:0];
+  assign land_wrapped1  = land_q[WrapWidth-1:0] - NsPerSec[WrapWidth-1:0] + 1'b1;
 
   // Crossing: time_next reaches T with this cycle's advance. The landing ns
   // is given for both fraction carries, so the rollover lookahead need not
   // wait for the carry.
-  assign reach           = (dist_q >= 0) || ((dist_q == -1) && frac_carry);
-  assign crossing        = armed_q && reach;
-  assign land_wrap0      = (land_wrapped_q >= 0);
-  assign land_wrap1      = (land_wrapped_q >= -1);
-  assign swap_ns_carry0  = land_wrap0 ? NsWidth'(land_wrapped_q) : NsWidth'(land_q);
-  assign swap_ns_carry1  = land_wrap1 ? NsWidth'(land_wrapped_q + 1'b1) : NsWidth'(land_q + 1'b1);
-  assign land_wrap       = frac_carry ? land_wrap1 : land_wrap0;
-  assign swap            = crossing;
-  assign target_sec_ones = ones_below(sec_q);
-  assign swap_sec        = sec_q ^ (target_sec_ones & {SecWidth{land_wrap}});
-  assign swap_ns         = frac_carry ? swap_ns_carry1 : swap_ns_carry0;
+  assign reach          = (dist_q >= 0) || ((dist_q == -1) && frac_carry);
+  assign crossing       = armed_q && reach;
+  assign swap_ns_carry0 = land_wrap0 ? NsWidth'(land_wrapped) : NsWidth'(land_q);
+  assign swap_ns_carry1 = land_wrap1 ? NsWidth'(land_wrapped1) : NsWidth'(land_q + 1'b1);
+  assign land_wrap      = frac_carry ? land_wrap1 : land_wrap0;
+  assign swap           = crossing;
+  assign swap_sec       = sec_q ^ (carry_mask(sec_q, target_groups_q) & {SecWidth{land_wrap}});
+  assign swap_ns        = frac_carry ? swap_ns_carry1 : swap_ns_carry0;
+
+  // Byte flags of the stepped seconds, which are ready long before T. After
+  // a swap that lands past the boundary they are a second behind, which is
+  // safe because the next rollover is a second away.
+  always_ff @(posedge clk) begin
+    target_groups_q <= lower_groups_ones(sec_q);
+  end
+
+  assign swap_sec_groups = target_groups_q;
 
   // The stepped seconds minus the unstepped ones is the step's seconds or one
   // more. The parity of T's seconds, the two carries and the unstepped
@@ -197,7 +246,7 @@ module elt_phc_step
 
   // A port excluded after the request (clock stopped, reset) is no longer
   // waited for, because its reacquisition starts from the current PHC
-  assign complete = pending_q && passed_q && (&(echoed_q | ~(included_q & port_included)));
+  assign complete        = pending_q && passed_q && (&(echoed_q | ~(included_q & port_included)));
 
   // Request and completion
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,9 +259,6 @@ module elt_phc_step
       cmd_q              <= 1'b0;
       armed_q            <= 1'b0;
       tracking_q         <= 1'b0;
-      dist_q             <= '0;
-      land_q             <= '0;
-      land_wrapped_q     <= '0;
       passed_q           <= 1'b0;
       included_q         <= '0;
       echoed_q           <= '0;
@@ -229,7 +275,6 @@ module elt_phc_step
         echoed_q   <= '0;
         passed_q   <= 1'b0;
         tracking_q <= 1'b1;
-        dist_q     <= dist_init;
       end else begin
         if (complete) begin
           pending_q <= 1'b0;
@@ -239,9 +284,6 @@ module elt_phc_step
           passed_q   <= 1'b1;
           tracking_q <= 1'b0;
         end
-        if (tracking_q) begin
-          dist_q <= dist_d;
-        end
       end
 
       // Arm once the landing values come from the prepared time
@@ -250,52 +292,54 @@ module elt_phc_step
       end else if (swap) begin
         armed_q <= 1'b0;
       end
-
-      land_q         <= land_d;
-      land_wrapped_q <= land_wrapped_d;
     end
   end
 
+  // Distance from T, data only
+  logic dist_clk;
+
+  elt_clock_gate u_dist_gate (
+    .clk        (clk),
+    .enable     (accept | tracking_q),
+    .test_enable(1'b0),
+    .gated_clk  (dist_clk)
+  );
+
+  always_ff @(posedge dist_clk) begin
+    dist_q <= accept ? dist_init : dist_d;
+  end
+
   // Preparation flags
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      is_set_q       <= 1'b0;
-      lead_wrap_q    <= 1'b0;
-      set_borrow_q   <= 1'b0;
-      half_carry_q   <= '0;
-      target_carry_q <= 1'b0;
-      apply_low_q    <= '0;
-    end else begin
-      if (accept) begin
-        is_set_q <= request_is_set;
-      end
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      is_set_q <= request_is_set;
+    end
 
-      // T.ns, and the raw ns difference of a time write
-      if (stage_q[0]) begin
-        lead_wrap_q <= !lead_wrapped[NsWidth];
-        if (is_set_q) begin
-          set_borrow_q <= set_diff[NsWidth];
-        end
+    // T.ns, and the raw ns difference of a time write
+    if (stage_q[0]) begin
+      lead_wrap_q <= !lead_wrapped[NsWidth];
+      if (is_set_q) begin
+        set_borrow_q <= set_diff[NsWidth];
       end
+    end
 
-      // Time write difference under a second and its low seconds, and the low
-      // seconds of T for the ports
-      if (stage_q[1]) begin
-        apply_low_q <= sec_q[LowSecWidth-1:0] + LowSecWidth'(lead_wrap_q);
-        if (is_set_q) begin
-          set_borrow_q <= sec_low_diff[HalfWidth];
-        end
+    // Time write difference under a second and its low seconds, and the low
+    // seconds of T for the ports
+    if (stage_q[1]) begin
+      apply_low_q <= sec_q[LowSecWidth-1:0] + LowSecWidth'(lead_wrap_q);
+      if (is_set_q) begin
+        set_borrow_q <= sec_low_diff[HalfWidth];
       end
+    end
 
-      if (stage_q[2]) begin
-        target_carry_q <= !target_wrapped[NsWidth];
-      end
+    if (stage_q[2]) begin
+      target_carry_q <= !target_wrapped[NsWidth];
+    end
 
-      // Both carries into the low half of the stepped seconds can be one, so
-      // its carry out can be two
-      if (stage_q[3]) begin
-        half_carry_q <= target_low[HalfWidth+1:HalfWidth];
-      end
+    // Both carries into the low half of the stepped seconds can be one, so
+    // its carry out can be two
+    if (stage_q[3]) begin
+      half_carry_q <= target_low[HalfWidth+1:HalfWidth];
     end
   end
 
@@ -316,17 +360,15 @@ module elt_phc_step
   for (genvar b = 0; b < 6; b++) begin : g_bank_gate
     elt_clock_gate u_gate (
       .clk        (clk),
-      .enable     (bank_load[b] | ~rst_n),
+      .enable     (bank_load[b]),
       .test_enable(1'b0),
       .gated_clk  (bank_clk[b])
     );
   end
 
   // T.ns
-  always_ff @(posedge bank_clk[0] or negedge rst_n) begin
-    if (!rst_n) begin
-      apply_ns_q <= '0;
-    end else if (accept) begin
+  always_ff @(posedge bank_clk[0]) begin
+    if (accept) begin
       apply_ns_q <= now_ns;
     end else begin
       apply_ns_q <= lead_wrapped[NsWidth] ? apply_ns_q + StepLeadNs : lead_wrapped[NsWidth-1:0];
@@ -334,10 +376,8 @@ module elt_phc_step
   end
 
   // Step ns, a time write's under a second a cycle after its raw difference
-  always_ff @(posedge bank_clk[1] or negedge rst_n) begin
-    if (!rst_n) begin
-      delta_ns_q <= '0;
-    end else if (accept) begin
+  always_ff @(posedge bank_clk[1]) begin
+    if (accept) begin
       delta_ns_q <= request.ns;
     end else if (stage_q[0]) begin
       delta_ns_q <= set_diff[NsWidth-1:0];
@@ -347,20 +387,16 @@ module elt_phc_step
   end
 
   // Step seconds, a time write's in two halves
-  always_ff @(posedge bank_clk[2] or negedge rst_n) begin
-    if (!rst_n) begin
-      delta_low_q <= '0;
-    end else if (accept) begin
+  always_ff @(posedge bank_clk[2]) begin
+    if (accept) begin
       delta_low_q <= request.sec[HalfWidth-1:0];
     end else begin
       delta_low_q <= sec_low_diff[HalfWidth-1:0];
     end
   end
 
-  always_ff @(posedge bank_clk[3] or negedge rst_n) begin
-    if (!rst_n) begin
-      delta_high_q <= '0;
-    end else if (accept) begin
+  always_ff @(posedge bank_clk[3]) begin
+    if (accept) begin
       delta_high_q <= request.sec[SecWidth-1:HalfWidth];
     end else begin
       delta_high_q <= delta_high_q - sec_high_q - HalfWidth'(set_borrow_q);
@@ -368,33 +404,19 @@ module elt_phc_step
   end
 
   // Seconds of the request, then of the stepped time at T, in two halves
-  always_ff @(posedge bank_clk[4] or negedge rst_n) begin
-    if (!rst_n) begin
-      sec_low_q <= '0;
-    end else if (accept) begin
+  always_ff @(posedge bank_clk[4]) begin
+    if (accept) begin
       sec_low_q <= now_sec[HalfWidth-1:0];
     end else begin
       sec_low_q <= target_low[HalfWidth-1:0];
     end
   end
 
-  always_ff @(posedge bank_clk[5] or negedge rst_n) begin
-    if (!rst_n) begin
-      sec_high_q <= '0;
-    end else if (accept) begin
+  always_ff @(posedge bank_clk[5]) begin
+    if (accept) begin
       sec_high_q <= now_sec[SecWidth-1:HalfWidth];
     end else begin
       sec_high_q <= sec_high_q + delta_high_q + HalfWidth'(half_carry_q);
-    end
-  end
-
-  // Stepped ns at T
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      target_ns_q <= '0;
-    end else if (stage_q[2]) begin
-      target_ns_q <= target_wrapped[NsWidth] ? apply_ns_q + delta_ns_q
-                                             : target_wrapped[NsWidth-1:0];
     end
   end
 
@@ -432,6 +454,10 @@ module elt_phc_step
 
   a_done_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n) step_done |-> !step_pending && passed_q);
+
+  a_landing_wrap_low_bits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    swap && land_wrap1 |-> land_q < LandSecond + (1 <<< WrapWidth) - 1);
 
   a_landing_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> swap_ns < NsPerSec);

@@ -166,6 +166,10 @@ module tb_phc;
   longint unsigned                   m_freq_cycle;
   int unsigned                       m_freq_idle;
   logic            [AddendWidth-1:0] prev_addend;
+  // The addend in force trails its readback by two cycles
+  logic            [AddendWidth-1:0] applied_addend;
+  wide_t                             base_trail;
+  wide_t                             applied_base;
   logic signed     [  RateWidth-1:0] prev_rate_offset;
 
   // Slew
@@ -253,8 +257,8 @@ module tb_phc;
     if (model_live) begin
 
       // Slew part, from the schedule or, at a slew start, from the DUT
-      advance = observed_next - m_next - wide_t'(prev_addend);
-      if (m_armed && (m_next + wide_t'(prev_addend) >= m_target - FracScale * 512)) begin
+      advance = observed_next - m_next - wide_t'(applied_addend);
+      if (m_armed && (m_next + wide_t'(applied_addend) >= m_target - FracScale * 512)) begin
         // Near a step, take the slew part from the model alone
         advance = 0;
       end
@@ -306,19 +310,19 @@ module tb_phc;
       // Rate bound: the extra never exceeds base x rate
       check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
 
-      // rate_offset of the last cycle is its whole addend minus the base
-      expected_rate = wide_t'(prev_addend) + extra - m_base_applied;
+      // rate_offset is the whole addend in force minus the base
+      expected_rate = wide_t'(applied_addend) + extra - applied_base;
       if (expected_rate > RateMax) begin
         expected_rate = RateMax;
       end else if (expected_rate < -RateMax - 1) begin
         expected_rate = -RateMax - 1;
       end
-      check(wide_t'(prev_rate_offset) == expected_rate, $sformatf(
-            "rate_offset %0d, expected %0d", prev_rate_offset, expected_rate));
+      check(wide_t'(rate_offset) == expected_rate, $sformatf(
+            "rate_offset %0d, expected %0d", rate_offset, expected_rate));
       check(rate_change == (rate_offset != prev_rate_offset), "rate_change");
 
       // Time
-      unstepped     = m_next + wide_t'(prev_addend) + extra;
+      unstepped     = m_next + wide_t'(applied_addend) + extra;
       expected_next = unstepped;
       hit           = 1'b0;
       if (m_armed && unstepped >= m_target) begin
@@ -431,6 +435,9 @@ module tb_phc;
       m_freq_wait = 1'b0;
     end
 
+    applied_addend   = prev_addend;
+    applied_base     = base_trail;
+    base_trail       = m_base_applied;
     prev_addend      = addend_current;
     prev_rate_offset = rate_offset;
   endtask
@@ -882,6 +889,9 @@ module tb_phc;
     m_refuse_next            = 1'b0;
     model_live               = 1'b0;
     prev_addend              = CoreAddendNominal;
+    applied_addend           = CoreAddendNominal;
+    base_trail               = wide_t'(CoreAddendNominal);
+    applied_base             = wide_t'(CoreAddendNominal);
     prev_rate_offset         = '0;
 
     rst_n                    = 1'b0;
