@@ -71,7 +71,11 @@ slew extra are added.
 
 The rate unit turns the frequency word (signed, 2^-16 ppm) into
 ``addend = base + round(base x adj x 2^-16 x 10^-6)`` with a serial shift-add
-multiplier, in under 100 cycles, and swaps the new addend in at once. A slew
+multiplier, in under 100 cycles, and swaps the new addend in at once. The
+multiplier has one 43-bit adder, which also does the rounding and the final
+add to the base. Only the choice of the next term and its low 15 bits are
+registered, and the adder is written as a carry lookahead over bytes, because
+a 43-bit ripple with the term logic in front of it does not close. A slew
 adds a bounded extra amount each cycle until its offset is used up, at most
 500 ppm, so time stays monotonic. Every rate change is announced to the port
 time units, which feed it forward.
@@ -115,7 +119,7 @@ running seconds trail them by a cycle. That is safe because a rollover is
 never followed by another in the next cycle, and after a step the flags are
 taken from the stepped seconds, which the scheduler prepared long before.
 
-The PHC keeps about 890 flip-flops, more than twice its budget of 400. The
+The PHC keeps about 910 flip-flops, more than twice its budget of 400. The
 table gives what they hold. Time, the two addend registers and the slew
 remainder are the clock itself. The rate offset is registered twice (its
 unclamped sum and the clamped value), so that neither its adder nor its
@@ -134,7 +138,7 @@ epoch, seconds offset of the last step                       52
 carry, rollover and seconds byte flags                       15
 rate unit multiplier (accumulator, multiplier)               84
 rate unit results (addend, adjustment, slew extra)          109
-rate unit control                                            18
+rate unit control and low term bits                          34
 step: request and stepped seconds                            48
 step: step value (seconds and nanoseconds)                   78
 step: T (nanoseconds, low seconds)                           40

@@ -122,8 +122,7 @@ module elt_servo
   logic signed      [             AccWidth-1:0] acc_sum;
   logic signed      [         ProductWidth-1:0] product;
   work_t                                        product_sat;
-  logic                                         product_fits_q;
-  logic                                         acc_fits;
+  logic                                         product_fits;
 
   // Working register and adder
   work_t                                        work_d;
@@ -212,11 +211,11 @@ module elt_servo
   // Shift-add multiplier, gain bits LSB first, product low bits shift into mult_q
   assign acc_sum = acc_q + (mult_q[0] ? AccWidth'(offset_sat) : AccWidth'(0));
   assign product = {acc_q, mult_q};
-  assign acc_fits = (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '0)
-                 || (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '1);
+  assign product_fits = (acc_q[AccWidth-1:ProductSatWidth-1-MultWidth] == '0)
+                     || (acc_q[AccWidth-1:ProductSatWidth-1-MultWidth] == '1);
 
   always_comb begin
-    if (product_fits_q) begin
+    if (product_fits) begin
       product_sat = WorkWidth'($signed(product[ProductSatWidth-1:0]));
     end else begin
       product_sat = WorkWidth
@@ -595,21 +594,15 @@ module elt_servo
 
   elt_clock_gate u_mult_gate (
     .clk        (clk),
-    .enable     (mult_write | ~rst_n),
+    .enable     (mult_write),
     .test_enable(1'b0),
     .gated_clk  (mult_clk)
   );
 
-  always_ff @(posedge mult_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_q          <= '0;
-      mult_q         <= '0;
-      product_fits_q <= 1'b1;
-    end else begin
-      acc_q          <= acc_d;
-      mult_q         <= mult_d;
-      product_fits_q <= acc_fits;
-    end
+  // Product, data only
+  always_ff @(posedge mult_clk) begin
+    acc_q  <= acc_d;
+    mult_q <= mult_d;
   end
 
   // Offset bank
