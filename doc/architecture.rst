@@ -119,13 +119,11 @@ running seconds trail them by a cycle. That is safe because a rollover is
 never followed by another in the next cycle, and after a step the flags are
 taken from the stepped seconds, which the scheduler prepared long before.
 
-The PHC keeps about 910 flip-flops, more than twice its budget of 400. The
+The PHC keeps about 870 flip-flops, more than twice its budget of 400. The
 table gives what they hold. Time, the two addend registers and the slew
-remainder are the clock itself. The rate offset is registered twice (its
-unclamped sum and the clamped value), so that neither its adder nor its
-clamp sits in front of the port time core's shared adder. The step scheduler keeps the step, T
-and the stepped seconds, because the ports need the step and T, the merger
-needs the step's seconds and the crossing needs the stepped time.
+remainder are the clock itself. The step scheduler keeps the step, T and the
+stepped seconds, because the ports need the step and T, the merger needs the
+step's seconds and the crossing needs the stepped time.
 
 =================================================  ============
 Storage                                            Flip-flops
@@ -133,7 +131,7 @@ Storage                                            Flip-flops
 time (seconds, nanoseconds, fraction)                       110
 addend, next and in force                                    80
 slew remainder, extra, rate and state                       110
-rate offset for the ports, sum and clamped value             72
+rate offset for the ports and its change flag                33
 epoch, seconds offset of the last step                       52
 carry, rollover and seconds byte flags                       15
 rate unit multiplier (accumulator, multiplier)               84

@@ -64,6 +64,8 @@ module elt_phc
   localparam int unsigned OffsetSumWidth = AdjustWidth + 1;
   localparam int unsigned FracTotalWidth = FracWidth + 2;
   localparam int unsigned SplitLow = 20;
+  localparam int unsigned SumGroupWidth = 8;
+  localparam int unsigned SumGroups = (OffsetSumWidth + SumGroupWidth - 1) / SumGroupWidth;
   localparam logic [SlewRateWidth-1:0] SlewRateMax = 10'd500;
   localparam logic signed [RateWidth-1:0] RateMax = {1'b0, {(RateWidth - 1) {1'b1}}};
   localparam logic signed [RateWidth-1:0] RateMin = {1'b1, {(RateWidth - 1) {1'b0}}};
@@ -104,91 +106,87 @@ module elt_phc
   endfunction
 
   // Rate unit
-  logic        [            AddendWidth-1:0] freq_addend;
-  logic signed [            AdjustWidth-1:0] freq_offset;
-  logic                                      slew_valid;
-  logic        [         SlewExtraWidth-1:0] slew_extra;
-  logic        [          SlewRateWidth-1:0] slew_rate_clamped;
-  logic        [          SlewRateWidth-1:0] slew_rate_q;
-  logic                                      slew_start;
+  logic        [         AddendWidth-1:0] freq_addend;
+  logic signed [         AdjustWidth-1:0] freq_offset;
+  logic                                   slew_valid;
+  logic        [      SlewExtraWidth-1:0] slew_extra;
+  logic        [       SlewRateWidth-1:0] slew_rate_clamped;
+  logic        [       SlewRateWidth-1:0] slew_rate_q;
+  logic                                   slew_start;
 
   // Slew
-  logic                                      slew_wait_q;
-  logic                                      slew_run_q;
-  logic                                      slew_last_q;
-  logic                                      slew_negative_q;
-  logic        [          SlewLeftWidth-1:0] slew_left_q;
-  logic        [          SlewLeftWidth-1:0] slew_left_after;
-  logic                                      slew_last_next;
-  logic        [        SlewOffsetWidth-1:0] slew_magnitude;
-  logic        [                FracWidth:0] slew_frac_after;
-  logic        [        SlewOffsetWidth-1:0] slew_whole_less;
-  logic        [         SlewExtraWidth-1:0] slew_amount;
+  logic                                   slew_wait_q;
+  logic                                   slew_run_q;
+  logic                                   slew_last_q;
+  logic                                   slew_negative_q;
+  logic        [       SlewLeftWidth-1:0] slew_left_q;
+  logic        [       SlewLeftWidth-1:0] slew_left_after;
+  logic                                   slew_last_next;
+  logic        [     SlewOffsetWidth-1:0] slew_magnitude;
+  logic        [             FracWidth:0] slew_frac_after;
+  logic        [     SlewOffsetWidth-1:0] slew_whole_less;
+  logic        [      SlewExtraWidth-1:0] slew_amount;
 
   // Addend pipeline. The slew extra of a cycle is held in ones' complement
   // with its sign, so the sign is only a sign extension and a carry-in.
-  logic        [         SlewExtraWidth-1:0] slew_bits_q;
-  logic                                      slew_sign_q;
-  logic        [            AddendWidth-1:0] addend_next_q;
-  logic        [            AddendWidth-1:0] addend_q;
-  logic        [            AddendWidth-1:0] slew_wide;
-  logic        [            AddendWidth-1:0] addend_sum;
-  logic                                      addend_low_carry;
-  logic        [   AddendWidth-SplitLow-1:0] addend_high0;
-  logic        [   AddendWidth-SplitLow-1:0] addend_high1;
-  logic signed [         OffsetSumWidth-1:0] offset_sum;
-  logic        [         OffsetSumWidth-1:0] offset_wide;
-  logic                                      offset_low_carry;
-  logic        [OffsetSumWidth-SplitLow-1:0] offset_high0;
-  logic        [OffsetSumWidth-SplitLow-1:0] offset_high1;
-  logic signed [              RateWidth-1:0] offset_clamped;
-  logic signed [         OffsetSumWidth-1:0] offset_sum_q;
+  logic        [      SlewExtraWidth-1:0] slew_bits_q;
+  logic                                   slew_sign_q;
+  logic        [         AddendWidth-1:0] addend_next_q;
+  logic        [         AddendWidth-1:0] addend_q;
+  logic        [         AddendWidth-1:0] slew_wide;
+  logic        [         AddendWidth-1:0] addend_sum;
+  logic                                   addend_low_carry;
+  logic        [AddendWidth-SplitLow-1:0] addend_high0;
+  logic        [AddendWidth-SplitLow-1:0] addend_high1;
+  logic signed [      OffsetSumWidth-1:0] offset_sum;
+  logic        [      OffsetSumWidth-1:0] offset_wide;
+  logic signed [           RateWidth-1:0] offset_clamped;
 
   // Accumulator, time_now is the state and time_next its sum
-  elt_time_t                                 next_d;
-  logic        [         AddendIntWidth-1:0] addend_int;
-  logic        [         AddendIntWidth-1:0] addend_next_int;
-  logic        [              FracWidth-1:0] frac_sum;
-  logic                                      carry;
-  logic        [         FracTotalWidth-1:0] frac_total;
-  logic                                      carry_next;
-  logic        [                NsWidth-1:0] ns_plain0;
-  logic        [                NsWidth-1:0] ns_plain1;
-  logic        [                NsWidth-1:0] ns_wrapped0;
-  logic        [                NsWidth-1:0] ns_wrapped1;
-  logic                                      wrap0_q;
-  logic                                      wrap1_q;
-  logic                                      wrap;
-  logic        [              SecGroups-1:0] sec_groups_q;
-  logic        [               SecWidth-1:0] sec_mask;
+  elt_time_t                              next_d;
+  logic        [      AddendIntWidth-1:0] addend_int;
+  logic        [      AddendIntWidth-1:0] addend_next_int;
+  logic        [           FracWidth-1:0] frac_sum;
+  logic                                   carry;
+  logic        [      FracTotalWidth-1:0] frac_total;
+  logic                                   carry_next;
+  logic        [             NsWidth-1:0] ns_plain0;
+  logic        [             NsWidth-1:0] ns_plain1;
+  logic        [             NsWidth-1:0] ns_wrapped0;
+  logic        [             NsWidth-1:0] ns_wrapped1;
+  logic                                   wrap0_q;
+  logic                                   wrap1_q;
+  logic                                   wrap;
+  logic        [           SecGroups-1:0] sec_groups_q;
+  logic        [            SecWidth-1:0] sec_mask;
 
   // Rollover lookahead
-  logic                                      now_last_block;
-  logic        [               BlockShift:0] now_block_sum;
-  logic                                      plain_wrap0;
-  logic                                      plain_wrap1;
-  logic                                      swap_last_block0;
-  logic                                      swap_last_block1;
-  logic        [               BlockShift:0] swap_block_sum0;
-  logic        [               BlockShift:0] swap_block_sum1;
-  logic                                      swap_wrap0;
-  logic                                      swap_wrap1;
+  logic                                   now_last_block;
+  logic        [            BlockShift:0] now_block_sum;
+  logic                                   plain_wrap0;
+  logic                                   plain_wrap1;
+  logic                                   swap_last_block0;
+  logic                                   swap_last_block1;
+  logic        [            BlockShift:0] swap_block_sum0;
+  logic        [            BlockShift:0] swap_block_sum1;
+  logic                                   swap_wrap0;
+  logic                                   swap_wrap1;
 
   // Step
-  logic                                      swap;
-  logic        [               SecWidth-1:0] swap_sec;
-  logic        [              SecGroups-1:0] swap_sec_groups;
-  logic        [                NsWidth-1:0] swap_ns;
-  logic        [                NsWidth-1:0] swap_ns_carry0;
-  logic        [                NsWidth-1:0] swap_ns_carry1;
-  logic        [               SecWidth-1:0] step_sec;
-  logic                                      step_sec_carry0;
-  logic                                      step_sec_carry1;
-  logic        [              SecGroups-1:0] step_sec_groups_q;
-  logic                                      sec_offset_carry0;
-  logic                                      sec_offset_carry1;
-  logic        [             EpochWidth-1:0] epoch_q;
-  logic        [               SecWidth-1:0] prev_sec_offset_q;
+  logic                                   swap;
+  logic        [            SecWidth-1:0] swap_sec;
+  logic        [           SecGroups-1:0] swap_sec_groups;
+  logic        [             NsWidth-1:0] swap_ns;
+  logic        [             NsWidth-1:0] swap_ns_carry0;
+  logic        [             NsWidth-1:0] swap_ns_carry1;
+  logic        [            SecWidth-1:0] step_sec;
+  logic                                   step_sec_carry0;
+  logic                                   step_sec_carry1;
+  logic        [           SecGroups-1:0] step_sec_groups_q;
+  logic                                   sec_offset_carry0;
+  logic                                   sec_offset_carry1;
+  logic        [          EpochWidth-1:0] epoch_q;
+  logic        [            SecWidth-1:0] prev_sec_offset_q;
 
   // Slew command, rate 0 means 1 ppm and the rate is capped at 500 ppm
   always_comb begin
@@ -292,9 +290,9 @@ module elt_phc
 
   assign slew_active = slew_wait_q || slew_run_q;
 
-  // Addend one stage after the slew extra, rate offset two
-  // Both sums are carry-selected at bit SplitLow, because a 40-bit ripple add
-  // does not fit in a core cycle
+  // Addend and rate offset, one stage after the slew extra. The addend sum
+  // is carry-selected at bit SplitLow, because a 40-bit ripple add does not
+  // fit in a core cycle.
   assign slew_wide = {{(AddendWidth - SlewExtraWidth) {slew_sign_q}}, slew_bits_q};
   assign {addend_low_carry, addend_sum[SplitLow-1:0]} =
       (SplitLow + 1)'(freq_addend[SplitLow-1:0]) + (SplitLow + 1)'(slew_wide[SplitLow-1:0])
@@ -304,22 +302,50 @@ module elt_phc
                       + 1'b1;
   assign addend_sum[AddendWidth-1:SplitLow] = addend_low_carry ? addend_high1 : addend_high0;
 
-  assign offset_wide = OffsetSumWidth'(freq_offset);
-  assign {offset_low_carry, offset_sum[SplitLow-1:0]} =
-      (SplitLow + 1)'(offset_wide[SplitLow-1:0]) + (SplitLow + 1)'(slew_wide[SplitLow-1:0])
-      + (SplitLow + 1)'(slew_sign_q);
-  assign offset_high0 = offset_wide[OffsetSumWidth-1:SplitLow]
-                      + slew_wide[OffsetSumWidth-1:SplitLow];
-  assign offset_high1 = offset_wide[OffsetSumWidth-1:SplitLow]
-                      + slew_wide[OffsetSumWidth-1:SplitLow] + 1'b1;
-  assign offset_sum[OffsetSumWidth-1:SplitLow] = offset_low_carry ? offset_high1 : offset_high0;
+  // The rate offset is clamped and compared in the cycle of its sum, so that
+  // sum is written as a carry lookahead over bytes
+  function automatic logic [OffsetSumWidth-1:0] add_lookahead(
+      input logic [OffsetSumWidth-1:0] a, input logic [OffsetSumWidth-1:0] b, input logic carry_in);
+    logic [OffsetSumWidth-1:0] generate_bit;
+    logic [OffsetSumWidth-1:0] propagate_bit;
+    logic [OffsetSumWidth-1:0] bit_carry;
+    logic [       SumGroups:0] group_carry;
+    logic [     SumGroups-1:0] group_generate;
+    logic [     SumGroups-1:0] group_propagate;
+    generate_bit  = a & b;
+    propagate_bit = a ^ b;
+    for (int unsigned g = 0; g < SumGroups; g++) begin
+      group_generate[g]  = 1'b0;
+      group_propagate[g] = 1'b1;
+      for (
+          int unsigned i = g * SumGroupWidth; i < (g + 1) * SumGroupWidth && i < OffsetSumWidth; i++
+      ) begin
+        group_generate[g]  = generate_bit[i] | (propagate_bit[i] & group_generate[g]);
+        group_propagate[g] = group_propagate[g] & propagate_bit[i];
+      end
+    end
+    group_carry[0] = carry_in;
+    for (int unsigned g = 0; g < SumGroups; g++) begin
+      group_carry[g+1] = group_generate[g] | (group_propagate[g] & group_carry[g]);
+    end
+    for (int unsigned i = 0; i < OffsetSumWidth; i++) begin
+      if (i % SumGroupWidth == 0) begin
+        bit_carry[i] = group_carry[i/SumGroupWidth];
+      end else begin
+        bit_carry[i] = generate_bit[i-1] | (propagate_bit[i-1] & bit_carry[i-1]);
+      end
+    end
+    return propagate_bit ^ bit_carry;
+  endfunction
 
-  // Rate offset clamp, in step with the addend in force
+  assign offset_wide = OffsetSumWidth'(freq_offset);
+  assign offset_sum  = add_lookahead(offset_wide, slew_wide[OffsetSumWidth-1:0], slew_sign_q);
+
   always_comb begin
-    offset_clamped = RateWidth'(offset_sum_q);
-    if (offset_sum_q > OffsetSumWidth'(RateMax)) begin
+    offset_clamped = RateWidth'(offset_sum);
+    if (offset_sum > OffsetSumWidth'(RateMax)) begin
       offset_clamped = RateMax;
-    end else if (offset_sum_q < OffsetSumWidth'(RateMin)) begin
+    end else if (offset_sum < OffsetSumWidth'(RateMin)) begin
       offset_clamped = RateMin;
     end
   end
@@ -329,14 +355,12 @@ module elt_phc
     if (!rst_n) begin
       addend_next_q <= CoreAddendNominal;
       addend_q      <= '0;
-      offset_sum_q  <= '0;
       rate_offset   <= '0;
       rate_change   <= 1'b0;
     end else begin
       addend_next_q <= addend_sum;
       addend_q <= addend_next_q;
       rate_offset <= offset_clamped;
-      offset_sum_q <= offset_sum;
       rate_change <= (offset_clamped != rate_offset);
     end
   end

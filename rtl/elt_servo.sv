@@ -137,6 +137,9 @@ module elt_servo
   work_t                                        alu_b;
   work_t                                        alu_sum;
   alu_sel_t                                     alu_sel;
+  alu_sel_t                                     alu_sel_d;
+  logic                                         offset_negative_next;
+  logic                                         offset_positive_next;
   work_t                                        alu_b_eff;
   logic             [          AluLowWidth-1:0] alu_low;
   logic                                         alu_low_carry;
@@ -383,58 +386,71 @@ module elt_servo
     end
   end
 
-  // Adder operands of the current phase
+  // Adder operands, decoded from the next phase and registered, so the
+  // selects do not sit in front of the adder. The offset's sign is taken from
+  // the sample in the cycle that loads it.
+  assign offset_negative_next = offset_write ? offset_d[OffsetWidth-1] : offset_q[OffsetWidth-1];
+  assign offset_positive_next = offset_write ? sample_positive : offset_positive;
+
   always_comb begin
-    alu_sel = '0;
-    case (phase_q)
+    alu_sel_d = '0;
+    case (phase_d)
       PhMagnitude: begin
-        alu_sel.b_offset = 1'b1;
-        alu_sel.sub = offset_q[OffsetWidth-1];
+        alu_sel_d.b_offset = 1'b1;
+        alu_sel_d.sub = offset_negative_next;
       end
       PhStepRound: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_half_ns = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_half_ns = 1'b1;
       end
       PhStepValue: begin
-        alu_sel.a_second = offset_positive;
-        alu_sel.b_step   = 1'b1;
-        alu_sel.sub      = offset_positive;
+        alu_sel_d.a_second = offset_positive_next;
+        alu_sel_d.b_step   = 1'b1;
+        alu_sel_d.sub      = offset_positive_next;
       end
       PhSubIntegral: begin
-        alu_sel.a_integral = 1'b1;
-        alu_sel.b_product  = 1'b1;
-        alu_sel.sub        = 1'b1;
+        alu_sel_d.a_integral = 1'b1;
+        alu_sel_d.b_product  = 1'b1;
+        alu_sel_d.sub        = 1'b1;
       end
       PhSubProportional: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_product = 1'b1;
-        alu_sel.sub       = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_product = 1'b1;
+        alu_sel_d.sub       = 1'b1;
       end
       PhWriteBack: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_product = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_product = 1'b1;
       end
       PhRound: begin
-        alu_sel.a_work     = 1'b1;
-        alu_sel.b_half_lsb = 1'b1;
+        alu_sel_d.a_work     = 1'b1;
+        alu_sel_d.b_half_lsb = 1'b1;
       end
       PhAverageDiff: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_average = 1'b1;
-        alu_sel.sub       = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_average = 1'b1;
+        alu_sel_d.sub       = 1'b1;
       end
       PhAverageAdd: begin
-        alu_sel.a_average  = 1'b1;
-        alu_sel.b_fraction = 1'b1;
+        alu_sel_d.a_average  = 1'b1;
+        alu_sel_d.b_fraction = 1'b1;
       end
       PhHoldover: begin
-        alu_sel.a_average  = 1'b1;
-        alu_sel.b_half_lsb = 1'b1;
+        alu_sel_d.a_average  = 1'b1;
+        alu_sel_d.b_half_lsb = 1'b1;
       end
-      PhAverageSet, PhInitStore: alu_sel.a_work = 1'b1;
-      PhResume: alu_sel.a_average = 1'b1;
+      PhAverageSet, PhInitStore: alu_sel_d.a_work = 1'b1;
+      PhResume: alu_sel_d.a_average = 1'b1;
       default: ;
     endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_sel <= '0;
+    end else begin
+      alu_sel <= alu_sel_d;
+    end
   end
 
   // Sequencer

@@ -310,15 +310,15 @@ module tb_phc;
       // Rate bound: the extra never exceeds base x rate
       check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
 
-      // rate_offset is the whole addend in force minus the base
+      // rate_offset of the last cycle is its whole addend minus the base
       expected_rate = wide_t'(applied_addend) + extra - applied_base;
       if (expected_rate > RateMax) begin
         expected_rate = RateMax;
       end else if (expected_rate < -RateMax - 1) begin
         expected_rate = -RateMax - 1;
       end
-      check(wide_t'(rate_offset) == expected_rate, $sformatf(
-            "rate_offset %0d, expected %0d", rate_offset, expected_rate));
+      check(wide_t'(prev_rate_offset) == expected_rate, $sformatf(
+            "rate_offset %0d, expected %0d", prev_rate_offset, expected_rate));
       check(rate_change == (rate_offset != prev_rate_offset), "rate_change");
 
       // Time
