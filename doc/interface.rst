@@ -504,10 +504,9 @@ A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
 must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles. An
-ignored sample changes nothing in the servo, and ``SERVO_LAST_OFFSET`` keeps
-the last sample that stepped or updated the loop, the one the servo last
-acted on. The reference unit's ``REF_OFFSET`` shows every
-valid pulse, taken or not.
+ignored sample changes nothing in the servo, so ``SERVO_LAST_OFFSET`` keeps
+the last sample that stepped or updated the loop. The reference unit's
+``REF_OFFSET`` shows every valid pulse, taken or not.
 
 Reference input and periodic output
 -----------------------------------
@@ -543,9 +542,11 @@ edge at the same phase from one second to the next, so that is the only kind
 of reference the unit can judge. With any other period the expected edges
 still restart at every second boundary and the last interval of each second
 is shorter than the period, so captures, windows and missing pulses in that
-interval are judged against the wrong edge. The offset of an edge is its
-capture minus the nearest expected edge. With E the last expected edge at or before the capture cycle,
-P the period in 2^-8 ns and D the capture minus E:
+interval are judged against the wrong edge.
+
+The offset of an edge is its capture minus the nearest expected edge. With E
+the last expected edge at or before the capture cycle, P the period in 2^-8 ns
+and D the capture minus E:
 
 .. code-block:: text
 
@@ -591,9 +592,9 @@ W = ``REF_WINDOW``.
 
 A short pulse never serves an expected edge. A short pulse at an expected
 edge in locked or holdover is therefore a glitch when it ends and a missing
-pulse when the PHC reaches the following edge, two discards, because the
-servo got no sample for that edge. A short pulse between expected edges is
-only a glitch.
+pulse when the PHC reaches the following edge, which makes two discards. The
+servo got no sample for that edge, and the missing count says so. A short
+pulse between expected edges is only a glitch.
 
 Every valid pulse, whether it gave a sample or not, sets ``REF_OFFSET``.
 
