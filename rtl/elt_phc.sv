@@ -494,11 +494,22 @@ module elt_phc
   assign sec_offset_carry0 = step_sec_carry0 ^ time_now.sec[0] ^ wrap0_q;
   assign sec_offset_carry1 = step_sec_carry1 ^ time_now.sec[0] ^ wrap1_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Both change only at a swap, so they sit behind a clock gate. The gate
+  // also opens in reset, so they take their reset value on a clock edge.
+  logic swap_clk;
+
+  elt_clock_gate u_swap_gate (
+    .clk        (clk),
+    .enable     (swap | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (swap_clk)
+  );
+
+  always_ff @(posedge swap_clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_q           <= '0;
       prev_sec_offset_q <= '0;
-    end else if (swap) begin
+    end else begin
       epoch_q <= epoch_q + 1'b1;
       prev_sec_offset_q <= step_sec ^ (carry_mask(
           step_sec, step_sec_groups_q
