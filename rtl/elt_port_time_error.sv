@@ -121,7 +121,25 @@ module elt_port_time_error
   localparam int unsigned FeedSteps = 5;
   localparam int unsigned FeedStepWidth = $clog2(FeedSteps);
 
+  typedef enum int unsigned {
+    OpFeedFirst,
+    OpFeed,
+    OpCapture,
+    OpAge,
+    OpMirror,
+    OpSpan,
+    OpStep,
+    OpDiff,
+    OpNorm,
+    OpCount
+  } operand_e;
+
+  localparam logic [OpCount-1:0] OperandFeed = OpCount'(1) << OpFeedFirst;
+
   seq_e                             state;
+  seq_e                             state_next;
+  logic         [      OpCount-1:0] operand;
+  logic         [      OpCount-1:0] operand_next;
   logic         [FeedStepWidth-1:0] feed_step;
   logic         [  PortIdWidth-1:0] port;
   elt_pt_echo_t                     echo;
@@ -201,52 +219,58 @@ module elt_port_time_error
     compare_epoch = compare_step_q ? out_epoch[port] : epoch_before;
   end
 
-  // Operands of each step
+  // Operands of each step, selected by a register loaded with the next state,
+  // so that no state decode sits in front of the adder
+  logic [WideWidth-1:0] feed_b;
+
+  always_comb begin
+    case (feed_step)
+      FeedStepWidth'(0): feed_b = rate_wide >>> 4;
+      FeedStepWidth'(1): feed_b = rate_wide >>> 6;
+      FeedStepWidth'(2): feed_b = rate_wide >>> 12;
+      default: feed_b = rate_wide >>> 15;
+    endcase
+  end
+
   always_comb begin
     add_a   = acc;
     add_b   = SecondUnits;
     add_sub = 1'b1;
-    case (state)
-      SeqIdle: begin
-        case (feed_step)
-          FeedStepWidth'(0): begin
-            add_a = rate_wide;
-            add_b = rate_wide >>> 4;
-          end
-          FeedStepWidth'(1): add_b = rate_wide >>> 6;
-          FeedStepWidth'(2): add_b = rate_wide >>> 12;
-          default: add_b = rate_wide >>> 15;
-        endcase
+    unique case (1'b1)
+      operand[OpFeedFirst]: begin
+        add_a   = rate_wide;
+        add_b   = feed_b;
       end
-      SeqCapture: begin
+      operand[OpFeed]: add_b = feed_b;
+      operand[OpCapture]: begin
         add_a = DelayUnits;
         add_b = cap_neg;
       end
-      SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
+      operand[OpAge]: begin
         add_a   = cap_neg;
         add_b   = age_add;
         add_sub = 1'b0;
       end
-      SeqMirror: begin
+      operand[OpMirror]: begin
         add_a   = WideWidth'(mirror_start);
         add_b   = span;
         add_sub = 1'b0;
       end
-      SeqSpan: begin
+      operand[OpSpan]: begin
         add_b   = WideWidth'(PortAddendNominal);
         add_sub = 1'b0;
       end
-      SeqStep: begin
+      operand[OpStep]: begin
         add_b   = WideWidth'(out_cns[port]) << UnitShift;
         add_sub = 1'b0;
       end
-      SeqDiff: begin
+      operand[OpDiff]: begin
         add_a   = WideWidth'(compare_nsf);
         add_b   = cap_neg;
         add_sub = 1'b0;
       end
       // Back into [0, 1 s): add a second to a negative value
-      SeqNorm: add_sub = ~acc[WideWidth-1];
+      operand[OpNorm]: add_sub = ~acc[WideWidth-1];
       default: ;
     endcase
     add_b_signed = add_sub ? ~add_b : add_b;
@@ -343,9 +367,59 @@ module elt_port_time_error
   assign abort = in_reset[port] | (state == SeqMirror & ~echo.first & ~mirror_valid[port]);
   assign serve_ready = state == SeqIdle;
 
+  // Next state, and the operand select it will need
+  always_comb begin
+    state_next = state;
+    case (state)
+      SeqIdle: begin
+        if (serve_valid && !in_reset[serve_port]) begin
+          state_next = SeqCapture;
+        end
+      end
+      SeqCapture: state_next = (age == '0) ? SeqMirror : SeqAge0;
+      SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
+        state_next = (age_left == '0) ? SeqMirror : seq_e'(state + 1'b1);
+      end
+      SeqMirror: state_next = SeqSpan;
+      SeqSpan: state_next = SeqWrap;
+      SeqWrap: state_next = SeqStep;
+      SeqStep: state_next = SeqStepWrap;
+      SeqStepWrap: state_next = SeqDiff;
+      SeqDiff: state_next = SeqNorm;
+      SeqNorm: state_next = SeqError;
+      default: state_next = SeqIdle;
+    endcase
+    if (state != SeqIdle && abort) begin
+      state_next = SeqIdle;
+    end
+
+    // In idle the feed-forward step of the next cycle picks the operands
+    operand_next = '0;
+    case (state_next)
+      SeqIdle: begin
+        if (state == SeqIdle && !serve_valid && !feed_done) begin
+          operand_next[OpFeed] = 1'b1;
+        end else if (state == SeqIdle || feed_step == '0) begin
+          operand_next[OpFeedFirst] = 1'b1;
+        end else begin
+          operand_next[OpFeed] = 1'b1;
+        end
+      end
+      SeqCapture: operand_next[OpCapture] = 1'b1;
+      SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: operand_next[OpAge] = 1'b1;
+      SeqMirror: operand_next[OpMirror] = 1'b1;
+      SeqSpan: operand_next[OpSpan] = 1'b1;
+      SeqStep: operand_next[OpStep] = 1'b1;
+      SeqDiff: operand_next[OpDiff] = 1'b1;
+      SeqNorm: operand_next[OpNorm] = 1'b1;
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= SeqIdle;
+      operand      <= OperandFeed;
       feed_step    <= '0;
       cap_neg      <= '0;
       acc          <= '0;
@@ -354,10 +428,11 @@ module elt_port_time_error
       compare_step_q <= 1'b0;
       epoch_ok     <= 1'b0;
     end else begin
+      state   <= state_next;
+      operand <= operand_next;
       case (state)
         SeqIdle: begin
           if (serve_valid && !in_reset[serve_port]) begin
-            state   <= SeqCapture;
             cap_neg <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
           end
           if (serve_valid) begin
@@ -374,19 +449,16 @@ module elt_port_time_error
         // is taken, so that the arbiter stays off the adder's operands
         SeqCapture: begin
           cap_neg <= add_sum;
-          state   <= (age == '0) ? SeqMirror : SeqAge0;
         end
 
         SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
           cap_neg <= add_sum;
-          state   <= (age_left == '0) ? SeqMirror : seq_e'(state + 1'b1);
         end
 
         SeqMirror: begin
           acc     <= add_sum;
           acc_sec <= SecAccWidth'(mirror_start_sec);
           applied <= ~echo.first & (echo.step_seq != step_seq[port]);
-          state   <= SeqSpan;
         end
 
         // The compare select is registered here, to keep the port's step
@@ -403,14 +475,12 @@ module elt_port_time_error
             acc     <= add_sum;
             acc_sec <= acc_sec + SecAccWidth'(1);
           end
-          state <= SeqStep;
         end
 
         // Base plus the port's outstanding step
         SeqStep: begin
           acc     <= add_sum;
           acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + out_csec[port]);
-          state   <= SeqStepWrap;
         end
 
         SeqStepWrap: begin
@@ -418,7 +488,6 @@ module elt_port_time_error
             acc     <= add_sum;
             acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + LowSecWidth'(1));
           end
-          state <= SeqDiff;
         end
 
         // Mirror minus capture, seconds as a signed difference
@@ -426,7 +495,6 @@ module elt_port_time_error
           acc      <= add_sum;
           acc_sec  <= SecAccWidth'(compare_sec - cap_sec);
           epoch_ok <= compare_epoch == cap_epoch;
-          state    <= SeqNorm;
         end
 
         SeqNorm: begin
@@ -439,15 +507,10 @@ module elt_port_time_error
           end else begin
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]};
           end
-          state <= SeqError;
         end
 
-        default: state <= SeqIdle;
+        default: ;
       endcase
-
-      if (state != SeqIdle && abort) begin
-        state <= SeqIdle;
-      end
     end
   end
 
