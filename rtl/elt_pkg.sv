@@ -419,6 +419,14 @@ package elt_pkg;
   localparam int unsigned PtNsFracWidth = NsWidth + PortFracWidth;
   localparam int unsigned PtErrorWidth = 32;
 
+  // Clock-alive detector. The port half flips its alive bit every
+  // PtAliveDivide MAC cycles, and the core half judges the port on the gap
+  // since the last flip and on the flips counted in each window.
+  localparam int unsigned PtAliveDivide = 4;
+  localparam int unsigned PtAliveWindow = 64;
+  localparam int unsigned PtBoundWidth = 8;
+  localparam int unsigned PtBoundFloor = 16;
+
   // Step as sent down: its time T and the stepped time at T (T plus delta,
   // modulo 1,024 s), whose high seconds come with it
   typedef struct packed {
@@ -457,6 +465,7 @@ package elt_pkg;
   } elt_pt_echo_t;
 
   typedef struct packed {
+    logic         restart;
     logic         load;
     elt_pt_word_t word;
   } elt_pt_down_t;
@@ -466,6 +475,7 @@ package elt_pkg;
     elt_pt_echo_t echo;
     logic         down_busy;
     logic         in_reset;
+    logic         alive;
   } elt_pt_up_t;
 
 endpackage

@@ -7,7 +7,7 @@
 // synchronizer delay and the marker's wait. The error drives a PI loop whose
 // output, plus a feed-forward of the PHC rate, goes back to the port as its
 // trim, and a large error is removed by a port-only step sent down the same
-// word link.
+// word link. A clock-alive detector judges each port clock between markers.
 module elt_port_time_core
   import elt_pkg::*;
 #(
@@ -51,7 +51,6 @@ module elt_port_time_core
   // The mirror's low 8 fraction bits never change, because it only moves by
   // 256 port addends and whole nanoseconds, so we keep 2^-16 ns
   localparam int unsigned NsFracWidth = PtNsFracWidth - $clog2(MarkerPeriod);
-  localparam int unsigned TimeoutWidth = 16;
   localparam int unsigned LockCountWidth = $clog2(32);
   localparam int unsigned StepWordBits = (2 ** PtTagWidth) * TrimWidth;
 
@@ -72,12 +71,12 @@ module elt_port_time_core
   localparam logic [FilterWidth-1:0] LockEnter = 24'd49152;
   localparam logic [FilterWidth-1:0] LockExit = 24'd81920;
 
-  // Markers are due every 236 core cycles at the slowest port oscillator, give
-  // or take two for the synchronizer. A written bound under the floor would
-  // time out live ports, so it acts as the floor. Bounds past 65,535 cycles
-  // (182 us) act as that ceiling, which any event FIFO overflows long before.
-  localparam logic [TimeoutWidth-1:0] TimeoutFloor = 16'd256;
-  localparam logic [TimeoutWidth-1:0] TimeoutCeiling = '1;
+  // A written bound under the floor would time out live ports, so it acts as
+  // the floor. The window count excludes a stopped port within two windows,
+  // so bounds past 255 cycles act as that ceiling.
+  localparam logic [PtBoundWidth-1:0] TimeoutFloor = PtBoundWidth'(PtBoundFloor);
+  localparam logic [PtBoundWidth-1:0] TimeoutCeiling = '1;
+  localparam int unsigned RestartWaitWidth = 3;
 
 
   // Per-port state
@@ -95,8 +94,10 @@ module elt_port_time_core
   logic [NumPorts-1:0]                           acquired;
   logic [NumPorts-1:0]                           locked;
   logic [NumPorts-1:0]                           timed_out;
-  logic [NumPorts-1:0][        TimeoutWidth-1:0] silent;
-  logic [TimeoutWidth-1:0]                       bound;
+  logic [PtBoundWidth-1:0]                       bound;
+  logic [NumPorts-1:0]                           restart_due;
+  logic [NumPorts-1:0][    RestartWaitWidth-1:0] restart_wait;
+  logic [NumPorts-1:0]                           restart;
   logic [NumPorts-1:0]                           out_valid;
   logic [NumPorts-1:0]                           out_phc;
   logic [NumPorts-1:0][         LowSecWidth-1:0] out_csec;
@@ -134,8 +135,40 @@ module elt_port_time_core
     assign in_reset[p]  = pt_up[p].in_reset;
     assign down_busy[p] = pt_up[p].down_busy;
     assign marker_in[p] = pt_up[p].marker & ~pt_up[p].in_reset;
-    assign pt_down[p]   = '{load: down_load[p], word: elt_pt_word_t'(down_word[p])};
+    assign pt_down[p]   = '{
+        restart: restart[p],
+        load: down_load[p],
+        word: elt_pt_word_t'(down_word[p])
+    };
   end
+
+  // Clock-alive detector
+  logic [NumPorts-1:0] alive;
+  logic                window_end;
+  logic [NumPorts-1:0] alive_flip;
+  logic [NumPorts-1:0] alive_ok;
+  logic [NumPorts-1:0] alive_lock_clear;
+  logic [NumPorts-1:0] alive_exclude;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_alive
+    assign alive[p] = pt_up[p].alive;
+  end
+
+  elt_port_time_alive #(
+    .NumPorts(NumPorts)
+  ) u_alive (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .alive     (alive),
+    .in_reset  (in_reset),
+    .marker    (marker_in),
+    .bound     (bound),
+    .window_end(window_end),
+    .flip      (alive_flip),
+    .healthy   (alive_ok),
+    .lock_clear(alive_lock_clear),
+    .exclude   (alive_exclude)
+  );
 
   // Serve one marker at a time, lowest port first
   logic [   NumPorts-1:0] request;
@@ -259,11 +292,12 @@ module elt_port_time_core
     err_drop = err_valid & acquired[err_port] & ~err_good;
     err_loop = err_valid & acquired[err_port] & err_good;
     err_acquire = err_good & err_current & ~acquired[err_port] & ~port_planning[err_port] &
-        ~step_pending & ~step_cmd_valid & port_enable[err_port];
+        ~step_pending & ~step_cmd_valid & port_enable[err_port] & alive_ok[err_port] &
+        ~alive_lock_clear[err_port];
     port_step_out = |(out_valid & ~out_phc);
     plan_start = err_valid & ~err_good & err_current & ~port_planning[err_port] & ~plan_busy &
         ~buf_busy & ~port_step_out & ~step_pending & ~step_cmd_valid & ~in_reset[err_port] &
-        port_enable[err_port];
+        port_enable[err_port] & alive_ok[err_port];
   end
 
   // Filter and integrator
@@ -460,7 +494,43 @@ module elt_port_time_core
       end else if (timeout_bound > 32'(TimeoutCeiling)) begin
         bound <= TimeoutCeiling;
       end else begin
-        bound <= timeout_bound[TimeoutWidth-1:0];
+        bound <= timeout_bound[PtBoundWidth-1:0];
+      end
+    end
+  end
+
+  // Restart of an excluded port's time logic. A step that had gone down when
+  // the clock stopped could still be applied once it runs again, after the
+  // step's add here was replaced, so we restart the port half and acquire
+  // from its first marker. The restart waits several windows, to keep the
+  // restarted time out of the merger while it drains the port. It is held
+  // until the alive bit moves, so that the port's reset synchronizer sees it
+  // on a running clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_due  <= '0;
+      restart_wait <= '0;
+      restart      <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (in_reset[p]) begin
+          restart_due[p]  <= 1'b0;
+          restart_wait[p] <= '0;
+          if (alive_flip[p]) begin
+            restart[p] <= 1'b0;
+          end
+        end else begin
+          if (alive_exclude[p] && (out_valid[p] || send_active[p] || step_cmd_valid)) begin
+            restart_due[p] <= 1'b1;
+          end
+          if (restart_due[p] && window_end) begin
+            if (restart_wait[p] == '1) begin
+              restart[p] <= 1'b1;
+            end else begin
+              restart_wait[p] <= restart_wait[p] + RestartWaitWidth'(1);
+            end
+          end
+        end
       end
     end
   end
@@ -474,7 +544,6 @@ module elt_port_time_core
       acquired      <= '0;
       locked        <= '0;
       timed_out     <= '0;
-      silent        <= '0;
       out_valid     <= '0;
       out_phc       <= '0;
       send_active   <= '0;
@@ -603,27 +672,18 @@ module elt_port_time_core
           end
         end
 
-        // Marker timeout
-        // Counted from one, so that the bound is reached exactly that many
-        // cycles after the marker
-        if (marker_in[p]) begin
-          silent[p] <= 1;
-        end else if (silent[p] != '1) begin
-          silent[p] <= silent[p] + 1'b1;
-        end
-        // A late marker means the port clock has paused, so its stamps are
-        // marked unlocked at once even while the bound keeps it acquired
-        if (silent[p] >= TimeoutFloor) begin
+        // Clock-alive detector. A pause clears the lock at once, while the
+        // port stays acquired. An exclusion stops any step still going down,
+        // but a step already sent stays outstanding until the port echoes it
+        // or restarts, so that the mirror never loses a step it applied.
+        if (alive_lock_clear[p]) begin
           locked[p]     <= 1'b0;
           lock_count[p] <= '0;
         end
-        if (silent[p] >= bound) begin
-          out_valid[p]   <= 1'b0;
+        if (alive_exclude[p]) begin
           send_active[p] <= 1'b0;
-          timed_out[p]  <= 1'b1;
-          acquired[p]   <= 1'b0;
-          locked[p]     <= 1'b0;
-          lock_count[p] <= '0;
+          timed_out[p]   <= 1'b1;
+          acquired[p]    <= 1'b0;
         end
 
         // Disabled port. The merger includes it again only on a fresh

@@ -5,7 +5,9 @@
 // force. A trim is taken only at a marker. A step arrives as its time T and
 // its result R = T + delta, and the cycle after local time is seen past T
 // loads R plus the distance already run past T, so the one counter carries
-// the step and no second counter is kept.
+// the step and no second counter is kept. A free-running alive bit, on the
+// port reset alone, lets the core half see the clock stop, and the core half
+// can restart the time logic here without resetting the rest of the port.
 module elt_port_time_port
   import elt_pkg::*;
 #(
@@ -50,14 +52,21 @@ module elt_port_time_port
   // so three bits of ns give the distance run past T even across a second
   localparam int unsigned PastWidth = 3;
 
-  // Port reset, asserted by either domain
+  // Port reset, asserted by either domain, and the restart of the time logic
+  logic alive_rst_n;
   logic local_rst_n;
   logic link_rst_n;
   logic in_reset;
 
-  elt_sync_reset u_local_reset (
+  elt_sync_reset u_alive_reset (
     .clk      (port_clk),
     .rst_n_in (port_rst_n & rst_n),
+    .rst_n_out(alive_rst_n)
+  );
+
+  elt_sync_reset u_local_reset (
+    .clk      (port_clk),
+    .rst_n_in (port_rst_n & rst_n & ~pt_down.restart),
     .rst_n_out(local_rst_n)
   );
 
@@ -66,8 +75,32 @@ module elt_port_time_port
   // stale after it.
   elt_sync_reset u_link_reset (
     .clk      (clk),
-    .rst_n_in (port_rst_n & rst_n),
+    .rst_n_in (port_rst_n & rst_n & ~pt_down.restart),
     .rst_n_out(link_rst_n)
+  );
+
+  // Alive bit, flipped every PtAliveDivide cycles
+  localparam int unsigned AliveWidth = $clog2(PtAliveDivide) + 1;
+
+  logic [AliveWidth-1:0] alive_count;
+  logic                  alive;
+
+  always_ff @(posedge port_clk or negedge alive_rst_n) begin
+    if (!alive_rst_n) begin
+      alive_count <= '0;
+    end else begin
+      alive_count <= alive_count + AliveWidth'(1);
+    end
+  end
+
+  elt_sync_bit #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_alive (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d    (alive_count[AliveWidth-1]),
+    .q    (alive)
   );
 
   elt_sync_bit #(
@@ -138,6 +171,7 @@ module elt_port_time_port
     pt_up.echo      = up_echo;
     pt_up.down_busy = down_busy;
     pt_up.in_reset  = in_reset;
+    pt_up.alive     = alive;
   end
 
   // Local time and the marker count

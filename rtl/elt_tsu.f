@@ -15,6 +15,7 @@ rtl/elt_phc_step.sv
 rtl/elt_phc.sv
 rtl/elt_ref_io.sv
 rtl/elt_servo.sv
+rtl/elt_port_time_alive.sv
 rtl/elt_port_time_error.sv
 rtl/elt_port_time_planner.sv
 rtl/elt_port_time_core.sv

@@ -13,7 +13,7 @@ module tb_port_time;
   localparam longint unsigned FracPerNs = 64'd1 << 32;
   localparam longint unsigned NsfPerSec = 64'd1_000_000_000 << 32;
   localparam longint NominalAddend = longint'(CoreAddendNominal);
-  localparam int TimeoutCycles = 1024;
+  localparam int TimeoutCycles = 24;
 
   // Clocks and resets
   logic                                            clk;
@@ -527,22 +527,43 @@ module tb_port_time;
     end
   endtask
 
-  // Clock stop against the programmed bound. Acquisition and the timeout
-  // must both fall exactly the bound after the last marker seen at the core,
-  // and a written bound under the floor acts as the floor.
-  localparam int unsigned TimeoutFloor = 256;
+  // Clock-alive detector figures of the specification: the lock is cleared
+  // once the alive bit has not changed for 8 cycles, and the port is timed
+  // out once it has not changed for the bound, which is held between 16 and
+  // 255. A window of 64 cycles with under 13 changes also times the port out,
+  // so a stopped port is out within two windows whatever the bound.
+  localparam int unsigned BoundFloor = 16;
+  localparam int unsigned BoundCeiling = 255;
+  localparam int unsigned LockGapCycles = 8;
+  localparam int unsigned WindowCycles = 64;
   localparam int StopPort = 1;
 
   longint unsigned core_cycle = 0;
   longint unsigned last_marker_cycle[NumPorts];
+  longint unsigned last_alive_cycle[NumPorts];
+  bit              alive_before[NumPorts];
 
   always @(posedge clk) begin
     core_cycle++;
     for (int p = 0; p < NumPorts; p++) begin
       if (pt_up[p].marker) last_marker_cycle[p] = core_cycle;
+      if (pt_up[p].alive != alive_before[p]) last_alive_cycle[p] = core_cycle;
+      alive_before[p] = pt_up[p].alive;
     end
   end
 
+  // A port restart shows as the port in reset at the core while its reset
+  // input stays high
+  bit [NumPorts-1:0] saw_restart;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_restart_watch
+    always @(posedge clk) begin
+      if (rst_n && port_rst_n[p] && pt_up[p].in_reset) saw_restart[p] = 1'b1;
+    end
+  end
+
+  // The stop is aimed late in a detector window, so that the window count
+  // cannot time the port out before a bound of up to 64 cycles
   task automatic stop_at_bound(input int unsigned written);
     int unsigned     expected;
     bit              dropped;
@@ -552,10 +573,14 @@ module tb_port_time;
     bit              timeout_with_drop;
     bit              locked_ok;
     real             took_us;
+    string           label;
 
-    expected = (written < TimeoutFloor) ? TimeoutFloor : written;
+    expected = (written < BoundFloor) ? BoundFloor : (written > BoundCeiling) ? BoundCeiling :
+        written;
+    label = $sformatf("bound %0d", written);
     timeout_bound = 32'(written);
     wait_us(2.0);
+    wait (u_core.u_alive.window == 6'd48);
     port_run[StopPort] = 1'b0;
 
     lock_cycle = 0;
@@ -569,7 +594,7 @@ module tb_port_time;
     dropped = 1'b0;
     fork
       begin
-        wait_core(int'(expected) + 1000);
+        wait_core(4 * int'(WindowCycles));
       end
       begin
         wait (!port_acquired[StopPort]);
@@ -578,25 +603,192 @@ module tb_port_time;
     join_any
     disable fork;
     drop_cycle = core_cycle;
-    elapsed = drop_cycle - last_marker_cycle[StopPort];
+    elapsed = drop_cycle - last_alive_cycle[StopPort];
     timeout_with_drop = port_timeout[StopPort];
-    $display("bound %0d written, %0d expected: acquisition lost %0d cycles after the last marker",
-             written, expected, elapsed);
-    check(dropped && elapsed == expected, $sformatf(
-          "bound %0d: acquisition lost at the bound (after %0d cycles)", written, elapsed));
-    check(timeout_with_drop, $sformatf("bound %0d: timeout raised with the loss", written));
-    check(lock_cycle - last_marker_cycle[StopPort] == TimeoutFloor, $sformatf(
-          "bound %0d: lock lost at the floor (after %0d cycles)", written,
-          lock_cycle - last_marker_cycle[StopPort]));
+    $display("%s written, %0d in force: acquisition lost %0d cycles after the last alive change",
+             label, expected, elapsed);
+    if (expected <= WindowCycles) begin
+      check(dropped && elapsed == expected, $sformatf(
+            "%s: acquisition lost at the bound (after %0d cycles)", label, elapsed));
+    end else begin
+      check(dropped && elapsed <= 2 * WindowCycles, $sformatf(
+            "%s: acquisition lost within two windows (after %0d cycles)", label, elapsed));
+    end
+    check(timeout_with_drop, $sformatf("%s: timeout raised with the loss", label));
+    check(lock_cycle - last_alive_cycle[StopPort] == LockGapCycles, $sformatf(
+          "%s: lock lost %0d cycles after the last alive change", label,
+          lock_cycle - last_alive_cycle[StopPort]));
     check(port_locked[0] && port_locked[2] && port_locked[3], $sformatf(
-          "bound %0d: other ports stay locked", written));
+          "%s: other ports stay locked", label));
 
     port_run[StopPort] = 1'b1;
     wait_locked('1, 300.0, locked_ok, took_us);
-    check(locked_ok && !port_timeout[StopPort], $sformatf(
-          "bound %0d: stopped port relocks", written));
+    check(locked_ok && !port_timeout[StopPort], $sformatf("%s: stopped port relocks", label));
     timeout_bound = 32'(TimeoutCycles);
     wait_us(20.0);
+  endtask
+
+  // A pause shorter than the bound clears the lock at once but keeps the port
+  // acquired, and the loop pulls the lost time back in. The lock is cleared at
+  // most 11 cycles after the pause starts, and the stamps taken before that
+  // are marked unlocked by the merger, which releases them later, so they are
+  // left out of the budget here.
+  localparam int PauseLockCycles = 11;
+
+  task automatic pause_port(input int port, input real pause_ns);
+    bit              timed_out_seen;
+    bit              dropped;
+    bit              locked_ok;
+    real             took_us;
+    bit              lost;
+    longint unsigned pause_cycle;
+
+    timed_out_seen = 1'b0;
+    dropped = 1'b0;
+    lost = 1'b0;
+    measuring = 1'b0;
+    @(negedge port_clk[port]);
+    port_run[port] = 1'b0;
+    pause_cycle = core_cycle;
+    fork
+      begin
+        wait (!port_locked[port]);
+        check(core_cycle - pause_cycle <= PauseLockCycles + 1, $sformatf(
+              "pause of %0.0f ns: lock cleared %0d cycles after the last port edge", pause_ns,
+              core_cycle - pause_cycle));
+        measuring = 1'b1;
+      end
+      begin
+        #(pause_ns);
+        port_run[port] = 1'b1;
+      end
+    join
+    fork
+      begin
+        wait_core(3 * int'(WindowCycles));
+      end
+      forever begin
+        @(posedge clk);
+        if (!port_locked[port]) lost = 1'b1;
+        if (port_timeout[port]) timed_out_seen = 1'b1;
+        if (!port_acquired[port]) dropped = 1'b1;
+      end
+    join_any
+    disable fork;
+    check(lost, $sformatf("pause of %0.0f ns: lock cleared at once", pause_ns));
+    check(!timed_out_seen && !dropped, $sformatf(
+          "pause of %0.0f ns: port stays acquired without a timeout", pause_ns));
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok, $sformatf("pause of %0.0f ns: port relocks", pause_ns));
+    $display("pause of %0.0f ns: relocked %0.1f us later", pause_ns, took_us);
+  endtask
+
+  // A clock that runs a few cycles and stops a few tens of nanoseconds, over
+  // and over, is timed out by the window count although no gap reaches the
+  // bound. It comes back through a fresh acquisition once it runs steadily.
+  task automatic burst_port(input int port, input real run_ns, input real stop_ns);
+    realtime start;
+    realtime lock_lost_t;
+    realtime timeout_t;
+    bit      locked_ok;
+    real     took_us;
+
+    start = $realtime;
+    lock_lost_t = 0.0;
+    timeout_t = 0.0;
+    fork
+      begin
+        while ($realtime - start < 5000.0) begin
+          port_run[port] = 1'b1;
+          #(run_ns);
+          port_run[port] = 1'b0;
+          #(stop_ns);
+        end
+        port_run[port] = 1'b1;
+      end
+      begin
+        wait (!port_locked[port]);
+        lock_lost_t = $realtime;
+      end
+      begin
+        wait (port_timeout[port]);
+        timeout_t = $realtime;
+      end
+    join
+    $display("burst %0.1f ns on, %0.0f ns off: lock lost after %0.0f ns, timed out after %0.0f ns",
+             run_ns, stop_ns, lock_lost_t - start, timeout_t - start);
+    check(lock_lost_t - start < 100.0, $sformatf(
+          "burst %0.0f/%0.0f: lock cleared within 100 ns", run_ns, stop_ns));
+    check(timeout_t - start < 3.0 * WindowCycles * CorePeriod, $sformatf(
+          "burst %0.0f/%0.0f: timed out within three windows", run_ns, stop_ns));
+    check(port_timeout[port] && !port_acquired[port], $sformatf(
+          "burst %0.0f/%0.0f: stays out while bursty", run_ns, stop_ns));
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok && !port_timeout[port], $sformatf(
+          "burst %0.0f/%0.0f: port reacquires and relocks", run_ns, stop_ns));
+    $display("burst: relocked %0.1f us after the clock ran steadily", took_us);
+  endtask
+
+  // A clock stop while a step is outstanding at the port: the port is timed
+  // out, its time logic restarted, and it reacquires in the PHC's epoch
+  task automatic stop_during_step(input bit port_only, input int port);
+    bit  locked_ok;
+    real took_us;
+    string label;
+
+    label = port_only ? "stop during a port-only step" : "stop during a PHC step";
+    saw_restart[port] = 1'b0;
+    if (port_only) begin
+      port_rst_n[port] = 1'b0;
+      wait_us(0.5);
+      port_rst_n[port] = 1'b1;
+      wait (u_core.send_active[port] && !u_core.send_phc[port]);
+      wait_core(4);
+      port_run[port] = 1'b0;
+    end else begin
+      request_step(64'sd1_000_000_321);
+      wait (u_core.out_valid[port] && !u_core.send_active[port]);
+      port_run[port] = 1'b0;
+      wait (!step_pending);
+    end
+    wait_us(4.0);
+    check(port_timeout[port] && !port_acquired[port], $sformatf("%s: port timed out", label));
+    check(saw_restart[port], $sformatf("%s: time logic restarted", label));
+    port_run[port] = 1'b1;
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok && !port_timeout[port], $sformatf("%s: port relocks", label));
+    check(local_epoch[port] == EpochWidth'(epoch_model) &&
+          local_time[port].high_sec == HighSecWidth'(phc_sec >> LowSecWidth), $sformatf(
+          "%s: port back in the PHC's epoch", label));
+    $display("%s: relocked %0.1f us after the clock ran again", label, took_us);
+  endtask
+
+  // Detector cases, run alone under +test=alive
+  task automatic alive_cases();
+    clear_worst();
+    stop_at_bound(8);
+    stop_at_bound(24);
+    stop_at_bound(60);
+    stop_at_bound(300);
+    stop_at_bound(2000);
+    report_phase("clock stop at the bound");
+
+    clear_worst();
+    pause_port(0, 25.0);
+    wait_us(50.0);
+    report_phase("short clock pause");
+
+    clear_worst();
+    burst_port(2, 20.48, 30.0);
+    wait_us(50.0);
+    report_phase("bursty clock");
+
+    clear_worst();
+    stop_during_step(1'b0, 3);
+    wait_us(50.0);
+    stop_during_step(1'b1, 3);
+    wait_us(50.0);
+    report_phase("clock stop during a step");
   endtask
 
   // Stimulus
@@ -609,6 +801,7 @@ module tb_port_time;
   bit              saw_drop;
   longint unsigned wrap_target;
   bit              lost_lock;
+  string           test_name;
 
   initial begin
     passed        = 0;
@@ -669,6 +862,13 @@ module tb_port_time;
     $display("acquisition from reset: locked after %0.1f us", took);
     for (int p = 0; p < NumPorts; p++) begin
       check(local_epoch[p] == EpochWidth'(epoch_model), $sformatf("port %0d in the PHC epoch", p));
+    end
+
+    // Detector cases alone
+    if ($value$plusargs("test=%s", test_name) && test_name == "alive") begin
+      measuring = 1'b1;
+      alive_cases();
+      finish_test();
     end
 
     // Tracking, across the 1,024 s wrap of the low seconds
@@ -757,38 +957,8 @@ module tb_port_time;
     wait_us(50.0);
     report_phase("clock stop and restart");
 
-    // Clock stops against bounds of 300 and 2,000 cycles and one under the floor
-    clear_worst();
-    stop_at_bound(300);
-    stop_at_bound(2000);
-    stop_at_bound(100);
-    report_phase("clock stop at the bound");
-
-    // Clock pause under the timeout bound: the error passes the acquisition
-    // limit, the port drops out and is stepped back
-    clear_worst();
-    timeout_bound = 32'd100_000;
-    port_run[0]   = 1'b0;
-    wait_us(3.0);
-    port_run[0] = 1'b1;
-    saw_drop = 1'b0;
-    fork
-      begin
-        wait_us(20.0);
-      end
-      begin
-        wait (!port_acquired[0]);
-        saw_drop = 1'b1;
-      end
-    join_any
-    disable fork;
-    check(saw_drop && !port_timeout[0], "paused port drops out without a timeout");
-    wait_locked('1, 300.0, ok, took);
-    check(ok, "paused port relocks");
-    $display("clock pause: relocked %0.1f us after restart", took);
-    timeout_bound = 32'(TimeoutCycles);
-    wait_us(50.0);
-    report_phase("clock pause");
+    // Clock-alive detector
+    alive_cases();
 
     // Port reset alone
     clear_worst();
@@ -926,14 +1096,24 @@ module tb_port_time;
             "port %0d never acquired while disabled, in reset or timed out", p));
     end
 
+    finish_test();
+  end
+
+  task automatic finish_test();
     measuring = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      check(epoch_mismatch[p] == 0, $sformatf(
+            "port %0d never acquired outside the PHC's epoch", p));
+      check(held_acquired[p] == 0, $sformatf(
+            "port %0d never acquired while disabled, in reset or timed out", p));
+    end
     $display("worst tracking error while locked: %0.3f ns (budget %0.1f ns)", worst_overall,
              Budget);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "port time test failed");
     $finish;
-  end
+  endtask
 
   // Watchdog
   initial begin

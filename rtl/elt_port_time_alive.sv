@@ -1,0 +1,159 @@
+// Clock-alive detector of the port time core: one per port, one shared window
+//
+// Each port half flips its alive bit every few MAC cycles, and we see it here
+// through a bit synchronizer. A port whose bit has not changed for the
+// programmed bound has stopped. We also count the flips in a fixed window of
+// core cycles, so that a clock that pauses or runs in bursts is caught even
+// when no single gap reaches the bound: a short count clears the lock, and a
+// count under three quarters of nominal excludes the port.
+module elt_port_time_alive
+  import elt_pkg::*;
+#(
+  parameter int unsigned NumPorts = 4
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic [    NumPorts-1:0] alive,
+  input logic [    NumPorts-1:0] in_reset,
+  input logic [    NumPorts-1:0] marker,
+  input logic [PtBoundWidth-1:0] bound,
+
+  output logic                window_end,
+  output logic [NumPorts-1:0] flip,
+  output logic [NumPorts-1:0] healthy,
+  output logic [NumPorts-1:0] lock_clear,
+  output logic [NumPorts-1:0] exclude
+);
+
+  localparam int unsigned WindowWidth = $clog2(PtAliveWindow);
+
+  // Flips in a window at the nominal clocks, 17.36 with a 64-cycle window.
+  // The addends are the clock periods, the core's in 2^-32 ns and the port's
+  // in 2^-24 ns.
+  localparam longint unsigned WindowSpan = 64'(PtAliveWindow) * 64'(CoreAddendNominal);
+  localparam longint unsigned FlipSpan = 64'(PtAliveDivide) * (64'(PortAddendNominal) << 8);
+  localparam int unsigned NominalFlips = int'(WindowSpan / FlipSpan);
+  localparam int unsigned ExcludeFlips = int'((3 * WindowSpan) / (4 * FlipSpan));
+
+  // Judged counts: two short of nominal clears the lock, one short still
+  // counts as healthy, because the synchronizer can move a flip across the
+  // window edge
+  localparam int unsigned ShortFlips = NominalFlips - 2;
+  localparam int unsigned HealthyFlips = NominalFlips - 1;
+  localparam int unsigned FlipWidth = $clog2(NominalFlips + 4);
+
+  // A gap between flips of this many cycles clears the lock at once. The
+  // nominal gap is 3.7 cycles and the synchronizer adds at most two.
+  localparam int unsigned LockGap = 8;
+
+  // Marker backstop in windows, about four marker periods
+  localparam int unsigned QuietWindows = 15;
+  localparam int unsigned QuietWidth = $clog2(QuietWindows + 1);
+
+  // Shared window
+  logic [WindowWidth-1:0] window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window <= '0;
+    end else begin
+      window <= window + WindowWidth'(1);
+    end
+  end
+
+  assign window_end = window == '1;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic                    alive_q;
+    logic [PtBoundWidth-1:0] gap;
+    logic [   FlipWidth-1:0] flips;
+    logic                    armed;
+    logic                    healthy_q;
+    logic [  QuietWidth-1:0] quiet;
+    logic [     FlipWidth:0] total;
+    logic                    judged;
+    logic                    gap_long;
+    logic                    stopped;
+    logic                    count_short;
+    logic                    count_low;
+    logic                    quiet_out;
+
+    assign flip[p]       = alive[p] != alive_q;
+    assign total         = (FlipWidth + 1)'(flips) + (FlipWidth + 1)'(flip[p]);
+    assign judged        = window_end & armed & ~in_reset[p];
+    assign gap_long      = ~in_reset[p] & (gap >= PtBoundWidth'(LockGap));
+    assign stopped       = ~in_reset[p] & (gap >= bound);
+    assign count_short   = judged & (total <= (FlipWidth + 1)'(ShortFlips));
+    assign count_low     = judged & (total < (FlipWidth + 1)'(ExcludeFlips));
+    assign quiet_out     = ~in_reset[p] & (quiet == QuietWidth'(QuietWindows));
+
+    assign exclude[p]    = stopped | count_low | quiet_out;
+    assign lock_clear[p] = exclude[p] | gap_long | count_short;
+    assign healthy[p]    = healthy_q;
+
+    // Counted from one in the cycle after a flip, so that the bound is
+    // reached exactly that many cycles after it
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        alive_q   <= 1'b0;
+        gap       <= '0;
+        flips     <= '0;
+        armed     <= 1'b0;
+        healthy_q <= 1'b0;
+        quiet     <= '0;
+      end else begin
+        alive_q <= alive[p];
+
+        if (in_reset[p]) begin
+          gap       <= '0;
+          flips     <= '0;
+          armed     <= 1'b0;
+          healthy_q <= 1'b0;
+          quiet     <= '0;
+        end else begin
+          if (flip[p]) begin
+            gap <= PtBoundWidth'(1);
+          end else if (gap != '1) begin
+            gap <= gap + PtBoundWidth'(1);
+          end
+
+          if (window_end) begin
+            flips <= '0;
+            armed <= 1'b1;
+          end else if (flips != '1) begin
+            flips <= flips + FlipWidth'(flip[p]);
+          end
+
+          if (marker[p]) begin
+            quiet <= '0;
+          end else if (window_end && !quiet_out) begin
+            quiet <= quiet + QuietWidth'(1);
+          end
+
+          if (lock_clear[p]) begin
+            healthy_q <= 1'b0;
+          end else if (judged && total >= (FlipWidth + 1)'(HealthyFlips)) begin
+            healthy_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (ExcludeFlips > 0 && ExcludeFlips < ShortFlips)
+    else $error("alive window too short for its thresholds");
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_assert
+    assert property (@(posedge clk) disable iff (!rst_n) exclude[p] |-> lock_clear[p])
+    else $error("port %0d excluded without clearing its lock", p);
+
+    assert property (@(posedge clk) disable iff (!rst_n) in_reset[p] |=> !healthy[p])
+    else $error("port %0d healthy while in reset", p);
+  end
+`endif
+
+endmodule
