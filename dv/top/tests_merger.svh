@@ -8,7 +8,16 @@
 
   // A marker every 256 MAC cycles is 235.9 core cycles apart
   localparam int MarkerCoreCycles = 236;
-  localparam int LockLossCycles = 256;
+
+  // Clock-alive detector: the lock falls 8 cycles after the alive bit last
+  // changed, and a stopped port is timed out no earlier than min(B, 14) - 2
+  // and no later than min(B + 3, 84) cycles after its last clock edge, with
+  // the bound B held between 16 and 255
+  localparam int LockLossCycles = 11;
+  localparam int BoundFloor = 16;
+  localparam int BoundCeiling = 255;
+  localparam int WindowEarliestCycles = 14;
+  localparam int WindowLatestCycles = 84;
 
   // Slack on a cycle seen by polling PORT_STATUS: the synchronizer delay of
   // the marker on one side, and one APB read plus a host pointer write on the
@@ -189,27 +198,6 @@
       if (!value[PortIncludedBit] && seen.excluded < 0) seen.excluded = sampled;
       if (value[PortAcquiredBit] == value[PortTimeoutBit]) seen.mixed_reads++;
     end
-  endtask
-
-  // A bit that a clock stop changes after a bound counted from the last
-  // marker, which was detected at most one marker period before the stop
-  task automatic check_after_bound(string tag, string what, longint seen_cycle, int bound);
-    check(seen_cycle >= 0, $sformatf("%s: %s never seen", tag, what));
-    if (seen_cycle < 0) return;
-    check(seen_cycle >= bound - MarkerCoreCycles - SyncSlackCycles, $sformatf(
-          "%s: %s %0d cycles after the clock stopped, earlier than the bound %0d allows",
-          tag,
-          what,
-          seen_cycle,
-          bound
-          ));
-    check(seen_cycle <= bound + PollSlackCycles, $sformatf(
-          "%s: %s %0d cycles after the clock stopped, later than the bound %0d",
-          tag,
-          what,
-          seen_cycle,
-          bound
-          ));
   endtask
 
   // Every event a port took before it stopped or was reset, from the given
@@ -427,11 +415,27 @@
 
   // ---------------------------------------------------------------------------
 
-  // Port 1 stops under light traffic against a programmed bound. The other
-  // ports' events wait for the whole bound, so the traffic is light enough
-  // for their FIFOs to hold them.
+  // Seen cycle of a clock stop's effect against its earliest and latest cycle
+  task automatic check_stop_window(string tag, string what, longint seen_cycle, int earliest,
+                                   int latest);
+    check(seen_cycle >= 0, $sformatf("%s: %s never seen", tag, what));
+    if (seen_cycle < 0) return;
+    check(seen_cycle >= earliest - SyncSlackCycles, $sformatf(
+          "%s: %s %0d cycles after the clock stopped, earlier than %0d", tag, what, seen_cycle,
+          earliest));
+    check(seen_cycle <= latest + PollSlackCycles, $sformatf(
+          "%s: %s %0d cycles after the clock stopped, later than %0d", tag, what, seen_cycle,
+          latest));
+  endtask
+
+  // Port 1 stops under light traffic against a programmed bound. The written
+  // bounds of these tests lie over the ceiling, so the window count decides,
+  // and the other ports' events wait only until it does.
   task automatic test_timeout_bound();
     int          bound;
+    int          in_force;
+    int          earliest;
+    int          latest;
     string       tag;
     port_watch_t seen;
     longint      stop_cycle;
@@ -461,9 +465,12 @@
     figure($sformatf("%s.acquisition_lost_cycles", tag), $sformatf("%0d", seen.acquisition_lost));
     figure($sformatf("%s.timed_out_cycles", tag), $sformatf("%0d", seen.timed_out));
     figure($sformatf("%s.excluded_cycles", tag), $sformatf("%0d", seen.excluded));
-    check_after_bound(tag, "lock lost", seen.lock_lost, LockLossCycles);
-    check_after_bound(tag, "acquisition lost", seen.acquisition_lost, bound);
-    check_after_bound(tag, "timeout", seen.timed_out, bound);
+    in_force = (bound < BoundFloor) ? BoundFloor : (bound > BoundCeiling) ? BoundCeiling : bound;
+    earliest = ((in_force < WindowEarliestCycles) ? in_force : WindowEarliestCycles) - 2;
+    latest = (in_force + 3 < WindowLatestCycles) ? in_force + 3 : WindowLatestCycles;
+    check_stop_window(tag, "lock lost", seen.lock_lost, 0, LockLossCycles);
+    check_stop_window(tag, "acquisition lost", seen.acquisition_lost, earliest, latest);
+    check_stop_window(tag, "timeout", seen.timed_out, earliest, latest);
     check(seen.mixed_reads == 0, $sformatf(
           "%s: %0d reads showed acquisition and timeout out of step", tag, seen.mixed_reads));
     check(seen.excluded >= seen.timed_out - SyncSlackCycles &&
