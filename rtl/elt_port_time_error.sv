@@ -189,10 +189,28 @@ module elt_port_time_error
   logic [LowSecWidth-1:0] mirror_start_sec;
   logic [  WideWidth-1:0] span;
 
+  // The port's state is picked by one-hot registers, which keep a decode of
+  // the port number out of the adder's operand path
+  logic [   NumPorts-1:0] port_pick;
+  logic [   NumPorts-1:0] mirror_pick;
+  logic [PtTrimWidth-1:0] trim_start;
+  logic [    NsWidth-1:0] step_ns;
+  logic [LowSecWidth-1:0] step_sec;
+
   always_comb begin
-    mirror_start = echo.first ? '0 : mirror_nsf[port];
-    mirror_start_sec = echo.first ? '0 : mirror_sec[port];
-    span = WideWidth'($signed(echo.first ? '0 : trim_force[port]));
+    mirror_start     = '0;
+    mirror_start_sec = '0;
+    trim_start       = '0;
+    step_ns          = '0;
+    step_sec         = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      mirror_start     |= mirror_pick[p] ? mirror_nsf[p] : '0;
+      mirror_start_sec |= mirror_pick[p] ? mirror_sec[p] : '0;
+      trim_start       |= mirror_pick[p] ? trim_force[p] : '0;
+      step_ns          |= port_pick[p] ? out_cns[p] : '0;
+      step_sec         |= port_pick[p] ? out_csec[p] : '0;
+    end
+    span = WideWidth'($signed(trim_start));
   end
 
   // A PHC step counts in the comparison once the PHC has applied it, and a
@@ -261,7 +279,7 @@ module elt_port_time_error
         add_sub = 1'b0;
       end
       operand[OpStep]: begin
-        add_b   = WideWidth'(out_cns[port]) << UnitShift;
+        add_b   = WideWidth'(step_ns) << UnitShift;
         add_sub = 1'b0;
       end
       operand[OpDiff]: begin
@@ -318,12 +336,16 @@ module elt_port_time_error
   always_ff @(posedge take_clk or negedge rst_n) begin
     if (!rst_n) begin
       port      <= '0;
+      port_pick   <= '0;
+      mirror_pick <= '0;
       echo      <= '0;
       age       <= '0;
       cap_epoch <= '0;
       cap_sec   <= '0;
     end else begin
       port      <= serve_port;
+      port_pick   <= NumPorts'(1) << serve_port;
+      mirror_pick <= serve_echo.first ? '0 : NumPorts'(1) << serve_port;
       echo      <= serve_echo;
       age       <= serve_age;
       cap_epoch <= phc_epoch;
@@ -480,7 +502,7 @@ module elt_port_time_error
         // Base plus the port's outstanding step
         SeqStep: begin
           acc     <= add_sum;
-          acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + out_csec[port]);
+          acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + step_sec);
         end
 
         SeqStepWrap: begin
