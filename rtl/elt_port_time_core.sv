@@ -484,18 +484,15 @@ module elt_port_time_core
     assign out_epoch[p] = out_phc[p] ? phc_step_epoch : plan_epoch;
   end
 
-  // Timeout bound, held between the floor and the ceiling
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bound <= TimeoutFloor;
+  // Timeout bound, held between the floor and the ceiling. The register is
+  // quasi-static, so we clamp it in place rather than keep a copy.
+  always_comb begin
+    if (timeout_bound < 32'(TimeoutFloor)) begin
+      bound = TimeoutFloor;
+    end else if (timeout_bound > 32'(TimeoutCeiling)) begin
+      bound = TimeoutCeiling;
     end else begin
-      if (timeout_bound < 32'(TimeoutFloor)) begin
-        bound <= TimeoutFloor;
-      end else if (timeout_bound > 32'(TimeoutCeiling)) begin
-        bound <= TimeoutCeiling;
-      end else begin
-        bound <= timeout_bound[PtBoundWidth-1:0];
-      end
+      bound = timeout_bound[PtBoundWidth-1:0];
     end
   end
 
