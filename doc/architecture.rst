@@ -152,18 +152,63 @@ which serves a marker in a few cycles.
 
 A large error, after reset or a clock stop, is removed by a port-only step.
 A port is acquired below 100 ns and locked once the filtered error has stayed
-under 0.75 ns for 32 markers. It loses lock above 1.25 ns or when a marker is
-late. No port is made acquired while a step is pending, and an acquisition
-that a step interrupts starts again from the new PHC time and epoch.
+under 0.75 ns for 32 markers. It loses lock above 1.25 ns or when the
+clock-alive detector below sees its clock falter. No port is made acquired
+while a step is pending, and an acquisition that a step interrupts starts
+again from the new PHC time and epoch.
 
-One programmed bound (``TIMEOUT_BOUND``) decides when a silent port is given
-up. Each port has a counter of core cycles since its last marker. At 256 the
-port loses lock, because its clock has certainly paused and its stamps should
-be marked, but it stays acquired and its watermarks keep holding back the
-log. At the bound the port loses acquisition and raises its timeout in the
-same cycle, and the merger excludes it. We don't let the bound go under 256
-because a live port 100 ppm slow sends a marker every 236 cycles, and a
-couple more cycles of synchronizer spread would otherwise time it out.
+Clock-alive detector
+~~~~~~~~~~~~~~~~~~~~
+
+Markers are 236 core cycles apart, far too sparse to notice a stopped clock
+quickly, and while a stopped port is still included its frozen watermark
+holds back release for every port. So the port half also flips an alive bit
+every 4 MAC cycles, on a reset of its own that only the port and core resets
+drive, and a bit synchronizer brings it into the core. A change arrives
+every 3.7 core cycles, give or take the synchronizer's cycle.
+
+The detector (``elt_port_time_alive``) keeps, per port, the number of core
+cycles since the last change and the number of changes in the current
+window. The windows are 64 core cycles long and shared by all ports, and a
+full one holds 17.4 changes at the nominal clocks. A port is judged on three
+things:
+
+- a gap of 8 cycles without a change clears its lock at once, which catches
+  any pause of 21 ns or more while the port stays acquired;
+- a gap of ``TIMEOUT_BOUND`` cycles (held between 16 and 255) times it out;
+- a window that ends with 15 changes or fewer clears its lock, and one with
+  12 or fewer (three quarters of nominal) times it out.
+
+The window count is what catches a clock that runs in bursts. A port that
+runs 8 cycles and pauses 25 ns never shows a gap near the bound, but it
+delivers under half its changes and is out at the end of the next window.
+It also bounds a plain stop whatever the bound is, because the second
+window end after a stop is at most 84 cycles away. The first window after a
+reset is partial, so a port is judged only on windows it was out of reset
+for all of. A timed-out port comes back only once a window has been full
+again, so a bursty clock cannot slip back in on a lucky marker. The marker
+count remains as a backstop: 15 window ends without a marker also time the
+port out.
+
+A timeout clears the port's acquisition and lock, and stops any step words
+still going down to it. A step that had already gone down is a hazard,
+though. The port still holds it, and once the clock runs again it applies
+the step when its time reaches T, by which time the one shared copy of the
+step's add in the core half may belong to a later step. We don't try to
+track that. A port timed out with a step outstanding has its time logic
+restarted instead: about seven windows later, once the merger has certainly
+drained and closed the port, the core half asserts ``restart`` towards the
+port half, which resets the counter, the step banks and both handshakes as
+a port reset would. The restart is held until the alive bit moves, so the
+reset synchronizer always sees it on a running clock. The port then comes
+back from its first marker through a port-only step, like a port out of
+reset. Its TX and RX logic are not reset, and what they stamp meanwhile is
+counted as lost, because the port is excluded.
+
+The floor of 16 cycles is the largest normal gap (3.7 cycles plus the
+synchronizer's spread) with a wide margin. A low bound matters, because the
+other ports' events wait for as long as a stopped port stays included. The
+specification gives the latencies up to which a stop costs them nothing.
 
 Port data path
 --------------

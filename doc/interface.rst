@@ -302,13 +302,13 @@ Lock
 ========================  ======================================================
 Rule                      Value
 ========================  ======================================================
-acquired                  port error under 100 ns
+acquired                  port error under 100 ns, and the port's clock alive
+                          (below) since its last full window
 locked                    filtered error under 0.75 ns for 32 markers
-loses lock                filtered error above 1.25 ns, or no marker for
-                          256 core cycles
-loses acquisition         no marker for ``TIMEOUT_BOUND`` core cycles (at
-                          least 256), an error over 100 ns, a port reset, or
-                          ``PORT_CTRL.enable`` at 0
+loses lock                filtered error above 1.25 ns, or the port's clock
+                          falters (below)
+loses acquisition         a timeout (below), an error over 100 ns, a port
+                          reset, or ``PORT_CTRL.enable`` at 0
 marker period             256 MAC cycles
 stamp accuracy target     1.5 ns from the true line time, after lock
 ========================  ======================================================
@@ -327,20 +327,66 @@ in the old epoch and comes back through a port-only step. Because the core
 reset clears ``PORT_CTRL.enable``, no port is acquired after a core reset
 until the host enables it.
 
-The clock-stop bound is counted in core cycles from the cycle in which the
-core half detects a port's marker. A port whose next marker has not been
-detected 256 cycles later loses lock at once, so that stamps taken after its
-clock resumes are marked unlocked. When ``TIMEOUT_BOUND`` cycles have passed
-without a marker, the port loses acquisition and is reported as timed out
-(``PORT_STATUS``, ``STATUS.PORT_TIMEOUT``) in the same cycle, and stays timed
-out until it is acquired again. Markers arrive every 236 core cycles from a
-port 100 ppm slow, give or take two for the synchronizer, so the bound has a
-floor of 256 cycles, and a written value under 256 (0 included) acts as 256. A
-value over 65,535 acts as 65,535 (182 us), far longer than any event FIFO can
-wait. For example, with ``TIMEOUT_BOUND`` = 2,000 a stopped port loses lock
-256 cycles after its last marker and is excluded 2,000 cycles after it. A port
-whose clock pauses for less than the bound stays acquired until its next
-marker shows the error.
+Clock-alive detection
+~~~~~~~~~~~~~~~~~~~~~
+
+Each port flips an alive bit every 4 MAC cycles (10.24 ns), and the core
+sees each change one to three core cycles later, through a synchronizer.
+The core counts the cycles since a port's last change and the changes in
+windows of 64 core cycles. The windows run from the core reset and are the
+same for every port. At the nominal clocks a window holds 17.4 changes.
+
+=============================================  ================================
+Condition                                      Outcome
+=============================================  ================================
+no change for 8 core cycles                    lock lost in the next cycle
+window ends with 15 changes or fewer           lock lost in the next cycle
+no change for B core cycles                    timed out in the next cycle
+window ends with 12 changes or fewer           timed out in the next cycle
+15 window ends without a marker                timed out in the next cycle
+=============================================  ================================
+
+B is ``TIMEOUT_BOUND`` held between 16 and 255: a written value under 16 (0
+included) acts as 16, and one over 255 as 255. A window counts only if the
+port was out of reset for all of it, so the first window after a port reset
+is never judged. A timed-out port loses acquisition and lock, is reported in
+``PORT_STATUS`` and ``STATUS.PORT_TIMEOUT`` in the cycle it is timed out, and
+stays timed out until it is acquired again. It cannot be acquired before a
+window with 16 changes or more has ended with no lock loss since.
+
+For a clock that stops, counted in core cycles from its last rising edge:
+
+- the lock is lost within 11 cycles;
+- the port is timed out no earlier than min(B, 14) - 2 cycles and no later
+  than min(B + 3, 84) cycles, so with the reset value of 24 after 22 to 27
+  cycles (61 to 75 ns), and with any bound within 84 cycles.
+
+A pause of 21 ns or more clears the lock within 11 cycles of its start. A
+shorter pause is seen only at the port's next marker, as an error of the
+pause's length. A pause longer than (B + 3) x 2.78 ns - 10.24 ns times the
+port out. A clock that runs in bursts is judged on its changes per window,
+which can differ by two from the share of time it runs, one for the phase of
+the bursts and one for the synchronizer. One that runs under 63% of the time
+over a window is timed out, and one that runs under 80% loses lock, while
+one over 81% is never timed out and one over 98% never loses lock by the
+count. For example, 8 cycles running and 25 ns stopped (45%) is timed out
+within two windows.
+
+While a stopped port is still included, release waits for it, and it resumes
+4 core cycles after the timeout. With egress plus the largest ingress latency
+L (see the lossless envelope), a stop costs the running ports no event while
+L + (min(B + 3, 84) + 4) x 2.78 ns is at most 160 ns. That is L up to 74 ns
+with the reset value of 24, and up to 96 ns with the floor of 16 (60 ns
+egress and 36 ns ingress, say). Past that, their losses are counted in gap
+records like any other.
+
+A port that is timed out while a step is outstanding at it (sent or being
+sent, and not yet applied) is restarted: 6 to 7 windows after the timeout
+its time logic is put in reset, as by a port reset, until its alive bit
+changes again. Its local time then starts again from zero when its clock
+runs, and the port is acquired through a port-only step. Its TX and RX
+streams and settings are not touched. A port whose clock stops with no step
+outstanding keeps its time logic and is acquired again from its next marker.
 
 A large error is removed by a port-only step applied 2,000 ns after the marker
 that measured it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit
@@ -1077,7 +1123,7 @@ Merger
 ======  ===============  ======  ==========  ====  ==========================================
 Addr    Name             Access  Reset       Vol   Fields
 ======  ===============  ======  ==========  ====  ==========================================
-0x200   TIMEOUT_BOUND    RW      1024        no    marker timeout bound, core cycles
+0x200   TIMEOUT_BOUND    RW      24          no    clock-stop bound, core cycles (16 to 255)
 0x204   LOST_COUNT       RO      0           yes   lost events since reset, saturating
 0x208   STREAM_INCL      RO      0           yes   bit 2p TX stream of port p, bit 2p+1 RX
 ======  ===============  ======  ==========  ====  ==========================================
