@@ -306,18 +306,19 @@ module elt_port_time_core
   logic        [PortIdWidth-1:0] loop_port;
   logic signed [ ErrorWidth-1:0] loop_error;
 
+  // The sequencer holds the error for the loop and trim stages
+  assign loop_error = err_units;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_valid <= 1'b0;
       loop_first <= 1'b0;
       loop_port  <= '0;
-      loop_error <= '0;
     end else begin
       loop_valid <= (err_loop | err_acquire) & ~in_reset[err_port];
       loop_first <= err_acquire;
       if (err_valid) begin
-        loop_port  <= err_port;
-        loop_error <= err_units;
+        loop_port <= err_port;
       end
     end
   end
@@ -392,16 +393,16 @@ module elt_port_time_core
   logic        [PortIdWidth-1:0] trim_port;
   logic signed [ ErrorWidth-1:0] trim_error;
 
+  assign trim_error = err_units;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trim_valid <= 1'b0;
       trim_port  <= '0;
-      trim_error <= '0;
     end else begin
       trim_valid <= loop_valid & ~in_reset[loop_port];
       if (loop_valid) begin
         trim_port  <= loop_port;
-        trim_error <= loop_error;
       end
     end
   end
@@ -885,6 +886,12 @@ module elt_port_time_core
                      out_valid[p] && !out_phc[p] |-> !acquired[p])
     else $error("port %0d acquired with a port-only step outstanding", p);
   end
+
+  // The loop and trim stages read the error where the sequencer left it
+  assert property (@(posedge clk) disable iff (!rst_n) loop_valid || trim_valid |-> $stable(
+      err_units
+  ))
+  else $error("error units moved under the loop");
 
   assert property (@(posedge clk) disable iff (!rst_n) plan_commit |-> !acquired[plan_port])
   else $error("port-only step planned for an acquired port");

@@ -63,7 +63,8 @@ module elt_port_time_error
   output logic [NsFracWidth-1:0] store_nsf,
   output logic [ EpochWidth-1:0] store_epoch,
 
-  // Error and the step that takes it out
+  // Error and the step that takes it out. The error units stay valid for
+  // the two cycles after err_valid, for the loop and trim stages.
   output logic                             err_valid,
   output logic        [   PortIdWidth-1:0] err_port,
   output logic                             err_epoch_ok,
@@ -137,6 +138,8 @@ module elt_port_time_error
   localparam logic [OpCount-1:0] OperandFeed = OpCount'(1) << OpFeedFirst;
 
   seq_e                             state;
+  logic                             error_hold;
+  logic         [FeedStepWidth-1:0] feed_step_next;
   seq_e                             state_next;
   logic         [      OpCount-1:0] operand;
   logic         [      OpCount-1:0] operand_next;
@@ -309,7 +312,7 @@ module elt_port_time_error
   logic feed_clk;
 
   assign take      = (state == SeqIdle) && serve_valid && !in_reset[serve_port];
-  assign feed_done = (state == SeqIdle) && !serve_valid
+  assign feed_done = (state == SeqIdle) && !serve_valid && !error_hold
                    && feed_step == FeedStepWidth'(FeedSteps - 1);
 
   elt_clock_gate u_take_gate (
@@ -380,7 +383,8 @@ module elt_port_time_error
   assign over_second = acc >= SecondUnits;
 
   // Sequence. Wait steps are skipped once the rest of the age is zero, and
-  // idle cycles refresh the feed-forward in the accumulator.
+  // idle cycles refresh the feed-forward in the accumulator, except the first
+  // after an error, which holds the error for the loop.
   logic abort;
   logic [AgeWidth-1:0] age_left;
 
@@ -416,12 +420,19 @@ module elt_port_time_error
     end
 
     // In idle the feed-forward step of the next cycle picks the operands
+    feed_step_next = feed_step;
+    if (state == SeqIdle && !error_hold) begin
+      if (serve_valid || feed_done) begin
+        feed_step_next = '0;
+      end else begin
+        feed_step_next = feed_step + FeedStepWidth'(1);
+      end
+    end
+
     operand_next = '0;
     case (state_next)
       SeqIdle: begin
-        if (state == SeqIdle && !serve_valid && !feed_done) begin
-          operand_next[OpFeed] = 1'b1;
-        end else if (state == SeqIdle || feed_step == '0) begin
+        if (feed_step_next == '0) begin
           operand_next[OpFeedFirst] = 1'b1;
         end else begin
           operand_next[OpFeed] = 1'b1;
@@ -442,6 +453,7 @@ module elt_port_time_error
     if (!rst_n) begin
       state        <= SeqIdle;
       operand      <= OperandFeed;
+      error_hold   <= 1'b0;
       feed_step    <= '0;
       cap_neg      <= '0;
       acc          <= '0;
@@ -450,20 +462,17 @@ module elt_port_time_error
       compare_step_q <= 1'b0;
       epoch_ok     <= 1'b0;
     end else begin
-      state   <= state_next;
-      operand <= operand_next;
+      state      <= state_next;
+      operand    <= operand_next;
+      error_hold <= state == SeqError;
       case (state)
         SeqIdle: begin
           if (serve_valid && !in_reset[serve_port]) begin
             cap_neg <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
           end
-          if (serve_valid) begin
-            feed_step <= '0;
-          end else if (feed_done) begin
-            feed_step <= '0;
-          end else begin
-            acc       <= add_sum;
-            feed_step <= feed_step + FeedStepWidth'(1);
+          feed_step <= feed_step_next;
+          if (!serve_valid && !feed_done && !error_hold) begin
+            acc <= add_sum;
           end
         end
 
