@@ -152,8 +152,8 @@ module elt_port_time_error
   logic         [    WideWidth-1:0] cap_neg;
   logic         [    WideWidth-1:0] acc;
   logic         [  SecAccWidth-1:0] acc_sec;
-  logic         [  NsFracWidth-1:0] base_nsf;
-  logic         [  LowSecWidth-1:0] base_sec;
+  logic                             second_pass;
+  logic                             step_again;
   logic                             applied;
   logic                             epoch_ok;
   logic signed  [    WideWidth-1:0] rate_wide;
@@ -232,11 +232,11 @@ module elt_port_time_error
       compare_step = out_valid[port] & applied;
     end
     epoch_before  = echo.first ? '0 : mirror_epoch[port];
-    store_nsf     = applied ? acc[NsFracWidth-1:0] : base_nsf;
-    store_sec     = applied ? acc_sec[LowSecWidth-1:0] : base_sec;
+    store_nsf     = acc[NsFracWidth-1:0];
+    store_sec     = acc_sec[LowSecWidth-1:0];
     store_epoch   = applied ? out_epoch[port] : epoch_before;
-    compare_nsf   = compare_step_q ? acc[NsFracWidth-1:0] : base_nsf;
-    compare_sec   = compare_step_q ? acc_sec[LowSecWidth-1:0] : base_sec;
+    compare_nsf   = acc[NsFracWidth-1:0];
+    compare_sec   = acc_sec[LowSecWidth-1:0];
     compare_epoch = compare_step_q ? out_epoch[port] : epoch_before;
   end
 
@@ -282,8 +282,8 @@ module elt_port_time_error
         add_sub = 1'b0;
       end
       operand[OpStep]: begin
-        add_b   = WideWidth'(step_ns) << UnitShift;
-        add_sub = 1'b0;
+        add_b   = (applied || second_pass) ? WideWidth'(step_ns) << UnitShift : '0;
+        add_sub = second_pass & applied;
       end
       operand[OpDiff]: begin
         add_a   = WideWidth'(compare_nsf);
@@ -304,11 +304,10 @@ module elt_port_time_error
     add_sum[WideWidth-1:HalfWidth] = add_carry ? add_high1 : add_high0;
   end
 
-  // Marker taken, base and feed-forward, each in a clock-gated bank
+  // Marker taken and feed-forward, each in a clock-gated bank
   logic take;
   logic feed_done;
   logic take_clk;
-  logic base_clk;
   logic feed_clk;
 
   assign take      = (state == SeqIdle) && serve_valid && !in_reset[serve_port];
@@ -320,13 +319,6 @@ module elt_port_time_error
     .enable     (take | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (take_clk)
-  );
-
-  elt_clock_gate u_base_gate (
-    .clk        (clk),
-    .enable     ((state == SeqWrap) | ~rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (base_clk)
   );
 
   elt_clock_gate u_feed_gate (
@@ -356,20 +348,6 @@ module elt_port_time_error
     end
   end
 
-  // Second wrap of the advanced mirror, kept as the base
-  always_ff @(posedge base_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_nsf <= '0;
-      base_sec <= '0;
-    end else if (over_second) begin
-      base_nsf <= add_sum[NsFracWidth-1:0];
-      base_sec <= acc_sec[LowSecWidth-1:0] + LowSecWidth'(1);
-    end else begin
-      base_nsf <= acc[NsFracWidth-1:0];
-      base_sec <= acc_sec[LowSecWidth-1:0];
-    end
-  end
-
   always_ff @(posedge feed_clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_forward <= '0;
@@ -377,6 +355,11 @@ module elt_port_time_error
       feed_forward <= FeedWidth'($signed(acc) >>> FeedShift);
     end
   end
+
+  // The mirror is stored with the step if the port applied it, and the
+  // comparison takes it if the PHC had. When the two differ, a second pass
+  // adds or takes out the step after the store.
+  assign step_again = ~second_pass & (applied ^ compare_step_q);
 
   // A second or more, from the accumulator itself rather than the adder's
   // borrow, which would put the whole carry chain in front of every select
@@ -410,7 +393,7 @@ module elt_port_time_error
       SeqSpan: state_next = SeqWrap;
       SeqWrap: state_next = SeqStep;
       SeqStep: state_next = SeqStepWrap;
-      SeqStepWrap: state_next = SeqDiff;
+      SeqStepWrap: state_next = step_again ? SeqStep : SeqDiff;
       SeqDiff: state_next = SeqNorm;
       SeqNorm: state_next = SeqError;
       default: state_next = SeqIdle;
@@ -443,8 +426,8 @@ module elt_port_time_error
       SeqMirror: operand_next[OpMirror] = 1'b1;
       SeqSpan: operand_next[OpSpan] = 1'b1;
       SeqStep: operand_next[OpStep] = 1'b1;
+      SeqStepWrap, SeqNorm: operand_next[OpNorm] = 1'b1;
       SeqDiff: operand_next[OpDiff] = 1'b1;
-      SeqNorm: operand_next[OpNorm] = 1'b1;
       default: ;
     endcase
   end
@@ -454,6 +437,7 @@ module elt_port_time_error
       state        <= SeqIdle;
       operand      <= OperandFeed;
       error_hold   <= 1'b0;
+      second_pass  <= 1'b0;
       feed_step    <= '0;
       cap_neg      <= '0;
       acc          <= '0;
@@ -470,7 +454,8 @@ module elt_port_time_error
           if (serve_valid && !in_reset[serve_port]) begin
             cap_neg <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
           end
-          feed_step <= feed_step_next;
+          feed_step   <= feed_step_next;
+          second_pass <= 1'b0;
           if (!serve_valid && !feed_done && !error_hold) begin
             acc <= add_sum;
           end
@@ -497,7 +482,6 @@ module elt_port_time_error
         SeqSpan: begin
           acc            <= add_sum;
           compare_step_q <= compare_step;
-          state          <= SeqWrap;
         end
 
         // Second wrap of the advanced mirror
@@ -508,21 +492,35 @@ module elt_port_time_error
           end
         end
 
-        // Base plus the port's outstanding step
+        // Base plus the port's outstanding step, and on a second pass the
+        // step added or taken out for the comparison
         SeqStep: begin
-          acc     <= add_sum;
-          acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + step_sec);
+          acc <= add_sum;
+          if (second_pass && applied) begin
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] - step_sec);
+          end else if (second_pass || applied) begin
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + step_sec);
+          end else begin
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0]);
+          end
         end
 
         SeqStepWrap: begin
-          if (over_second) begin
+          if (acc[WideWidth-1]) begin
+            acc     <= add_sum;
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] - LowSecWidth'(1));
+          end else if (over_second) begin
             acc     <= add_sum;
             acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + LowSecWidth'(1));
+          end
+          if (step_again) begin
+            second_pass <= 1'b1;
           end
         end
 
         // Mirror minus capture, seconds as a signed difference
         SeqDiff: begin
+          second_pass <= 1'b0;
           acc      <= add_sum;
           acc_sec  <= SecAccWidth'(compare_sec - cap_sec);
           epoch_ok <= compare_epoch == cap_epoch;
@@ -548,7 +546,8 @@ module elt_port_time_error
   // Step outputs
   assign cap_first     = (state == SeqMirror) & echo.first & ~in_reset[port];
   assign cap_port      = port;
-  assign diff_valid    = (state == SeqDiff) & ~in_reset[port];
+  assign diff_valid    = ((state == SeqDiff && !second_pass) || (state == SeqStep && second_pass))
+                       & ~in_reset[port];
   assign diff_port     = port;
   assign diff_first    = echo.first;
   assign diff_applied  = applied;
