@@ -130,6 +130,8 @@ module elt_port_time_error
     OpMirror,
     OpSpan,
     OpStep,
+    OpStepOut,
+    OpHold,
     OpDiff,
     OpNorm,
     OpCount
@@ -253,47 +255,49 @@ module elt_port_time_error
     endcase
   end
 
+  // AND-OR selects on the one-hot register. A step with no select bit (the
+  // second wrap) takes the accumulator less a second, and so does a negative
+  // one in normalization, with the sign flipped.
+  localparam logic [OpCount-1:0] AccMask = ~(
+      (OpCount'(1) << OpFeedFirst) | (OpCount'(1) << OpCapture) | (OpCount'(1) << OpAge) |
+      (OpCount'(1) << OpMirror) | (OpCount'(1) << OpDiff));
+  localparam logic [OpCount-1:0] SecondMask = (OpCount'(1) << OpNorm);
+  localparam logic [OpCount-1:0] AddMask = (OpCount'(1) << OpAge) | (OpCount'(1) << OpMirror) |
+      (OpCount'(1) << OpSpan) | (OpCount'(1) << OpStep) | (OpCount'(1) << OpHold) |
+      (OpCount'(1) << OpDiff);
+
+  logic a_acc;
+  logic b_second;
+  logic b_feed;
+  logic b_cap;
+  logic b_step;
+
   always_comb begin
-    add_a   = acc;
-    add_b   = SecondUnits;
-    add_sub = 1'b1;
-    unique case (1'b1)
-      operand[OpFeedFirst]: begin
-        add_a   = rate_wide;
-        add_b   = feed_b;
-      end
-      operand[OpFeed]: add_b = feed_b;
-      operand[OpCapture]: begin
-        add_a = DelayUnits;
-        add_b = cap_neg;
-      end
-      operand[OpAge]: begin
-        add_a   = cap_neg;
-        add_b   = age_add;
-        add_sub = 1'b0;
-      end
-      operand[OpMirror]: begin
-        add_a   = WideWidth'(mirror_start);
-        add_b   = span;
-        add_sub = 1'b0;
-      end
-      operand[OpSpan]: begin
-        add_b   = WideWidth'(PortAddendNominal);
-        add_sub = 1'b0;
-      end
-      operand[OpStep]: begin
-        add_b   = (applied || second_pass) ? WideWidth'(step_ns) << UnitShift : '0;
-        add_sub = second_pass & applied;
-      end
-      operand[OpDiff]: begin
-        add_a   = WideWidth'(compare_nsf);
-        add_b   = cap_neg;
-        add_sub = 1'b0;
-      end
-      // Back into [0, 1 s): add a second to a negative value
-      operand[OpNorm]: add_sub = ~acc[WideWidth-1];
-      default: ;
-    endcase
+    a_acc    = (operand & ~AccMask) == '0;
+    b_second = (operand & ~SecondMask) == '0;
+    b_feed   = operand[OpFeedFirst] | operand[OpFeed];
+    b_cap    = operand[OpCapture] | operand[OpDiff];
+    b_step   = operand[OpStep] | operand[OpStepOut];
+
+    add_a = ({WideWidth{a_acc}} & acc)
+          | ({WideWidth{operand[OpFeedFirst]}} & rate_wide)
+          | ({WideWidth{operand[OpCapture]}} & DelayUnits)
+          | ({WideWidth{operand[OpAge]}} & cap_neg)
+          | ({WideWidth{operand[OpMirror]}} & WideWidth'(mirror_start))
+          | ({WideWidth{operand[OpDiff]}} & WideWidth'(compare_nsf));
+    add_b = ({WideWidth{b_second}} & SecondUnits)
+          | ({WideWidth{b_feed}} & feed_b)
+          | ({WideWidth{b_cap}} & cap_neg)
+          | ({WideWidth{operand[OpAge]}} & age_add)
+          | ({WideWidth{operand[OpMirror]}} & span)
+          | ({WideWidth{operand[OpSpan]}} & WideWidth'(PortAddendNominal))
+          | ({WideWidth{b_step}} & (WideWidth'(step_ns) << UnitShift));
+    if (operand[OpNorm]) begin
+      add_sub = ~acc[WideWidth-1];
+    end else begin
+      add_sub = (operand & AddMask) == '0;
+    end
+
     add_b_signed = add_sub ? ~add_b : add_b;
     {add_carry, add_sum[HalfWidth-1:0]} = (HalfWidth + 1)'(add_a[HalfWidth-1:0])
                                         + (HalfWidth + 1)'(add_b_signed[HalfWidth-1:0])
@@ -425,7 +429,17 @@ module elt_port_time_error
       SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: operand_next[OpAge] = 1'b1;
       SeqMirror: operand_next[OpMirror] = 1'b1;
       SeqSpan: operand_next[OpSpan] = 1'b1;
-      SeqStep: operand_next[OpStep] = 1'b1;
+      // A second pass takes out a step that the port applied, and a first
+      // pass adds it
+      SeqStep: begin
+        if (state == SeqStepWrap) begin
+          operand_next[OpStepOut] = applied;
+          operand_next[OpStep]    = ~applied;
+        end else begin
+          operand_next[OpStep] = applied;
+          operand_next[OpHold] = ~applied;
+        end
+      end
       SeqStepWrap, SeqNorm: operand_next[OpNorm] = 1'b1;
       SeqDiff: operand_next[OpDiff] = 1'b1;
       default: ;
