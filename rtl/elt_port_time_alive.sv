@@ -2,10 +2,11 @@
 //
 // Each port half flips its alive bit every few MAC cycles, and we see it here
 // through a bit synchronizer. A port whose bit has not changed for the
-// programmed bound has stopped. We also count the flips in a fixed window of
-// core cycles, so that a clock that pauses or runs in bursts is caught even
-// when no single gap reaches the bound: a short count clears the lock, and a
-// count under three quarters of nominal excludes the port.
+// programmed bound has stopped. We also count the flips in a window of 64
+// core cycles, judged every half window, so that a clock that pauses or runs
+// in bursts is caught even when no single gap reaches the bound: a short
+// count clears the lock, and a count under three quarters of nominal
+// excludes the port.
 module elt_port_time_alive
   import elt_pkg::*;
 #(
@@ -27,6 +28,7 @@ module elt_port_time_alive
 );
 
   localparam int unsigned WindowWidth = $clog2(PtAliveWindow);
+  localparam int unsigned HalfWidth = WindowWidth - 1;
 
   // Flips in a window at the nominal clocks, 17.36 with a 64-cycle window.
   // The addends are the clock periods, the core's in 2^-32 ns and the port's
@@ -42,6 +44,7 @@ module elt_port_time_alive
   localparam int unsigned ShortFlips = NominalFlips - 2;
   localparam int unsigned HealthyFlips = NominalFlips - 1;
   localparam int unsigned FlipWidth = $clog2(NominalFlips + 4);
+  localparam int unsigned HalfFlipWidth = FlipWidth - 1;
 
   // A gap between flips of this many cycles clears the lock at once. The
   // nominal gap is 3.7 cycles and the synchronizer adds at most two.
@@ -62,35 +65,43 @@ module elt_port_time_alive
     end
   end
 
+  // A window is judged at the end of each half, over that half and the one
+  // before, so that a burst is judged at most a half window after it fills
+  // one
+  logic half_end;
+
   assign window_end = window == '1;
+  assign half_end   = window[HalfWidth-1:0] == '1;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    logic                    alive_q;
-    logic [PtBoundWidth-1:0] gap;
-    logic [   FlipWidth-1:0] flips;
-    logic                    armed;
-    logic                    healthy_q;
-    logic [  QuietWidth-1:0] quiet;
-    logic [     FlipWidth:0] total;
-    logic                    judged;
-    logic                    gap_long;
-    logic                    stopped;
-    logic                    count_short;
-    logic                    count_low;
-    logic                    quiet_out;
+    logic                     alive_q;
+    logic [ PtBoundWidth-1:0] gap;
+    logic [HalfFlipWidth-1:0] half_prev;
+    logic [HalfFlipWidth-1:0] half_now;
+    logic [              1:0] armed;
+    logic                     healthy_q;
+    logic [   QuietWidth-1:0] quiet;
+    logic [      FlipWidth:0] total;
+    logic                     judged;
+    logic                     gap_long;
+    logic                     stopped;
+    logic                     count_short;
+    logic                     count_low;
+    logic                     quiet_out;
 
-    assign flip[p]       = alive[p] != alive_q;
-    assign total         = (FlipWidth + 1)'(flips) + (FlipWidth + 1)'(flip[p]);
-    assign judged        = window_end & armed & ~in_reset[p];
-    assign gap_long      = ~in_reset[p] & (gap >= PtBoundWidth'(LockGap));
-    assign stopped       = ~in_reset[p] & (gap >= bound);
-    assign count_short   = judged & (total <= (FlipWidth + 1)'(ShortFlips));
-    assign count_low     = judged & (total < (FlipWidth + 1)'(ExcludeFlips));
-    assign quiet_out     = ~in_reset[p] & (quiet == QuietWidth'(QuietWindows));
+    assign flip[p] = alive[p] != alive_q;
+    assign total         = (FlipWidth + 1)'(half_prev) + (FlipWidth + 1)'(half_now)
+                         + (FlipWidth + 1)'(flip[p]);
+    assign judged = half_end & armed[1] & ~in_reset[p];
+    assign gap_long = ~in_reset[p] & (gap >= PtBoundWidth'(LockGap));
+    assign stopped = ~in_reset[p] & (gap >= bound);
+    assign count_short = judged & (total <= (FlipWidth + 1)'(ShortFlips));
+    assign count_low = judged & (total < (FlipWidth + 1)'(ExcludeFlips));
+    assign quiet_out = ~in_reset[p] & (quiet == QuietWidth'(QuietWindows));
 
-    assign exclude[p]    = stopped | count_low | quiet_out;
+    assign exclude[p] = stopped | count_low | quiet_out;
     assign lock_clear[p] = exclude[p] | gap_long | count_short;
-    assign healthy[p]    = healthy_q;
+    assign healthy[p] = healthy_q;
 
     // Counted from one in the cycle after a flip, so that the bound is
     // reached exactly that many cycles after it
@@ -98,8 +109,9 @@ module elt_port_time_alive
       if (!rst_n) begin
         alive_q   <= 1'b0;
         gap       <= '0;
-        flips     <= '0;
-        armed     <= 1'b0;
+        half_prev <= '0;
+        half_now  <= '0;
+        armed     <= '0;
         healthy_q <= 1'b0;
         quiet     <= '0;
       end else begin
@@ -107,8 +119,9 @@ module elt_port_time_alive
 
         if (in_reset[p]) begin
           gap       <= '0;
-          flips     <= '0;
-          armed     <= 1'b0;
+          half_prev <= '0;
+          half_now  <= '0;
+          armed     <= '0;
           healthy_q <= 1'b0;
           quiet     <= '0;
         end else begin
@@ -118,11 +131,14 @@ module elt_port_time_alive
             gap <= gap + PtBoundWidth'(1);
           end
 
-          if (window_end) begin
-            flips <= '0;
-            armed <= 1'b1;
-          end else if (flips != '1) begin
-            flips <= flips + FlipWidth'(flip[p]);
+          // The first half after a reset is partial, so judging starts at
+          // the third half end
+          if (half_end) begin
+            half_prev <= (half_now == '1) ? half_now : half_now + HalfFlipWidth'(flip[p]);
+            half_now  <= '0;
+            armed     <= {armed[0], 1'b1};
+          end else if (half_now != '1) begin
+            half_now <= half_now + HalfFlipWidth'(flip[p]);
           end
 
           if (marker[p]) begin

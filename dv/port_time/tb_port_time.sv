@@ -530,12 +530,15 @@ module tb_port_time;
   // Clock-alive detector figures of the specification: the lock is cleared
   // once the alive bit has not changed for 8 cycles, and the port is timed
   // out once it has not changed for the bound, which is held between 16 and
-  // 255. A window of 64 cycles with under 13 changes also times the port out,
-  // so a stopped port is out within two windows whatever the bound.
+  // 255. A window of 64 cycles with under 13 changes, judged every 32 cycles,
+  // also times the port out, so a stopped port is out within 56 cycles
+  // whatever the bound.
   localparam int unsigned BoundFloor = 16;
   localparam int unsigned BoundCeiling = 255;
   localparam int unsigned LockGapCycles = 8;
   localparam int unsigned WindowCycles = 64;
+  localparam int unsigned HalfWindowCycles = 32;
+  localparam int unsigned WindowReachCycles = 56;
   localparam int StopPort = 1;
 
   longint unsigned core_cycle = 0;
@@ -562,8 +565,8 @@ module tb_port_time;
     end
   end
 
-  // The stop is aimed late in a detector window, so that the window count
-  // cannot time the port out before a bound of up to 64 cycles
+  // The stop is aimed just after a window is judged, so that the window count
+  // cannot time the port out before a bound of up to 27 cycles
   task automatic stop_at_bound(input int unsigned written);
     int unsigned     expected;
     bit              dropped;
@@ -580,7 +583,7 @@ module tb_port_time;
     label = $sformatf("bound %0d", written);
     timeout_bound = 32'(written);
     wait_us(2.0);
-    wait (u_core.u_alive.window == 6'd48);
+    wait (u_core.u_alive.window[4:0] == 5'd1);
     port_run[StopPort] = 1'b0;
 
     lock_cycle = 0;
@@ -607,12 +610,12 @@ module tb_port_time;
     timeout_with_drop = port_timeout[StopPort];
     $display("%s written, %0d in force: acquisition lost %0d cycles after the last alive change",
              label, expected, elapsed);
-    if (expected <= WindowCycles) begin
+    if (expected + 4 < HalfWindowCycles) begin
       check(dropped && elapsed == expected, $sformatf(
             "%s: acquisition lost at the bound (after %0d cycles)", label, elapsed));
     end else begin
-      check(dropped && elapsed <= 2 * WindowCycles, $sformatf(
-            "%s: acquisition lost within two windows (after %0d cycles)", label, elapsed));
+      check(dropped && elapsed <= WindowReachCycles, $sformatf(
+            "%s: acquisition lost within %0d cycles (after %0d)", label, WindowReachCycles, elapsed));
     end
     check(timeout_with_drop, $sformatf("%s: timeout raised with the loss", label));
     check(lock_cycle - last_alive_cycle[StopPort] == LockGapCycles, $sformatf(
@@ -719,8 +722,8 @@ module tb_port_time;
              run_ns, stop_ns, lock_lost_t - start, timeout_t - start);
     check(lock_lost_t - start < 100.0, $sformatf(
           "burst %0.0f/%0.0f: lock cleared within 100 ns", run_ns, stop_ns));
-    check(timeout_t - start < 3.0 * WindowCycles * CorePeriod, $sformatf(
-          "burst %0.0f/%0.0f: timed out within three windows", run_ns, stop_ns));
+    check(timeout_t - start < 2.0 * WindowCycles * CorePeriod, $sformatf(
+          "burst %0.0f/%0.0f: timed out within two windows", run_ns, stop_ns));
     check(port_timeout[port] && !port_acquired[port], $sformatf(
           "burst %0.0f/%0.0f: stays out while bursty", run_ns, stop_ns));
     wait_locked('1, 300.0, locked_ok, took_us);
