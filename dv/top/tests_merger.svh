@@ -10,14 +10,14 @@
   localparam int MarkerCoreCycles = 236;
 
   // Clock-alive detector: the lock falls 8 cycles after the alive bit last
-  // changed, and a stopped port is timed out no earlier than min(B, 14) - 2
-  // and no later than min(B + 3, 84) cycles after its last clock edge, with
+  // changed, and a stopped port is timed out no earlier than min(B, 12) - 2
+  // and no later than min(B + 3, 56) cycles after its last clock edge, with
   // the bound B held between 16 and 255
   localparam int LockLossCycles = 11;
   localparam int BoundFloor = 16;
   localparam int BoundCeiling = 255;
-  localparam int WindowEarliestCycles = 14;
-  localparam int WindowLatestCycles = 84;
+  localparam int WindowEarliestCycles = 12;
+  localparam int WindowLatestCycles = 56;
 
   // Slack on a cycle seen by polling PORT_STATUS: the synchronizer delay of
   // the marker on one side, and one APB read plus a host pointer write on the
