@@ -170,8 +170,10 @@ every 3.7 core cycles, give or take the synchronizer's cycle.
 The detector (``elt_port_time_alive``) keeps, per port, the number of core
 cycles since the last change and the number of changes in the current
 window. The windows are 64 core cycles long and shared by all ports, and a
-full one holds 17.4 changes at the nominal clocks. A port is judged on three
-things:
+full one holds 17.4 changes at the nominal clocks. We judge a window at the
+end of each of its halves, over that half and the one before, which needs
+two 4-bit counts per port and halves the wait for a verdict. A port is
+judged on three things:
 
 - a gap of 8 cycles without a change clears its lock at once, which catches
   any pause of 21 ns or more while the port stays acquired;
@@ -181,11 +183,11 @@ things:
 
 The window count is what catches a clock that runs in bursts. A port that
 runs 8 cycles and pauses 25 ns never shows a gap near the bound, but it
-delivers under half its changes and is out at the end of the next window.
-It also bounds a plain stop whatever the bound is, because the second
-window end after a stop is at most 84 cycles away. The first window after a
-reset is partial, so a port is judged only on windows it was out of reset
-for all of. A timed-out port comes back only once a window has been full
+delivers under half its changes and is out within about 60 cycles, once the
+bursts fill half a window. Until then its frozen share of time holds back
+release like a stopped port, so the sooner the better. The count also
+bounds a plain stop whatever the bound is, to 56 cycles. A port is judged
+only on windows it was out of reset for all of. A timed-out port comes back only once a window has been full
 again, so a bursty clock cannot slip back in on a lucky marker. The marker
 count remains as a backstop: 15 window ends without a marker also time the
 port out.

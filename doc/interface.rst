@@ -333,7 +333,8 @@ Clock-alive detection
 Each port flips an alive bit every 4 MAC cycles (10.24 ns), and the core
 sees each change one to three core cycles later, through a synchronizer.
 The core counts the cycles since a port's last change and the changes in
-windows of 64 core cycles. The windows run from the core reset and are the
+windows of 64 core cycles. A window ends every 32 cycles, so consecutive
+windows overlap by half. The windows run from the core reset and are the
 same for every port. At the nominal clocks a window holds 17.4 changes.
 
 =============================================  ================================
@@ -343,13 +344,13 @@ no change for 8 core cycles                    lock lost in the next cycle
 window ends with 15 changes or fewer           lock lost in the next cycle
 no change for B core cycles                    timed out in the next cycle
 window ends with 12 changes or fewer           timed out in the next cycle
-15 window ends without a marker                timed out in the next cycle
+no marker for 896 to 960 core cycles           timed out in the next cycle
 =============================================  ================================
 
 B is ``TIMEOUT_BOUND`` held between 16 and 255: a written value under 16 (0
 included) acts as 16, and one over 255 as 255. A window counts only if the
-port was out of reset for all of it, so the first window after a port reset
-is never judged. A timed-out port loses acquisition and lock, is reported in
+port was out of reset for all of it, so the first two window ends after a
+port reset are never judged. A timed-out port loses acquisition and lock, is reported in
 ``PORT_STATUS`` and ``STATUS.PORT_TIMEOUT`` in the cycle it is timed out, and
 stays timed out until it is acquired again. It cannot be acquired before a
 window with 16 changes or more has ended with no lock loss since.
@@ -357,9 +358,9 @@ window with 16 changes or more has ended with no lock loss since.
 For a clock that stops, counted in core cycles from its last rising edge:
 
 - the lock is lost within 11 cycles;
-- the port is timed out no earlier than min(B, 14) - 2 cycles and no later
-  than min(B + 3, 84) cycles, so with the reset value of 24 after 22 to 27
-  cycles (61 to 75 ns), and with any bound within 84 cycles.
+- the port is timed out no earlier than min(B, 12) - 2 cycles and no later
+  than min(B + 3, 56) cycles, so with the reset value of 24 after 10 to 27
+  cycles (28 to 75 ns), and with any bound within 56 cycles.
 
 A pause of 21 ns or more clears the lock within 11 cycles of its start. A
 shorter pause is seen only at the port's next marker, as an error of the
@@ -370,15 +371,18 @@ the bursts and one for the synchronizer. One that runs under 63% of the time
 over a window is timed out, and one that runs under 80% loses lock, while
 one over 81% is never timed out and one over 98% never loses lock by the
 count. For example, 8 cycles running and 25 ns stopped (45%) is timed out
-within two windows.
+within about 60 cycles of the first burst, once the bursts fill about half a
+window.
 
 While a stopped port is still included, release waits for it, and it resumes
 4 core cycles after the timeout. With egress plus the largest ingress latency
 L (see the lossless envelope), a stop costs the running ports no event while
-L + (min(B + 3, 84) + 4) x 2.78 ns is at most 160 ns. That is L up to 74 ns
+L + (min(B + 3, 56) + 4) x 2.78 ns is at most 160 ns. That is L up to 74 ns
 with the reset value of 24, and up to 96 ns with the floor of 16 (60 ns
 egress and 36 ns ingress, say). Past that, their losses are counted in gap
-records like any other.
+records like any other. A clock running in bursts holds release back by the
+time it has lost until it is timed out, about 90 ns at 45%, so the same
+latencies leave a little less margin for it.
 
 A port that is timed out while a step is outstanding at it (sent or being
 sent, and not yet applied) is restarted: 6 to 7 windows after the timeout
