@@ -72,8 +72,8 @@ module elt_port_time_core
   localparam logic [FilterWidth-1:0] LockExit = 24'd81920;
 
   // A written bound under the floor would time out live ports, so it acts as
-  // the floor. The window count excludes a stopped port within two windows,
-  // so bounds past 255 cycles act as that ceiling.
+  // the floor. The window count excludes a stopped port within 56 cycles, so
+  // bounds past 255 cycles act as that ceiling.
   localparam logic [PtBoundWidth-1:0] TimeoutFloor = PtBoundWidth'(PtBoundFloor);
   localparam logic [PtBoundWidth-1:0] TimeoutCeiling = '1;
   localparam int unsigned RestartWaitWidth = 3;
@@ -293,11 +293,12 @@ module elt_port_time_core
     err_loop = err_valid & acquired[err_port] & err_good;
     err_acquire = err_good & err_current & ~acquired[err_port] & ~port_planning[err_port] &
         ~step_pending & ~step_cmd_valid & port_enable[err_port] & alive_ok[err_port] &
-        ~alive_lock_clear[err_port];
+        ~alive_lock_clear[err_port] & ~restart_due[err_port] & ~restart[err_port];
     port_step_out = |(out_valid & ~out_phc);
     plan_start = err_valid & ~err_good & err_current & ~port_planning[err_port] & ~plan_busy &
         ~buf_busy & ~port_step_out & ~step_pending & ~step_cmd_valid & ~in_reset[err_port] &
-        port_enable[err_port] & alive_ok[err_port];
+        port_enable[err_port] & alive_ok[err_port] & ~restart_due[err_port] &
+        ~restart[err_port];
   end
 
   // Filter and integrator
@@ -869,6 +870,11 @@ module elt_port_time_core
 
     assert property (@(posedge clk) disable iff (!rst_n) timed_out[p] |-> !acquired[p])
     else $error("port %0d acquired while timed out", p);
+
+    // A port due for a restart waits for it
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     restart_due[p] || restart[p] |-> !acquired[p])
+    else $error("port %0d acquired ahead of its restart", p);
 
     assert property (@(posedge clk) disable iff (!rst_n) down_load[p] |-> !load_last[p])
     else $error("port %0d loaded two words back to back", p);
