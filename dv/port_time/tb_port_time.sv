@@ -615,7 +615,8 @@ module tb_port_time;
             "%s: acquisition lost at the bound (after %0d cycles)", label, elapsed));
     end else begin
       check(dropped && elapsed <= WindowReachCycles, $sformatf(
-            "%s: acquisition lost within %0d cycles (after %0d)", label, WindowReachCycles, elapsed));
+            "%s: acquisition lost within %0d cycles (after %0d)", label, WindowReachCycles,
+            elapsed));
     end
     check(timeout_with_drop, $sformatf("%s: timeout raised with the loss", label));
     check(lock_cycle - last_alive_cycle[StopPort] == LockGapCycles, $sformatf(
