@@ -428,14 +428,18 @@ package elt_pkg;
   localparam int unsigned PtBoundFloor = 16;
 
   // Step as sent down: its time T and the stepped time at T (T plus delta,
-  // modulo 1,024 s), whose high seconds come with it
+  // modulo 1,024 s), whose high seconds come with it. T is always within a
+  // few microseconds of the port's time when the step is armed, so two bits
+  // of its seconds place it.
+  localparam int unsigned PtApplySecWidth = 2;
+
   typedef struct packed {
-    logic [HighSecWidth-1:0] new_high_sec;
-    logic [EpochWidth-1:0]   new_epoch;
-    logic [LowSecWidth-1:0]  result_sec;
-    logic [NsWidth-1:0]      result_ns;
-    logic [LowSecWidth-1:0]  apply_sec;
-    logic [NsWidth-1:0]      apply_ns;
+    logic [HighSecWidth-1:0]    new_high_sec;
+    logic [EpochWidth-1:0]      new_epoch;
+    logic [LowSecWidth-1:0]     result_sec;
+    logic [NsWidth-1:0]         result_ns;
+    logic [PtApplySecWidth-1:0] apply_sec;
+    logic [NsWidth-1:0]         apply_ns;
   } elt_pt_step_t;
 
   localparam int unsigned PtStepBits = $bits(elt_pt_step_t);

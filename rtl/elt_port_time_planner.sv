@@ -139,7 +139,7 @@ module elt_port_time_planner
       result_top <= 1'b0;
     end else begin
       if (step_cmd_valid) begin
-        step_buf.apply_sec                  <= step_cmd.apply_sec;
+        step_buf.apply_sec                  <= step_cmd.apply_sec[PtApplySecWidth-1:0];
         step_buf.apply_ns                   <= step_cmd.apply_ns;
         step_buf.new_epoch                  <= step_cmd.new_epoch;
         step_buf.new_high_sec               <= step_cmd.new_high_sec;
@@ -147,12 +147,12 @@ module elt_port_time_planner
         {result_top, step_buf.result_ns}    <= (NsWidth + 1)'(step_cmd.apply_ns)
                                              + (NsWidth + 1)'(cmd_cns);
       end else if (plan_start) begin
-        step_buf.apply_sec    <= start_sec + LowSecWidth'(start_wrap);
+        step_buf.apply_sec    <= PtApplySecWidth'(start_sec + LowSecWidth'(start_wrap));
+        step_buf.result_sec   <= start_sec + LowSecWidth'(start_wrap) + start_add_sec;
         step_buf.apply_ns     <= start_t_ns;
         step_buf.new_epoch    <= start_epoch;
         step_buf.new_high_sec <= phc_sec[SecWidth-1-:HighSecWidth];
       end else if (plan_stage[0]) begin
-        step_buf.result_sec              <= step_buf.apply_sec + plan_csec;
         {result_top, step_buf.result_ns} <= (NsWidth + 1)'(step_buf.apply_ns)
                                           + (NsWidth + 1)'(plan_cns);
       end else if (buf_result_due || plan_stage[1]) begin

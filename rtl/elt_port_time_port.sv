@@ -252,16 +252,17 @@ module elt_port_time_port
     land_high_inc = land_wrap && (step.result_sec == '1);
   end
 
-  // Step time reached, local time modulo 1,024 s
-  logic [LowSecWidth-1:0] reach_sec_diff;
-  logic                   reached;
+  // Step time reached, on the low seconds modulo 4: T is at most a second
+  // ahead of local time
+  logic [PtApplySecWidth-1:0] reach_sec_diff;
+  logic                       reached;
 
   always_comb begin
-    reach_sec_diff = time_sec - step.apply_sec;
+    reach_sec_diff = time_sec[PtApplySecWidth-1:0] - step.apply_sec;
     if (reach_sec_diff == '0) begin
       reached = time_ns >= step.apply_ns;
     end else begin
-      reached = ~reach_sec_diff[LowSecWidth-1];
+      reached = reach_sec_diff != '1;
     end
   end
 
