@@ -116,8 +116,12 @@ only pass a second from the last three values below it. The counter is
 therefore an incrementer with a check of its low two bits, and the rollover
 needs no lookahead.
 
-A step reaches the port as six words with T, the stepped time at T (we call
-it R) and the new epoch and high seconds. The port keeps one counter. Its
+A step reaches the port as five words with T, the stepped time at T (we call
+it R) and the new epoch and high seconds. T is never more than a few
+microseconds from the port's time when it arrives, so it carries only two
+bits of seconds, and the port compares them modulo 4, taking a T one second
+ahead as not yet reached and one or two behind as passed. The port keeps one
+counter. Its
 compare of local time against T is registered, and in the cycle after it
 fires the counter loads R plus the distance it has already run past T plus
 this cycle's advance. That distance is under two addends, so three bits of
