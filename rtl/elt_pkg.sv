@@ -415,7 +415,7 @@ package elt_pkg;
   // crossings sit inside the port half. Words down carry a trim or one slice
   // of a step.
   localparam int unsigned PtTagWidth = 3;
-  localparam int unsigned PtTrimWidth = 18;
+  localparam int unsigned PtTrimWidth = 17;
   localparam int unsigned PtNsFracWidth = NsWidth + PortFracWidth;
   localparam int unsigned PtErrorWidth = 32;
 

@@ -408,9 +408,12 @@ module elt_port_time_core
     end
   end
 
+  // Wide enough for the feed-forward of any frequency word, before the clamp
+  localparam int unsigned RawWidth = FeedWidth + 1;
+
   logic signed [     IntWidth:0] trim_int;
   logic signed [     IntWidth:0] trim_prop;
-  logic signed [     IntWidth:0] trim_raw;
+  logic signed [ RawWidth-1:0]   trim_raw;
   logic        [FilterWidth-1:0] trim_filter_mag;
   logic        [PtTrimWidth-1:0] send_trim;
   logic                          send_trim_now;
@@ -418,11 +421,11 @@ module elt_port_time_core
   always_comb begin
     trim_int = (IntWidth + 1)'($signed(integral[trim_port]) >>> IntFracBits);
     trim_prop = (IntWidth + 1)'(trim_error >>> PropShift);
-    trim_raw = feed_forward - trim_int - trim_prop;
+    trim_raw = RawWidth'(feed_forward) - RawWidth'(trim_int) - RawWidth'(trim_prop);
     trim_filter_mag = filtered[trim_port][FilterWidth-1] ? -filtered[trim_port] : filtered[trim_port];
-    if (trim_raw > (IntWidth + 1)'(TrimLimit)) begin
+    if (trim_raw > RawWidth'(TrimLimit)) begin
       send_trim = PtTrimWidth'(TrimLimit);
-    end else if (trim_raw < -(IntWidth + 1)'(TrimLimit)) begin
+    end else if (trim_raw < -RawWidth'(TrimLimit)) begin
       send_trim = -PtTrimWidth'(TrimLimit);
     end else begin
       send_trim = PtTrimWidth'(trim_raw);

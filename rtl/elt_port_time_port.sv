@@ -35,7 +35,7 @@ module elt_port_time_port
   localparam int unsigned CountWidth = $clog2(MarkerPeriod);
   localparam logic [CountWidth-1:0] MarkerCount = CountWidth'(MarkerPeriod - 1);
 
-  // The addend is 2 ns plus a fraction. The trim stays within +/-2^-7 ns, so
+  // The addend is 2 ns plus a fraction. The trim stays within +/-2^-8 ns, so
   // the whole part never changes and each cycle adds 2 or 3 to the ns.
   localparam logic [NsWidth-1:0] AddendNs = NsWidth'(PortAddendNominal >> PortFracWidth);
   localparam logic [PortFracWidth-1:0] AddendFrac = PortAddendNominal[PortFracWidth-1:0];
