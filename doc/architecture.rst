@@ -109,8 +109,10 @@ wrap. Every 256 MAC cycles it toggles a marker, which crosses to the core
 through the toggle synchronizer, together with an echo of the trim it has
 applied.
 
-The trim is limited to about 0.0078 ns, so the whole part of the addend is
-always 2 ns and only the 24-bit fraction is a real add. Each cycle the
+The trim is a signed 17-bit count of 2^-24 ns, so it is limited to about
+0.0039 ns (1,526 ppm, against the 1,100 ppm it must cover). The whole part
+of the addend is therefore always 2 ns and only the 24-bit fraction is a
+real add. Each cycle the
 nanoseconds go up by 2 or 3, depending on the fraction's carry, and they can
 only pass a second from the last three values below it. The counter is
 therefore an incrementer with a check of its low two bits, and the rollover
