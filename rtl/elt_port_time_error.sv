@@ -63,7 +63,8 @@ module elt_port_time_error
   output logic [NsFracWidth-1:0] store_nsf,
   output logic [ EpochWidth-1:0] store_epoch,
 
-  // Error and the step that takes it out
+  // Error and the step that takes it out. The error units stay valid for
+  // the two cycles after err_valid, for the loop and trim stages.
   output logic                             err_valid,
   output logic        [   PortIdWidth-1:0] err_port,
   output logic                             err_epoch_ok,
@@ -121,7 +122,29 @@ module elt_port_time_error
   localparam int unsigned FeedSteps = 5;
   localparam int unsigned FeedStepWidth = $clog2(FeedSteps);
 
+  typedef enum int unsigned {
+    OpFeedFirst,
+    OpFeed,
+    OpCapture,
+    OpAge,
+    OpMirror,
+    OpSpan,
+    OpStep,
+    OpStepOut,
+    OpHold,
+    OpDiff,
+    OpNorm,
+    OpCount
+  } operand_e;
+
+  localparam logic [OpCount-1:0] OperandFeed = OpCount'(1) << OpFeedFirst;
+
   seq_e                             state;
+  logic                             error_hold;
+  logic         [FeedStepWidth-1:0] feed_step_next;
+  seq_e                             state_next;
+  logic         [      OpCount-1:0] operand;
+  logic         [      OpCount-1:0] operand_next;
   logic         [FeedStepWidth-1:0] feed_step;
   logic         [  PortIdWidth-1:0] port;
   elt_pt_echo_t                     echo;
@@ -131,8 +154,8 @@ module elt_port_time_error
   logic         [    WideWidth-1:0] cap_neg;
   logic         [    WideWidth-1:0] acc;
   logic         [  SecAccWidth-1:0] acc_sec;
-  logic         [  NsFracWidth-1:0] base_nsf;
-  logic         [  LowSecWidth-1:0] base_sec;
+  logic                             second_pass;
+  logic                             step_again;
   logic                             applied;
   logic                             epoch_ok;
   logic signed  [    WideWidth-1:0] rate_wide;
@@ -171,10 +194,28 @@ module elt_port_time_error
   logic [LowSecWidth-1:0] mirror_start_sec;
   logic [  WideWidth-1:0] span;
 
+  // The port's state is picked by one-hot registers, which keep a decode of
+  // the port number out of the adder's operand path
+  logic [   NumPorts-1:0] port_pick;
+  logic [   NumPorts-1:0] mirror_pick;
+  logic [PtTrimWidth-1:0] trim_start;
+  logic [    NsWidth-1:0] step_ns;
+  logic [LowSecWidth-1:0] step_sec;
+
   always_comb begin
-    mirror_start = echo.first ? '0 : mirror_nsf[port];
-    mirror_start_sec = echo.first ? '0 : mirror_sec[port];
-    span = WideWidth'($signed(echo.first ? '0 : trim_force[port]));
+    mirror_start     = '0;
+    mirror_start_sec = '0;
+    trim_start       = '0;
+    step_ns          = '0;
+    step_sec         = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      mirror_start     |= mirror_pick[p] ? mirror_nsf[p] : '0;
+      mirror_start_sec |= mirror_pick[p] ? mirror_sec[p] : '0;
+      trim_start       |= mirror_pick[p] ? trim_force[p] : '0;
+      step_ns          |= port_pick[p] ? out_cns[p] : '0;
+      step_sec         |= port_pick[p] ? out_csec[p] : '0;
+    end
+    span = WideWidth'($signed(trim_start));
   end
 
   // A PHC step counts in the comparison once the PHC has applied it, and a
@@ -193,62 +234,70 @@ module elt_port_time_error
       compare_step = out_valid[port] & applied;
     end
     epoch_before  = echo.first ? '0 : mirror_epoch[port];
-    store_nsf     = applied ? acc[NsFracWidth-1:0] : base_nsf;
-    store_sec     = applied ? acc_sec[LowSecWidth-1:0] : base_sec;
+    store_nsf     = acc[NsFracWidth-1:0];
+    store_sec     = acc_sec[LowSecWidth-1:0];
     store_epoch   = applied ? out_epoch[port] : epoch_before;
-    compare_nsf   = compare_step_q ? acc[NsFracWidth-1:0] : base_nsf;
-    compare_sec   = compare_step_q ? acc_sec[LowSecWidth-1:0] : base_sec;
+    compare_nsf   = acc[NsFracWidth-1:0];
+    compare_sec   = acc_sec[LowSecWidth-1:0];
     compare_epoch = compare_step_q ? out_epoch[port] : epoch_before;
   end
 
-  // Operands of each step
+  // Operands of each step, selected by a register loaded with the next state,
+  // so that no state decode sits in front of the adder
+  logic [WideWidth-1:0] feed_b;
+
   always_comb begin
-    add_a   = acc;
-    add_b   = SecondUnits;
-    add_sub = 1'b1;
-    case (state)
-      SeqIdle: begin
-        case (feed_step)
-          FeedStepWidth'(0): begin
-            add_a = rate_wide;
-            add_b = rate_wide >>> 4;
-          end
-          FeedStepWidth'(1): add_b = rate_wide >>> 6;
-          FeedStepWidth'(2): add_b = rate_wide >>> 12;
-          default: add_b = rate_wide >>> 15;
-        endcase
-      end
-      SeqCapture: begin
-        add_a = DelayUnits;
-        add_b = cap_neg;
-      end
-      SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
-        add_a   = cap_neg;
-        add_b   = age_add;
-        add_sub = 1'b0;
-      end
-      SeqMirror: begin
-        add_a   = WideWidth'(mirror_start);
-        add_b   = span;
-        add_sub = 1'b0;
-      end
-      SeqSpan: begin
-        add_b   = WideWidth'(PortAddendNominal);
-        add_sub = 1'b0;
-      end
-      SeqStep: begin
-        add_b   = WideWidth'(out_cns[port]) << UnitShift;
-        add_sub = 1'b0;
-      end
-      SeqDiff: begin
-        add_a   = WideWidth'(compare_nsf);
-        add_b   = cap_neg;
-        add_sub = 1'b0;
-      end
-      // Back into [0, 1 s): add a second to a negative value
-      SeqNorm: add_sub = ~acc[WideWidth-1];
-      default: ;
+    case (feed_step)
+      FeedStepWidth'(0): feed_b = rate_wide >>> 4;
+      FeedStepWidth'(1): feed_b = rate_wide >>> 6;
+      FeedStepWidth'(2): feed_b = rate_wide >>> 12;
+      default: feed_b = rate_wide >>> 15;
     endcase
+  end
+
+  // AND-OR selects on the one-hot register. A step with no select bit (the
+  // second wrap) takes the accumulator less a second, and so does a negative
+  // one in normalization, with the sign flipped.
+  localparam logic [OpCount-1:0] AccMask = ~(
+      (OpCount'(1) << OpFeedFirst) | (OpCount'(1) << OpCapture) | (OpCount'(1) << OpAge) |
+      (OpCount'(1) << OpMirror) | (OpCount'(1) << OpDiff));
+  localparam logic [OpCount-1:0] SecondMask = (OpCount'(1) << OpNorm);
+  localparam logic [OpCount-1:0] AddMask = (OpCount'(1) << OpAge) | (OpCount'(1) << OpMirror) |
+      (OpCount'(1) << OpSpan) | (OpCount'(1) << OpStep) | (OpCount'(1) << OpHold) |
+      (OpCount'(1) << OpDiff);
+
+  logic a_acc;
+  logic b_second;
+  logic b_feed;
+  logic b_cap;
+  logic b_step;
+
+  always_comb begin
+    a_acc    = (operand & ~AccMask) == '0;
+    b_second = (operand & ~SecondMask) == '0;
+    b_feed   = operand[OpFeedFirst] | operand[OpFeed];
+    b_cap    = operand[OpCapture] | operand[OpDiff];
+    b_step   = operand[OpStep] | operand[OpStepOut];
+
+    add_a = ({WideWidth{a_acc}} & acc)
+          | ({WideWidth{operand[OpFeedFirst]}} & rate_wide)
+          | ({WideWidth{operand[OpCapture]}} & DelayUnits)
+          | ({WideWidth{operand[OpAge]}} & cap_neg)
+          | ({WideWidth{operand[OpMirror]}} & WideWidth'(mirror_start))
+          | ({WideWidth{operand[OpDiff]}} & WideWidth'(compare_nsf));
+    add_b = ({WideWidth{b_second}} & SecondUnits)
+          | ({WideWidth{b_feed}} & feed_b)
+          | ({WideWidth{b_cap}} & cap_neg)
+          | ({WideWidth{operand[OpAge]}} & age_add)
+          | ({WideWidth{operand[OpMirror]}} & span)
+          | ({WideWidth{operand[OpSpan]}} & WideWidth'(PortAddendNominal))
+          | ({WideWidth{b_step}} & (WideWidth'(step_ns) << UnitShift));
+    if (operand[OpNorm]) begin
+      add_sub = ~acc[WideWidth-1];
+    end else begin
+      add_sub = (operand & AddMask) == '0;
+    end
+
     add_b_signed = add_sub ? ~add_b : add_b;
     {add_carry, add_sum[HalfWidth-1:0]} = (HalfWidth + 1)'(add_a[HalfWidth-1:0])
                                         + (HalfWidth + 1)'(add_b_signed[HalfWidth-1:0])
@@ -259,15 +308,14 @@ module elt_port_time_error
     add_sum[WideWidth-1:HalfWidth] = add_carry ? add_high1 : add_high0;
   end
 
-  // Marker taken, base and feed-forward, each in a clock-gated bank
+  // Marker taken and feed-forward, each in a clock-gated bank
   logic take;
   logic feed_done;
   logic take_clk;
-  logic base_clk;
   logic feed_clk;
 
   assign take      = (state == SeqIdle) && serve_valid && !in_reset[serve_port];
-  assign feed_done = (state == SeqIdle) && !serve_valid
+  assign feed_done = (state == SeqIdle) && !serve_valid && !error_hold
                    && feed_step == FeedStepWidth'(FeedSteps - 1);
 
   elt_clock_gate u_take_gate (
@@ -275,13 +323,6 @@ module elt_port_time_error
     .enable     (take | ~rst_n),
     .test_enable(1'b0),
     .gated_clk  (take_clk)
-  );
-
-  elt_clock_gate u_base_gate (
-    .clk        (clk),
-    .enable     ((state == SeqWrap) | ~rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (base_clk)
   );
 
   elt_clock_gate u_feed_gate (
@@ -294,30 +335,20 @@ module elt_port_time_error
   always_ff @(posedge take_clk or negedge rst_n) begin
     if (!rst_n) begin
       port      <= '0;
+      port_pick   <= '0;
+      mirror_pick <= '0;
       echo      <= '0;
       age       <= '0;
       cap_epoch <= '0;
       cap_sec   <= '0;
     end else begin
       port      <= serve_port;
+      port_pick   <= NumPorts'(1) << serve_port;
+      mirror_pick <= serve_echo.first ? '0 : NumPorts'(1) << serve_port;
       echo      <= serve_echo;
       age       <= serve_age;
       cap_epoch <= phc_epoch;
       cap_sec   <= phc_time.sec[LowSecWidth-1:0];
-    end
-  end
-
-  // Second wrap of the advanced mirror, kept as the base
-  always_ff @(posedge base_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_nsf <= '0;
-      base_sec <= '0;
-    end else if (over_second) begin
-      base_nsf <= add_sum[NsFracWidth-1:0];
-      base_sec <= acc_sec[LowSecWidth-1:0] + LowSecWidth'(1);
-    end else begin
-      base_nsf <= acc[NsFracWidth-1:0];
-      base_sec <= acc_sec[LowSecWidth-1:0];
     end
   end
 
@@ -329,12 +360,18 @@ module elt_port_time_error
     end
   end
 
+  // The mirror is stored with the step if the port applied it, and the
+  // comparison takes it if the PHC had. When the two differ, a second pass
+  // adds or takes out the step after the store.
+  assign step_again = ~second_pass & (applied ^ compare_step_q);
+
   // A second or more, from the accumulator itself rather than the adder's
   // borrow, which would put the whole carry chain in front of every select
   assign over_second = acc >= SecondUnits;
 
   // Sequence. Wait steps are skipped once the rest of the age is zero, and
-  // idle cycles refresh the feed-forward in the accumulator.
+  // idle cycles refresh the feed-forward in the accumulator, except the first
+  // after an error, which holds the error for the loop.
   logic abort;
   logic [AgeWidth-1:0] age_left;
 
@@ -343,9 +380,78 @@ module elt_port_time_error
   assign abort = in_reset[port] | (state == SeqMirror & ~echo.first & ~mirror_valid[port]);
   assign serve_ready = state == SeqIdle;
 
+  // Next state, and the operand select it will need
+  always_comb begin
+    state_next = state;
+    case (state)
+      SeqIdle: begin
+        if (serve_valid && !in_reset[serve_port]) begin
+          state_next = SeqCapture;
+        end
+      end
+      SeqCapture: state_next = (age == '0) ? SeqMirror : SeqAge0;
+      SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
+        state_next = (age_left == '0) ? SeqMirror : seq_e'(state + 1'b1);
+      end
+      SeqMirror: state_next = SeqSpan;
+      SeqSpan: state_next = SeqWrap;
+      SeqWrap: state_next = SeqStep;
+      SeqStep: state_next = SeqStepWrap;
+      SeqStepWrap: state_next = step_again ? SeqStep : SeqDiff;
+      SeqDiff: state_next = SeqNorm;
+      SeqNorm: state_next = SeqError;
+      default: state_next = SeqIdle;
+    endcase
+    if (state != SeqIdle && abort) begin
+      state_next = SeqIdle;
+    end
+
+    // In idle the feed-forward step of the next cycle picks the operands
+    feed_step_next = feed_step;
+    if (state == SeqIdle && !error_hold) begin
+      if (serve_valid || feed_done) begin
+        feed_step_next = '0;
+      end else begin
+        feed_step_next = feed_step + FeedStepWidth'(1);
+      end
+    end
+
+    operand_next = '0;
+    case (state_next)
+      SeqIdle: begin
+        if (feed_step_next == '0) begin
+          operand_next[OpFeedFirst] = 1'b1;
+        end else begin
+          operand_next[OpFeed] = 1'b1;
+        end
+      end
+      SeqCapture: operand_next[OpCapture] = 1'b1;
+      SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: operand_next[OpAge] = 1'b1;
+      SeqMirror: operand_next[OpMirror] = 1'b1;
+      SeqSpan: operand_next[OpSpan] = 1'b1;
+      // A second pass takes out a step that the port applied, and a first
+      // pass adds it
+      SeqStep: begin
+        if (state == SeqStepWrap) begin
+          operand_next[OpStepOut] = applied;
+          operand_next[OpStep]    = ~applied;
+        end else begin
+          operand_next[OpStep] = applied;
+          operand_next[OpHold] = ~applied;
+        end
+      end
+      SeqStepWrap, SeqNorm: operand_next[OpNorm] = 1'b1;
+      SeqDiff: operand_next[OpDiff] = 1'b1;
+      default: ;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state        <= SeqIdle;
+      operand      <= OperandFeed;
+      error_hold   <= 1'b0;
+      second_pass  <= 1'b0;
       feed_step    <= '0;
       cap_neg      <= '0;
       acc          <= '0;
@@ -354,19 +460,18 @@ module elt_port_time_error
       compare_step_q <= 1'b0;
       epoch_ok     <= 1'b0;
     end else begin
+      state      <= state_next;
+      operand    <= operand_next;
+      error_hold <= state == SeqError;
       case (state)
         SeqIdle: begin
           if (serve_valid && !in_reset[serve_port]) begin
-            state   <= SeqCapture;
             cap_neg <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
           end
-          if (serve_valid) begin
-            feed_step <= '0;
-          end else if (feed_done) begin
-            feed_step <= '0;
-          end else begin
-            acc       <= add_sum;
-            feed_step <= feed_step + FeedStepWidth'(1);
+          feed_step   <= feed_step_next;
+          second_pass <= 1'b0;
+          if (!serve_valid && !feed_done && !error_hold) begin
+            acc <= add_sum;
           end
         end
 
@@ -374,19 +479,16 @@ module elt_port_time_error
         // is taken, so that the arbiter stays off the adder's operands
         SeqCapture: begin
           cap_neg <= add_sum;
-          state   <= (age == '0) ? SeqMirror : SeqAge0;
         end
 
         SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
           cap_neg <= add_sum;
-          state   <= (age_left == '0) ? SeqMirror : seq_e'(state + 1'b1);
         end
 
         SeqMirror: begin
           acc     <= add_sum;
           acc_sec <= SecAccWidth'(mirror_start_sec);
           applied <= ~echo.first & (echo.step_seq != step_seq[port]);
-          state   <= SeqSpan;
         end
 
         // The compare select is registered here, to keep the port's step
@@ -394,7 +496,6 @@ module elt_port_time_error
         SeqSpan: begin
           acc            <= add_sum;
           compare_step_q <= compare_step;
-          state          <= SeqWrap;
         end
 
         // Second wrap of the advanced mirror
@@ -403,30 +504,40 @@ module elt_port_time_error
             acc     <= add_sum;
             acc_sec <= acc_sec + SecAccWidth'(1);
           end
-          state <= SeqStep;
         end
 
-        // Base plus the port's outstanding step
+        // Base plus the port's outstanding step, and on a second pass the
+        // step added or taken out for the comparison
         SeqStep: begin
-          acc     <= add_sum;
-          acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + out_csec[port]);
-          state   <= SeqStepWrap;
+          acc <= add_sum;
+          if (second_pass && applied) begin
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] - step_sec);
+          end else if (second_pass || applied) begin
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + step_sec);
+          end else begin
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0]);
+          end
         end
 
         SeqStepWrap: begin
-          if (over_second) begin
+          if (acc[WideWidth-1]) begin
+            acc     <= add_sum;
+            acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] - LowSecWidth'(1));
+          end else if (over_second) begin
             acc     <= add_sum;
             acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + LowSecWidth'(1));
           end
-          state <= SeqDiff;
+          if (step_again) begin
+            second_pass <= 1'b1;
+          end
         end
 
         // Mirror minus capture, seconds as a signed difference
         SeqDiff: begin
+          second_pass <= 1'b0;
           acc      <= add_sum;
           acc_sec  <= SecAccWidth'(compare_sec - cap_sec);
           epoch_ok <= compare_epoch == cap_epoch;
-          state    <= SeqNorm;
         end
 
         SeqNorm: begin
@@ -439,22 +550,18 @@ module elt_port_time_error
           end else begin
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]};
           end
-          state <= SeqError;
         end
 
-        default: state <= SeqIdle;
+        default: ;
       endcase
-
-      if (state != SeqIdle && abort) begin
-        state <= SeqIdle;
-      end
     end
   end
 
   // Step outputs
   assign cap_first     = (state == SeqMirror) & echo.first & ~in_reset[port];
   assign cap_port      = port;
-  assign diff_valid    = (state == SeqDiff) & ~in_reset[port];
+  assign diff_valid    = ((state == SeqDiff && !second_pass) || (state == SeqStep && second_pass))
+                       & ~in_reset[port];
   assign diff_port     = port;
   assign diff_first    = echo.first;
   assign diff_applied  = applied;

@@ -5,7 +5,9 @@
 // force. A trim is taken only at a marker. A step arrives as its time T and
 // its result R = T + delta, and the cycle after local time is seen past T
 // loads R plus the distance already run past T, so the one counter carries
-// the step and no second counter is kept.
+// the step and no second counter is kept. A free-running alive bit, on the
+// port reset alone, lets the core half see the clock stop, and the core half
+// can restart the time logic here without resetting the rest of the port.
 module elt_port_time_port
   import elt_pkg::*;
 #(
@@ -33,7 +35,7 @@ module elt_port_time_port
   localparam int unsigned CountWidth = $clog2(MarkerPeriod);
   localparam logic [CountWidth-1:0] MarkerCount = CountWidth'(MarkerPeriod - 1);
 
-  // The addend is 2 ns plus a fraction. The trim stays within +/-2^-7 ns, so
+  // The addend is 2 ns plus a fraction. The trim stays within +/-2^-8 ns, so
   // the whole part never changes and each cycle adds 2 or 3 to the ns.
   localparam logic [NsWidth-1:0] AddendNs = NsWidth'(PortAddendNominal >> PortFracWidth);
   localparam logic [PortFracWidth-1:0] AddendFrac = PortAddendNominal[PortFracWidth-1:0];
@@ -50,14 +52,21 @@ module elt_port_time_port
   // so three bits of ns give the distance run past T even across a second
   localparam int unsigned PastWidth = 3;
 
-  // Port reset, asserted by either domain
+  // Port reset, asserted by either domain, and the restart of the time logic
+  logic alive_rst_n;
   logic local_rst_n;
   logic link_rst_n;
   logic in_reset;
 
-  elt_sync_reset u_local_reset (
+  elt_sync_reset u_alive_reset (
     .clk      (port_clk),
     .rst_n_in (port_rst_n & rst_n),
+    .rst_n_out(alive_rst_n)
+  );
+
+  elt_sync_reset u_local_reset (
+    .clk      (port_clk),
+    .rst_n_in (port_rst_n & rst_n & ~pt_down.restart),
     .rst_n_out(local_rst_n)
   );
 
@@ -66,8 +75,32 @@ module elt_port_time_port
   // stale after it.
   elt_sync_reset u_link_reset (
     .clk      (clk),
-    .rst_n_in (port_rst_n & rst_n),
+    .rst_n_in (port_rst_n & rst_n & ~pt_down.restart),
     .rst_n_out(link_rst_n)
+  );
+
+  // Alive bit, flipped every PtAliveDivide cycles
+  localparam int unsigned AliveWidth = $clog2(PtAliveDivide) + 1;
+
+  logic [AliveWidth-1:0] alive_count;
+  logic                  alive;
+
+  always_ff @(posedge port_clk or negedge alive_rst_n) begin
+    if (!alive_rst_n) begin
+      alive_count <= '0;
+    end else begin
+      alive_count <= alive_count + AliveWidth'(1);
+    end
+  end
+
+  elt_sync_bit #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_alive (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .d    (alive_count[AliveWidth-1]),
+    .q    (alive)
   );
 
   elt_sync_bit #(
@@ -138,6 +171,7 @@ module elt_port_time_port
     pt_up.echo      = up_echo;
     pt_up.down_busy = down_busy;
     pt_up.in_reset  = in_reset;
+    pt_up.alive     = alive;
   end
 
   // Local time and the marker count
@@ -218,16 +252,17 @@ module elt_port_time_port
     land_high_inc = land_wrap && (step.result_sec == '1);
   end
 
-  // Step time reached, local time modulo 1,024 s
-  logic [LowSecWidth-1:0] reach_sec_diff;
-  logic                   reached;
+  // Step time reached, on the low seconds modulo 4: T is at most a second
+  // ahead of local time
+  logic [PtApplySecWidth-1:0] reach_sec_diff;
+  logic                       reached;
 
   always_comb begin
-    reach_sec_diff = time_sec - step.apply_sec;
+    reach_sec_diff = time_sec[PtApplySecWidth-1:0] - step.apply_sec;
     if (reach_sec_diff == '0) begin
       reached = time_ns >= step.apply_ns;
     end else begin
-      reached = ~reach_sec_diff[LowSecWidth-1];
+      reached = reach_sec_diff != '1;
     end
   end
 
