@@ -1,8 +1,14 @@
 # Synthesis of one build with cells and flip-flops per unit and per port
 # Arguments: file list, top, defines, SDC, output folder, libraries, cells not
-# to use
+# to use, what is kept apart (units, or parts for every submodule), threads
 
-lassign $argv file_list top defines sdc out_dir libs dont_use
+lassign $argv file_list top defines sdc out_dir libs dont_use keep threads
+if {$keep eq ""} {
+  set keep units
+}
+if {$threads eq ""} {
+  set threads 3
+}
 
 foreach lib $libs {
   read_liberty $lib
@@ -27,12 +33,15 @@ foreach word $defines {
   }
 }
 
-# Units kept apart so that each reports its own cells. A run with the merger
-# as its top keeps the merger's parts apart instead.
-if {$top eq "elt_merger"} {
-  set units {
-    elt_merger_writer elt_async_fifo elt_merger_reader elt_merger_premerge
-    elt_merger_release elt_merger_matrix elt_merger_output
+# Units kept apart so that each reports its own cells. A parts run keeps
+# every module apart but the packages and the clock gate, which is one cell.
+if {$keep eq "parts"} {
+  set units {}
+  foreach source $sources {
+    set name [file rootname [file tail $source]]
+    if {![string match *_pkg $name] && $name ne "elt_clock_gate" && $name ne $top} {
+      lappend units $name
+    }
   }
 } else {
   set units {
@@ -56,7 +65,7 @@ foreach unit $units {
 set_keep_hierarchy -in_place {*}$kept
 
 read_sdc $sdc
-set_thread_count 8
+set_thread_count $threads
 synthesize -effort medium
 
 report_results > $out_dir/results.txt
@@ -96,35 +105,82 @@ foreach line [split [read $usage] "\n"] {
       }
     }
     dict set counts $module $entry
+  } elseif {![regexp {^\s*$} $line] &&
+            ![regexp {^\s+\d+\s+-\s+(ports|port bits|submodules|\S+)$} $line] &&
+            ![regexp {^\s+Chip area for (top )?module } $line] &&
+            ![regexp {^\s+of which used for sequential elements: } $line]} {
+    puts stderr "cell report: unparsed line: $line"
+    exit 1
   }
 }
 close $usage
+foreach module [list "" $top] {
+  if {![dict exists $counts $module]} {
+    puts stderr "cell report: no section for [expr {$module eq "" ? "the design" : $module}]"
+    exit 1
+  }
+}
 
-# Instances of the kept units, from the top module of the netlist
+# Instances of kept modules inside each module of the netlist
 set netlist [open $out_dir/$top.v r]
-set in_top 0
-set instances {}
+set module ""
+set children [dict create]
 while {[gets $netlist line] >= 0} {
-  if {[string first "module $top\(" $line] == 0} {
-    set in_top 1
-  } elseif {$in_top && [regexp {^\s+(\S+)\s+\\?(\S+)\s+\($} $line -> module name]} {
-    if {[dict exists $counts $module]} {
-      lappend instances [list $name $module]
+  if {[regexp {^module\s+\\?(\S+?)\s*\(} $line -> name]} {
+    set module $name
+    dict set children $module {}
+  } elseif {$module ne "" && [regexp {^\s+\\?(\S+)\s+\\?(\S+)\s+\($} $line -> type name]} {
+    if {[dict exists $counts $type] && $type ne $module} {
+      dict lappend children $module [list $name $type]
     }
   }
 }
 close $netlist
 
-set table [open $out_dir/units.tsv w]
-puts $table "instance\tmodule\tcells\tflip-flops\tmacros\tarea"
-set top_entry [dict get $counts $top]
-puts $table [join [list (top) $top {*}[dict values $top_entry]] "\t"]
-foreach instance [lsort -index 0 $instances] {
-  lassign $instance name module
-  puts $table [join [list $name $module {*}[dict values [dict get $counts $module]]] "\t"]
+# Cells of an instance with everything kept below it
+proc subtree {module} {
+  global counts children
+  set entry [dict get $counts $module]
+  set cells [dict get $entry cells]
+  set flops [dict get $entry flops]
+  set macros [dict get $entry macros]
+  set area [dict get $entry area]
+  if {[dict exists $children $module]} {
+    foreach child [dict get $children $module] {
+      lassign [subtree [lindex $child 1]] c f m a
+      incr cells $c
+      incr flops $f
+      incr macros $m
+      set area [expr {$area + $a}]
+    }
+  }
+  return [list $cells $flops $macros $area]
 }
+
+# One row per instance, depth first, with its path
+proc walk {module path depth table} {
+  global children
+  if {![dict exists $children $module]} {
+    return
+  }
+  foreach child [lsort -index 0 [dict get $children $module]] {
+    lassign $child name type
+    set child_path [expr {$path eq "" ? $name : "$path/$name"}]
+    lassign [subtree $type] cells flops macros area
+    puts $table [join [list $child_path $type $depth $cells $flops $macros [format %.1f $area]] "\t"]
+    walk $type $child_path [expr {$depth + 1}] $table
+  }
+}
+
+set table [open $out_dir/units.tsv w]
+puts $table "instance\tmodule\tdepth\tcells\tflip-flops\tmacros\tarea"
+set top_entry [dict get $counts $top]
+puts $table [join [list (top) $top 0 [dict get $top_entry cells] [dict get $top_entry flops] \
+  [dict get $top_entry macros] [format %.1f [dict get $top_entry area]]] "\t"]
+walk $top "" 1 $table
 set total [dict get $counts ""]
-puts $table [join [list (total) - {*}[dict values $total]] "\t"]
+puts $table [join [list (total) - 0 [dict get $total cells] [dict get $total flops] \
+  [dict get $total macros] [format %.1f [dict get $total area]]] "\t"]
 close $table
 
 set timing [open $out_dir/timing.tsv w]

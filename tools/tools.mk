@@ -19,8 +19,9 @@ elab_cmd = $(SYN) lint --top $(2) --rules chip --no-latches \
 elab_gate_cmd = $(SYN) lint --top $(2) --rules chip $(1)
 
 # Synthesis: file list, top, defines, SDC, output folder, libraries (the
-# macros' last), cells not to use
-synth_cmd = $(SYN) $(TOOLS_DIR)/synth.tcl $(1) $(2) "$(3)" $(4) $(5) $(6) $(7)
+# macros' last), cells not to use, what is kept apart (units, or parts for
+# every submodule), threads
+synth_cmd = $(SYN) $(TOOLS_DIR)/synth.tcl $(1) $(2) "$(3)" $(4) $(5) $(6) $(7) $(8) $(9)
 
 # Compile only: file list, top, defines
 sim_check_cmd = $(SIM) sim --lint-only -f $(1) --top $(2) $(3)
@@ -31,3 +32,25 @@ tool_commands := $(SIM) $(SYN) $(PNR) $(EQV)
 # Versions, printed by make tool-versions
 tool_versions = $(SIM) --version; $(SYN) --version; $(PNR) -version; \
   $(EQV) --version
+
+# Layout synthesis of one unit: file list, top, defines, SDC, netlist, stages
+# folder for the equivalence check, libraries (the macros' last), cells not
+# to use. Registers keep their polarity so that the check pairs them.
+pnr_synth_cmd = $(SYN) --top $(2) $(3) -f $(1) --sdc $(4) -o $(5) \
+  --stages $(6) $(addprefix --lib ,$(7)) $(addprefix --dont-use ,$(8)) \
+  --same-polarity --threads $(PNR_CORES)
+
+# Stock flow under the router: flow target, config, unit, netlist, work
+# folder, then further variables
+pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(1) \
+  DESIGN_CONFIG=$(abspath $(2)) UNIT=$(3) UNIT_NETLIST=$(abspath $(4)) \
+  WORK_HOME=$(abspath $(5)) OPENROAD_EXE=$(shell command -v $(PNR)) \
+  NUM_CORES=$(PNR_CORES) $(6)
+
+# Equivalence of a routed netlist with its RTL: the reference is written
+# from the file list (file list, top, defines, reference, libraries), then
+# the job that tools/eq_job.sh writes is run in the check's own folder.
+eq_ref_cmd = $(SYN) ref --top $(2) $(3) -f $(1) -o $(4) \
+  --findings $(4).found $(addprefix --lib ,$(5))
+eq_cmd = (cd $(1) && $(EQV) --config job.yaml)
+eq_job_cmd = $(TOOLS_DIR)/eq_job.sh
