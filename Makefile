@@ -27,8 +27,8 @@ define_macro := +define+ELT_ASAP7_MACROS
 
 include tools/tools.mk
 
-.PHONY: all lint test vtest coverage elab synth mutants mutant-draw model \
-  check-tools tool-versions clean FORCE
+.PHONY: all lint test vtest coverage elab synth pnr gate mutants mutant-draw \
+  model check-tools tool-versions clean FORCE
 all: lint test elab
 
 # Tools
@@ -127,21 +127,65 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 SDC := syn/elt_tsu.sdc
 SYNTH_DEFINES := +define+ELT_ASAP7_MACROS
 
-# The merger of the default build is also synthesized alone with its parts
-# kept apart, for the parts table. Its boundaries cost cells, so the unit
-# figures come from the whole-design runs.
-SYNTH_RUNS := $(BUILDS) merger
-synth_top_merger := elt_merger
-synth_build_merger := default
+SYNTH_BUDGETS := syn/budgets.tsv
+SYNTH_THREADS := 3
+
+# Each build is synthesized with its units kept apart, for the unit figures
+# and the limits. The default build is synthesized once more with every
+# submodule kept apart, for the parts table. Its boundaries cost cells, so
+# the unit figures come from the first runs.
+SYNTH_RUNS := $(BUILDS) parts
+synth_build_parts := default
+synth_keep_parts := parts
 
 synth: $(SYNTH_RUNS:%=$(BUILD)/synth/%/report.txt)
-	@scripts/synth_summary.sh $(BUILD)/synth $(BUILDS) | tee $(BUILD)/synth/report.txt
+	@scripts/synth_summary.sh $(BUILD)/synth $(SYNTH_BUDGETS) parts $(BUILDS) | tee $(BUILD)/synth/report.txt
 
 $(BUILD)/synth/%/report.txt: FORCE
-	@mkdir -p $(@D)
+	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "synthesis run $*, log in $(@D)/synth.log"
-	@$(call synth_cmd,$(RTL_LIST),$(or $(synth_top_$*),$(TOP)),$(SYNTH_DEFINES) $(define_$(or $(synth_build_$*),$*)),$(SDC),$(@D),"$(ASAP7_LIBS)","$(DONT_USE)") \
+	@$(call synth_cmd,$(RTL_LIST),$(TOP),$(SYNTH_DEFINES) $(define_$(or $(synth_build_$*),$*)),$(SDC),$(@D),"$(ASAP7_LIBS)","$(DONT_USE)",$(or $(synth_keep_$*),units),$(SYNTH_THREADS)) \
 	  > $(@D)/synth.log 2>&1 || { tail -40 $(@D)/synth.log; exit 1; }
+
+# Layout, unit by unit (outside CI). Each unit is synthesized alone,
+# placed and routed under the stock flow with syn/config.mk and the SDC,
+# checked at both corners and proved equal to its RTL. Units run one after
+# another, each on PNR_CORES threads.
+PNR_UNITS := elt_regs elt_phc elt_ref_io elt_servo elt_port_time_core \
+  elt_port elt_merger elt_log_dma
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES := 3
+PNR_CONFIG := syn/config.mk
+PNR_CHECK := syn/pnr_check.tcl
+PNR_DEFINES := $(SYNTH_DEFINES) $(define_default)
+pnr_clocks = clk $(if $(filter elt_port elt_merger,$(1)),port_clk)
+
+.NOTPARALLEL: pnr
+pnr: $(PNR_UNITS:%=pnr-%)
+	@scripts/pnr_summary.sh $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
+
+# Every step of a unit is run and its exit status kept in steps.txt, so that
+# the summary reports a failed step with the others.
+pnr-%: FORCE
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq/in
+	@echo "layout of $*, logs in $(PNR_DIR)/$*"
+	@echo "$$(git rev-parse --short HEAD) $$(git status --porcelain rtl | wc -l)" > $(PNR_DIR)/$*/rtl_commit.txt
+	@$(call pnr_synth_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(SDC),$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/eq/in/st,$(ASAP7_LIBS),$(DONT_USE)) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1; echo "synthesis $$?" >> $(PNR_DIR)/$*/steps.txt
+	@$(call pnr_flow_cmd,,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/flow) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1; echo "layout $$?" >> $(PNR_DIR)/$*/steps.txt
+	@$(call pnr_flow_cmd,run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/flow,RUN_SCRIPT=$(abspath $(PNR_CHECK))) \
+	  > $(PNR_DIR)/$*/check.log 2>&1; echo "timing $$?" >> $(PNR_DIR)/$*/steps.txt
+	@cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_check.txt $(PNR_DIR)/$*/ 2>/dev/null; \
+	  cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_paths.txt $(PNR_DIR)/$*/ 2>/dev/null; \
+	  cp $(PNR_DIR)/$*/flow/logs/asap7/$*/base/5_2_route.json $(PNR_DIR)/$*/route.json 2>/dev/null; \
+	  cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v 2>/dev/null; true
+	@$(call eq_ref_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(PNR_DIR)/$*/eq/in/ref.v,$(ASAP7_LIBS)) \
+	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 && \
+	  $(eq_job_cmd) $* "$(call pnr_clocks,$*)" "$(ASAP7_LIBS)" > $(PNR_DIR)/$*/eq/job.yaml && \
+	  $(call eq_cmd,$(PNR_DIR)/$*/eq) > $(PNR_DIR)/$*/eq/run.log 2>&1; \
+	  echo "equivalence $$?" >> $(PNR_DIR)/$*/steps.txt
+	@cat $(PNR_DIR)/$*/steps.txt
 
 # Mutants: the table is drawn once, later draws only add rows
 MUTANT_COUNT := 30

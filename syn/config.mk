@@ -1,7 +1,13 @@
-# Layout of elt_tsu on ASAP7 with OpenROAD-flow-scripts
+# Layout of Eltanin-TSU on ASAP7 with OpenROAD-flow-scripts
+#
+# The block is laid out one unit at a time. UNIT names the unit (elt_tsu for
+# the whole block) and UNIT_NETLIST the netlist that make pnr synthesized for
+# it.
 
-export DESIGN_NAME = elt_tsu
-export DESIGN_NICKNAME = elt_tsu
+UNIT ?= elt_tsu
+
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 export PLATFORM = asap7
 
 SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
@@ -10,9 +16,7 @@ REPO_DIR := $(abspath $(SYN_DIR)..)
 export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/elt_tsu.f))
 export VERILOG_DEFINES = -DELT_ASAP7_MACROS
 export SDC_FILE = $(REPO_DIR)/syn/elt_tsu.sdc
-
-# The netlist comes from make synth
-export SYNTH_NETLIST_FILES ?= $(REPO_DIR)/build/synth/default/elt_tsu.v
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 
 # Log buffer macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
@@ -27,8 +31,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The clock gate wrapper maps to the integrated clock gate, which the
-# platform lists as don't-use
-export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+# platform lists as don't-use. The platform's settings are read after this
+# file, so the list is overridden.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

@@ -1,22 +1,48 @@
 # Eltanin-TSU timing constraints, times in ps
+#
+# The same file constrains the whole block and each unit that is laid out on
+# its own. Ports are sorted into clock domains by name, so a unit gets the
+# constraints of whichever of them it has.
 
 set core_period 2777
 set port_period 2560
-set num_ports [llength [get_ports {port_clk[*]}]]
 
-# Clocks
-create_clock -name clk -period $core_period [get_ports clk]
-for {set p 0} {$p < $num_ports} {incr p} {
-  create_clock -name port_clk$p -period $port_period [get_ports "port_clk\[$p\]"]
+# Port streams, each in its own port clock. A bus carries one slice per port.
+set port_stream_names {
+  tx_client tx_client_ready tx_mac tx_mac_ready decision rx_mac rx_client
+  event_rst_n tx_event tx_frontier rx_event rx_frontier
 }
 
-# Bits of one port's slice of a packed port array
-proc port_slice {name p num_ports} {
-  set bits [get_ports "$name\[*\]"]
-  set width [expr {[llength $bits] / $num_ports}]
+# Asynchronous inputs
+set reset_names {rst_n port_rst_n}
+set async_names {ref_in}
+
+# Clocks. The top and the merger have a bus of port clocks, a port has one.
+create_clock -name clk -period $core_period [get_ports clk]
+set port_clock_ports [get_ports -quiet {port_clk[*]}]
+if {[llength $port_clock_ports] == 0} {
+  set port_clock_ports [get_ports -quiet port_clk]
+}
+set num_ports [llength $port_clock_ports]
+for {set p 0} {$p < $num_ports} {incr p} {
+  create_clock -name port_clk$p -period $port_period [lindex $port_clock_ports $p]
+}
+
+# Base name of a port bit (tx_event for tx_event[12])
+proc port_base {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+  return $base
+}
+
+# Bits of a port stream that belong to port p, one equal slice of each bus
+proc port_slice {base width p num_ports} {
+  if {$width == 1 && [llength [get_ports -quiet $base]] == 1} {
+    return [get_ports $base]
+  }
+  set slice_width [expr {$width / $num_ports}]
   set slice {}
-  for {set b [expr {$p * $width}]} {$b < ($p + 1) * $width} {incr b} {
-    lappend slice [get_ports "$name\[$b\]"]
+  for {set b [expr {$p * $slice_width}]} {$b < ($p + 1) * $slice_width} {incr b} {
+    lappend slice [get_ports "$base\[$b\]"]
   }
   return $slice
 }
@@ -36,40 +62,60 @@ proc port_delays {clock period inputs outputs} {
   }
 }
 
-# Core ports
+# Sort the data ports by domain and count the bits of each port stream
 set core_inputs {}
-foreach name {apb_req axi_rsp} {
-  lappend core_inputs {*}[get_ports "$name\[*\]"]
-}
 set core_outputs {}
-foreach name {apb_rsp axi_req} {
-  lappend core_outputs {*}[get_ports "$name\[*\]"]
+set stream_inputs [dict create]
+set stream_outputs [dict create]
+foreach port [all_inputs -no_clocks] {
+  set base [port_base $port]
+  if {[lsearch -exact $port_stream_names $base] >= 0} {
+    dict incr stream_inputs $base
+  } elseif {[lsearch -exact [concat $reset_names $async_names] $base] < 0} {
+    lappend core_inputs $port
+  }
 }
-lappend core_outputs {*}[get_ports irq] {*}[get_ports pps_out]
+foreach port [all_outputs] {
+  set base [port_base $port]
+  if {[lsearch -exact $port_stream_names $base] >= 0} {
+    dict incr stream_outputs $base
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+# Core ports
 port_delays clk $core_period $core_inputs $core_outputs
 
-# Port streams, each in its own port clock
+# Port streams
 for {set p 0} {$p < $num_ports} {incr p} {
   set inputs {}
-  foreach name {tx_client decision rx_mac} {
-    lappend inputs {*}[port_slice $name $p $num_ports]
-  }
-  lappend inputs [get_ports "tx_mac_ready\[$p\]"]
   set outputs {}
-  foreach name {tx_mac rx_client} {
-    lappend outputs {*}[port_slice $name $p $num_ports]
+  dict for {base width} $stream_inputs {
+    lappend inputs {*}[port_slice $base $width $p $num_ports]
   }
-  lappend outputs [get_ports "tx_client_ready\[$p\]"]
+  dict for {base width} $stream_outputs {
+    lappend outputs {*}[port_slice $base $width $p $num_ports]
+  }
   port_delays port_clk$p $port_period $inputs $outputs
 }
 
 # Resets are asserted asynchronously and released through a reset
 # synchronizer in each domain, so only the synchronizer outputs are timed.
-set_false_path -from [get_ports rst_n]
-set_false_path -from [get_ports {port_rst_n[*]}]
+foreach name $reset_names {
+  set bits [concat [get_ports -quiet $name] [get_ports -quiet "$name\[*\]"]]
+  if {[llength $bits] > 0} {
+    set_false_path -from $bits
+  }
+}
 
 # The reference pulse is asynchronous and enters through a bit synchronizer.
-set_false_path -from [get_ports ref_in]
+foreach name $async_names {
+  set bits [get_ports -quiet $name]
+  if {[llength $bits] > 0} {
+    set_false_path -from $bits
+  }
+}
 
 # Crossings between the core and each port. Every crossing goes through a
 # synchronizer, a Gray pointer or a handshake register, so hold between the
