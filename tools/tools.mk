@@ -54,3 +54,7 @@ eq_ref_cmd = $(SYN) ref --top $(2) $(3) -f $(1) -o $(4) \
   --findings $(4).found $(addprefix --lib ,$(5))
 eq_cmd = (cd $(1) && $(EQV) --config job.yaml)
 eq_job_cmd = $(TOOLS_DIR)/eq_job.sh
+
+# Gate-level simulation from unknown values: file list, netlist and cell
+# models, top, seed, plusargs. The cell models' timing is left out.
+gate_sim_cmd = $(SIM) sim -f $(1) $(2) --top $(3) --seed $(4) -nospecify $(5)
