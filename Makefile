@@ -158,10 +158,13 @@ PNR_CORES := 3
 PNR_CONFIG := syn/config.mk
 PNR_CHECK := syn/pnr_check.tcl
 PNR_DEFINES := $(SYNTH_DEFINES) $(define_default)
-pnr_clocks = clk $(if $(filter elt_port elt_merger,$(1)),port_clk)
+PNR_PORTS := 4
+pnr_clocks_elt_port := clk port_clk
+pnr_clocks_elt_merger := clk $(foreach p,$(shell seq 0 $$(($(PNR_PORTS) - 1))),port_clk[$(p)])
+pnr_clocks = $(or $(pnr_clocks_$(1)),clk)
 
 .NOTPARALLEL: pnr
-pnr: $(PNR_UNITS:%=pnr-%)
+pnr: $(PNR_UNITS:%=pnr-%) gate
 	@scripts/pnr_summary.sh $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
 
 # Every step of a unit is run and its exit status kept in steps.txt, so that
@@ -186,6 +189,34 @@ pnr-%: FORCE
 	  $(call eq_cmd,$(PNR_DIR)/$*/eq) > $(PNR_DIR)/$*/eq/run.log 2>&1; \
 	  echo "equivalence $$?" >> $(PNR_DIR)/$*/steps.txt
 	@cat $(PNR_DIR)/$*/steps.txt
+
+# Gate level (outside CI): the default build's netlist from make synth runs
+# top.main in the top-level testbench, and a reset bench of its own checks
+# that every control output leaves reset known. Both start from unknown
+# register values, with the platform's cell models.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST := $(GATE_DIR)/elt_tsu_netlist.v
+GATE_CELLS := $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(ASAP7)/verilog/stdcell/empty.v
+GATE_TESTS := gate.main gate.reset
+gate_main_list := dv/gate/top.f
+gate_main_top := tb_top
+gate_main_args := +test=main
+gate_reset_list := dv/gate/reset.f
+gate_reset_top := tb_gate_reset
+
+gate: $(GATE_TESTS:%=$(GATE_DIR)/%.result)
+	@scripts/test_summary.sh $(GATE_DIR) /dev/null $(GATE_TESTS)
+
+# The netlist's top is renamed, and a wrapper with the RTL's parameters
+# takes its place in the testbench.
+$(GATE_NETLIST): $(BUILD)/synth/default/report.txt
+	@mkdir -p $(@D)
+	sed 's/^module elt_tsu(/module elt_tsu_netlist(/' $(BUILD)/synth/default/elt_tsu.v > $@
+
+$(GATE_DIR)/gate.%.result: $(GATE_NETLIST) FORCE
+	@scripts/run_test.sh gate.$* $(GATE_DIR) $(TEST_TIMEOUT) $(gate_$*_list) elt_tsu -- \
+	  $(call gate_sim_cmd,$(gate_$*_list),$(GATE_NETLIST) $(GATE_CELLS),$(gate_$*_top),1,$(gate_$*_args))
 
 # Mutants: the table is drawn once, later draws only add rows
 MUTANT_COUNT := 30

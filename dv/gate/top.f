@@ -1,0 +1,17 @@
+--timescale 1ns/1fs
++incdir+dv/common
++incdir+dv/top
+rtl/elt_pkg.sv
+rtl/elt_merger_pkg.sv
+dv/common/elt_servo_model.sv
+dv/common/elt_tb_pkg.sv
+dv/common/elt_osc.sv
+dv/common/elt_ref_source.sv
+dv/common/elt_apb_master.sv
+dv/common/elt_order_engine.sv
+dv/common/elt_mac_tx_sink.sv
+dv/common/elt_mac_rx_source.sv
+dv/common/elt_axi_mem.sv
+dv/common/fakeram7_256x256.sv
+dv/top/tb_top.sv
+dv/gate/elt_tsu_netlist_wrap.sv
