@@ -151,8 +151,8 @@ $(BUILD)/synth/%/report.txt: FORCE
 # placed and routed under the stock flow with syn/config.mk and the SDC,
 # checked at both corners and proved equal to its RTL. Units run one after
 # another, each on PNR_CORES threads.
-PNR_UNITS := elt_regs elt_phc elt_ref_io elt_servo elt_port_time_core \
-  elt_port elt_merger elt_log_dma
+PNR_UNITS := elt_log_dma elt_port elt_regs elt_phc elt_port_time_core elt_servo \
+  elt_ref_io elt_merger
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES := 3
 PNR_CONFIG := syn/config.mk
