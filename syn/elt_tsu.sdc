@@ -13,7 +13,7 @@ set port_stream_names {
   event_rst_n tx_event tx_frontier rx_event rx_frontier
 }
 
-# Asynchronous inputs
+# Asynchronous inputs, which get delays like the others and are then cut
 set reset_names {rst_n port_rst_n}
 set async_names {ref_in}
 
@@ -71,7 +71,7 @@ foreach port [all_inputs -no_clocks] {
   set base [port_base $port]
   if {[lsearch -exact $port_stream_names $base] >= 0} {
     dict incr stream_inputs $base
-  } elseif {[lsearch -exact [concat $reset_names $async_names] $base] < 0} {
+  } else {
     lappend core_inputs $port
   }
 }
