@@ -1,0 +1,222 @@
+Eltanin-TSU implementation
+==========================
+
+We take the block to ASAP7 in three steps. Synthesis (``make synth``) maps
+both shipped builds to the RVT cells at the slow corner and counts cells and
+flip-flops per unit. Layout (``make pnr``) places and routes the default
+build unit by unit under the stock OpenROAD-flow-scripts, checks every unit
+at the slow and fast corners and proves each routed netlist equal to its
+RTL. Gate-level simulation (``make gate``, also run by ``make pnr``) runs the
+synthesized netlist of the whole block in the top-level testbench. The tools
+behind each step are listed in ``tools/README.rst``.
+
+Synthesis
+---------
+
+Each build is synthesized with its units kept apart, so every unit reports
+its own cells and flip-flops. These runs give the figures that the
+specification's limits apply to: 35,000 standard cells for the default
+build without the SRAM macros, and 1,800 flip-flops for each ``elt_port``
+instance in every build. ``make synth`` fails when a limit is missed, when a
+report or one of its sections is missing, and on any line of a report that
+it cannot parse.
+
+The default build is synthesized a third time with every module kept apart
+except the packages and the clock gate. That run costs some cells, because
+nothing is optimized across the kept boundaries, so its figures are used
+only to show where the cells of a unit are. The summary lists each
+instance with everything below it, and adds up the instances that repeat
+per port (``g_port[*]``).
+
+The cell share and flip-flop budget of each part are kept in
+``syn/budgets.tsv``. The summary compares each part of both builds with
+them and marks a part that is over. A part over its budget does not fail the
+run, because the budgets divide the limit among the units and only the limit
+is the specification's. The servo and the reference I/O share one
+flip-flop budget.
+
+=========================================  ======  ==========
+Part                                       Cells   Flip-flops
+=========================================  ======  ==========
+each ``elt_port``                          2,000   450
+merger, with writers and event FIFOs       13,500  6,300
+port time core half                        2,200   600
+registers, with the completion FIFOs       3,200   2,300
+PHC                                        2,200   400
+servo                                      1,300   450 for
+reference input and periodic output        1,100   both
+log buffer logic and DMA                   2,400   500
+total, default build                       33,900  12,350
+=========================================  ======  ==========
+
+Beside the port limit, the summary gives each port's flip-flops together with
+its own event writers and FIFOs in the merger, taken from the parts run.
+
+Layout
+------
+
+The default build is about 67,000 cells, more than the 40,000 up to which we
+lay out a block whole, so we lay it out one unit at a time.
+Every unit uses the same configuration (``syn/config.mk``) and the same
+constraints (``syn/elt_tsu.sdc``), with only ``UNIT`` changed. The units are
+the eight that the top level instantiates:
+
+========================  =======================================  ==========
+Unit                      Contents                                 Clocks
+========================  =======================================  ==========
+``elt_regs``              register block and completion FIFOs      core
+``elt_phc``               accumulator, rate and step units         core
+``elt_ref_io``            reference input and periodic output      core
+``elt_servo``             PI servo                                 core
+``elt_port_time_core``    core half of the port time units         core
+``elt_port``              one port, laid out once for all four     core, port
+``elt_merger``            event FIFOs, writers, readers, release   core, 4 ports
+``elt_log_dma``           log buffer (two fakeram7_256x256) and    core
+                          DMA
+========================  =======================================  ==========
+
+The top level's own logic (the core reset synchronizer, five cells) and the
+wiring between units are not laid out. The four ``elt_port`` instances come
+from the same RTL with the same parameters, so one layout stands for all
+four.
+
+A unit is synthesized alone from the shipped file list with the default
+build's defines, with register polarity kept for the equivalence check. The
+flow then takes that netlist as it is and runs floorplan, placement, clock
+tree, global and detailed routing and the final report. A check script
+(``syn/pnr_check.tcl``) loads the final database with the extracted
+parasitics and writes the worst and total negative slack for setup and hold
+at each corner, and the number of nets with two or more pins and no routed
+wire. It also writes the failing paths of each corner, if any, to
+``pnr_paths.txt``. Last, the routed netlist is proved equal to the unit's
+RTL. ``scripts/pnr_summary.sh`` reads these reports, the router's DRC count
+and the exit status of every step, and fails on a missing report, a line it
+cannot parse, a failed step or any violation.
+
+``make pnr`` runs the units one after another, each on three threads
+(``PNR_CORES``). The whole run took about an hour on a shared machine with
+a load average near 45 on eight cores, the merger alone about eight minutes. A single
+unit is rerun with ``make pnr-UNIT``, for example ``make pnr-elt_merger``.
+Everything lands in ``build/pnr/UNIT``.
+
+Settings
+~~~~~~~~
+
+The platform is the stock ASAP7 RVT library. The configuration reads the
+fast and slow corners (``CORNERS = WC BC``), adds the LEF and Liberty views
+of fakeram7_256x256 for the log buffer with a 2 um halo, and lets the flow
+use the integrated clock gate, which the platform lists as don't-use,
+because the clock gate wrapper maps to it. The platform sets its don't-use
+list after the design's configuration is read, so the list is overridden.
+The core is sized for 40% utilization with a placement density of 0.6, and
+hold is repaired with a 20 ps margin.
+
+Constraints
+~~~~~~~~~~~
+
+The same SDC constrains the whole block and each unit. Ports are sorted into
+clock domains by name, so a unit gets the constraints of the ports it has.
+
+===================================  ==========================================
+Constraint                           Value and reason
+===================================  ==========================================
+``clk``                              2,777 ps (360 MHz)
+``port_clk[p]``                      2,560 ps (390.625 MHz) each, or one clock
+                                     for the single port of ``elt_port``
+input delay                          30% of the period at the latest, 5% at
+                                     the earliest, on every data input
+output delay                         30% of the period at the latest, -5% at
+                                     the earliest, on every data output
+port streams                         timed against their own port's clock
+resets (``rst_n``, ``port_rst_n``)   false path, because each is released
+                                     through a reset synchronizer and only
+                                     the synchronizer's output is timed
+``ref_in``                           false path, because it is asynchronous
+                                     and enters through a bit synchronizer
+core to port, port to core           setup bounded to one period of the
+                                     receiving clock, hold cut
+===================================  ==========================================
+
+Every crossing between the core and a port goes through a synchronizer, a
+Gray-coded pointer or a handshake register, so hold between the two
+asynchronous clocks means nothing. Setup is bounded rather than cut, so the
+bits of a Gray pointer arrive within one sample of each other, and FIFO or
+handshake data settles before the pointer or acknowledge that guards it.
+
+A unit's inputs and outputs get the same budget as the block's ports, which
+leaves 40% of the period for a path that crosses from one unit into the
+next. This is an assumption of the unit-by-unit layout. Such paths are
+timed whole only by ``make synth``, with ideal clocks and estimated wires.
+
+Equivalence
+~~~~~~~~~~~
+
+The routed netlist of each unit (fill and tap cells left out) is proved
+equal to a reference written from the RTL by the synthesis tool, with the
+synthesis stages as hints. Registers may be merged or duplicated, so they
+are compared as free registers from a common reset state. Units with port
+clocks list every clock and leave glitches on clocks and resets to the
+timing constraints. A proof that ends undecided fails.
+
+Gate level
+----------
+
+``make gate`` renames the top module of the default build's netlist from
+``make synth`` and puts a wrapper with the RTL's parameters in its place, so
+the top-level testbench runs unchanged. Cells come from the platform's
+functional models without timing. Every register starts unknown.
+
+=====================  ==========================================================
+Run                    What it checks
+=====================  ==========================================================
+``gate.main``          ``top.main`` of the top-level test plan on the netlist
+``gate.reset``         ``dv/gate/tb_gate_reset.sv``: resets held for 32 core
+                       cycles with every input idle, then in each of the next
+                       2,000 core cycles every control output is known (AXI
+                       ``aw_valid``, ``w_valid`` and ``b_ready``, ``pready``,
+                       ``pslverr``, ``irq``, ``pps_out``, and per port TX
+                       ``tvalid``, TX client ``tready`` and RX client
+                       ``tvalid``), the valids, ``irq`` and ``pps_out`` are
+                       low, and a read of the ID register is answered without
+                       error and with known data
+=====================  ==========================================================
+
+Both runs take the netlist of ``make synth``, so they are not part of the
+per-landing CI. ``make pnr`` runs them after the units.
+
+Results
+-------
+
+The figures below were measured on the RTL of commit a58e5dc. Slacks are in
+picoseconds, after detailed routing with extracted parasitics and propagated
+clocks. Cells are those of the unit's own synthesis, without the macros.
+
+========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
+Unit                      Cells   Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC    Equivalence
+========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
+``elt_regs``              6,529   3,794      445.5     41.1     1,448.0   10.3     0         0      proved
+``elt_phc``               5,563   2,361      147.7     44.4     1,067.9   14.3     0         0      proved
+``elt_ref_io``            1,759   755        113.3     34.8     1,053.7   16.6     0         0      proved
+``elt_servo``             1,702   771        646.3     33.3     1,018.1   16.0     0         0      proved
+``elt_port_time_core``    6,202   2,641      313.9     25.3     856.3     18.1     0         0      proved
+``elt_port``              3,154   1,364      160.1     37.5     777.9     14.3     0         0      proved
+``elt_log_dma``           4,424   16,155     208.7     35.6     1,113.6   27.9     0         0      proved
+``elt_merger``            28,567  13,090     417.2     24.5     971.7     23.8     0         0      proved
+========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
+
+The whole-block synthesis of ``make synth`` estimates the worst slow-corner
+slack at -28 ps in the default build (the PHC accumulator) and -87 ps in the
+minimal build (the port time error sequencer), with ideal clocks and
+estimated wires. Alone, each unit closes at both corners after layout. The
+minimal build is not laid out.
+
+=================  =========================================  ======
+Run                Result                                     Time
+=================  =========================================  ======
+``gate.main``      pass, 197,512 checks, no failure           77 s
+``gate.reset``     pass, 62,002 checks, no failure            10 s
+=================  =========================================  ======
+
+These runs do not cover the top level's own five cells, the wiring and
+timing between units, DRC beyond the router's own checks, or the minimal
+build.
