@@ -35,20 +35,6 @@ run, because the budgets divide the limit among the units and only the limit
 is the specification's. The servo and the reference I/O share one
 flip-flop budget.
 
-=========================================  ======  ==========
-Part                                       Cells   Flip-flops
-=========================================  ======  ==========
-each ``elt_port``                          2,000   450
-merger, with writers and event FIFOs       13,500  6,300
-port time core half                        2,200   600
-registers, with the completion FIFOs       3,200   2,300
-PHC                                        2,200   400
-servo                                      1,300   450 for
-reference input and periodic output        1,100   both
-log buffer logic and DMA                   2,400   500
-total, default build                       33,900  12,350
-=========================================  ======  ==========
-
 Beside the port limit, the summary gives each port's flip-flops together with
 its own event writers and FIFOs in the merger, taken from the parts run.
 
@@ -187,9 +173,30 @@ per-landing CI. ``make pnr`` runs them after the units.
 Results
 -------
 
-The figures below were measured on the RTL of commit a58e5dc. Slacks are in
-picoseconds, after detailed routing with extracted parasitics and propagated
-clocks. Cells are those of the unit's own synthesis, without the macros.
+The figures below were measured on the RTL of commit a58e5dc. ``make synth``
+gives these parts of the default build with its units kept apart:
+
+=========================================  ======  ======  ==========  ======
+Part                                       Cells   Share   Flip-flops  Budget
+=========================================  ======  ======  ==========  ======
+each ``elt_port``                          3,196   2,000   844         450
+merger, with writers and event FIFOs       28,425  13,500  9,143       6,300
+port time core half                        6,273   2,200   1,262       600
+registers, with the completion FIFOs       6,431   3,200   2,977       2,300
+PHC                                        5,571   2,200   1,095       400
+servo                                      1,706   1,300   314         450 for
+reference input and periodic output        1,696   1,100   266         both
+log buffer logic and DMA                   4,575   2,400   1,010       500
+total, default build                       67,416  33,900  19,445      12,350
+=========================================  ======  ======  ==========  ======
+
+The port row is the largest of the four ports. With its own event writers
+and FIFOs a port has 2,288 flip-flops. The minimal build has 53,856 cells
+and 467 flip-flops in each port.
+
+In the layout results, slacks are in picoseconds after detailed routing,
+with extracted parasitics and propagated clocks. Cells are those of the
+unit's own synthesis, without the macros.
 
 ========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
 Unit                      Cells   Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC    Equivalence
