@@ -27,8 +27,8 @@ define_macro := +define+ELT_ASAP7_MACROS
 
 include tools/tools.mk
 
-.PHONY: all lint test vtest coverage elab synth mutants mutant-draw model \
-  check-tools tool-versions clean FORCE
+.PHONY: all lint test vtest coverage elab synth pnr gate mutants mutant-draw \
+  model check-tools tool-versions clean FORCE
 all: lint test elab
 
 # Tools
@@ -127,21 +127,96 @@ DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 SDC := syn/elt_tsu.sdc
 SYNTH_DEFINES := +define+ELT_ASAP7_MACROS
 
-# The merger of the default build is also synthesized alone with its parts
-# kept apart, for the parts table. Its boundaries cost cells, so the unit
-# figures come from the whole-design runs.
-SYNTH_RUNS := $(BUILDS) merger
-synth_top_merger := elt_merger
-synth_build_merger := default
+SYNTH_BUDGETS := syn/budgets.tsv
+SYNTH_THREADS := 3
+
+# Each build is synthesized with its units kept apart, for the unit figures
+# and the limits. The default build is synthesized once more with every
+# submodule kept apart, for the parts table. Its boundaries cost cells, so
+# the unit figures come from the first runs.
+SYNTH_RUNS := $(BUILDS) parts
+synth_build_parts := default
+synth_keep_parts := parts
 
 synth: $(SYNTH_RUNS:%=$(BUILD)/synth/%/report.txt)
-	@scripts/synth_summary.sh $(BUILD)/synth $(BUILDS) | tee $(BUILD)/synth/report.txt
+	@scripts/synth_summary.sh $(BUILD)/synth $(SYNTH_BUDGETS) parts $(BUILDS) | tee $(BUILD)/synth/report.txt
 
 $(BUILD)/synth/%/report.txt: FORCE
-	@mkdir -p $(@D)
+	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "synthesis run $*, log in $(@D)/synth.log"
-	@$(call synth_cmd,$(RTL_LIST),$(or $(synth_top_$*),$(TOP)),$(SYNTH_DEFINES) $(define_$(or $(synth_build_$*),$*)),$(SDC),$(@D),"$(ASAP7_LIBS)","$(DONT_USE)") \
+	@$(call synth_cmd,$(RTL_LIST),$(TOP),$(SYNTH_DEFINES) $(define_$(or $(synth_build_$*),$*)),$(SDC),$(@D),"$(ASAP7_LIBS)","$(DONT_USE)",$(or $(synth_keep_$*),units),$(SYNTH_THREADS)) \
 	  > $(@D)/synth.log 2>&1 || { tail -40 $(@D)/synth.log; exit 1; }
+
+# Layout, unit by unit (outside CI). Each unit is synthesized alone,
+# placed and routed under the stock flow with syn/config.mk and the SDC,
+# checked at both corners and proved equal to its RTL. Units run one after
+# another, each on PNR_CORES threads.
+PNR_UNITS := elt_log_dma elt_port elt_regs elt_phc elt_port_time_core elt_servo \
+  elt_ref_io elt_merger
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES := 3
+PNR_CONFIG := syn/config.mk
+PNR_CHECK := syn/pnr_check.tcl
+PNR_DEFINES := $(SYNTH_DEFINES) $(define_default)
+PNR_PORTS := 4
+pnr_clocks_elt_port := clk port_clk
+pnr_clocks_elt_merger := clk $(foreach p,$(shell seq 0 $$(($(PNR_PORTS) - 1))),port_clk[$(p)])
+pnr_clocks = $(or $(pnr_clocks_$(1)),clk)
+
+.NOTPARALLEL: pnr
+pnr: $(PNR_UNITS:%=pnr-%) gate
+	@scripts/pnr_summary.sh $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
+
+# Every step of a unit is run and its exit status kept in steps.txt, so that
+# the summary reports a failed step with the others.
+pnr-%: FORCE
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq/in
+	@echo "layout of $*, logs in $(PNR_DIR)/$*"
+	@echo "$$(git rev-parse --short HEAD) $$(git status --porcelain rtl | wc -l)" > $(PNR_DIR)/$*/rtl_commit.txt
+	@$(call pnr_synth_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(SDC),$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/eq/in/st,$(ASAP7_LIBS),$(DONT_USE)) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1; echo "synthesis $$?" >> $(PNR_DIR)/$*/steps.txt
+	@$(call pnr_flow_cmd,,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/flow) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1; echo "layout $$?" >> $(PNR_DIR)/$*/steps.txt
+	@$(call pnr_flow_cmd,run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/flow,RUN_SCRIPT=$(abspath $(PNR_CHECK))) \
+	  > $(PNR_DIR)/$*/check.log 2>&1; echo "timing $$?" >> $(PNR_DIR)/$*/steps.txt
+	@cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_check.txt $(PNR_DIR)/$*/ 2>/dev/null; \
+	  cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_paths.txt $(PNR_DIR)/$*/ 2>/dev/null; \
+	  cp $(PNR_DIR)/$*/flow/logs/asap7/$*/base/5_2_route.json $(PNR_DIR)/$*/route.json 2>/dev/null; \
+	  cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v 2>/dev/null; true
+	@$(call eq_ref_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(PNR_DIR)/$*/eq/in/ref.v,$(ASAP7_LIBS)) \
+	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 && \
+	  $(eq_job_cmd) $* "$(call pnr_clocks,$*)" "$(ASAP7_LIBS)" > $(PNR_DIR)/$*/eq/job.yaml && \
+	  $(call eq_cmd,$(PNR_DIR)/$*/eq) > $(PNR_DIR)/$*/eq/run.log 2>&1; \
+	  echo "equivalence $$?" >> $(PNR_DIR)/$*/steps.txt
+	@cat $(PNR_DIR)/$*/steps.txt
+
+# Gate level (outside CI): the default build's netlist from make synth runs
+# top.main in the top-level testbench, and a reset bench of its own checks
+# that every control output leaves reset known. Both start from unknown
+# register values, with the platform's cell models.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST := $(GATE_DIR)/elt_tsu_netlist.v
+GATE_CELLS := $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(ASAP7)/verilog/stdcell/empty.v
+GATE_TESTS := gate.main gate.reset
+gate_main_list := dv/gate/top.f
+gate_main_top := tb_top
+gate_main_args := +test=main
+gate_reset_list := dv/gate/reset.f
+gate_reset_top := tb_gate_reset
+
+gate: $(GATE_TESTS:%=$(GATE_DIR)/%.result)
+	@scripts/test_summary.sh $(GATE_DIR) /dev/null $(GATE_TESTS)
+
+# The netlist's top is renamed, and a wrapper with the RTL's parameters
+# takes its place in the testbench.
+$(GATE_NETLIST): $(BUILD)/synth/default/report.txt
+	@mkdir -p $(@D)
+	sed 's/^module elt_tsu(/module elt_tsu_netlist(/' $(BUILD)/synth/default/elt_tsu.v > $@
+
+$(GATE_DIR)/gate.%.result: $(GATE_NETLIST) FORCE
+	@scripts/run_test.sh gate.$* $(GATE_DIR) $(TEST_TIMEOUT) $(gate_$*_list) elt_tsu -- \
+	  $(call gate_sim_cmd,$(gate_$*_list),$(GATE_NETLIST) $(GATE_CELLS),$(gate_$*_top),1,$(gate_$*_args))
 
 # Mutants: the table is drawn once, later draws only add rows
 MUTANT_COUNT := 30
