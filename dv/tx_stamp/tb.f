@@ -1,5 +1,6 @@
 rtl/elt_pkg.sv
 dv/common/elt_port_stim_pkg.sv
+rtl/elt_sync_reset.sv
 rtl/elt_tx_stamp.sv
 dv/tx_stamp/tb_tx_stamp.sv
 --timescale 1ns/1ps

@@ -16,13 +16,17 @@ module tb_tx_stamp;
   logic                              rst_n;
   logic                              boot_rst_n;
   logic                              pulse_rst_n = 1'b1;
+  logic                              stream_rst_n;
+  logic                              event_rst_n;
   elt_port_cfg_t                     port_cfg;
   elt_port_time_t                    local_time;
   logic           [  EpochWidth-1:0] local_epoch;
   logic                              local_locked;
   elt_axis_tx_t                      tx_mac;
+  elt_axis_tx_t                      tx_open;
   logic                              tx_mac_ready;
   elt_decision_t                     decision;
+  elt_decision_t                     decision_open;
   elt_tx_event_t  [             1:0] tx_event;
   elt_capture_t                      tx_frontier;
   logic                              sof_stamping;
@@ -32,17 +36,43 @@ module tb_tx_stamp;
 
   assign rst_n = boot_rst_n && pulse_rst_n;
 
+  // Resets as the port wires them: the stream closes at once and opens at the
+  // third edge after the reset, the events stop two edges after it falls
+  elt_sync_reset #(
+    .Stages    (3),
+    .SyncAssert(1'b0)
+  ) u_stream_reset (
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(stream_rst_n)
+  );
+
+  elt_sync_reset #(
+    .SyncAssert(1'b1)
+  ) u_event_reset (
+    .clk      (clk),
+    .rst_n_in (rst_n),
+    .rst_n_out(event_rst_n)
+  );
+
+  always_comb begin
+    tx_open              = tx_mac;
+    tx_open.tvalid       = tx_mac.tvalid && stream_rst_n;
+    decision_open        = decision;
+    decision_open.valid  = decision.valid && stream_rst_n;
+  end
+
   elt_tx_stamp u_dut (
     .port_clk       (clk),
-    .port_rst_n     (rst_n),
-    .stream_rst_n   (rst_n),
+    .port_rst_n     (event_rst_n),
+    .stream_rst_n   (stream_rst_n),
     .port_cfg       (port_cfg),
     .local_time     (local_time),
     .local_epoch    (local_epoch),
     .local_locked   (local_locked),
-    .tx_mac         (tx_mac),
+    .tx_mac         (tx_open),
     .tx_mac_ready   (tx_mac_ready),
-    .decision       (decision),
+    .decision       (decision_open),
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
     .sof_stamping   (sof_stamping),
@@ -114,6 +144,7 @@ module tb_tx_stamp;
   int      dropped_disabled;
   int      reset_pulses;
   int      first_cycle_events;
+  int      events_at_reset;
   int      subns_seen;
   int      exact_hits;
 
@@ -228,6 +259,8 @@ module tb_tx_stamp;
   elt_tx_user_t                    frame_user;
   logic         [FrameIdWidth-1:0] pending       [$];
   bit                              reset_release;
+  int                              open_in;
+  bit                              reset_after_event;
 
   function automatic elt_tx_user_t random_user();
     elt_tx_user_t user;
@@ -249,19 +282,16 @@ module tb_tx_stamp;
     bit            next_sof;
     elt_decision_t next_decision;
 
-    // Model of the handshake cycle just ending
+    // Model of the handshake cycle just ending. The stream reset closes the
+    // stream and clears the frame flag, the event reset clears the event
+    // flags, and between the two an event already taken still comes out.
     now = '{default: 0};
-    if (rst_n !== 1'b1) begin
-      // Reset flushes the pipeline
-      now.in_reset   = 1'b1;
+    now.in_reset = stream_rst_n !== 1'b1 || event_rst_n !== 1'b1;
+    if (stream_rst_n !== 1'b1) begin
       model_in_frame = 1'b0;
-      for (int i = 0; i < StampLatency; i++) begin
-        history[i].in_reset       = 1'b1;
-        history[i].decision_valid = 1'b0;
-        history[i].sof_valid      = 1'b0;
-      end
-    end else begin
-      handshake     = tx_mac.tvalid && tx_mac_ready;
+    end
+    if (!now.in_reset) begin
+      handshake     = tx_open.tvalid && tx_mac_ready;
       now.local_sec = full_sec;
       now.stamp     = reference_stamp(full_sec, time_ns, time_frac, int'(port_cfg.egress));
       check(egress_high_sec == now.stamp.sec[SecWidth-1:LowSecWidth], $sformatf(
@@ -269,7 +299,7 @@ module tb_tx_stamp;
             ));
       now.epoch          = local_epoch;
       now.locked         = local_locked;
-      now.decision_valid = port_cfg.enable && decision.valid;
+      now.decision_valid = port_cfg.enable && decision_open.valid;
       now.is_abort       = decision.is_abort;
       now.decision_id    = decision.frame_id;
       now.sof_valid      = port_cfg.enable && handshake && !model_in_frame;
@@ -290,10 +320,20 @@ module tb_tx_stamp;
     end
     reset_release = 1'b0;
 
-    // Compare outputs with the cycle StampLatency back
-    if (rst_n !== 1'b1) begin
-      check(!tx_event[0].valid && !tx_event[1].valid, "event during reset");
-    end else if (segment > 0 || segment_cycle > StampLatency) begin
+    // Compare outputs with the cycle StampLatency back. Once the event reset
+    // has fallen the flags read zero.
+    if (event_rst_n !== 1'b1) begin
+      history[StampLatency-1].decision_valid = 1'b0;
+      history[StampLatency-1].sof_valid      = 1'b0;
+    end
+    if (segment == 0 && segment_cycle <= 4) begin
+      // Event reset not yet known
+    end else if (now.in_reset) begin
+      if (history[StampLatency-1].decision_valid || history[StampLatency-1].sof_valid) begin
+        events_at_reset++;
+      end
+      check_outputs(history[StampLatency-1], now);
+    end else begin
       check_outputs(history[StampLatency-1], now);
       if (history[StampLatency-1].stamp.sec != history[StampLatency-1].local_sec &&
           history[StampLatency-1].stamp.sec[LowSecWidth-1:0] == 0) begin
@@ -339,7 +379,11 @@ module tb_tx_stamp;
       end
       ready_percent = (segment % 3 == 0) ? 100 : 10 * $urandom_range(2, 9);
       valid_percent = 10 * $urandom_range(5, 10);
-      reset_at = (segment % 6 == 5) ? $urandom_range(100, SegmentCycles - 100) : -1;
+      if (reset_after_event) begin
+        reset_at = $urandom_range(100, 200);
+      end else begin
+        reset_at = (segment % 6 == 5) ? $urandom_range(100, SegmentCycles - 100) : -1;
+      end
     end else if (segment_cycle == 16) begin
       port_cfg.enable <= 1'b1;
     end else if (segment_cycle > 16 && $urandom_range(999) == 0) begin
@@ -352,23 +396,35 @@ module tb_tx_stamp;
     time_ns   <= next_ns;
     time_frac <= next_frac;
 
-    // Port reset in mid-traffic
-    if (segment_cycle == reset_at) begin
+    // Port reset in mid-traffic, in the reset test right after an event
+    // was taken. The stream opens at the third edge after the release.
+    if (open_in > 0) begin
+      open_in--;
+      if (open_in == 0) begin
+        reset_release = 1'b1;
+      end
+    end
+    if (reset_at >= 0 && segment_cycle >= reset_at && reset_left == 0 && open_in == 0 &&
+        (!reset_after_event || now.sof_valid || now.decision_valid)) begin
       reset_left = $urandom_range(1, 5);
       reset_pulses++;
       pulse_rst_n <= 1'b0;
+      reset_at = reset_after_event ? segment_cycle + $urandom_range(30, 150) : -1;
+      if (reset_at > SegmentCycles - 60) begin
+        reset_at = -1;
+      end
     end else if (reset_left > 0) begin
       reset_left--;
       if (reset_left == 0) begin
         pulse_rst_n <= 1'b1;
-        reset_release = 1'b1;
+        open_in = 3;
       end
     end
 
     // Stream: a stalled beat is held, otherwise the next beat or a bubble
     stalled   = tx_mac.tvalid && !tx_mac_ready;
     next_beat = tx_mac;
-    if (rst_n === 1'b1 && tx_mac.tvalid && tx_mac_ready) begin
+    if (tx_open.tvalid && tx_mac_ready) begin
       if (first_beat) begin
         pending.push_back(frame_user.frame_id);
       end
@@ -417,6 +473,8 @@ module tb_tx_stamp;
   initial begin
     // Reset edge after time zero, so that no flop misses it
     boot_rst_n    = 1'b1;
+    reset_after_event = $test$plusargs("reset_after_event");
+    open_in       = 0;
     port_cfg      = '0;
     local_epoch   = '0;
     local_locked  = 1'b0;
@@ -446,11 +504,15 @@ module tb_tx_stamp;
     check(dropped_disabled > 0, "no event offered while disabled");
     check(reset_pulses > 0 && first_cycle_events > 0, "no event in the first cycle after reset");
     check(subns_seen > 0, "sub-nanosecond never nonzero");
+    if (reset_after_event) begin
+      check(events_at_reset > 50, $sformatf("only %0d events out after the reset fell", events_at_reset));
+    end
     check(exact_hits > 0, "stamp never landed exactly on a second");
     $display(
       "%0d SOF, %0d decisions, %0d shared cycles, %0d rollovers, %0d wraps, %0d exact, %0d resets",
       sof_events, decision_events, double_cycles, rollover_events, wrap_events, exact_hits,
       reset_pulses);
+    $display("%0d events taken in the cycle before a reset", events_at_reset);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) begin
