@@ -19,6 +19,7 @@ module elt_one_step
   input  logic                    sof_stamp_valid,
   input  elt_capture_t            sof_stamp,
   input  logic [HighSecWidth-1:0] sof_high_sec,
+  input  logic                    time_valid,
 
   // Stream
   input  axis_tx_t                tx_in,
@@ -115,12 +116,13 @@ module elt_one_step
     end
   end
 
-  // A frame is stamped if the TX stamp unit stamped its SOF
+  // A frame is rewritten if the TX stamp unit stamped its SOF from a local
+  // time that has been set since the last reset or restart
   always_ff @(posedge port_clk or negedge stream_rst_n) begin
     if (!stream_rst_n) begin
       stamped_q <= 1'b0;
     end else if (sof) begin
-      stamped_q <= sof_stamp_valid;
+      stamped_q <= sof_stamp_valid && time_valid;
     end
   end
 

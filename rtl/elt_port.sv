@@ -186,6 +186,7 @@ module elt_port
       .sof_stamp_valid(sof_stamping),
       .sof_stamp      (tx_frontier),
       .sof_high_sec   (egress_high_sec),
+      .time_valid     (1'b1),
       .tx_in          (tx_open),
       .tx_ready       (tx_mac_ready),
       .tx_out         (tx_mac)
@@ -240,6 +241,7 @@ module elt_port
       .local_time  (local_time),
       .local_epoch (local_epoch),
       .local_locked(local_locked),
+      .time_valid  (1'b1),
       .rx_mac      (rx_mac),
       .rx_client   (rx_client),
       .rx_event    (rx_event),

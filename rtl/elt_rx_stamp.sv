@@ -26,6 +26,7 @@ module elt_rx_stamp
   input  elt_port_time_t        local_time,
   input  logic [EpochWidth-1:0] local_epoch,
   input  logic                  local_locked,
+  input  logic                  time_valid,
 
   // Stream
   input  axis_rx_t              rx_mac,
@@ -183,6 +184,7 @@ module elt_rx_stamp
   logic   match_q;
   logic   udp_q;
   logic   stamped_q;
+  logic   sideband_q;
   logic   ethernet_event;
   logic   ipv4;
   logic   sequence_beat;
@@ -240,12 +242,16 @@ module elt_rx_stamp
     end
   end
 
-  // The stamp of a frame in flight is dropped by a core reset as well
+  // The stamp of a frame in flight is dropped by a core reset as well. Local
+  // time that has not been set since a reset or restart still gives events,
+  // which the log marks by their lock flag, but no sideband.
   always_ff @(posedge port_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
-      stamped_q <= 1'b0;
+      stamped_q  <= 1'b0;
+      sideband_q <= 1'b0;
     end else if (sof) begin
-      stamped_q <= port_cfg.enable;
+      stamped_q  <= port_cfg.enable;
+      sideband_q <= port_cfg.enable && time_valid;
     end
   end
 
@@ -372,7 +378,7 @@ module elt_rx_stamp
     rx_client.tkeep        = rx_mac.tkeep;
     rx_client.tlast        = rx_mac.tlast;
     rx_client.tuser        = rx_mac.tuser;
-    rx_client.stamp.valid  = take && rx_mac.tlast && !sof && stamped_q;
+    rx_client.stamp.valid  = take && rx_mac.tlast && !sof && sideband_q;
     rx_client.stamp.locked = stamp_q.locked;
     rx_client.stamp.epoch  = stamp_q.epoch;
     rx_client.stamp.sec    = {stamp_q.high_sec, stamp_q.sec};

@@ -19,6 +19,7 @@ module tb_one_step;
   elt_port_time_t                    local_time;
   logic           [  EpochWidth-1:0] local_epoch;
   logic                              local_locked;
+  logic                              time_valid;
   elt_axis_tx_t                      tx_client;
   elt_axis_tx_t                      tx_open;
   elt_axis_tx_t                      tx_mac;
@@ -78,6 +79,7 @@ module tb_one_step;
     .sof_stamp_valid(sof_stamping),
     .sof_stamp      (tx_frontier),
     .sof_high_sec   (egress_high_sec),
+    .time_valid     (time_valid),
     .tx_in          (tx_open),
     .tx_ready       (tx_mac_ready),
     .tx_out         (tx_mac)
@@ -116,6 +118,8 @@ module tb_one_step;
   int other_messages;
   int reset_pulses;
   int first_cycle_frames;
+  int unset_time_syncs;
+  int time_changes_in_frame;
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -145,6 +149,7 @@ module tb_one_step;
   bit          mac_in_frame;
   byte_q_t     mac_bytes;
   bit          mac_stamped;
+  bit          mac_time_unset;
   longint      mac_sec;
   longint      mac_ns;
   int          mac_subns;
@@ -258,6 +263,7 @@ module tb_one_step;
     if (!ptp.ptp || ptp.msg_type != 0) return;
     if (!mac_stamped) begin
       unstamped_syncs++;
+      if (mac_time_unset && !ptp.two_step) unset_time_syncs++;
       return;
     end
     if (frame.size() < ptp.start + OriginOffset + 10) truncated++;
@@ -312,7 +318,8 @@ module tb_one_step;
       if (handshake) begin
         if (!mac_in_frame) begin
           reference_stamp(mac_sec, mac_ns, mac_subns);
-          mac_stamped     = port_cfg.enable;
+          mac_stamped     = port_cfg.enable && time_valid;
+          mac_time_unset  = port_cfg.enable && !time_valid;
           sof_local_sec   = full_sec;
           mac_after_reset = after_reset;
           mac_bytes.delete();
@@ -444,6 +451,14 @@ module tb_one_step;
       if (mac_in_frame) steps_in_frame++;
     end
     if ($urandom_range(499) == 0) local_locked <= !local_locked;
+
+    // Local time not yet set after a reset, in windows that start and end
+    // inside frames
+    if (segment % 4 == 1 && segment_cycle == 300) time_valid <= 1'b0;
+    if (segment_cycle == 1100) time_valid <= 1'b1;
+    if (mac_in_frame && (segment_cycle == 300 || segment_cycle == 1100) && segment % 4 == 1) begin
+      time_changes_in_frame++;
+    end
     full_sec  <= next_sec;
     time_ns   <= next_ns;
     time_frac <= next_frac;
@@ -458,6 +473,7 @@ module tb_one_step;
     port_cfg      = '0;
     local_epoch   = '0;
     local_locked  = 1'b0;
+    time_valid    = 1'b1;
     tx_client     = '0;
     tx_mac_ready  = 1'b0;
     full_sec      = 64'h3ff;
@@ -483,6 +499,9 @@ module tb_one_step;
     check(one_step_ethernet > 100 && one_step_udp > 100, "too few one-step Syncs");
     check(two_step_udp > 20, "too few two-step Syncs over UDP");
     check(unstamped_syncs > 0, "no Sync sent while disabled");
+    check(unset_time_syncs > 10 && time_changes_in_frame > 2, $sformatf(
+          "%0d one-step Syncs before local time was set, %0d changes inside a frame",
+          unset_time_syncs, time_changes_in_frame));
     check(truncated > 0, "no Sync cut short");
     check(other_versions > 10 && other_messages > 10, "too few other versions or message types");
     for (int u = 0; u < 2; u++) begin
@@ -510,6 +529,8 @@ module tb_one_step;
     $display("%0d rollovers in frame, %0d by egress, %0d 1,024 s wraps, %0d resets",
              rollover_in_frame, egress_rollover, wrap_crossed, reset_pulses);
     check(steps_in_frame > 0, "no step while a frame was in flight");
+    $display("%0d one-step Syncs before local time was set, %0d changes inside a frame",
+             unset_time_syncs, time_changes_in_frame);
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) $fatal(1, "one-step test failed");

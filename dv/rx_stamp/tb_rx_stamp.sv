@@ -19,6 +19,7 @@ module tb_rx_stamp;
   elt_port_time_t                       local_time;
   logic                [EpochWidth-1:0] local_epoch;
   logic                                 local_locked;
+  logic                                 time_valid;
   elt_axis_rx_t                         rx_mac;
   elt_axis_rx_client_t                  rx_client;
   elt_rx_event_t                        rx_event;
@@ -61,6 +62,7 @@ module tb_rx_stamp;
     .local_time  (local_time),
     .local_epoch (local_epoch),
     .local_locked(local_locked),
+    .time_valid  (time_valid),
     .rx_mac      (rx_mac),
     .rx_client   (rx_client),
     .rx_event    (rx_event),
@@ -96,6 +98,9 @@ module tb_rx_stamp;
   int reset_pulses;
   int first_cycle_frames;
   int cut_frames;
+  int unset_time_frames;
+  int unset_time_events;
+  int events_at_reset[3];
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -154,6 +159,7 @@ module tb_rx_stamp;
   byte_q_t       frame_bytes;
   ref_stamp_t    frame_stamp;
   bit            frame_stamped;
+  bit            frame_time_set;
   bit            frame_pending;
   bit            frame_will_event;
   int            frame_beats;
@@ -178,6 +184,7 @@ module tb_rx_stamp;
   int            reset_count;
   int            reset_kind;
   bit            mac_cuts;
+  bit            reset_after_sequence;
   int            restart_delay;
   int            enable_at;
   int            step_at;
@@ -255,6 +262,7 @@ module tb_rx_stamp;
     frame_pending                  = 1'b0;
     if (ptp.udp) events_udp++;
     else events_ethernet++;
+    if (!frame_time_set) unset_time_events++;
     event_types[ptp.msg_type]++;
     if (sent.size() > frame_bytes.size() + 64 && sending) long_event_frames++;
   endfunction
@@ -277,9 +285,9 @@ module tb_rx_stamp;
     longint       next_ns;
     longint       next_frac;
 
-    // Outputs in the cycle just ending
-    if (port_rst_n === 1'b1 && core_rst_n === 1'b1) begin
-      // Events, the cycle after the sequenceId beat
+    // Outputs in the cycle just ending. Events, the cycle after the
+    // sequenceId beat, also when a reset has fallen since.
+    if (segment > 0 || segment_cycle > 1) begin
       check(rx_event.valid === event_due, $sformatf(
             "rx_event.valid %b expected %b, frame %0d bytes %p stamped %b",
             rx_event.valid,
@@ -292,7 +300,10 @@ module tb_rx_stamp;
         check(rx_event == event_expected, $sformatf(
               "RX event %p expected %p", rx_event, event_expected));
         events_seen++;
+        if (port_rst_n !== 1'b1 || core_rst_n !== 1'b1) events_at_reset[reset_kind]++;
       end
+    end
+    if (port_rst_n === 1'b1 && core_rst_n === 1'b1) begin
 
       // Frontier: never above a stamp still to come, local time minus ingress when idle
       now_stamp   = reference_stamp();
@@ -310,8 +321,6 @@ module tb_rx_stamp;
               "idle frontier %p expected %p", rx_frontier, now_capture));
         idle_frontier_checks++;
       end
-    end else if (segment > 0 || segment_cycle > 1) begin
-      check(!rx_event.valid || both_seen[1], "RX event in reset");
     end
     event_due = 1'b0;
 
@@ -357,8 +366,9 @@ module tb_rx_stamp;
     if (take && rx_client.tvalid) begin
       bit         stamped;
       ref_stamp_t stamp;
-      // A frame of a single beat has no sideband
-      stamped = in_frame && frame_stamped;
+      // A frame of a single beat has no sideband, nor has a frame that started
+      // before local time was set
+      stamped = in_frame && frame_stamped && frame_time_set;
       stamp   = frame_stamp;
       check(rx_client.tdata == rx_mac.tdata && rx_client.tkeep == rx_mac.tkeep &&
                 rx_client.tlast == rx_mac.tlast && rx_client.tuser == rx_mac.tuser,
@@ -392,12 +402,14 @@ module tb_rx_stamp;
       if (!in_frame) begin
         frame_stamp = reference_stamp();
         frame_stamped = port_cfg.enable && !event_held;
+        frame_time_set = time_valid;
         frame_pending = 1'b1;
         frame_will_event = frame_stamped && rx_event_expected(sent);
         frame_bytes.delete();
         frame_beats = 0;
         if (frame_stamped) begin
           frames_stamped++;
+          if (!frame_time_set) unset_time_frames++;
           if (frame_stamp.sec != full_sec) begin
             borrow_second++;
             if (full_sec % 1024 == 0) borrow_wrap++;
@@ -438,7 +450,7 @@ module tb_rx_stamp;
       reset_armed = 2;
       reset_at = segment_cycle + $urandom_range(0, Positions);
     end
-    if (reset_armed == 2 && segment_cycle == reset_at) begin
+    if (reset_armed == 2 && (reset_after_sequence ? event_due : segment_cycle == reset_at)) begin
       int position;
       reset_armed = 0;
       reset_kind = (reset_count % 5 == 4) ? ResetBoth : (reset_count % 2 ? ResetCore : ResetPort);
@@ -532,7 +544,7 @@ module tb_rx_stamp;
       next_ns = NsPerSecond - 64'($urandom_range(0, 400));
       next_frac = 64'($urandom) % FracPerNs;
       valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
-      reset_at = (segment % 3 == 2) ? 100 : -1;
+      reset_at = (segment % 3 == 2 || reset_after_sequence) ? 100 : -1;
       step_at = (segment % 2 == 1) ? $urandom_range(200, SegmentCycles - 200) : -1;
     end else if (segment_cycle == 16) begin
       port_cfg.enable <= 1'b1;
@@ -541,8 +553,13 @@ module tb_rx_stamp;
     end
     if (segment_cycle > SegmentCycles - 300) begin
       reset_at = -1;
-      if (reset_armed == 1) reset_armed = 0;
+      if (reset_armed == 1 || reset_after_sequence) reset_armed = 0;
     end
+
+    // Local time not yet set after a reset, in windows that start and end
+    // inside frames
+    if (segment % 4 == 1 && segment_cycle == 300) time_valid <= 1'b0;
+    if (segment_cycle == 1100) time_valid <= 1'b1;
 
     // Step under traffic: time jumps up to 1,000 s either way in a new epoch
     if (segment_cycle == step_at) begin
@@ -565,6 +582,8 @@ module tb_rx_stamp;
     port_cfg      = '0;
     local_epoch   = '0;
     local_locked  = 1'b0;
+    time_valid    = 1'b1;
+    reset_after_sequence = $test$plusargs("reset_after_sequence");
     rx_mac        = '0;
     full_sec      = 64'h3ff;
     time_ns       = NsPerSecond - 64'd100;
@@ -598,17 +617,26 @@ module tb_rx_stamp;
     check(cut_frames > 0, "no frame cut by a reset");
     check(dropped_frames > 0 && headless_drops > 0, "no frame dropped for a missed first beat");
     check(single_beat_frames > 0, "no frame of a single beat");
-    for (int k = ResetPort; k <= ResetCore; k++) begin
+    check(unset_time_frames > 20 && unset_time_events > 5, $sformatf(
+          "%0d frames and %0d events before local time was set", unset_time_frames,
+          unset_time_events));
+    if (reset_after_sequence) begin
+      for (int k = ResetPort; k <= ResetBoth; k++) begin
+        check(events_at_reset[k] > 10, $sformatf(
+              "%0d events out after a reset of kind %0d fell", events_at_reset[k], k));
+      end
+    end
+    for (int k = ResetPort; k <= ResetCore && !reset_after_sequence; k++) begin
       for (int i = 0; i < Positions; i++) begin
         check(start_hits[k][i] > 0, $sformatf(
               "%s reset never asserted at beat %0d of a frame", k == ResetPort ? "port" : "core", i));
       end
     end
-    for (int i = 0; i < Restarts; i++) begin
+    for (int i = 0; i < Restarts && !reset_after_sequence; i++) begin
       check(end_hits[ResetPort][i] > 0, $sformatf(
             "no frame starting %0d edges after a port reset ends", i + 1));
     end
-    for (int i = 0; i < Positions; i++) begin
+    for (int i = 0; i < Positions && !reset_after_sequence; i++) begin
       check(end_hits[ResetCore][i] > 0, $sformatf("core reset never ended at beat %0d", i));
     end
     $display("%0d stamped frames, %0d events (%0d UDP, %0d Ethernet), %0d long", frames_stamped,
@@ -617,6 +645,9 @@ module tb_rx_stamp;
              borrow_second, borrow_wrap, reset_pulses, cut_frames, dropped_frames);
     check(steps_in_frame > 0, "no step while a frame was in flight");
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
+    $display("%0d frames and %0d events before local time was set, %0d/%0d/%0d events after a reset fell",
+             unset_time_frames, unset_time_events, events_at_reset[ResetPort],
+             events_at_reset[ResetCore], events_at_reset[ResetBoth]);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) $fatal(1, "RX stamp test failed");
     $finish;
