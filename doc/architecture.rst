@@ -48,7 +48,10 @@ can never make the two sides disagree. The logic that writes a port's FIFO
 takes the port reset with its assertion synchronized to the port clock as
 well, because an asynchronous assertion inside the setup window of the write
 pointer (which that reset does not clear) could leave the pointer half
-updated.
+updated. The event flags of the TX and RX stamp units take the same reset as
+the writer. The streams close at once, but a SOF, decision or RX event taken
+in the last cycle before a port reset is still offered to the writer in the
+next cycle, while the writer still runs, and is logged or counted as lost.
 
 Only four primitives cross clocks, each behind a wrapper: a bit synchronizer,
 a toggle synchronizer for pulses, a handshake register for quasi-static
@@ -205,10 +208,14 @@ stays.
 The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
 counts beats, keeps two flags (the frame still matches, and which
 encapsulation) and, in the SOF cycle, copies the whole SOF stamp with its 38
-high bits of seconds through one clock gate, straight from the TX stamp
-unit's adder. The copy is loaded only when the TX stamp unit stamps the SOF,
-and a flag says so. Since the stamp and the decision to rewrite are taken
-once, in one cycle, a frame is either rewritten with its own SOF stamp
+high bits of seconds through one clock gate, straight from the TX stamp unit's
+adder. The copy is loaded only when the TX stamp unit stamps the SOF, and a
+flag says so. The flag also needs ``time_valid`` from the port half of the
+time unit, which is low from a reset or restart of the port's time logic until
+the first step after it has been applied. In that time local time counts up
+from zero, and a Sync that starts then passes unchanged rather than leave with
+an originTimestamp near 0 s. Since the stamp and the decision to rewrite are
+taken once, in one cycle, a frame is either rewritten with its own SOF stamp
 throughout or passed unchanged, whatever resets come while it passes. Every
 patched byte is a function of the beat count, the two flags, the stamp copy
 and at most one bit or nibble of the same beat:
@@ -239,9 +246,12 @@ the same beat count and match flags as the one-step engine, and raises the
 event one cycle after the beat that holds sequenceId, from which it keeps the
 16 bits of sequenceId. An earlier version registered the whole stream (75
 flip-flops) so that the sequenceId could be read from that register and the
-one-beat frame had its stamp. The RX frontier is local time minus the
-ingress latency, taken straight from the subtractor, except while a frame
-that can still give an event is in flight, when it is the copy.
+one-beat frame had its stamp. The RX frontier is local time minus the ingress
+latency, taken straight from the subtractor, except while a frame that can
+still give an event is in flight, when it is the copy. Another flag, set at
+the SOF, says whether ``time_valid`` was high then, and only that flag gives
+the sideband. Events are made either way, because the log marks a stamp taken
+before the port has locked again.
 
 RX has no ready, so after a port reset the unit cannot hold the MAC off while
 its stream opens. It follows frame boundaries at ``rx_mac`` with one flag that

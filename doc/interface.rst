@@ -22,17 +22,22 @@ port p (0 to 3)    ``port_clk[p]``,           ``port_rst_n[p]``, and the core re
 
 All clocks are asynchronous to each other. Every reset is active low, is
 asserted asynchronously and is released synchronously in its own domain. The
-core reset also resets every port's stamping logic.
+core reset also reaches every port, where it stops stamping but not the
+streams.
 
 +-------------------+---------------------------------------------------------------+
 | Reset             | Effect                                                        |
 +===================+===============================================================+
 | ``rst_n`` alone   | Registers, PHC, merger, log buffer and DMA return to their    |
 |                   | reset values. No APB transfer completes (``pready`` is low)   |
-|                   | and no AXI request is made while it is asserted. Each port's  |
-|                   | stamping logic is held in reset, so TX and RX traffic passes  |
-|                   | unchanged and nothing is recorded until the core leaves reset |
-|                   | and the ports reacquire.                                      |
+|                   | and no AXI request is made while it is asserted. The TX and   |
+|                   | RX streams keep flowing. A TX frame whose SOF the MAC took    |
+|                   | before the reset fell finishes as it began, so a one-step     |
+|                   | Sync is rewritten whole. An RX frame in flight passes whole,  |
+|                   | and loses its sideband unless it ends within two port cycles  |
+|                   | (see RX stream). Frames that start during the reset pass      |
+|                   | unchanged and unstamped. Nothing is recorded until the core   |
+|                   | leaves reset and the ports are enabled and reacquire.         |
 +-------------------+---------------------------------------------------------------+
 | ``port_rst_n[p]`` | Port p's local time, TX stamping and event writers return to  |
 | alone             | reset. ``tx_client_ready[p]`` is low, ``tx_mac[p].tvalid`` is |
@@ -44,13 +49,28 @@ core reset also resets every port's stamping logic.
 +-------------------+---------------------------------------------------------------+
 
 The TX stream closes as soon as ``port_rst_n[p]`` falls, and the event writer
-stops two port cycles later. The writer starts again one port cycle before
-the TX stream opens, so the first frame after a reset is recorded (as lost
-while the port is not yet acquired). A decision offered while the port is in
-reset is ignored. The port's settings (enable and latencies) are kept through
-a port reset and cleared only by the core reset. What each stream shows when
-a reset starts or ends in the middle of a frame is given with the stream
-below.
+stops two port cycles later. The event flags of the stamping logic are reset
+with the writer, not with the stream, so an event the port took before the
+reset fell still reaches the writer. A SOF or decision taken at the last edge
+before ``port_rst_n[p]`` falls, and an RX event whose sequenceId beat was
+taken at that edge, are written to the log like any other, or added to the
+loss count if they are still waiting in the writer when it stops. The writer
+starts again one port cycle before the TX stream opens, so the first frame
+after a reset is recorded (as lost while the port is not yet acquired). A
+decision offered while the port is in reset is ignored. The port's settings
+(enable and latencies) are kept through a port reset and cleared only by the
+core reset. What each stream shows when a reset starts or ends in the middle
+of a frame is given with the stream below.
+
+After a port reset, a core reset or a restart of the port's time logic, the
+port's local time starts again from zero. It is valid again once the first
+step the core sends afterwards (the port-only acquisition step or a PHC step)
+has been applied at the port. Until then a one-step Sync passes unchanged and
+an RX frame gets no sideband. Both are decided at the frame's SOF, so a frame
+that is in flight when local time becomes valid keeps the treatment it started
+with. TX and RX events keep their stamps while local time is not valid, and
+the log marks them by the port's lock state, which is low until the port has
+been acquired and locked again.
 
 Top-level ports
 ---------------
@@ -153,9 +173,10 @@ originTimestamp        48 to 57                76 to 85
 UDP checksum           none                    40 to 41
 =====================  ======================  ==============================
 
-The engine rewrites only frames whose SOF was stamped, that is, frames that
-started while ``PORT_CTRL.enable`` was 1. In such a frame it writes these
-fields, and no others.
+The engine rewrites only frames whose SOF was stamped while the port's local
+time was valid, that is, frames that started while ``PORT_CTRL.enable`` was 1
+and the port had applied a step since its last reset or restart. In such a
+frame it writes these fields, and no others.
 
 ================  ===========================  =================================
 Field             Written in                   Value
@@ -172,11 +193,12 @@ The old correctionField is replaced, not added to. The checksum is cleared
 whatever twoStepFlag says, because the checksum passes before the flag does,
 and zero means no checksum in IPv4.
 
-Everything else passes unchanged: other EtherTypes, VLAN-tagged frames
-(0x8100 at byte 12), IPv4 with options (IHL other than 5), other protocols
-and ports, other messageTypes and versions, and frames that started while the
-port was disabled or during a core reset. A two-step Sync over UDP loses only
-its checksum. A frame that ends early is rewritten in the bytes it has.
+Everything else passes unchanged: other EtherTypes, VLAN-tagged frames (0x8100
+at byte 12), IPv4 with options (IHL other than 5), other protocols and ports,
+other messageTypes and versions, and frames that started while the port was
+disabled, during a core reset or before local time was valid. A two-step Sync
+over UDP loses only its checksum. A frame that ends early is rewritten in the
+bytes it has.
 
 For example, a one-step Sync over Ethernet II with SOF stamp 1,700,000,000 s
 123,456,789 ns and 5/16 ns leaves with bytes 22 to 29 set to
@@ -221,8 +243,9 @@ beat only.
 Field           Width     Meaning
 ==============  ========  ==================================================
 ``valid``       1         high with ``tvalid`` and ``tlast`` of a frame whose
-                          SOF was stamped and which has more than one beat,
-                          low on every other beat
+                          SOF was stamped while local time was valid and
+                          which has more than one beat, low on every other
+                          beat
 ``locked``      1         the port was locked at the SOF
 ``epoch``       4         epoch of the stamp
 ``sec``         48        PHC seconds
