@@ -42,16 +42,17 @@ event FIFOs. All five clocks are asynchronous.
 
 Every reset is active low, asserted asynchronously and released through a
 synchronizer in its own domain. The core reset also reaches each port through
-a synchronizer, so port logic is reset by either. The event FIFO pointers are
-the exception. Both pointers are reset by the core reset only, so a port reset
-can never make the two sides disagree. The logic that writes a port's FIFO
-takes the port reset with its assertion synchronized to the port clock as
-well, because an asynchronous assertion inside the setup window of the write
-pointer (which that reset does not clear) could leave the pointer half
-updated. The event flags of the TX and RX stamp units take the same reset as
-the writer. The streams close at once, but a SOF, decision or RX event taken
-in the last cycle before a port reset is still offered to the writer in the
-next cycle, while the writer still runs, and is logged or counted as lost.
+a synchronizer, so the port's time and stamping logic is reset by either,
+though the streams are not. The event FIFO pointers are the exception. Both
+pointers are reset by the core reset only, so a port reset can never make the
+two sides disagree. The logic that writes a port's FIFO takes the port reset
+with its assertion synchronized to the port clock as well, because an
+asynchronous assertion inside the setup window of the write pointer (which
+that reset does not clear) could leave the pointer half updated. The event
+flags of the TX and RX stamp units take the same reset as the writer. The
+streams close at once, but a SOF, decision or RX event taken in the last cycle
+before a port reset is still offered to the writer in the next cycle, while
+the writer still runs, and is logged or counted as lost.
 
 Only four primitives cross clocks, each behind a wrapper: a bit synchronizer,
 a toggle synchronizer for pulses, a handshake register for quasi-static
