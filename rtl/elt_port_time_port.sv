@@ -29,7 +29,8 @@ module elt_port_time_port
   // Local time (port clock)
   output elt_port_time_t                  local_time,
   output logic           [EpochWidth-1:0] local_epoch,
-  output logic                            local_locked
+  output logic                            local_locked,
+  output logic                            time_valid
 );
 
   localparam int unsigned CountWidth = $clog2(MarkerPeriod);
@@ -417,6 +418,18 @@ module elt_port_time_port
       first_marker <= 1'b1;
     end else if (marker_load) begin
       first_marker <= 1'b0;
+    end
+  end
+
+  // Local time is only PHC time once a step sent after the last reset or
+  // restart has landed. A port acquired with no step, as after a core reset
+  // with the PHC at its reset time, is already within the acquisition limit,
+  // so its first lock also counts.
+  always_ff @(posedge port_clk or negedge local_rst_n) begin
+    if (!local_rst_n) begin
+      time_valid <= 1'b0;
+    end else if (step_apply || local_locked) begin
+      time_valid <= 1'b1;
     end
   end
 

@@ -42,6 +42,7 @@ module tb_port_time;
   elt_port_time_t [  NumPorts-1:0]                 local_time;
   logic           [  NumPorts-1:0][EpochWidth-1:0] local_epoch;
   logic           [  NumPorts-1:0]                 local_locked;
+  logic           [  NumPorts-1:0]                 time_valid;
 
   elt_port_time_core #(
       .Cfg(Cfg)
@@ -79,7 +80,8 @@ module tb_port_time;
         .locked_core (port_locked[p]),
         .local_time  (local_time[p]),
         .local_epoch (local_epoch[p]),
-        .local_locked(local_locked[p])
+        .local_locked(local_locked[p]),
+        .time_valid  (time_valid[p])
     );
   end
 
@@ -455,6 +457,21 @@ module tb_port_time;
         held_acquired[p]++;
       end
       out_before = out_now;
+    end
+  end
+
+  // A port locked at the core has valid time, once the lock has crossed into
+  // the port clock
+  int invalid_locked[NumPorts];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_valid_watch
+    always @(posedge port_clk[p]) begin
+      if (rst_n && port_rst_n[p] && local_locked[p] && !time_valid[p]) begin
+        if (invalid_locked[p] == 0) begin
+          $display("port %0d locked with its time not valid at %0t", p, $realtime);
+        end
+        invalid_locked[p]++;
+      end
     end
   end
 
@@ -851,6 +868,7 @@ module tb_port_time;
       bad_epoch[p]  = 0;
       epoch_mismatch[p] = 0;
       held_acquired[p] = 0;
+      invalid_locked[p] = 0;
     end
     clear_worst();
 
@@ -970,9 +988,25 @@ module tb_port_time;
     port_rst_n[2] = 1'b0;
     wait_us(1.0);
     saw_in_reset  = pt_up[2].in_reset;
+    check(!time_valid[2], "time not valid in a port reset");
     port_rst_n[2] = 1'b1;
     wait_core(3);
     check(saw_in_reset && !port_acquired[2], "port in reset seen by the core half");
+    check(!time_valid[2], "time not valid after a port reset");
+    wait (u_core.out_valid[2] && !u_core.out_phc[2]);
+    check(!time_valid[2], "time not valid until the port-only step lands");
+    wait (time_valid[2]);
+    begin
+      realtime at;
+      real     err;
+      bit      epoch_ok;
+      @(posedge port_clk[2]);
+      at = $realtime;
+      #0.001;
+      err = true_error(at, local_time[2], local_epoch[2], epoch_ok);
+      check(epoch_ok && err < 100.0 && err > -100.0, $sformatf(
+            "time valid with the port-only step landed (error %0.1f ns)", err));
+    end
     check(port_locked[0] && port_locked[1] && port_locked[3], "other ports stay locked");
     wait_locked('1, 300.0, ok, took);
     check(ok, "reset port relocks");
@@ -1074,6 +1108,7 @@ module tb_port_time;
     rst_n = 1'b0;
     wait_us(1.0);
     check(port_acquired == '0 && local_locked == '0, "core reset clears both halves");
+    check(time_valid == '0, "time not valid in a core reset");
     for (int p = 0; p < NumPorts; p++) begin
       check(local_time[p] == '0 && local_epoch[p] == '0, $sformatf(
             "port %0d time held at zero in core reset", p));
@@ -1110,6 +1145,8 @@ module tb_port_time;
             "port %0d never acquired outside the PHC's epoch", p));
       check(held_acquired[p] == 0, $sformatf(
             "port %0d never acquired while disabled, in reset or timed out", p));
+      check(invalid_locked[p] == 0, $sformatf("port %0d never locked with its time not valid",
+                                              p));
     end
     $display("worst tracking error while locked: %0.3f ns (budget %0.1f ns)", worst_overall,
              Budget);
