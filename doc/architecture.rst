@@ -65,11 +65,21 @@ The PHC adds a 40-bit addend (8.32 ns) to {nanoseconds, fraction} every core
 cycle and wraps at 10^9 ns. The 62-bit accumulate with a rollover compare
 does not fit in 2.78 ns, so the rollover decision for the next cycle is made
 one cycle ahead from registered values and the fraction and nanosecond adds
-are split.
+are split. The fraction carry is also known a cycle ahead: the carry of the
+next cycle is floor(S / 2^32) less this cycle's carry, where S is the
+fraction plus both addends' fractions. Every select on the carry then starts
+at a register. The addend reaches the accumulator through two registers, the
+next cycle's addend and the one in force, because the rollover lookahead
+needs both. The first of them is where the frequency-adjusted addend and the
+slew extra are added.
 
 The rate unit turns the frequency word (signed, 2^-16 ppm) into
 ``addend = base + round(base x adj x 2^-16 x 10^-6)`` with a serial shift-add
-multiplier, in under 100 cycles, and swaps the new addend in at once. A slew
+multiplier, in under 100 cycles, and swaps the new addend in at once. The
+multiplier has one 43-bit adder, which also does the rounding and the final
+add to the base. Only the choice of the next term and its low 15 bits are
+registered, and the adder is written as a carry lookahead over bytes, because
+a 43-bit ripple with the term logic in front of it does not close. A slew
 adds a bounded extra amount each cycle until its offset is used up, at most
 500 ppm, so time stays monotonic. Every rate change is announced to the port
 time units, which feed it forward.
@@ -89,11 +99,15 @@ extend captures of the previous epoch.
 The step scheduler has 2 us to get ready, so it works in small pieces. Over
 five cycles after the request it forms T, the signed step (for a time write,
 the written time minus now) and the stepped time at T, with one adder a stage
-and every 48-bit seconds add done as two 24-bit halves. The command goes to
-the port time core in the sixth cycle, with the step as a positive add modulo
-1,024 s, which is all a port needs. While the step waits, the scheduler
-tracks how far time_now is from T in whole nanoseconds, so the crossing
-cycle only adds a small distance to the prepared time.
+and every 48-bit seconds add done as two 24-bit halves. The step and T are
+turned into their final values in the registers that first held the request
+and the current time, so the scheduler keeps one copy of each. The command
+goes to the port time core in the sixth cycle, with the step as a positive
+add modulo 1,024 s, which is all a port needs, and it is read straight from
+those registers. While the step waits, the scheduler tracks how far time_now
+is from T in whole nanoseconds, and it keeps the landing nanoseconds (the
+stepped time at T plus that distance) in the same way, so the crossing cycle
+only compares the landing value with 10^9 and picks it.
 
 Synthesis maps a plain adder as a ripple chain of about 55 ps a bit, so we
 keep late signals away from the start of long chains. Where a fraction carry
@@ -101,7 +115,38 @@ decides whether the seconds go up by one (the second rollover, the stepped
 seconds and the seconds offset of a step), the increment is written as a
 prefix of ones from the early operand that the carry only masks at the last
 gate. Written as a select between x and x + 1, synthesis folds the carry back
-into the incrementer's carry-in.
+into the incrementer's carry-in. Even a prefix of ones is a 48-gate chain,
+and synthesis moved the carry to its start, so the prefix is split into
+bytes. Six registered flags say whether every byte below a given byte is all
+ones, and only the chain inside one byte follows the carry. The flags of the
+running seconds trail them by a cycle. That is safe because a rollover is
+never followed by another in the next cycle, and after a step the flags are
+taken from the stepped seconds, which the scheduler prepared long before.
+
+The PHC keeps about 870 flip-flops, more than twice its budget of 400. The
+table gives what they hold. Time, the two addend registers and the slew
+remainder are the clock itself. The step scheduler keeps the step, T and the
+stepped seconds, because the ports need the step and T, the merger needs the
+step's seconds and the crossing needs the stepped time.
+
+=================================================  ============
+Storage                                            Flip-flops
+=================================================  ============
+time (seconds, nanoseconds, fraction)                       110
+addend, next and in force                                    80
+slew remainder, extra, rate and state                       110
+rate offset for the ports and its change flag                33
+epoch, seconds offset of the last step                       52
+carry, rollover and seconds byte flags                       15
+rate unit multiplier (accumulator, multiplier)               84
+rate unit results (addend, adjustment, slew extra)          109
+rate unit control and low term bits                          34
+step: request and stepped seconds                            48
+step: step value (seconds and nanoseconds)                   78
+step: T (nanoseconds, low seconds)                           40
+step: distance from T and landing nanoseconds                48
+step: control, pending ports, byte flags                     30
+=================================================  ============
 
 Port time transfer
 ------------------
@@ -113,15 +158,21 @@ wrap. Every 256 MAC cycles it toggles a marker, which crosses to the core
 through the toggle synchronizer, together with an echo of the trim it has
 applied.
 
-The trim is limited to about 0.0078 ns, so the whole part of the addend is
-always 2 ns and only the 24-bit fraction is a real add. Each cycle the
+The trim is a signed 17-bit count of 2^-24 ns, so it is limited to about
+0.0039 ns (1,526 ppm, against the 1,100 ppm it must cover). The whole part
+of the addend is therefore always 2 ns and only the 24-bit fraction is a
+real add. Each cycle the
 nanoseconds go up by 2 or 3, depending on the fraction's carry, and they can
 only pass a second from the last three values below it. The counter is
 therefore an incrementer with a check of its low two bits, and the rollover
 needs no lookahead.
 
-A step reaches the port as six words with T, the stepped time at T (we call
-it R) and the new epoch and high seconds. The port keeps one counter. Its
+A step reaches the port as five words with T, the stepped time at T (we call
+it R) and the new epoch and high seconds. T is never more than a few
+microseconds from the port's time when it arrives, so it carries only two
+bits of seconds, and the port compares them modulo 4, taking a T one second
+ahead as not yet reached and one or two behind as passed. The port keeps one
+counter. Its
 compare of local time against T is registered, and in the cycle after it
 fires the counter loads R plus the distance it has already run past T plus
 this cycle's advance. That distance is under two addends, so three bits of
@@ -156,18 +207,65 @@ which serves a marker in a few cycles.
 
 A large error, after reset or a clock stop, is removed by a port-only step.
 A port is acquired below 100 ns and locked once the filtered error has stayed
-under 0.75 ns for 32 markers. It loses lock above 1.25 ns or when a marker is
-late. No port is made acquired while a step is pending, and an acquisition
-that a step interrupts starts again from the new PHC time and epoch.
+under 0.75 ns for 32 markers. It loses lock above 1.25 ns or when the
+clock-alive detector below sees its clock falter. No port is made acquired
+while a step is pending, and an acquisition that a step interrupts starts
+again from the new PHC time and epoch.
 
-One programmed bound (``TIMEOUT_BOUND``) decides when a silent port is given
-up. Each port has a counter of core cycles since its last marker. At 256 the
-port loses lock, because its clock has certainly paused and its stamps should
-be marked, but it stays acquired and its watermarks keep holding back the
-log. At the bound the port loses acquisition and raises its timeout in the
-same cycle, and the merger excludes it. We don't let the bound go under 256
-because a live port 100 ppm slow sends a marker every 236 cycles, and a
-couple more cycles of synchronizer spread would otherwise time it out.
+Clock-alive detector
+~~~~~~~~~~~~~~~~~~~~
+
+Markers are 236 core cycles apart, far too sparse to notice a stopped clock
+quickly, and while a stopped port is still included its frozen watermark
+holds back release for every port. So the port half also flips an alive bit
+every 4 MAC cycles, on a reset of its own that only the port and core resets
+drive, and a bit synchronizer brings it into the core. A change arrives
+every 3.7 core cycles, give or take the synchronizer's cycle.
+
+The detector (``elt_port_time_alive``) keeps, per port, the number of core
+cycles since the last change and the number of changes in the current
+window. The windows are 64 core cycles long and shared by all ports, and a
+full one holds 17.4 changes at the nominal clocks. We judge a window at the
+end of each of its halves, over that half and the one before, which needs
+two 4-bit counts per port and halves the wait for a verdict. A port is
+judged on three things:
+
+- a gap of 8 cycles without a change clears its lock at once, which catches
+  any pause of 21 ns or more while the port stays acquired;
+- a gap of ``TIMEOUT_BOUND`` cycles (held between 16 and 255) times it out;
+- a window that ends with 15 changes or fewer clears its lock, and one with
+  12 or fewer (three quarters of nominal) times it out.
+
+The window count is what catches a clock that runs in bursts. A port that
+runs 8 cycles and pauses 25 ns never shows a gap near the bound, but it
+delivers under half its changes and is out within about 60 cycles, once the
+bursts fill half a window. Until then its frozen share of time holds back
+release like a stopped port, so the sooner the better. The count also
+bounds a plain stop whatever the bound is, to 56 cycles. A port is judged
+only on windows it was out of reset for all of. A timed-out port comes back only once a window has been full
+again, so a bursty clock cannot slip back in on a lucky marker. The marker
+count remains as a backstop: 15 window ends without a marker also time the
+port out.
+
+A timeout clears the port's acquisition and lock, and stops any step words
+still going down to it. A step that had already gone down is a hazard,
+though. The port still holds it, and once the clock runs again it applies
+the step when its time reaches T, by which time the one shared copy of the
+step's add in the core half may belong to a later step. We don't try to
+track that. A port timed out with a step outstanding has its time logic
+restarted instead: about seven windows later, once the merger has certainly
+drained and closed the port, the core half asserts ``restart`` towards the
+port half, which resets the counter, the step banks and both handshakes as
+a port reset would. The restart is held until the alive bit moves, so the
+reset synchronizer always sees it on a running clock. The port then comes
+back from its first marker through a port-only step, like a port out of
+reset. Its TX and RX logic are not reset, and what they stamp meanwhile is
+counted as lost, because the port is excluded.
+
+The floor of 16 cycles is the largest normal gap (3.7 cycles plus the
+synchronizer's spread) with a wide margin. A low bound matters, because the
+other ports' events wait for as long as a stopped port stays included. The
+specification gives the latencies up to which a stop costs them nothing.
 
 Port data path
 --------------
@@ -429,8 +527,11 @@ multiplier for the two gain products and one 45-bit adder for everything
 else (integrator, clamps, rounding, average and the step value). The offset is
 saturated to 32 bits before it reaches the multiplier and the gains are 24
 bits, so a product takes 28 cycles and a whole update about 70. The adder
-takes two cycles per operation, low half first, because a 45-bit ripple add
-does not close at 360 MHz. The integrator and the holdover average keep 16
+takes two cycles per operation, because a 45-bit ripple add does not close at
+360 MHz. The first cycle keeps only the carry out of the low half. The
+operands do not change until the second cycle, which adds the high half on
+that carry and the low half again beside it, so the low half is never
+stored. The integrator and the holdover average keep 16
 fraction bits below the frequency LSB, because one frequency LSB moves the
 addend by only 0.18 of its LSB and an integrator rounded to whole LSBs would
 stall. A step needs no multiply and leaves within ten cycles.

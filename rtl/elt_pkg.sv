@@ -415,19 +415,31 @@ package elt_pkg;
   // crossings sit inside the port half. Words down carry a trim or one slice
   // of a step.
   localparam int unsigned PtTagWidth = 3;
-  localparam int unsigned PtTrimWidth = 18;
+  localparam int unsigned PtTrimWidth = 17;
   localparam int unsigned PtNsFracWidth = NsWidth + PortFracWidth;
   localparam int unsigned PtErrorWidth = 32;
 
+  // Clock-alive detector. The port half flips its alive bit every
+  // PtAliveDivide MAC cycles, and the core half judges the port on the gap
+  // since the last flip and on the flips counted in each window.
+  localparam int unsigned PtAliveDivide = 4;
+  localparam int unsigned PtAliveWindow = 64;
+  localparam int unsigned PtBoundWidth = 8;
+  localparam int unsigned PtBoundFloor = 16;
+
   // Step as sent down: its time T and the stepped time at T (T plus delta,
-  // modulo 1,024 s), whose high seconds come with it
+  // modulo 1,024 s), whose high seconds come with it. T is always within a
+  // few microseconds of the port's time when the step is armed, so two bits
+  // of its seconds place it.
+  localparam int unsigned PtApplySecWidth = 2;
+
   typedef struct packed {
-    logic [HighSecWidth-1:0] new_high_sec;
-    logic [EpochWidth-1:0]   new_epoch;
-    logic [LowSecWidth-1:0]  result_sec;
-    logic [NsWidth-1:0]      result_ns;
-    logic [LowSecWidth-1:0]  apply_sec;
-    logic [NsWidth-1:0]      apply_ns;
+    logic [HighSecWidth-1:0]    new_high_sec;
+    logic [EpochWidth-1:0]      new_epoch;
+    logic [LowSecWidth-1:0]     result_sec;
+    logic [NsWidth-1:0]         result_ns;
+    logic [PtApplySecWidth-1:0] apply_sec;
+    logic [NsWidth-1:0]         apply_ns;
   } elt_pt_step_t;
 
   localparam int unsigned PtStepBits = $bits(elt_pt_step_t);
@@ -457,6 +469,7 @@ package elt_pkg;
   } elt_pt_echo_t;
 
   typedef struct packed {
+    logic         restart;
     logic         load;
     elt_pt_word_t word;
   } elt_pt_down_t;
@@ -466,6 +479,7 @@ package elt_pkg;
     elt_pt_echo_t echo;
     logic         down_busy;
     logic         in_reset;
+    logic         alive;
   } elt_pt_up_t;
 
 endpackage

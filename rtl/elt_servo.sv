@@ -122,8 +122,7 @@ module elt_servo
   logic signed      [             AccWidth-1:0] acc_sum;
   logic signed      [         ProductWidth-1:0] product;
   work_t                                        product_sat;
-  logic                                         product_fits_q;
-  logic                                         acc_fits;
+  logic                                         product_fits;
 
   // Working register and adder
   work_t                                        work_d;
@@ -138,16 +137,17 @@ module elt_servo
   work_t                                        alu_b;
   work_t                                        alu_sum;
   alu_sel_t                                     alu_sel;
+  alu_sel_t                                     alu_sel_d;
+  logic                                         offset_negative_next;
+  logic                                         offset_positive_next;
   work_t                                        alu_b_eff;
   logic             [          AluLowWidth-1:0] alu_low;
   logic                                         alu_low_carry;
-  logic             [          AluLowWidth-1:0] alu_low_q;
   logic                                         alu_carry_q;
   logic             [WorkWidth-AluLowWidth-1:0] alu_high;
   logic                                         alu_phase;
   logic                                         half_q;
   logic                                         alu_low_write;
-  logic                                         alu_low_clk;
   phase_e                                       phase_act;
   phase_e                                       phase_d;
   work_t                                        clamp_value;
@@ -214,15 +214,15 @@ module elt_servo
   // Shift-add multiplier, gain bits LSB first, product low bits shift into mult_q
   assign acc_sum = acc_q + (mult_q[0] ? AccWidth'(offset_sat) : AccWidth'(0));
   assign product = {acc_q, mult_q};
-  assign acc_fits = (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '0)
-                 || (acc_d[AccWidth-1:ProductSatWidth-1-MultWidth] == '1);
+  assign product_fits = (acc_q[AccWidth-1:ProductSatWidth-1-MultWidth] == '0)
+                     || (acc_q[AccWidth-1:ProductSatWidth-1-MultWidth] == '1);
 
   always_comb begin
-    if (product_fits_q) begin
+    if (product_fits) begin
       product_sat = WorkWidth'($signed(product[ProductSatWidth-1:0]));
     end else begin
       product_sat = WorkWidth
-        '($signed({product[ProductWidth-1], {(ProductSatWidth - 1) {!product[ProductWidth-1]}}}));
+          '($signed({product[ProductWidth-1], {(ProductSatWidth - 1) {!product[ProductWidth-1]}}}));
     end
   end
 
@@ -249,8 +249,8 @@ module elt_servo
         || host_freq[FreqWidth-1:WorkWidth-FracBits-1] == '1) begin
       host_scaled = work_t'({host_freq[WorkWidth-FracBits-1:0], FracBits'(0)});
     end else begin
-      host_scaled =
-        WorkWidth'($signed({host_freq[FreqWidth-1], {(WorkWidth - 2) {!host_freq[FreqWidth-1]}}}));
+      host_scaled = WorkWidth
+          '($signed({host_freq[FreqWidth-1], {(WorkWidth - 2) {!host_freq[FreqWidth-1]}}}));
     end
   end
 
@@ -271,14 +271,16 @@ module elt_servo
     if (alu_sel.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
   end
 
-  // The add takes two cycles, low half first, because a 45-bit ripple add does
-  // not fit in one core cycle at the slow corner
+  // The add takes two cycles, because a 45-bit ripple add does not fit in one
+  // core cycle at the slow corner. The first keeps only the low half's carry.
+  // The operands hold still until the second, which adds the high half on
+  // that carry and the low half again beside it, so no low half is stored.
   assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel.sub}};
   assign {alu_low_carry, alu_low} = {1'b0, alu_a[AluLowWidth-1:0]}
                                   + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel.sub);
   assign alu_high = alu_a[WorkWidth-1:AluLowWidth] + alu_b_eff[WorkWidth-1:AluLowWidth]
                   + (WorkWidth - AluLowWidth)'(alu_carry_q);
-  assign alu_sum = {alu_high, alu_low_q};
+  assign alu_sum = {alu_high, alu_low};
 
   assign alu_low_write = alu_phase && !half_q;
 
@@ -290,25 +292,13 @@ module elt_servo
     end
   end
 
+  always_ff @(posedge clk) begin
+    alu_carry_q <= alu_low_carry;
+  end
+
   // Every bank's gate also opens while rst_n is low, so a bank takes its reset
   // value on a clock edge even when rst_n is low from power-up with no falling
   // edge to trigger the asynchronous reset.
-  elt_clock_gate u_low_gate (
-    .clk        (clk),
-    .enable     (alu_low_write | ~rst_n),
-    .test_enable(1'b0),
-    .gated_clk  (alu_low_clk)
-  );
-
-  always_ff @(posedge alu_low_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alu_carry_q <= 1'b0;
-      alu_low_q   <= '0;
-    end else begin
-      alu_carry_q <= alu_low_carry;
-      alu_low_q   <= alu_low;
-    end
-  end
 
   // Thresholds against the offset magnitude in work_q
   assign step_enabled = (cfg.step_threshold != '0);
@@ -396,58 +386,71 @@ module elt_servo
     end
   end
 
-  // Adder operands of the current phase
+  // Adder operands, decoded from the next phase and registered, so the
+  // selects do not sit in front of the adder. The offset's sign is taken from
+  // the sample in the cycle that loads it.
+  assign offset_negative_next = offset_write ? offset_d[OffsetWidth-1] : offset_q[OffsetWidth-1];
+  assign offset_positive_next = offset_write ? sample_positive : offset_positive;
+
   always_comb begin
-    alu_sel = '0;
-    case (phase_q)
+    alu_sel_d = '0;
+    case (phase_d)
       PhMagnitude: begin
-        alu_sel.b_offset = 1'b1;
-        alu_sel.sub = offset_q[OffsetWidth-1];
+        alu_sel_d.b_offset = 1'b1;
+        alu_sel_d.sub = offset_negative_next;
       end
       PhStepRound: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_half_ns = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_half_ns = 1'b1;
       end
       PhStepValue: begin
-        alu_sel.a_second = offset_positive;
-        alu_sel.b_step   = 1'b1;
-        alu_sel.sub      = offset_positive;
+        alu_sel_d.a_second = offset_positive_next;
+        alu_sel_d.b_step   = 1'b1;
+        alu_sel_d.sub      = offset_positive_next;
       end
       PhSubIntegral: begin
-        alu_sel.a_integral = 1'b1;
-        alu_sel.b_product  = 1'b1;
-        alu_sel.sub        = 1'b1;
+        alu_sel_d.a_integral = 1'b1;
+        alu_sel_d.b_product  = 1'b1;
+        alu_sel_d.sub        = 1'b1;
       end
       PhSubProportional: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_product = 1'b1;
-        alu_sel.sub       = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_product = 1'b1;
+        alu_sel_d.sub       = 1'b1;
       end
       PhWriteBack: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_product = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_product = 1'b1;
       end
       PhRound: begin
-        alu_sel.a_work     = 1'b1;
-        alu_sel.b_half_lsb = 1'b1;
+        alu_sel_d.a_work     = 1'b1;
+        alu_sel_d.b_half_lsb = 1'b1;
       end
       PhAverageDiff: begin
-        alu_sel.a_work    = 1'b1;
-        alu_sel.b_average = 1'b1;
-        alu_sel.sub       = 1'b1;
+        alu_sel_d.a_work    = 1'b1;
+        alu_sel_d.b_average = 1'b1;
+        alu_sel_d.sub       = 1'b1;
       end
       PhAverageAdd: begin
-        alu_sel.a_average  = 1'b1;
-        alu_sel.b_fraction = 1'b1;
+        alu_sel_d.a_average  = 1'b1;
+        alu_sel_d.b_fraction = 1'b1;
       end
       PhHoldover: begin
-        alu_sel.a_average  = 1'b1;
-        alu_sel.b_half_lsb = 1'b1;
+        alu_sel_d.a_average  = 1'b1;
+        alu_sel_d.b_half_lsb = 1'b1;
       end
-      PhAverageSet, PhInitStore: alu_sel.a_work = 1'b1;
-      PhResume: alu_sel.a_average = 1'b1;
+      PhAverageSet, PhInitStore: alu_sel_d.a_work = 1'b1;
+      PhResume: alu_sel_d.a_average = 1'b1;
       default: ;
     endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_sel <= '0;
+    end else begin
+      alu_sel <= alu_sel_d;
+    end
   end
 
   // Sequencer
@@ -607,21 +610,15 @@ module elt_servo
 
   elt_clock_gate u_mult_gate (
     .clk        (clk),
-    .enable     (mult_write | ~rst_n),
+    .enable     (mult_write),
     .test_enable(1'b0),
     .gated_clk  (mult_clk)
   );
 
-  always_ff @(posedge mult_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_q          <= '0;
-      mult_q         <= '0;
-      product_fits_q <= 1'b1;
-    end else begin
-      acc_q          <= acc_d;
-      mult_q         <= mult_d;
-      product_fits_q <= acc_fits;
-    end
+  // Product, data only
+  always_ff @(posedge mult_clk) begin
+    acc_q  <= acc_d;
+    mult_q <= mult_d;
   end
 
   // Offset bank
