@@ -18,6 +18,3 @@ lint_off -rule PINCONNECTEMPTY
 // The merger still sets the writers' skid depth, which no longer sizes any
 // storage now that a writer holds at most one event.
 lint_off -rule UNUSEDPARAM -file "rtl/elt_merger_writer.sv" -match "*SkidDepth*"
-
-// The port unit does not use the port time unit's time_valid yet.
-lint_off -rule PINMISSING -file "rtl/elt_port.sv" -match "*time_valid*"

@@ -116,6 +116,7 @@ module elt_port
   elt_port_time_t                  local_time;
   logic           [EpochWidth-1:0] local_epoch;
   logic                            local_locked;
+  logic                            time_valid;
 
   elt_port_time_port #(
     .Cfg(Cfg)
@@ -129,7 +130,8 @@ module elt_port
     .locked_core (locked_core),
     .local_time  (local_time),
     .local_epoch (local_epoch),
-    .local_locked(local_locked)
+    .local_locked(local_locked),
+    .time_valid  (time_valid)
   );
 
   // Settings into the port clock
@@ -186,7 +188,7 @@ module elt_port
       .sof_stamp_valid(sof_stamping),
       .sof_stamp      (tx_frontier),
       .sof_high_sec   (egress_high_sec),
-      .time_valid     (1'b1),
+      .time_valid     (time_valid),
       .tx_in          (tx_open),
       .tx_ready       (tx_mac_ready),
       .tx_out         (tx_mac)
@@ -195,7 +197,7 @@ module elt_port
     assign tx_mac = tx_open;
 
     logic unused_one_step;
-    assign unused_one_step = ^{sof_stamping, egress_high_sec};
+    assign unused_one_step = ^{sof_stamping, egress_high_sec, time_valid};
   end
 
   // Decisions have no ready, so one offered while the port is in reset is ignored
@@ -241,7 +243,7 @@ module elt_port
       .local_time  (local_time),
       .local_epoch (local_epoch),
       .local_locked(local_locked),
-      .time_valid  (1'b1),
+      .time_valid  (time_valid),
       .rx_mac      (rx_mac),
       .rx_client   (rx_client),
       .rx_event    (rx_event),
