@@ -241,6 +241,16 @@
   // unstated depth
   localparam real CoreResetSettleNs = 50.0;
 
+  // A port-only step lands this long after the marker that measured it
+  localparam real PortStepLeadNs = 2000.0;
+
+  // Whether a port's local time has been set since its last reset
+  typedef enum int {
+    TimeUnset,
+    TimeUnknown,
+    TimeSet
+  } tb_time_state_e;
+
   function automatic int pick_in(int low, int high);
     return (high > low) ? low + int'($urandom % (high - low + 1)) : low;
   endfunction
@@ -351,6 +361,7 @@
     bit          logged_expected;
     bit          enabled;
     bit          uncertain;
+    bit          time_unset;
   } tb_ptp_sof_t;
 
   // A transmitted frame as written to the pcap, with what the model expects
@@ -385,6 +396,8 @@
     bit           enabled;
     bit           event_expected;
     bit           uncertain;
+    bit           sideband_expected;
+    bit           sideband_uncertain;
     bit           matched;
     bit           stamp_seen;
     int           stamp_epoch;
@@ -413,7 +426,9 @@
     bit                 rx_checks;
     bit                 in_core_reset;
     realtime            core_reset_at;
+    realtime            time_reset_at             [MaxPorts];
     int                 uncertain_frames;
+    int                 time_unset_frames;
 
     // Figures
     int                 tx_frames_compared;
@@ -464,6 +479,7 @@
     // Port reset: frames cut in the middle are forgotten, RX events of frames
     // in flight may or may not have been written
     function void flush_port(int port);
+      time_reset_at[port] = $realtime;
       client_bytes[port].delete();
       mac_bytes[port].delete();
       sof_queue[port].delete();
@@ -487,6 +503,17 @@
 
     function void core_reset_end();
       in_core_reset = 0;
+      for (int p = 0; p < MaxPorts; p++) time_reset_at[p] = $realtime;
+    endfunction
+
+    // Local time restarts from zero at a reset and is set by the first step
+    // that lands after it, or at the first lock. The step is planned from a
+    // marker taken after the reset, so the time is surely unset for the
+    // step's lead, and surely set once the bench has seen the port locked.
+    function tb_time_state_e time_state(int port, realtime t);
+      if (port_locked[port]) return TimeSet;
+      if (t - time_reset_at[port] < PortStepLeadNs) return TimeUnset;
+      return TimeUnknown;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -504,6 +531,8 @@
       sof.enabled = sb.port_enabled(port) && !in_core_reset;
       sof.uncertain = (in_core_reset && t - core_reset_at < CoreResetSettleNs) ||
           t - sb.enabled_at[port] < EnableSettleNs;
+      sof.time_unset = time_state(port, t) == TimeUnset;
+      if (sof.enabled && time_state(port, t) == TimeUnknown) sof.uncertain = 1;
       sof.logged_expected = !two_step_user && sb.capture_on[port] && sof.enabled;
       sof_queue[port].push_back(sof);
     endfunction
@@ -564,8 +593,9 @@
             frame_id
             ));
       ptp_parse(sent, entry.info);
-      // Only frames whose SOF was stamped are rewritten
-      if (!has_one_step || (!entry.sof.enabled && !entry.sof.uncertain)) begin
+      // Only frames whose SOF was stamped from set local time are rewritten
+      if (entry.sof.enabled && entry.sof.time_unset && !entry.sof.uncertain) time_unset_frames++;
+      if (!has_one_step || ((!entry.sof.enabled || entry.sof.time_unset) && !entry.sof.uncertain)) begin
         entry.info.one_step = 0;
         entry.info.clear_checksum = 0;
       end
@@ -987,6 +1017,8 @@
       frame.event_expected = has_rx && frame.info.rx_event && sb.capture_on[port] && frame.enabled;
       frame.uncertain = (t - sb.enabled_at[port]) < EnableSettleNs ||
           (in_core_reset && t - core_reset_at < CoreResetSettleNs);
+      frame.sideband_expected = frame.enabled && time_state(port, t) == TimeSet;
+      frame.sideband_uncertain = frame.enabled && time_state(port, t) == TimeUnknown;
       frame.matched = 0;
       frame.stamp_seen = 0;
       rx_frames_sent++;
@@ -1016,11 +1048,13 @@
       i = rx_in_flight[port].pop_front();
       if (!has_rx || !rx_checks) return;
       if (!stamp.valid && !rx_frames[i].enabled) rx_unstamped_frames++;
-      check(stamp.valid == rx_frames[i].enabled || rx_frames[i].uncertain, $sformatf(
-            "RX port %0d: sideband valid %0b on the last beat, port enabled %0b at the SOF",
+      check(stamp.valid == rx_frames[i].sideband_expected || rx_frames[i].uncertain ||
+                rx_frames[i].sideband_uncertain, $sformatf(
+            "RX port %0d: sideband valid %0b on the last beat, port enabled %0b at the SOF, time set %0b",
             port,
             stamp.valid,
-            rx_frames[i].enabled
+            rx_frames[i].enabled,
+            rx_frames[i].sideband_expected
             ));
       if (!stamp.valid) return;
       seen = tb_make(stamp.sec, stamp.ns, longint'(stamp.subns) << 28);

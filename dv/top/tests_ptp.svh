@@ -91,6 +91,7 @@
     figure($sformatf("%s.bytes_rewritten", tag), $sformatf("%0d", ptp.tx_bytes_patched));
     figure($sformatf("%s.udp_checksums_cleared", tag), $sformatf("%0d", ptp.checksums_cleared));
     figure($sformatf("%s.frames_unchanged", tag), $sformatf("%0d", ptp.passed_unchanged));
+    figure($sformatf("%s.frames_before_time_set", tag), $sformatf("%0d", ptp.time_unset_frames));
     figure($sformatf("%s.truncated_frames", tag), $sformatf("%0d", ptp.truncated_frames));
     figure($sformatf("%s.rewritten_bytes_against_log", tag), $sformatf(
            "%0d", ptp.field_bytes_checked));
