@@ -311,13 +311,13 @@ high bits of seconds through one clock gate, straight from the TX stamp unit's
 adder. The copy is loaded only when the TX stamp unit stamps the SOF, and a
 flag says so. The flag also needs ``time_valid`` from the port half of the
 time unit, which is low from a reset or restart of the port's time logic until
-the first step after it has been applied. In that time local time counts up
-from zero, and a Sync that starts then passes unchanged rather than leave with
-an originTimestamp near 0 s. Since the stamp and the decision to rewrite are
-taken once, in one cycle, a frame is either rewritten with its own SOF stamp
-throughout or passed unchanged, whatever resets come while it passes. Every
-patched byte is a function of the beat count, the two flags, the stamp copy
-and at most one bit or nibble of the same beat:
+a step sent after it has been applied or the port has locked. In that time
+local time counts up from zero, and a Sync that starts then passes unchanged
+rather than leave with an originTimestamp near 0 s. Since the stamp and the
+decision to rewrite are taken once, in one cycle, a frame is either rewritten
+with its own SOF stamp throughout or passed unchanged, whatever resets come
+while it passes. Every patched byte is a function of the beat count, the two
+flags, the stamp copy and at most one bit or nibble of the same beat:
 
 ===============  ===========  ==============================================
 Encapsulation    Beat         Bytes written

@@ -62,15 +62,17 @@ decision offered while the port is in reset is ignored. The port's settings
 core reset. What each stream shows when a reset starts or ends in the middle
 of a frame is given with the stream below.
 
-After a port reset, a core reset or a restart of the port's time logic, the
-port's local time starts again from zero. It is valid again once the first
-step the core sends afterwards (the port-only acquisition step or a PHC step)
-has been applied at the port. Until then a one-step Sync passes unchanged and
-an RX frame gets no sideband. Both are decided at the frame's SOF, so a frame
-that is in flight when local time becomes valid keeps the treatment it started
-with. TX and RX events keep their stamps while local time is not valid, and
-the log marks them by the port's lock state, which is low until the port has
-been acquired and locked again.
+After a port reset, a core reset or a restart of the port's time logic (see
+Clock-alive detection), the port's local time starts again from zero. It is
+valid again once a step the core sends afterwards (the port-only acquisition
+step or a PHC step) has been applied at the port, or once the port has locked.
+A port can lock with no step only when its time was already within 100 ns of
+the PHC, as after a core reset while the PHC is near its reset time. Until
+then a one-step Sync passes unchanged and an RX frame gets no sideband. Both
+are decided at the frame's SOF, so a frame that is in flight when local time
+becomes valid keeps the treatment it started with. TX and RX events keep their
+stamps while local time is not valid, and the log marks them by the port's
+lock state, which is low until the port has been acquired and locked again.
 
 Top-level ports
 ---------------
@@ -174,9 +176,9 @@ UDP checksum           none                    40 to 41
 =====================  ======================  ==============================
 
 The engine rewrites only frames whose SOF was stamped while the port's local
-time was valid, that is, frames that started while ``PORT_CTRL.enable`` was 1
-and the port had applied a step since its last reset or restart. In such a
-frame it writes these fields, and no others.
+time was valid (see Clocks and resets), that is, frames that started while
+``PORT_CTRL.enable`` was 1 and after the port's time had been set since its
+last reset or restart. In such a frame it writes these fields, and no others.
 
 ================  ===========================  =================================
 Field             Written in                   Value
