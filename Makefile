@@ -27,12 +27,13 @@ define_macro := +define+ELT_ASAP7_MACROS
 
 include tools/tools.mk
 
-.PHONY: all lint test vtest coverage elab synth mutants mutant-draw model \
+.PHONY: all lint test vtest coverage formal elab synth mutants mutant-draw model \
   check-tools tool-versions clean FORCE
 all: lint test elab
 
 # Tools
-OPEN_TOOLS := verilator slang verible-verilog-format timeout shuf awk
+OPEN_TOOLS := verilator verilator_coverage slang verible-verilog-format timeout shuf awk \
+  yosys sby yosys-abc yices-smt2
 check-tools:
 	@missing=0; \
 	for tool in $(OPEN_TOOLS) $(tool_commands); do \
@@ -76,32 +77,77 @@ $(BUILD)/test/%.result: FORCE
 	  $(test_$*_list) $(test_$*_dut) -- \
 	  $(call sim_cmd,$(test_$*_list),$(test_$*_top),$(test_$*_seed),$(test_$*_dut),$(define_$(test_$*_build)),$(test_$*_args))
 
-# Verilator runs, with coverage under make coverage
+# Verilator runs, with coverage under make coverage. Each testbench is built
+# once per build and shared by its tests, which differ only in seed and
+# plusargs.
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique -j 2
 VERILATOR_COVER := --coverage-line --coverage-user
+COVER_EXCLUSIONS := $(DV)/coverage_exclusions.txt
+COVER_POINTS := $(DV)/top/cover_points.txt
 
-verilator_run = $(VERILATOR_TEST) $(2) --top-module $(test_$(1)_top) \
-  $(define_$(test_$(1)_build)) -f $(test_$(1)_list) --Mdir $(3)/$(1).obj && \
-  $(3)/$(1).obj/V$(test_$(1)_top) +verilator+seed+$(test_$(1)_seed) \
-  +verilator+rand+reset+2 $(4) $(test_$(1)_args)
+# Model of a test: <dir>/obj/<unit>.<build>
+test_unit = $(notdir $(patsubst %/,%,$(dir $(test_$(1)_list))))
+vmodel = $(2)/obj/$(call test_unit,$(1)).$(test_$(1)_build)
+
+# Model build: unit and build from the folder name, options by run kind
+vmodel_options_vtest :=
+vmodel_options_cover := $(VERILATOR_COVER)
+define vmodel_rule
+$(BUILD)/$(1)/obj/%/built: FORCE
+	@mkdir -p $$(@D) && rm -f $$@
+	@unit=$$$$(echo $$* | cut -d. -f1); build=$$$$(echo $$* | cut -d. -f2); \
+	  defines="$$(define_default)"; \
+	  case $$$$build in minimal) defines="$$(define_minimal)";; macro) defines="$$(define_macro)";; esac; \
+	  echo "verilator model $$* ($(1))"; \
+	  if $$(VERILATOR_TEST) $$(vmodel_options_$(1)) --top-module tb_$$$$unit $$$$defines \
+	    -f $$(DV)/$$$$unit/tb.f --Mdir $$(@D) > $$(@D)/build.log 2>&1; then \
+	    echo tb_$$$$unit > $$@; \
+	  else echo "verilator model $$*: build failed, see $$(@D)/build.log"; fi
+endef
+$(eval $(call vmodel_rule,vtest))
+$(eval $(call vmodel_rule,cover))
+
+# A test whose model did not build fails with the build log's tail
+verilator_run = model=$(call vmodel,$(1),$(2)); \
+  if [ ! -f $$model/built ]; then tail -20 $$model/build.log; \
+    echo "model $$model did not build"; exit 3; fi; \
+  $$model/V$(test_$(1)_top) +verilator+seed+$(test_$(1)_seed) \
+  +verilator+rand+reset+2 $(3) $(test_$(1)_args)
+
+.SECONDEXPANSION:
 
 vtest: $(VTEST_RESULTS)
 	@scripts/test_summary.sh $(BUILD)/vtest $(KNOWN_FAILURES) $(TESTS)
 
-$(BUILD)/vtest/%.result: FORCE
+$(BUILD)/vtest/%.result: $$(call vmodel,$$*,$(BUILD)/vtest)/built FORCE
 	@scripts/run_test.sh $* $(BUILD)/vtest $(TEST_TIMEOUT) \
 	  $(test_$*_list) $(test_$*_dut) -- \
-	  bash -c '$(call verilator_run,$*,,$(BUILD)/vtest)'
+	  bash -c '$(call verilator_run,$*,$(BUILD)/vtest)'
 
+# Coverage: every test on its seed, then line and branch coverage of rtl/
+# and the test plan's cover points from the merged database
 coverage: $(COVER_RESULTS)
 	@scripts/test_summary.sh $(BUILD)/cover $(KNOWN_FAILURES) $(TESTS) || true
-	@scripts/coverage_summary.sh $(BUILD)/cover rtl
+	@scripts/coverage_summary.sh $(BUILD)/cover rtl $(COVER_EXCLUSIONS) \
+	  $(COVER_POINTS) $(KNOWN_FAILURES)
 
-$(BUILD)/cover/%.result: FORCE
+$(BUILD)/cover/%.result: $$(call vmodel,$$*,$(BUILD)/cover)/built FORCE
+	@rm -f $(BUILD)/cover/$*.dat
 	@scripts/run_test.sh $* $(BUILD)/cover $(TEST_TIMEOUT) \
 	  $(test_$*_list) $(test_$*_dut) -- \
-	  bash -c '$(call verilator_run,$*,$(VERILATOR_COVER),$(BUILD)/cover,+verilator+coverage+file+$(BUILD)/cover/$*.dat)'
+	  bash -c '$(call verilator_run,$*,$(BUILD)/cover,+verilator+coverage+file+$(BUILD)/cover/$*.dat)'
+
+# Proofs: each formal/<name>.sby task, in build/formal/<name>_<task>
+FORMAL_TIMEOUT := 900
+FORMAL_PROOFS := async_fifo_prove sync_handshake_prove regs_bmc
+FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
+
+formal: $(FORMAL_RESULTS)
+	@scripts/formal_summary.sh $(BUILD)/formal $(KNOWN_FAILURES) $(FORMAL_PROOFS)
+
+$(BUILD)/formal/%.result: FORCE
+	@scripts/run_proof.sh $* $(BUILD)/formal $(FORMAL_TIMEOUT)
 
 # Design checks: no unintended latch, loop, undriven or multiply driven net
 elab: $(BUILDS:%=elab-build-%) elab-gate
