@@ -4,6 +4,8 @@ rtl/elt_regs_field.sv
 rtl/elt_regs_ts_fifo.sv
 rtl/elt_regs_port.sv
 rtl/elt_regs.sv
+dv/regs/regs_props.sv
+dv/regs/regs_bind.sv
 dv/regs/elt_reg_model.sv
 dv/regs/regs_env.sv
 dv/regs/tb_regs.sv

@@ -3,5 +3,7 @@ rtl/elt_sync_bit.sv
 rtl/elt_sync_pulse.sv
 rtl/elt_sync_handshake.sv
 rtl/elt_sync_reset.sv
+dv/sync/sync_handshake_props.sv
+dv/sync/sync_handshake_bind.sv
 dv/sync/tb_sync.sv
 --timescale 1ns/1ps
