@@ -13,4 +13,11 @@ dv/common/elt_mac_rx_source.sv
 dv/common/elt_axi_mem.sv
 dv/common/fakeram7_256x256.sv
 dv/common/ICGx1_ASAP7_75t_R.sv
+dv/top/tb_cover.sv
+dv/regs/regs_props.sv
+dv/async_fifo/async_fifo_props.sv
+dv/async_fifo/async_fifo_bind.sv
+dv/sync/sync_handshake_props.sv
+dv/sync/sync_handshake_bind.sv
+dv/regs/regs_bind.sv
 dv/top/tb_top.sv

@@ -149,6 +149,22 @@ module tb_top;
       .rx_client      (rx_client)
   );
 
+  tb_cover #(
+      .NumPorts(NumPorts)
+  ) u_cover (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .apb_req     (apb_req),
+      .apb_rsp     (apb_rsp),
+      .axi_req     (axi_req),
+      .axi_rsp     (axi_rsp),
+      .port_clk    (port_clk),
+      .port_rst_n  (port_rst_n),
+      .tx_mac      (tx_mac),
+      .tx_mac_ready(tx_mac_ready),
+      .decision    (decision)
+  );
+
   // ---------------------------------------------------------------------------
   // PHC model clock and irq checks
   // ---------------------------------------------------------------------------
