@@ -1,0 +1,98 @@
+// Proof harness of the asynchronous FIFO: two free clocks, free traffic
+module fv_async_fifo (
+    input logic       wr_clk,
+    input logic       rd_clk,
+    input logic       wr_ptr_rst_n,
+    input logic       wr_rst_n,
+    input logic       rd_rst_n,
+    input logic       wr_en,
+    input logic [1:0] wr_data,
+    input logic       rd_en
+);
+  localparam int unsigned Depth = 4;
+  typedef logic [1:0] data_t;
+
+  logic                    wr_full;
+  logic                    wr_empty;
+  logic  [$clog2(Depth):0] wr_level;
+  logic                    rd_valid;
+  data_t                   rd_data;
+  logic                    rd_next_valid;
+  data_t                   rd_next_data;
+
+  elt_async_fifo #(
+      .data_t(data_t),
+      .Depth (Depth)
+  ) u_fifo (
+      .wr_clk       (wr_clk),
+      .wr_ptr_rst_n (wr_ptr_rst_n),
+      .wr_rst_n     (wr_rst_n),
+      .wr_en        (wr_en),
+      .wr_data      (wr_data),
+      .wr_full      (wr_full),
+      .wr_empty     (wr_empty),
+      .wr_level     (wr_level),
+      .rd_clk       (rd_clk),
+      .rd_rst_n     (rd_rst_n),
+      .rd_en        (rd_en),
+      .rd_valid     (rd_valid),
+      .rd_data      (rd_data),
+      .rd_next_valid(rd_next_valid),
+      .rd_next_data (rd_next_data)
+  );
+
+  elt_async_fifo_props #(
+      .data_t(data_t),
+      .Depth (Depth)
+  ) u_props (
+      .wr_clk       (wr_clk),
+      .wr_ptr_rst_n (wr_ptr_rst_n),
+      .wr_rst_n     (wr_rst_n),
+      .wr_en        (wr_en),
+      .wr_data      (wr_data),
+      .wr_full      (wr_full),
+      .wr_empty     (wr_empty),
+      .wr_level     (wr_level),
+      .rd_clk       (rd_clk),
+      .rd_rst_n     (rd_rst_n),
+      .rd_en        (rd_en),
+      .rd_valid     (rd_valid),
+      .rd_data      (rd_data),
+      .rd_next_valid(rd_next_valid),
+      .rd_next_data (rd_next_data)
+  );
+
+  // The core reset holds both sides at the start and is then released for
+  // good, each side on an edge of its own clock. The port reset comes and
+  // goes, on edges of the write clock only.
+  logic [5:0] last;
+  logic       started;
+  logic       wr_clk_last;
+  logic       rd_clk_last;
+  logic       wr_rst_last;
+  logic       ptr_rst_last;
+  logic       rd_rst_last;
+
+  fv_step_delay #(
+      .Width(6)
+  ) u_last (
+      .d({1'b1, wr_clk, rd_clk, wr_rst_n, wr_ptr_rst_n, rd_rst_n}),
+      .q(last)
+  );
+  assign {started, wr_clk_last, rd_clk_last, wr_rst_last, ptr_rst_last, rd_rst_last} = last;
+
+  always @* begin
+    if (!started) begin
+      assume (!wr_ptr_rst_n);
+      assume (!rd_rst_n);
+      assume (!wr_rst_n);
+    end else begin
+      assume (!ptr_rst_last || wr_ptr_rst_n);
+      assume (!rd_rst_last || rd_rst_n);
+      if (wr_ptr_rst_n != ptr_rst_last) assume (wr_clk && !wr_clk_last);
+      if (rd_rst_n != rd_rst_last) assume (rd_clk && !rd_clk_last);
+      if (wr_rst_n != wr_rst_last) assume (wr_clk && !wr_clk_last);
+      assume (wr_ptr_rst_n || !wr_rst_n);
+    end
+  end
+endmodule
