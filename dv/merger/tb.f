@@ -10,5 +10,7 @@ rtl/elt_merger_premerge.sv
 rtl/elt_merger_release.sv
 rtl/elt_merger_output.sv
 rtl/elt_merger.sv
+dv/merger/merger_props.sv
+dv/merger/merger_bind.sv
 dv/merger/tb_merger_pkg.sv
 dv/merger/tb_merger.sv

@@ -19,5 +19,7 @@ dv/async_fifo/async_fifo_props.sv
 dv/async_fifo/async_fifo_bind.sv
 dv/sync/sync_handshake_props.sv
 dv/sync/sync_handshake_bind.sv
+dv/merger/merger_props.sv
+dv/merger/merger_bind.sv
 dv/regs/regs_bind.sv
 dv/top/tb_top.sv
