@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 12
+depth 32
 multiclock on
 
 [engines]

@@ -18,8 +18,10 @@ finish() {
 
 [ -f "$file" ] || finish "FAIL no proof file $file"
 rm -rf "$outdir/$name"
+workdir=$(cd "$outdir" && pwd)/$name
 start=$(date +%s)
-timeout --kill-after=10 "$limit" sby -f -d "$outdir/$name" "$file" "$task" > "$log" 2>&1
+# The proof files name their sources relative to formal/
+(cd formal && timeout --kill-after=10 "$limit" sby -f -d "$workdir" "${file#formal/}" "$task") > "$log" 2>&1
 status=$?
 seconds=$(($(date +%s) - start))
 done_line=$(grep -E 'DONE \(' "$log" | tail -1)

@@ -4,7 +4,8 @@
 // so that the checks do not take it from the design. Between two STATUS reads
 // a bit that was set stays set unless a W1C write cleared it, and when no
 // hardware event came in the meantime the second read is exactly the first
-// with the written ones cleared.
+// with the written ones cleared. A level that is high when the reset ends
+// counts as an event.
 module elt_regs_props
   import elt_pkg::*;
 #(
@@ -80,13 +81,15 @@ module elt_regs_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_after    <= '0;
-      event_history  <= '0;
+      event_history  <= '1;
+      events_last    <= '0;
       status_known   <= 1'b0;
       status_cleared <= '0;
       status_quiet   <= 1'b0;
     end else begin
       error_after   <= {error_after[2:0], error_access};
       event_history <= {event_history[EventLatency-2:0], event_now};
+      events_last   <= events;
       if (status_read_now) begin
         status_known   <= 1'b1;
         status_cleared <= '0;
@@ -100,7 +103,6 @@ module elt_regs_props
 
   always_ff @(posedge clk) begin
     settings_last <= settings;
-    events_last   <= events;
     if (status_read_now) status_read <= apb_rsp.prdata;
   end
 

@@ -1,0 +1,137 @@
+Eltanin-TSU verification
+========================
+
+The tests of ``make test`` run in the simulator, which counts no line or
+branch coverage. We therefore run the same benches in Verilator for coverage,
+read the test plan's cover points from Verilator's coverage database, and
+prove the properties that random tests reach least easily with SymbiYosys.
+Every property of a proof is also bound into the simulation benches as a
+concurrent assertion, so the tests check it on every run.
+
+Coverage
+--------
+
+``make coverage`` builds each testbench once per build in Verilator with
+``--coverage-line --coverage-user`` (``build/cover/obj/<unit>.<build>``), runs
+every test of ``make test`` on its own seed and plusargs with a random start
+state, and merges the coverage of all tests. It then prints:
+
+- line and branch coverage of the files under ``rtl/``, each against 90%;
+- every cover point of ``dv/top/cover_points.txt``, hit or missed.
+
+It fails when a figure is under 90% or a cover point is missed, unless
+``dv/known_failures.txt`` has a line for that shortfall (``coverage.line``,
+``coverage.branch`` or ``cover.<point>``) with its reason. Lines that no test
+can reach are listed in ``dv/coverage_exclusions.txt`` as ``FILE:FIRST-LAST``
+with the reason beside each range. ``make vtest`` runs the same tests from the
+same kind of model without coverage.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups in ``dv/top/tb_cover.sv``, an observer that
+the top-level bench instantiates once. It sees only the ports of ``elt_tsu``
+and the bench's own models, never a signal inside the design. The log is
+rebuilt from the AXI traffic: beats inside the ring are kept in a byte image,
+and each producer pointer written back to ``WB_ADDR`` releases the records
+below it for decoding. Ring base, size and write-back address are taken from
+the APB writes that set them. Verilator's ``get_coverage()`` returns 0, so the
+bins are read from the merged database by their names.
+
+=================  ===========================================================
+Covergroup         Bins
+=================  ===========================================================
+``cg_record``      each record kind in each size it can take (TX SOF, commit,
+                   abort and RX PTP in 8 and 16 bytes, gap, exclusion and
+                   inclusion in 16 bytes)
+``cg_membership``  exclusion for marker timeout, port reset and loss of
+                   acquisition, inclusion on acquisition
+``cg_loss``        a lost event of each port's TX and RX stream, from the
+                   scoreboard's unmatched events of a test that logged a gap
+``cg_corner``      a stamp taken before a second boundary (and before a
+                   1,024 s wrap) whose record left after the PHC passed it,
+                   records of the old epoch leaving more than 2 us after a
+                   negative step was requested and before the first record of
+                   the new epoch, a timeout exclusion preceded by records of
+                   that port written after its clock stopped, a one-step Sync
+                   whose correctionField beats (2 and 3 over Ethernet, 6 and
+                   7 over UDP) were stalled by the MAC, and a commit and an
+                   abort in the SOF cycle of the next frame
+``cg_servo_*``     each servo state and each transition of the
+                   specification, as seen in successive ``SERVO_STATE`` reads
+``cg_dma``         SLVERR and DECERR on a data burst and on the pointer
+                   write-back, a burst split at a 4 KB boundary inside the
+                   ring and a burst that wraps from the ring end to its base
+=================  ===========================================================
+
+Proofs
+------
+
+``make formal`` runs each proof under a 15-minute limit and prints one line
+each. A proof passes only when the tool reports a proof or a completed
+bounded check. A counterexample, a time-out, an undecided proof or a tool
+error fails, unless ``dv/known_failures.txt`` lists ``formal.<proof>`` with its
+reason. The harnesses in ``formal/`` give both clocks of a crossing freely, so
+either can run, pause or tick in the same step as the other, and hold every
+reset over several clock edges at the start. Inputs change only at an edge
+of their own clock. The proofs read the design with ``read_slang`` and take
+immediate assertions, so each property module has a ``FORMAL`` branch of
+immediate assertions beside the concurrent assertions the simulator runs.
+
+=========================  ========  =========================================
+Proof                      Depth     What it shows
+=========================  ========  =========================================
+``async_fifo_prove``       full      4-entry FIFO, 2-bit data: no entry taken
+                           (PDR)     while full, no head while empty, every
+                                     entry read once and in order (head and
+                                     lookahead), level never below the unread
+                                     entries, and every synchronizer input
+                                     flips at most one bit per change
+``sync_handshake_prove``   full      each load taken by a free source gives
+                           (PDR)     exactly one ``dst_update`` with its
+                                     bundle, in order, and ``dst_data`` does
+                                     not change without an update. It fails
+                                     today: with the destination clock
+                                     stopped just after a load, ``src_busy``
+                                     falls two source cycles later and the
+                                     next load is taken before the first is
+                                     delivered (a known issue)
+``regs_bmc``               32 steps  an access is refused exactly when its
+                           (BMC)     address is unmapped or misaligned, a
+                                     refused read returns 0, a refused access
+                                     gives no command strobe and changes no
+                                     setting, a STATUS bit stays set unless a
+                                     W1C write cleared it, and with no
+                                     hardware event the second of two STATUS
+                                     reads is the first with the written
+                                     ones cleared
+=========================  ========  =========================================
+
+The 32 steps of ``regs_bmc`` are 16 core cycles: the reset and up to six APB
+transfers. The register map the properties check against is written out in
+``dv/regs/regs_props.sv`` from the specification's tables.
+
+Properties in simulation
+------------------------
+
+=====================================  =======================================
+Bind file                              Runs in
+=====================================  =======================================
+``dv/async_fifo/async_fifo_bind.sv``   the FIFO bench and the top-level bench
+``dv/sync/sync_handshake_bind.sv``     the synchronizer bench and the
+                                       top-level bench
+``dv/regs/regs_bind.sv``               the register bench and the top-level
+                                       bench
+``dv/merger/merger_bind.sv``           the merger bench and the top-level
+                                       bench
+=====================================  =======================================
+
+The merger properties check its ports only: within an epoch no record taken
+by the log is below the previous one (8-byte records are placed by their
+delta), and records plus ``lost_count`` never exceed the events the writers
+took, so nothing is duplicated. That nothing is lost is checked by the
+benches' scoreboards, which know which events were still in flight at the end
+of a test. The merger has no proof yet. Its ports carry 48-bit captures and
+eight streams even at the smallest ``Cfg`` (fewer ports and shallower
+FIFOs), and its properties are written against those ports so that a proof
+harness can drive them once the restructured merger has landed.
