@@ -117,7 +117,7 @@ verilator_run = model=$(call vmodel,$(1),$(2)); \
 
 .SECONDEXPANSION:
 
-vtest: $(VTEST_RESULTS)
+vtest: $(VMODELS_FIRST:%=$(BUILD)/vtest/obj/%/built) $(VTEST_RESULTS)
 	@scripts/test_summary.sh $(BUILD)/vtest $(KNOWN_FAILURES) $(TESTS)
 
 $(BUILD)/vtest/%.result: $$(call vmodel,$$*,$(BUILD)/vtest)/built FORCE
@@ -126,8 +126,12 @@ $(BUILD)/vtest/%.result: $$(call vmodel,$$*,$(BUILD)/vtest)/built FORCE
 	  bash -c '$(call verilator_run,$*,$(BUILD)/vtest)'
 
 # Coverage: every test on its seed, then line and branch coverage of rtl/
-# and the test plan's cover points from the merged database
-coverage: $(COVER_RESULTS)
+# and the test plan's cover points from the merged database. The slowest
+# models are named first so that their builds start first.
+VMODELS = $(sort $(foreach t,$(TESTS),$(call test_unit,$(t)).$(test_$(t)_build)))
+VMODELS_FIRST = $(filter top.%,$(VMODELS)) $(filter-out top.%,$(VMODELS))
+
+coverage: $(VMODELS_FIRST:%=$(BUILD)/cover/obj/%/built) $(COVER_RESULTS)
 	@scripts/test_summary.sh $(BUILD)/cover $(KNOWN_FAILURES) $(TESTS) || true
 	@scripts/coverage_summary.sh $(BUILD)/cover rtl $(COVER_EXCLUSIONS) \
 	  $(COVER_POINTS) $(KNOWN_FAILURES)
