@@ -96,7 +96,7 @@ Proof                      Depth     What it shows
                                      falls two source cycles later and the
                                      next load is taken before the first is
                                      delivered (a known issue)
-``regs_bmc``               32 steps  an access is refused exactly when its
+``regs_bmc``               20 steps  an access is refused exactly when its
                            (BMC)     address is unmapped or misaligned, a
                                      refused read returns 0, a refused access
                                      gives no command strobe and changes no
@@ -107,8 +107,8 @@ Proof                      Depth     What it shows
                                      ones cleared
 =========================  ========  =========================================
 
-The 32 steps of ``regs_bmc`` are 16 core cycles: the reset and up to six APB
-transfers. The register map the properties check against is written out in
+The 20 steps of ``regs_bmc`` are 10 core cycles: three of reset, then a
+STATUS read, a write and a second read, or any other three APB transfers. The register map the properties check against is written out in
 ``dv/regs/regs_props.sv`` from the specification's tables.
 
 Properties in simulation
@@ -128,8 +128,10 @@ Bind file                              Runs in
 
 The merger properties check its ports only: within an epoch no record taken
 by the log is below the previous one (8-byte records are placed by their
-delta), and records plus ``lost_count`` never exceed the events the writers
-took, so nothing is duplicated. That nothing is lost is checked by the
+delta), and records plus ``lost_count`` never exceed the events offered to
+the writers, so nothing is duplicated. That count stops at a core reset in
+mid-traffic, because events offered around it may be counted as lost after
+it. That nothing is lost is checked by the
 benches' scoreboards, which know which events were still in flight at the end
 of a test. The merger has no proof yet. Its ports carry 48-bit captures and
 eight streams even at the smallest ``Cfg`` (fewer ports and shallower

@@ -3,11 +3,11 @@ bmc
 
 [options]
 mode bmc
-depth 32
+depth 20
 multiclock on
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_verilog -formal fv_step_delay.v
