@@ -211,7 +211,7 @@ module fv_regs
   // APB4 master rules: a setup phase, then one access phase (the slave has no
   // wait states), with the request held between the two
   // The reset holds for the first steps while the clock runs
-  localparam int unsigned ResetSteps = 6;
+  localparam int unsigned ResetSteps = 4;
   logic         [ResetSteps-1:0] early;
   elt_apb_req_t                  req_last;
   logic                          rst_last;

@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 20
+depth 16
 multiclock on
 
 [engines]

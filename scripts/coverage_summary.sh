@@ -13,6 +13,7 @@ if [ ${#data[@]} -eq 0 ]; then
   echo "coverage: no coverage data in $dir"
   exit 1
 fi
+echo "coverage of ${#data[@]} test runs: $(basename -a "${data[@]}" | sed 's/\.dat$//' | tr '\n' ' ')"
 verilator_coverage --write "$dir/merged.dat" "${data[@]}" > /dev/null
 verilator_coverage --write-info "$dir/merged.info" "$dir/merged.dat" > /dev/null
 
