@@ -96,7 +96,7 @@ Proof                      Depth     What it shows
                                      falls two source cycles later and the
                                      next load is taken before the first is
                                      delivered (a known issue)
-``regs_bmc``               20 steps  an access is refused exactly when its
+``regs_bmc``               16 steps  an access is refused exactly when its
                            (BMC)     address is unmapped or misaligned, a
                                      refused read returns 0, a refused access
                                      gives no command strobe and changes no
@@ -107,8 +107,9 @@ Proof                      Depth     What it shows
                                      ones cleared
 =========================  ========  =========================================
 
-The 20 steps of ``regs_bmc`` are 10 core cycles: three of reset, then a
-STATUS read, a write and a second read, or any other three APB transfers. The register map the properties check against is written out in
+The 16 steps of ``regs_bmc`` are 8 core cycles: two of reset, then a STATUS
+read, a write and a second read, or any other three APB transfers. Each step
+beyond that roughly doubles the solver time. The register map the properties check against is written out in
 ``dv/regs/regs_props.sv`` from the specification's tables.
 
 Properties in simulation
