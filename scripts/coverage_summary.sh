@@ -8,7 +8,10 @@ dir=$1 source=$2 exclusions=$3 points=$4 known=$5
 target=90
 
 shopt -s nullglob
-data=("$dir"/*.dat)
+data=()
+for file in "$dir"/*.dat; do
+  [ "$(basename "$file")" = merged.dat ] || data+=("$file")
+done
 if [ ${#data[@]} -eq 0 ]; then
   echo "coverage: no coverage data in $dir"
   exit 1
@@ -67,6 +70,23 @@ figure() {
 }
 figure line "$line_hit" "$line_all"
 figure branch "$branch_hit" "$branch_all"
+
+# A source file that no run compiled has no figure and counts as missing
+for file in "$source"/*.sv; do
+  grep -q '^module' "$file" || continue
+  if ! grep -q "^SF:.*$file\$" "$dir/merged.info"; then
+    echo "no coverage data for $file"
+    status=1
+  fi
+done
+
+# Files under the target, lowest first
+awk -v source="$source/" '
+  /^SF:/ { path = substr($0, 4); keep = index(path, source) > 0 }
+  keep && /^DA:/ { split(substr($0, 4), f, ","); lines[path]++; if (f[2] > 0) hit[path]++ }
+  END { for (p in lines) if (hit[p] < 0.9 * lines[p])
+          printf "  %5.1f%% of %d lines in %s\n", 100 * hit[p] / lines[p], lines[p], p }' \
+  "$dir/merged.info" | sort -n
 
 # Cover points: covergroup bins named in the database by group.point.bin
 awk '/^C / && /v_covergroup/ {
