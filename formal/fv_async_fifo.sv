@@ -17,8 +17,6 @@ module fv_async_fifo (
   logic  [$clog2(Depth):0] wr_level;
   logic                    rd_valid;
   data_t                   rd_data;
-  logic                    rd_next_valid;
-  data_t                   rd_next_data;
 
   elt_async_fifo #(
       .data_t(data_t),
@@ -36,9 +34,7 @@ module fv_async_fifo (
       .rd_rst_n     (rd_rst_n),
       .rd_en        (rd_en),
       .rd_valid     (rd_valid),
-      .rd_data      (rd_data),
-      .rd_next_valid(rd_next_valid),
-      .rd_next_data (rd_next_data)
+      .rd_data      (rd_data)
   );
 
   elt_async_fifo_props #(
@@ -57,9 +53,7 @@ module fv_async_fifo (
       .rd_rst_n     (rd_rst_n),
       .rd_en        (rd_en),
       .rd_valid     (rd_valid),
-      .rd_data      (rd_data),
-      .rd_next_valid(rd_next_valid),
-      .rd_next_data (rd_next_data)
+      .rd_data      (rd_data)
   );
 
   // The core reset holds both sides at the start and is then released for

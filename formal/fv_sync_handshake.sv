@@ -101,6 +101,8 @@ module fv_sync_handshake (
     if (src_clk && !src_clk_last && (load_last || src_busy))
       assume (src_data == src_inputs_last[2:0]);
     if (src_edges != SettleEdges) assume (!src_load);
+    // Loads only while the wrapper is free, its port rule
+    if (src_clk && !src_clk_last && src_busy) assume (!src_load);
     if (!early[ResetSteps-1]) begin
       assume (!src_rst_n);
       assume (!dst_rst_n);

@@ -15,7 +15,5 @@ bind elt_async_fifo elt_async_fifo_props #(
     .rd_rst_n     (rd_rst_n),
     .rd_en        (rd_en),
     .rd_valid     (rd_valid),
-    .rd_data      (rd_data),
-    .rd_next_valid(rd_next_valid),
-    .rd_next_data (rd_next_data)
+    .rd_data      (rd_data)
 );

@@ -20,9 +20,7 @@ module elt_async_fifo_props #(
     input logic rd_rst_n,
     input logic rd_en,
     input logic rd_valid,
-    input data_t rd_data,
-    input logic rd_next_valid,
-    input data_t rd_next_data
+    input data_t rd_data
 );
   localparam int unsigned CountWidth = $clog2(Depth) + 2;
   localparam int unsigned Slots = 2 ** (CountWidth - 1);
@@ -61,9 +59,6 @@ module elt_async_fifo_props #(
     end
   end
 
-  logic [CountWidth-1:0] next_index;
-  assign next_index = read_count + 1'b1;
-
 `ifdef FORMAL
   // Write side
   always @(posedge wr_clk) begin
@@ -81,9 +76,6 @@ module elt_async_fifo_props #(
     if (wr_ptr_rst_n && rd_rst_n) begin
       assert (!rd_valid || unread > 0);
       assert (!rd_valid || rd_data == written[read_count[CountWidth-2:0]]);
-      assert (!rd_next_valid || rd_valid);
-      assert (!rd_next_valid || unread > 1);
-      assert (!rd_next_valid || rd_next_data == written[next_index[CountWidth-2:0]]);
     end
   end
 `else
@@ -105,11 +97,5 @@ module elt_async_fifo_props #(
   a_head_in_order :
   assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n)
                    rd_valid |-> rd_data == written[read_count[CountWidth-2:0]]);
-  a_next_behind_head :
-  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n)
-                   rd_next_valid |-> rd_valid && unread > 1);
-  a_next_in_order :
-  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n)
-                   rd_next_valid |-> rd_next_data == written[next_index[CountWidth-2:0]]);
 `endif
 endmodule

@@ -582,6 +582,7 @@
             locked: 0,
             logged_expected: 0,
             enabled: 0,
+            time_unset: 0,
             uncertain: 0,
             line_time: tb_make(0, 0, 0)
         };
