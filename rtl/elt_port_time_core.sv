@@ -501,10 +501,11 @@ module elt_port_time_core
     end
   end
 
-  // Restart of an excluded port's time logic. A step that had gone down when
-  // the clock stopped could still be applied once it runs again, after the
-  // step's add here was replaced, so we restart the port half and acquire
-  // from its first marker. The restart waits several windows, to keep the
+  // Restart of a port's time logic. A step that had gone down when the clock
+  // stopped could still be applied once it runs again, after the step's add
+  // here was replaced, so we restart the port half and acquire from its first
+  // marker. The same holds for a port that left the step's wait set, by a
+  // disable or a large error, and had not echoed the step by the next one. The restart waits several windows, to keep the
   // restarted time out of the merger while it drains the port. It is held
   // until the alive bit moves, so that the port's reset synchronizer sees it
   // on a running clock.
@@ -523,6 +524,9 @@ module elt_port_time_core
           end
         end else begin
           if (alive_exclude[p] && (out_valid[p] || send_active[p] || step_cmd_valid)) begin
+            restart_due[p] <= 1'b1;
+          end
+          if (step_cmd_valid && out_valid[p] && out_phc[p]) begin
             restart_due[p] <= 1'b1;
           end
           if (restart_due[p] && window_end) begin
@@ -587,7 +591,7 @@ module elt_port_time_core
           mirror_valid[p] <= 1'b1;
           if (diff_applied) begin
             out_valid[p] <= 1'b0;
-            step_echo[p] <= out_phc[p];
+            step_echo[p] <= out_valid[p] & out_phc[p];
           end
         end
 
@@ -658,7 +662,8 @@ module elt_port_time_core
             send_active[p] <= 1'b0;
           end
           // An older PHC step still outstanding at a port that dropped out
-          // is forgotten, because its add is replaced below
+          // is forgotten, because its add is replaced below. The port may
+          // still apply it, so its time logic is restarted.
           if (out_valid[p] && out_phc[p]) begin
             out_valid[p] <= 1'b0;
           end
@@ -884,7 +889,8 @@ module elt_port_time_core
 
     // A step echo only comes from a port that had the step
     assert property (@(posedge clk) disable iff (!rst_n)
-                     diff_valid && diff_port == PortIdWidth'(p) && diff_applied |-> out_valid[p])
+                     diff_valid && diff_port == PortIdWidth'(p) && diff_applied |->
+                     out_valid[p] || restart_due[p] || restart[p])
     else $error("port %0d applied a step it was not sent", p);
   end
 

@@ -784,6 +784,69 @@ module tb_port_time;
     $display("%s: relocked %0.1f us after the clock ran again", label, took_us);
   endtask
 
+  // A port disabled after a PHC step has reached it still applies the step
+  // at its own T, and a second step requested before its echo replaces the
+  // add the core kept for it. The port taken is the one whose next marker
+  // after T comes last, so that the second step is requested before its
+  // echo, and its time must come back at the PHC's once it is enabled again.
+  function automatic int last_echo_port(input realtime t, output real margin);
+    real wait_ns[NumPorts];
+    int  best;
+    best = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      real phase;
+      phase = (t - marker_seen[p]) - MarkerNs * $floor((t - marker_seen[p]) / MarkerNs);
+      wait_ns[p] = MarkerNs - phase;
+      if (wait_ns[p] > wait_ns[best]) best = p;
+    end
+    margin = MarkerNs;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (p != best && wait_ns[best] - wait_ns[p] < margin) margin = wait_ns[best] - wait_ns[p];
+    end
+    return best;
+  endfunction
+
+  task automatic disable_after_step();
+    int      port;
+    real     margin;
+    int      echo_first;
+    bit      locked_ok;
+    real     took_us;
+    realtime at;
+    real     err;
+    bit      epoch_ok;
+
+    port = last_echo_port($realtime + real'(StepLeadNs), margin);
+    while (margin < 150.0) begin
+      #37.0;
+      port = last_echo_port($realtime + real'(StepLeadNs), margin);
+    end
+    saw_restart[port] = 1'b0;
+    echo_first = echo_count[port];
+    request_step(64'sd1_000_000_000);
+    wait_us(0.5);
+    check(u_core.out_valid[port] && !u_core.send_active[port], $sformatf(
+          "disable after a step: port %0d has the step before the disable", port));
+    port_enable[port] = 1'b0;
+    wait (!step_pending);
+    check(echo_count[port] == echo_first && local_epoch[port] == EpochWidth'(epoch_model),
+          $sformatf("disable after a step: port %0d applied it, echo still to come", port));
+    request_step(64'sd300);
+    wait (!step_pending);
+    wait_us(10.0);
+    check(saw_restart[port], $sformatf("disable after a step: port %0d restarted", port));
+    port_enable[port] = 1'b1;
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok, $sformatf("disable after a step: port %0d relocks", port));
+    @(posedge port_clk[port]);
+    at = $realtime;
+    #0.001;
+    err = true_error(at, local_time[port], local_epoch[port], epoch_ok);
+    check(epoch_ok && err < Budget && err > -Budget, $sformatf(
+          "disable after a step: port %0d time %0.3f ns from the PHC", port, err));
+    $display("disable after a step: port %0d relocked %0.1f us after the enable", port, took_us);
+  endtask
+
   // Detector cases, run alone under +test=alive
   task automatic alive_cases();
     clear_worst();
@@ -1040,6 +1103,12 @@ module tb_port_time;
     $display("port enable: relocked %0.1f us after the enable", took);
     wait_us(50.0);
     report_phase("port disable and enable");
+
+    // Disabled after a step has reached the port
+    clear_worst();
+    disable_after_step();
+    wait_us(50.0);
+    report_phase("disable after a step");
 
     // Disabled and enabled again within one marker period
     port_enable[2] = 1'b0;
