@@ -6,7 +6,9 @@
 // core cycles, judged every half window, so that a clock that pauses or runs
 // in bursts is caught even when no single gap reaches the bound: a short
 // count clears the lock, and a count under three quarters of nominal
-// excludes the port.
+// excludes the port. A lag count, which gains a cycle every cycle and gives
+// back the nominal cycles of each flip, bounds the time a port loses over
+// many short pauses.
 module elt_port_time_alive
   import elt_pkg::*;
 #(
@@ -50,6 +52,29 @@ module elt_port_time_alive
   // nominal gap is 3.7 cycles and the synchronizer adds at most two.
   localparam int unsigned LockGap = 8;
 
+  // Lag in 2^-8 core cycles. A flip takes back the nominal core cycles of
+  // four MAC cycles (3.6864), and every window end moves the lag a sixteenth
+  // of a cycle towards zero, which covers a port 100 ppm off and the rounding
+  // of the credit (35 ppm). A port is excluded once it has lost the bound
+  // plus two cycles, so a stop is still timed out by its gap first.
+  localparam int unsigned LagFrac = 8;
+  localparam int unsigned LagWidth = LagFrac + 7;
+  localparam longint unsigned FlipCreditWide =
+      ((FlipSpan << LagFrac) + 64'(CoreAddendNominal) / 2) / 64'(CoreAddendNominal);
+  localparam logic signed [LagWidth-1:0] FlipCredit = LagWidth'(FlipCreditWide);
+  localparam logic signed [LagWidth-1:0] LagCycle = LagWidth'(1) <<< LagFrac;
+  localparam logic signed [LagWidth-1:0] LagLeak = LagWidth'(1) <<< (LagFrac - 4);
+  localparam logic signed [LagWidth-1:0] LagFloor = -(LagWidth'(8) <<< LagFrac);
+  localparam int unsigned LagCap = 56;
+  localparam int unsigned LagMargin = 2;
+
+  logic        [PtBoundWidth-1:0] lag_limit;
+  logic signed [    LagWidth-1:0] lag_top;
+
+  assign lag_limit = ((bound > PtBoundWidth'(LagCap)) ? PtBoundWidth'(LagCap) : bound)
+                   + PtBoundWidth'(LagMargin);
+  assign lag_top   = LagWidth'(lag_limit) <<< LagFrac;
+
   // Marker backstop in windows, about four marker periods
   localparam int unsigned QuietWindows = 15;
   localparam int unsigned QuietWidth = $clog2(QuietWindows + 1);
@@ -88,6 +113,10 @@ module elt_port_time_alive
     logic                     count_short;
     logic                     count_low;
     logic                     quiet_out;
+    logic signed [LagWidth-1:0] lag;
+    logic signed [LagWidth-1:0] lag_step;
+    logic signed [LagWidth-1:0] lag_next;
+    logic                     lagging;
 
     assign flip[p] = alive[p] != alive_q;
     assign total         = (FlipWidth + 1)'(half_prev) + (FlipWidth + 1)'(half_now)
@@ -99,7 +128,20 @@ module elt_port_time_alive
     assign count_low = judged & (total < (FlipWidth + 1)'(ExcludeFlips));
     assign quiet_out = ~in_reset[p] & (quiet == QuietWidth'(QuietWindows));
 
-    assign exclude[p] = stopped | count_low | quiet_out;
+    assign lagging = ~in_reset[p] & (lag >= lag_top);
+
+    always_comb begin
+      lag_step = LagCycle - (flip[p] ? FlipCredit : '0);
+      if (window_end) begin
+        lag_step = lag_step + (lag[LagWidth-1] ? LagLeak : -LagLeak);
+      end
+      lag_next = lag + lag_step;
+      if (lag_next < LagFloor) begin
+        lag_next = LagFloor;
+      end
+    end
+
+    assign exclude[p] = stopped | count_low | quiet_out | lagging;
     assign lock_clear[p] = exclude[p] | gap_long | count_short;
     assign healthy[p] = healthy_q;
 
@@ -114,6 +156,7 @@ module elt_port_time_alive
         armed     <= '0;
         healthy_q <= 1'b0;
         quiet     <= '0;
+        lag       <= '0;
       end else begin
         alive_q <= alive[p];
 
@@ -124,7 +167,16 @@ module elt_port_time_alive
           armed     <= '0;
           healthy_q <= 1'b0;
           quiet     <= '0;
+          lag       <= '0;
         end else begin
+          // Counted afresh after any exclusion, because the port comes back
+          // through a fresh acquisition
+          if (exclude[p]) begin
+            lag <= '0;
+          end else begin
+            lag <= lag_next;
+          end
+
           if (flip[p]) begin
             gap <= PtBoundWidth'(1);
           end else if (gap != '1) begin

@@ -750,6 +750,70 @@ module tb_port_time;
     $display("burst: relocked %0.1f us after the clock ran steadily", took_us);
   endtask
 
+  // A clock that runs most of the time but pauses briefly and often is timed
+  // out on the time it has lost, once that reaches min(B, 56) + 2 core cycles,
+  // although no gap reaches the bound and every window count is healthy. Its
+  // lag behind the PHC while it is acquired stays within the bound plus 6
+  // cycles (the phase of the flips and the synchronizer).
+  localparam int unsigned LagMarginCycles = 2;
+  localparam int unsigned LagSlackCycles = 6;
+
+  task automatic pause_train(input int port, input real run_ns, input real stop_ns);
+    realtime start;
+    realtime timeout_t;
+    real     worst_lag;
+    bit      done;
+    bit      locked_ok;
+    real     took_us;
+    real     limit_ns;
+    int      limit_cycles;
+
+    limit_cycles = ((TimeoutCycles > 56) ? 56 : TimeoutCycles) + LagMarginCycles;
+    limit_ns = real'(limit_cycles + LagSlackCycles) * CorePeriod;
+    start = $realtime;
+    timeout_t = 0.0;
+    worst_lag = 0.0;
+    done = 1'b0;
+    fork
+      begin
+        while ($realtime - start < 5000.0) begin
+          port_run[port] = 1'b1;
+          #(run_ns);
+          port_run[port] = 1'b0;
+          #(stop_ns);
+        end
+        port_run[port] = 1'b1;
+      end
+      begin
+        while (!port_timeout[port] && $realtime - start < 10000.0) @(posedge clk);
+        if (port_timeout[port]) timeout_t = $realtime;
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          @(posedge clk);
+          #0.001;
+          if (port_acquired[port]) begin
+            bit  epoch_ok;
+            real err;
+            err = true_error($realtime, local_time[port], local_epoch[port], epoch_ok);
+            if (epoch_ok && -err > worst_lag) worst_lag = -err;
+          end
+        end
+      end
+    join
+    $display("pauses %0.1f ns on, %0.0f ns off: timed out after %0.0f ns, worst lag %0.1f ns",
+             run_ns, stop_ns, timeout_t - start, worst_lag);
+    check(timeout_t != 0.0 && timeout_t - start < 1000.0, $sformatf(
+          "pauses %0.0f/%0.0f: timed out within 1 us", run_ns, stop_ns));
+    check(worst_lag < limit_ns, $sformatf(
+          "pauses %0.0f/%0.0f: lag %0.1f ns while acquired, within %0.1f ns", run_ns, stop_ns,
+          worst_lag, limit_ns));
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok && !port_timeout[port], $sformatf(
+          "pauses %0.0f/%0.0f: port reacquires and relocks", run_ns, stop_ns));
+  endtask
+
   // A clock stop while a step is outstanding at the port: the port is timed
   // out, its time logic restarted, and it reacquires in the PHC's epoch
   task automatic stop_during_step(input bit port_only, input int port);
@@ -866,6 +930,11 @@ module tb_port_time;
     burst_port(2, 20.48, 30.0);
     wait_us(50.0);
     report_phase("bursty clock");
+
+    clear_worst();
+    pause_train(1, 70.0 * PortPeriod, 25.0);
+    wait_us(50.0);
+    report_phase("short repeated pauses");
 
     clear_worst();
     stop_during_step(1'b0, 3);
