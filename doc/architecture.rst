@@ -155,7 +155,10 @@ through the toggle synchronizer, together with an echo of the trim it has
 applied.
 
 The trim is a signed 17-bit count of 2^-24 ns, so it is limited to about
-0.0039 ns (1,526 ppm, against the 1,100 ppm it must cover). The whole part
+0.0039 ns (1,526 ppm). That covers a port 100 ppm off with the PHC up to
+1,426 ppm from nominal, which is the limit the specification states. A
+servo clamp near its top plus a full slew can go past it, and we chose to
+state the limit rather than keep an 18th bit in every trim register. The whole part
 of the addend is therefore always 2 ns and only the 24-bit fraction is a
 real add. Each cycle the
 nanoseconds go up by 2 or 3, depending on the fraction's carry, and they can
@@ -230,7 +233,9 @@ judged on three things:
   any pause of 21 ns or more while the port stays acquired;
 - a gap of ``TIMEOUT_BOUND`` cycles (held between 16 and 255) times it out;
 - a window that ends with 15 changes or fewer clears its lock, and one with
-  12 or fewer (three quarters of nominal) times it out.
+  12 or fewer (three quarters of nominal) times it out;
+- a lag of ``TIMEOUT_BOUND`` plus two cycles (the bound capped at 56) times
+  it out.
 
 The window count is what catches a clock that runs in bursts. A port that
 runs 8 cycles and pauses 25 ns never shows a gap near the bound, but it
@@ -240,8 +245,25 @@ release like a stopped port, so the sooner the better. The count also
 bounds a plain stop whatever the bound is, to 56 cycles. A port is judged
 only on windows it was out of reset for all of. A timed-out port comes back only once a window has been full
 again, so a bursty clock cannot slip back in on a lucky marker. The marker
-count remains as a backstop: 15 window ends without a marker also time the
-port out.
+count remains as a backstop: no marker for 15 full windows of 64 cycles
+(896 to 960 cycles) also times the port out.
+
+Neither the gap nor the window catches a clock that runs most of the time
+and pauses briefly and often. Take 70 MAC cycles running and 25 ns stopped.
+No gap comes near the bound, every window holds 13 changes or more, and the
+port falls about 90 ns further behind every marker period, which holds back
+release for every port until the marker error finally drops it. So we also
+count the port's lag. A 15-bit signed count per port, in 1/256 core cycle,
+goes up by one cycle every cycle and down by 3.6864 cycles (944/256) at every
+change. It sits within about three cycles of zero for a live port, because
+of the flip phase and the synchronizer, and every window end moves it 1/16
+cycle towards zero, which takes out the drift of a port 100 ppm off and of
+the rounded credit. The port is timed out once the lag reaches the bound
+plus two cycles. A plain stop adds to the lag and the gap alike, and the
+lag starts the stop below zero, so the gap still times a stop out first and
+the bound keeps its meaning. The pattern above is timed out at its third
+pause, and no pattern keeps an included port more than the bound plus six
+cycles behind. The count restarts from zero after every timeout.
 
 A timeout clears the port's acquisition and lock, and stops any step words
 still going down to it. A step that had already gone down is a hazard,
@@ -257,6 +279,21 @@ reset synchronizer always sees it on a running clock. The port then comes
 back from its first marker through a port-only step, like a port out of
 reset. Its TX and RX logic are not reset, and what they stamp meanwhile is
 counted as lost, because the port is excluded.
+
+The same hazard comes from a port that leaves a step's wait set with the
+step already down, by a disable or an error over 100 ns. Its clock runs, so
+it applies the step at T and normally echoes it before the step completes
+for the other ports, and the mirror takes the step as usual. If the host
+requests the next PHC step first, the add that the echo would use is
+overwritten, so the core half forgets the old step and restarts that port's
+time logic the same way. A port-only step never meets this, because its
+copy is only replaced once its port has echoed it or been reset.
+
+The port half tells its port unit whether its time can be used. Its output
+``time_valid`` falls with the port reset, the core reset or a restart, and
+rises in the cycle a step sent after that lands, or at the port's first lock
+when it was acquired with no step. While it is low, the port unit must
+leave one-step Syncs unchanged and mark no RX sideband valid.
 
 The floor of 16 cycles is the largest normal gap (3.7 cycles plus the
 synchronizer's spread) with a wide margin. A low bound matters, because the
@@ -430,8 +467,8 @@ dead epoch are dropped at the stream head, so what reaches the matrix always
 lies just above the last released record. The frame ID and flags ride along
 but take part in no comparison.
 
-The port owns inclusion, because every cause of exclusion (marker timeout,
-port reset, loss of acquisition, disable) belongs to the port. Closing a port
+The port owns inclusion, because every cause of exclusion (clock-alive
+timeout, port reset, loss of acquisition, disable) belongs to the port. Closing a port
 closes both its streams. Their frontiers stop gating, what is queued drains
 in order, and the exclusion record goes last through the successor slot.
 That matters for a port whose clock stops with TX entries queued and an

@@ -363,7 +363,14 @@ loses acquisition         a timeout (below), an error over 100 ns, a port
                           reset, or ``PORT_CTRL.enable`` at 0
 marker period             256 MAC cycles
 stamp accuracy target     1.5 ns from the true line time, after lock
+PHC rate followed         \|PHC rate offset\| + 100 ppm up to 1,526 ppm
 ========================  ======================================================
+
+The ports follow the PHC rate through a trim of at most 1,526 ppm, which must
+also cover their own oscillator (100 ppm). A PHC rate offset beyond
+1,426 ppm, which ``FREQ_ADJ`` or a slew on top of a ``SERVO_CLAMP`` above
+926 ppm can reach, is outside that range. The ports then lose lock and, once
+their error passes 100 ns, acquisition, and are stepped back in turn.
 
 A port is not made acquired while a step is pending, and an acquisition that
 is under way when a step applies is restarted from the new PHC time and epoch.
@@ -374,8 +381,14 @@ excludes it and includes it again only after a fresh acquisition. The port's
 local time keeps running on its last trim, but no acquisition or port-only
 step is made for it, and a PHC step is neither sent to it nor waited for.
 When enable becomes 1 again, acquisition restarts from the next marker
-judged after the write. A port that was disabled across a PHC step is still
-in the old epoch and comes back through a port-only step. Because the core
+judged after the write. A port disabled before a PHC step is requested is
+not sent it, stays in the old epoch and comes back through a port-only step.
+A port disabled after the step words have reached it still applies the step
+at its own T, and the core follows it as for an included port. If the next
+PHC step is requested before that port has applied the previous one, the
+port's time logic is restarted (below) and the port comes back from its
+reset time through a port-only step. The same holds for a port that loses
+acquisition on a large error while a step is outstanding at it. Because the core
 reset clears ``PORT_CTRL.enable``, no port is acquired after a core reset
 until the host enables it.
 
@@ -396,8 +409,18 @@ no change for 8 core cycles                    lock lost in the next cycle
 window ends with 15 changes or fewer           lock lost in the next cycle
 no change for B core cycles                    timed out in the next cycle
 window ends with 12 changes or fewer           timed out in the next cycle
+lag reaches min(B, 56) + 2 core cycles         timed out in the next cycle
 no marker for 896 to 960 core cycles           timed out in the next cycle
 =============================================  ================================
+
+The lag is the time the port's clock has lost against its nominal rate,
+counted in core cycles. It goes up by one every core cycle and down by 3.6864
+(the nominal core cycles of 4 MAC cycles) at every change the core sees.
+Every 64 core cycles it moves 1/16 cycle towards zero, so that a port up to
+100 ppm off stays near zero, and a live port's lag stays within about 3
+cycles either way. It starts from zero at the port's reset and again after
+every timeout. A loss slower than about 0.1% (1/16 cycle in 64) is not
+counted and is left to the loop.
 
 B is ``TIMEOUT_BOUND`` held between 16 and 255: a written value under 16 (0
 included) acts as 16, and one over 255 as 255. A window counts only if the
@@ -414,6 +437,13 @@ For a clock that stops, counted in core cycles from its last rising edge:
   than min(B + 3, 56) cycles, so with the reset value of 24 after 10 to 27
   cycles (28 to 75 ns), and with any bound within 56 cycles.
 
+A clock that pauses briefly and often is timed out on its lag even when no
+gap reaches B and every window count is healthy. For example, 70 MAC cycles
+running and 25 ns stopped (88%) loses about 9 core cycles a pause and is
+timed out at the third pause with the reset value of 24. Until it is timed
+out, an included port's local time is at most min(B, 56) + 6 core cycles
+behind the PHC, for any pattern of pauses.
+
 A pause of 21 ns or more clears the lock within 11 cycles of its start. A
 shorter pause is seen only at the port's next marker, as an error of the
 pause's length. A pause longer than (B + 3) x 2.78 ns - 10.24 ns times the
@@ -426,15 +456,15 @@ count. For example, 8 cycles running and 25 ns stopped (45%) is timed out
 within about 60 cycles of the first burst, once the bursts fill about half a
 window.
 
-While a stopped port is still included, release waits for it, and it resumes
-4 core cycles after the timeout. With egress plus the largest ingress latency
-L (see the lossless envelope), a stop costs the running ports no event while
-L + (min(B + 3, 56) + 4) x 2.78 ns is at most 160 ns. That is L up to 74 ns
-with the reset value of 24, and up to 96 ns with the floor of 16 (60 ns
-egress and 36 ns ingress, say). Past that, their losses are counted in gap
-records like any other. A clock running in bursts holds release back by the
-time it has lost until it is timed out, about 90 ns at 45%, so the same
-latencies leave a little less margin for it.
+While a stopped or pausing port is still included, release waits for it,
+and it resumes 4 core cycles after the timeout. With egress plus the largest
+ingress latency L (see the lossless envelope), a clock that stops costs the
+running ports no event while L + (min(B + 3, 56) + 4) x 2.78 ns is at most
+160 ns, and one that pauses, in bursts or otherwise, while
+L + (min(B, 56) + 10) x 2.78 ns is. With the reset value of 24 that is L up
+to 74 ns for a stop and 65 ns for pauses. With the floor of 16 it is 96 ns
+and 87 ns (60 ns egress and 27 ns ingress, say). Past that, their losses are
+counted in gap records like any other.
 
 A port that is timed out while a step is outstanding at it (sent or being
 sent, and not yet applied) is restarted: 6 to 7 windows after the timeout
@@ -792,7 +822,7 @@ Merger input           Dir   Clock  Description
 =====================  ====  =====  =========================================
 ``port_locked[p]``     in    core   port p locked
 ``port_acquired[p]``   in    core   port p acquired
-``port_timeout[p]``    in    core   port p timed out (clock stopped)
+``port_timeout[p]``    in    core   port p timed out (clock-alive detector)
 ``port_in_reset[p]``   in    core   port p in reset
 =====================  ====  =====  =========================================
 
@@ -891,9 +921,9 @@ Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The two streams of a port are excluded and included together, and
-``STREAM_INCL`` shows both bits of a port alike. A port is excluded when its
-marker has not arrived for ``TIMEOUT_BOUND`` core cycles, when it is in
-reset, and when it is no longer acquired or has been disabled.
+``STREAM_INCL`` shows both bits of a port alike. A port is excluded when the
+clock-alive detector times it out, when it is in reset, and when it is no
+longer acquired or has been disabled.
 
 Exclusion closes both streams at once. Their watermarks stop holding back
 release, and the entries already in the two FIFOs are released in order with
@@ -1067,7 +1097,7 @@ Kind   Record          Payload
 6      inclusion       bit 0 stream (0 TX, 1 RX), bits 3:1 reason
 =====  ==============  ======================================================
 
-Exclusion reasons are 1 (marker timeout), 2 (port reset) and 3 (the port
+Exclusion reasons are 1 (clock-alive timeout), 2 (port reset) and 3 (the port
 is no longer acquired or has been disabled). The inclusion reason is 3
 (acquired). A port whose clock stops is excluded with reason 1, because it
 loses acquisition in the cycle its timeout is raised.
@@ -1156,7 +1186,7 @@ Bit  STATUS field       Set when
 4    DMA_ERROR          the DMA channel halted on SLVERR or DECERR
 5    TS_OVERFLOW        a two-step completion FIFO dropped a capture
 6    TS_READY           a capture entered a two-step completion FIFO
-7    PORT_TIMEOUT       a port's marker timed out
+7    PORT_TIMEOUT       a port's clock-alive detector timed it out
 8    PORT_LOCKED        a port became locked
 9    PORT_UNLOCKED      a port lost lock
 10   REF_GLITCH         a reference glitch was discarded
@@ -1219,7 +1249,7 @@ Offset  Name             Access  Reset       Vol   Fields
 0x00    PORT_CTRL        RW      0           no    0 enable (stamping and log)
 0x04    EGRESS_LAT       RW      0           no    14:0 egress latency, 2^-8 ns
 0x08    INGRESS_LAT      RW      0           no    14:0 ingress latency, 2^-8 ns (RX builds)
-0x0C    PORT_STATUS      RO      0           yes   0 acquired, 1 locked, 2 marker timeout,
+0x0C    PORT_STATUS      RO      0           yes   0 acquired, 1 locked, 2 clock-alive timeout,
                                                    3 included, 4 TX stream included,
                                                    5 RX stream included
 0x10    PORT_PHASE_ERR   RO      0           yes   signed filtered error, 2^-16 ns

@@ -756,7 +756,7 @@ module tb_port_time;
   // lag behind the PHC while it is acquired stays within the bound plus 6
   // cycles (the phase of the flips and the synchronizer).
   localparam int unsigned LagMarginCycles = 2;
-  localparam int unsigned LagSlackCycles = 6;
+  localparam int unsigned LagSlackCycles = 4;
 
   task automatic pause_train(input int port, input real run_ns, input real stop_ns);
     realtime start;
