@@ -225,7 +225,8 @@ module elt_port_time_error
   logic [ EpochWidth-1:0] epoch_before;
   logic [NsFracWidth-1:0] compare_nsf;
   logic [LowSecWidth-1:0] compare_sec;
-  logic [ EpochWidth-1:0] compare_epoch;
+  logic                   compare_epoch_ok;
+  logic                   base_epoch_ok;
 
   always_comb begin
     if (out_phc[port]) begin
@@ -239,7 +240,7 @@ module elt_port_time_error
     store_epoch   = applied ? out_epoch[port] : epoch_before;
     compare_nsf   = acc[NsFracWidth-1:0];
     compare_sec   = acc_sec[LowSecWidth-1:0];
-    compare_epoch = compare_step_q ? out_epoch[port] : epoch_before;
+    compare_epoch_ok = compare_step_q ? out_epoch[port] == cap_epoch : base_epoch_ok;
   end
 
   // Operands of each step, selected by a register loaded with the next state,
@@ -458,6 +459,7 @@ module elt_port_time_error
       acc_sec      <= '0;
       applied      <= 1'b0;
       compare_step_q <= 1'b0;
+      base_epoch_ok  <= 1'b0;
       epoch_ok     <= 1'b0;
     end else begin
       state      <= state_next;
@@ -492,10 +494,14 @@ module elt_port_time_error
         end
 
         // The compare select is registered here, to keep the port's step
-        // state off the adder's operand path
+        // state off the adder's operand path. The epoch check of a compare
+        // without the step is taken here too, because a second pass that
+        // takes out a step the port applied stores the mirror, with the
+        // step's epoch, ahead of the compare.
         SeqSpan: begin
           acc            <= add_sum;
           compare_step_q <= compare_step;
+          base_epoch_ok  <= epoch_before == cap_epoch;
         end
 
         // Second wrap of the advanced mirror
@@ -537,7 +543,7 @@ module elt_port_time_error
           second_pass <= 1'b0;
           acc      <= add_sum;
           acc_sec  <= SecAccWidth'(compare_sec - cap_sec);
-          epoch_ok <= compare_epoch == cap_epoch;
+          epoch_ok <= compare_epoch_ok;
         end
 
         SeqNorm: begin

@@ -911,6 +911,54 @@ module tb_port_time;
     $display("disable after a step: port %0d relocked %0.1f us after the enable", port, took_us);
   endtask
 
+  // A port ahead of the PHC can apply a step and send its marker before the
+  // PHC reaches T. That marker is stored with the step but compared without
+  // it, so the sequencer's second pass takes the step back out. We move the
+  // PHC back 40 ns, which leaves the ports acquired and ahead, and aim T
+  // between the port's T and the capture of its next marker.
+  int second_out_count;
+
+  always @(posedge clk) begin
+    if (u_core.u_error.state == u_core.u_error.SeqStep && u_core.u_error.second_pass &&
+        u_core.u_error.applied) begin
+      second_out_count++;
+    end
+  end
+
+  task automatic step_ahead_of_phc(input int port);
+    realtime arrival;
+    realtime aim;
+    int      out_before;
+    int      echo_first;
+    bit      locked_ok;
+    real     took_us;
+
+    measuring = 1'b0;
+    @(posedge clk);
+    time_add(phc_sec, phc_nsf, -64'sd40);
+    wait_us(2.0);
+    check(port_acquired == '1, "PHC moved back: ports stay acquired");
+
+    arrival = marker_seen[port] + MarkerNs;
+    while (arrival - real'(StepLeadNs) - 15.0 < $realtime + 10.0) arrival += MarkerNs;
+    aim = arrival - real'(StepLeadNs) + 15.0 - CorePeriod;
+    #(aim - $realtime);
+    out_before = second_out_count;
+    echo_first = echo_count[port];
+    request_step(64'sd5_000);
+    wait (!step_pending);
+    check(echo_count[port] == echo_first + 1, $sformatf(
+          "step ahead of the PHC: port %0d echoed", port));
+    check(second_out_count > out_before, $sformatf(
+          "step ahead of the PHC: port %0d step taken back out for the comparison", port));
+    check(port_acquired == '1, $sformatf("step ahead of the PHC: ports stay acquired (%b)",
+                                         port_acquired));
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok, "step ahead of the PHC: ports relock");
+    $display("step ahead of the PHC: relocked %0.1f us later", took_us);
+    measuring = 1'b1;
+  endtask
+
   // Detector cases, run alone under +test=alive
   task automatic alive_cases();
     clear_worst();
@@ -1002,6 +1050,7 @@ module tb_port_time;
       held_acquired[p] = 0;
       invalid_locked[p] = 0;
     end
+    second_out_count = 0;
     clear_worst();
 
     wait_core(10);
@@ -1172,6 +1221,12 @@ module tb_port_time;
     $display("port enable: relocked %0.1f us after the enable", took);
     wait_us(50.0);
     report_phase("port disable and enable");
+
+    // Step reaching a port ahead of the PHC
+    clear_worst();
+    step_ahead_of_phc(2);
+    wait_us(50.0);
+    report_phase("step ahead of the PHC");
 
     // Disabled after a step has reached the port
     clear_worst();
