@@ -55,7 +55,7 @@ module elt_port_time_alive
   // Lag in 2^-8 core cycles. A flip takes back the nominal core cycles of
   // four MAC cycles (3.6864), and every window end moves the lag a sixteenth
   // of a cycle towards zero, which covers a port 100 ppm off and the rounding
-  // of the credit (35 ppm). A port is excluded once it has lost the bound
+  // of the credit (300 ppm). A port is excluded once it has lost the bound
   // plus two cycles, so a stop is still timed out by its gap first.
   localparam int unsigned LagFrac = 8;
   localparam int unsigned LagWidth = LagFrac + 7;
