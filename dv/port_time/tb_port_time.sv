@@ -750,6 +750,70 @@ module tb_port_time;
     $display("burst: relocked %0.1f us after the clock ran steadily", took_us);
   endtask
 
+  // A clock that runs most of the time but pauses briefly and often is timed
+  // out on the time it has lost, once that reaches min(B, 56) + 2 core cycles,
+  // although no gap reaches the bound and every window count is healthy. Its
+  // lag behind the PHC while it is acquired stays within the bound plus 6
+  // cycles (the phase of the flips and the synchronizer).
+  localparam int unsigned LagMarginCycles = 2;
+  localparam int unsigned LagSlackCycles = 4;
+
+  task automatic pause_train(input int port, input real run_ns, input real stop_ns);
+    realtime start;
+    realtime timeout_t;
+    real     worst_lag;
+    bit      done;
+    bit      locked_ok;
+    real     took_us;
+    real     limit_ns;
+    int      limit_cycles;
+
+    limit_cycles = ((TimeoutCycles > 56) ? 56 : TimeoutCycles) + LagMarginCycles;
+    limit_ns = real'(limit_cycles + LagSlackCycles) * CorePeriod;
+    start = $realtime;
+    timeout_t = 0.0;
+    worst_lag = 0.0;
+    done = 1'b0;
+    fork
+      begin
+        while ($realtime - start < 5000.0) begin
+          port_run[port] = 1'b1;
+          #(run_ns);
+          port_run[port] = 1'b0;
+          #(stop_ns);
+        end
+        port_run[port] = 1'b1;
+      end
+      begin
+        while (!port_timeout[port] && $realtime - start < 10000.0) @(posedge clk);
+        if (port_timeout[port]) timeout_t = $realtime;
+        done = 1'b1;
+      end
+      begin
+        while (!done) begin
+          @(posedge clk);
+          #0.001;
+          if (port_acquired[port]) begin
+            bit  epoch_ok;
+            real err;
+            err = true_error($realtime, local_time[port], local_epoch[port], epoch_ok);
+            if (epoch_ok && -err > worst_lag) worst_lag = -err;
+          end
+        end
+      end
+    join
+    $display("pauses %0.1f ns on, %0.0f ns off: timed out after %0.0f ns, worst lag %0.1f ns",
+             run_ns, stop_ns, timeout_t - start, worst_lag);
+    check(timeout_t != 0.0 && timeout_t - start < 1000.0, $sformatf(
+          "pauses %0.0f/%0.0f: timed out within 1 us", run_ns, stop_ns));
+    check(worst_lag < limit_ns, $sformatf(
+          "pauses %0.0f/%0.0f: lag %0.1f ns while acquired, within %0.1f ns", run_ns, stop_ns,
+          worst_lag, limit_ns));
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok && !port_timeout[port], $sformatf(
+          "pauses %0.0f/%0.0f: port reacquires and relocks", run_ns, stop_ns));
+  endtask
+
   // A clock stop while a step is outstanding at the port: the port is timed
   // out, its time logic restarted, and it reacquires in the PHC's epoch
   task automatic stop_during_step(input bit port_only, input int port);
@@ -784,6 +848,117 @@ module tb_port_time;
     $display("%s: relocked %0.1f us after the clock ran again", label, took_us);
   endtask
 
+  // A port disabled after a PHC step has reached it still applies the step
+  // at its own T, and a second step requested before its echo replaces the
+  // add the core kept for it. The port taken is the one whose next marker
+  // after T comes last, so that the second step is requested before its
+  // echo, and its time must come back at the PHC's once it is enabled again.
+  function automatic int last_echo_port(input realtime t, output real margin);
+    real wait_ns[NumPorts];
+    int  best;
+    best = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      real phase;
+      phase = (t - marker_seen[p]) - MarkerNs * $floor((t - marker_seen[p]) / MarkerNs);
+      wait_ns[p] = MarkerNs - phase;
+      if (wait_ns[p] > wait_ns[best]) best = p;
+    end
+    margin = MarkerNs;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (p != best && wait_ns[best] - wait_ns[p] < margin) margin = wait_ns[best] - wait_ns[p];
+    end
+    return best;
+  endfunction
+
+  task automatic disable_after_step();
+    int      port;
+    real     margin;
+    int      echo_first;
+    bit      locked_ok;
+    real     took_us;
+    realtime at;
+    real     err;
+    bit      epoch_ok;
+
+    port = last_echo_port($realtime + real'(StepLeadNs), margin);
+    while (margin < 150.0) begin
+      #37.0;
+      port = last_echo_port($realtime + real'(StepLeadNs), margin);
+    end
+    saw_restart[port] = 1'b0;
+    echo_first = echo_count[port];
+    request_step(64'sd1_000_000_000);
+    wait_us(0.5);
+    check(u_core.out_valid[port] && !u_core.send_active[port], $sformatf(
+          "disable after a step: port %0d has the step before the disable", port));
+    port_enable[port] = 1'b0;
+    wait (!step_pending);
+    check(echo_count[port] == echo_first && local_epoch[port] == EpochWidth'(epoch_model),
+          $sformatf("disable after a step: port %0d applied it, echo still to come", port));
+    request_step(64'sd300);
+    wait (!step_pending);
+    wait_us(10.0);
+    check(saw_restart[port], $sformatf("disable after a step: port %0d restarted", port));
+    port_enable[port] = 1'b1;
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok, $sformatf("disable after a step: port %0d relocks", port));
+    @(posedge port_clk[port]);
+    at = $realtime;
+    #0.001;
+    err = true_error(at, local_time[port], local_epoch[port], epoch_ok);
+    check(epoch_ok && err < Budget && err > -Budget, $sformatf(
+          "disable after a step: port %0d time %0.3f ns from the PHC", port, err));
+    $display("disable after a step: port %0d relocked %0.1f us after the enable", port, took_us);
+  endtask
+
+  // A port ahead of the PHC can apply a step and send its marker before the
+  // PHC reaches T. That marker is stored with the step but compared without
+  // it, so the sequencer's second pass takes the step back out. We move the
+  // PHC back 40 ns, which leaves the ports acquired and ahead, and aim T
+  // between the port's T and the capture of its next marker.
+  int second_out_count;
+
+  always @(posedge clk) begin
+    if (u_core.u_error.state == u_core.u_error.SeqStep && u_core.u_error.second_pass &&
+        u_core.u_error.applied) begin
+      second_out_count++;
+    end
+  end
+
+  task automatic step_ahead_of_phc(input int port);
+    realtime arrival;
+    realtime aim;
+    int      out_before;
+    int      echo_first;
+    bit      locked_ok;
+    real     took_us;
+
+    measuring = 1'b0;
+    @(posedge clk);
+    time_add(phc_sec, phc_nsf, -64'sd40);
+    wait_us(2.0);
+    check(port_acquired == '1, "PHC moved back: ports stay acquired");
+
+    arrival = marker_seen[port] + MarkerNs;
+    while (arrival - real'(StepLeadNs) - 15.0 < $realtime + 10.0) arrival += MarkerNs;
+    aim = arrival - real'(StepLeadNs) + 15.0 - CorePeriod;
+    #(aim - $realtime);
+    out_before = second_out_count;
+    echo_first = echo_count[port];
+    request_step(64'sd5_000);
+    wait (!step_pending);
+    check(echo_count[port] == echo_first + 1, $sformatf(
+          "step ahead of the PHC: port %0d echoed", port));
+    check(second_out_count > out_before, $sformatf(
+          "step ahead of the PHC: port %0d step taken back out for the comparison", port));
+    check(port_acquired == '1, $sformatf("step ahead of the PHC: ports stay acquired (%b)",
+                                         port_acquired));
+    wait_locked('1, 300.0, locked_ok, took_us);
+    check(locked_ok, "step ahead of the PHC: ports relock");
+    $display("step ahead of the PHC: relocked %0.1f us later", took_us);
+    measuring = 1'b1;
+  endtask
+
   // Detector cases, run alone under +test=alive
   task automatic alive_cases();
     clear_worst();
@@ -803,6 +978,11 @@ module tb_port_time;
     burst_port(2, 20.48, 30.0);
     wait_us(50.0);
     report_phase("bursty clock");
+
+    clear_worst();
+    pause_train(1, 70.0 * PortPeriod, 25.0);
+    wait_us(50.0);
+    report_phase("short repeated pauses");
 
     clear_worst();
     stop_during_step(1'b0, 3);
@@ -870,6 +1050,7 @@ module tb_port_time;
       held_acquired[p] = 0;
       invalid_locked[p] = 0;
     end
+    second_out_count = 0;
     clear_worst();
 
     wait_core(10);
@@ -1040,6 +1221,18 @@ module tb_port_time;
     $display("port enable: relocked %0.1f us after the enable", took);
     wait_us(50.0);
     report_phase("port disable and enable");
+
+    // Step reaching a port ahead of the PHC
+    clear_worst();
+    step_ahead_of_phc(2);
+    wait_us(50.0);
+    report_phase("step ahead of the PHC");
+
+    // Disabled after a step has reached the port
+    clear_worst();
+    disable_after_step();
+    wait_us(50.0);
+    report_phase("disable after a step");
 
     // Disabled and enabled again within one marker period
     port_enable[2] = 1'b0;
