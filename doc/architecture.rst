@@ -129,24 +129,24 @@ remainder are the clock itself. The step scheduler keeps the step, T and the
 stepped seconds, because the ports need the step and T, the merger needs the
 step's seconds and the crossing needs the stepped time.
 
-=================================================  ============
-Storage                                            Flip-flops
-=================================================  ============
-time (seconds, nanoseconds, fraction)                       110
-addend, next and in force                                    80
-slew remainder, extra, rate and state                       110
-rate offset for the ports and its change flag                33
-epoch, seconds offset of the last step                       52
-carry, rollover and seconds byte flags                       15
-rate unit multiplier (accumulator, multiplier)               84
-rate unit results (addend, adjustment, slew extra)          109
-rate unit control and low term bits                          34
-step: request and stepped seconds                            48
-step: step value (seconds and nanoseconds)                   78
-step: T (nanoseconds, low seconds)                           40
-step: distance from T and landing nanoseconds                48
-step: control, pending ports, byte flags                     30
-=================================================  ============
+====================================================  ==========
+Storage                                               Flip-flops
+====================================================  ==========
+time (seconds, nanoseconds, fraction)                        110
+addend, next and in force                                     80
+slew remainder, extra, rate and state                        110
+rate offset for the ports and its change flag                 33
+epoch, seconds offset of the last step                        52
+carry, rollover and seconds byte flags                        15
+rate unit multiplier (accumulator, multiplier)                84
+rate unit results (addend, adjustment, slew extra)           109
+rate unit control and low term bits                           34
+step: request and stepped seconds                             48
+step: step value (seconds and nanoseconds)                    78
+step: T (nanoseconds, low seconds)                            40
+step: distance from T and landing nanoseconds                 48
+step: control, pending ports, byte flags                      30
+====================================================  ==========
 
 Port time transfer
 ------------------
