@@ -7,7 +7,11 @@ through it and reported the faults they could show. A second reading of the
 fixed plan found six more cases (rows 16 to 21). After the first synthesis
 the merger was changed to a per-port pre-merge of TX and RX and a
 four-source release matrix on a narrowed key, and a reading of that change
-found five more (rows 22 to 26). Every row below held for the plan it was
+found five more (rows 22 to 26). The area round that followed added a
+clock-alive detector for each port, read the two-step completions in place
+and gave every unit a flip-flop budget. A reading of that plan found rows 27
+to 30, and a reading of the resulting specification, from the documents
+alone, found rows 31 to 37. Every row below held for the plan it was
 found in, and the plan was changed. The last column names the
 test or run that covers the row. A row that names a test that does not pass
 yet is listed in the README's known issues.
@@ -224,3 +228,104 @@ yet is listed in the README's known issues.
      - merger unit test (timeout and disable with the acquired flag left
        set: no inclusion until acquired again, then exactly one),
        ``audit_messages`` model, top test ``clock_stop``
+   * - 27
+     - A detector that looked only at the time since a port's last toggle
+       missed a clock running 8 cycles and pausing 25 ns. The port fell
+       behind at 45% of the true rate, held back release for every port and
+       stamped with the locked flag until its next marker.
+     - high
+     - The detector also counts toggle changes in a 64-cycle window. A
+       shortfall clears the port's lock at once and a count far below
+       nominal times the port out.
+     - port time unit test (``port_time.alive``: pause, bursty clock),
+       top tests ``pause_short``, ``clock_bursty`` and ``stop_lossless``
+   * - 28
+     - Setting crossings reduced to a destination copy and a load toggle lose
+       loads that come in pairs. A driver that disables a port with its clock
+       stopped, writes a new latency and enables it again flips the toggle
+       twice, and the port keeps the old latency.
+     - high
+     - The setting crossings keep their two-copy handshake register.
+     - top test ``comp_rewrite`` (latency rewritten while the port's clock
+       is stopped and while the port is in reset), proof
+       ``sync_handshake_prove``
+   * - 29
+     - A completion FIFO read in place without a shadow is not atomic. A
+       driver reads TS_FRAME_ID of an empty FIFO, the merger pushes a
+       capture, and the later words and the pop take the new capture, which
+       the driver discards.
+     - high
+     - One arming bit, set by a TS_FRAME_ID read of a non-empty FIFO, gates
+       the later words and the pop on TS_SEC_HI.
+     - regs unit test (``test_ts_race``: pushes in every cycle of a read),
+       top test ``ts_read_race``
+   * - 30
+     - The restructuring removed about 2,000 of 19,445 flip-flops, while at
+       about 1.7 cells a stored bit the flip-flops alone were over 30,000
+       cells, so the cell shares could not be met by it.
+     - high
+     - Every unit has a flip-flop budget beside its cell share.
+     - ``make synth`` (every part against its share and budget)
+   * - 31
+     - A port disabled 500 ns after a +1 s step had reached it applied the
+       step at its own T but was not waited for. A second step requested on
+       STEP_DONE replaced the shared step copy, so on re-enabling the port
+       its mirror was a second off and it locked with stamps a second off.
+     - critical
+     - A port that has not echoed a PHC step when the next one is requested
+       has its time logic restarted, and a step echo counts only while the
+       step is outstanding.
+     - port time unit test (disable after a step, then a second step)
+   * - 32
+     - A clock running 70 MAC cycles and stopping 25 ns, repeated, cleared
+       lock at every pause but was never timed out. It fell 91 ns behind per
+       marker period and held back release by up to 195 ns, past what the
+       event FIFOs of the running ports cover.
+     - high
+     - A lag count per port times the port out once it has lost about the
+       bound in core cycles, and the lossless latencies for a pausing clock
+       are stated.
+     - port time unit test (the 70-cycle run and 25 ns stop pattern)
+   * - 33
+     - After a port reset with the port enabled, or a restart of its time
+       logic, the port's time starts from 0 s while one-step Syncs are still
+       rewritten, for about 2.7 us until the acquisition step.
+     - high
+     - The port half keeps a time-valid flag, set when a step sent after the
+       reset lands or the port locks. Until then Syncs pass unchanged and RX
+       sidebands are not valid.
+     - one-step and RX stamp unit tests (time-valid windows inside frames),
+       top tests ``ptp_resets`` and ``ptp_core_reset``
+   * - 34
+     - A SOF accepted in the last port cycle before a port reset seemed to
+       be cleared with the TX stamping logic before it reached the event
+       writer, uncounted.
+     - medium
+     - None needed in the design. The event registers take the writer's own
+       delayed reset, and the specification now says so.
+     - TX stamp and RX stamp unit tests (``reset_after_event``,
+       ``reset_after_sequence``)
+   * - 35
+     - The specification said both that a core reset passes traffic
+       unchanged and that a one-step Sync whose SOF came before the reset is
+       rewritten whole.
+     - medium
+     - The core reset row states that a frame whose SOF came before the
+       reset finishes as it began, and frames that start during the reset
+       pass unchanged.
+     - one-step unit test (core reset after every beat), top test
+       ``sync_core_reset``
+   * - 36
+     - A capture pushed into an empty completion FIFO in the setup cycle of
+       a TS_FRAME_ID read had no stated outcome.
+     - medium
+     - The frame ID, the arming and the seconds rebuild all take the FIFO as
+       it was before the push.
+     - regs unit test (``test_ts_race``, pushes in every cycle)
+   * - 37
+     - The 17-bit trim covers 1,526 ppm, while the servo clamp, a slew and a
+       port 100 ppm off can ask for 1,624 ppm.
+     - medium
+     - The specification states the limit (PHC rate offset plus 100 ppm at
+       most 1,526 ppm), past which ports lose lock and are stepped back.
+     - none, a stated limit
