@@ -27,6 +27,9 @@ module elt_mac_rx_source
   elt_axis_rx_t mac_before;
   bit [7:0] frame_bytes[$];
 
+  // High with the first beat of a frame on rx_mac
+  bit mac_first;
+
   initial begin
     rx_mac = '0;
     beat_index = 0;
@@ -40,6 +43,7 @@ module elt_mac_rx_source
     edges_after_reset = 0;
     client_edges = 0;
     mac_before = '0;
+    mac_first = 0;
   end
 
   // Frames built whole: order traffic, PTP event messages and look-alikes
@@ -83,6 +87,7 @@ module elt_mac_rx_source
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_mac <= '0;
+      mac_first <= 1'b0;
       beat_index = 0;
       frame_beats = 0;
       gap_left = 1;
@@ -94,6 +99,7 @@ module elt_mac_rx_source
         if (elt_tb_pkg::rx_first_edge[Port] == 1) begin
           new_ptp_mode_frame();
           rx_mac <= ptp_mode_beat();
+          mac_first <= 1'b1;
           beat_index = 1;
           gap_left   = 0;
         end else begin
@@ -134,12 +140,16 @@ module elt_mac_rx_source
       end
       if (frame_beats != 0) begin
         rx_mac <= ptp_mode_beat();
+        mac_first <= (beat_index == 0);
         beat_index++;
       end else begin
         rx_mac <= '0;
+        mac_first <= 1'b0;
       end
     end else begin
-      if (rx_mac.tvalid) begin
+      // A MAC that runs through the port reset: the beats that pass are
+      // checked by the frame-boundary monitor instead of one by one
+      if (rx_mac.tvalid && !elt_tb_pkg::rx_mac_free[Port]) begin
         elt_tb_pkg::tb_beat_t sent;
         sent.data = rx_mac.tdata;
         sent.keep = rx_mac.tkeep;
@@ -165,6 +175,7 @@ module elt_mac_rx_source
         beat.tkeep = '1;
         beat.tlast = (beat_index == frame_beats - 1);
         rx_mac <= beat;
+        mac_first <= (beat_index == 0);
         beat_index++;
         if (beat.tlast) begin
           frames_sent++;
@@ -173,6 +184,7 @@ module elt_mac_rx_source
         end
       end else begin
         rx_mac <= '0;
+        mac_first <= 1'b0;
       end
     end
   end
@@ -201,7 +213,7 @@ module elt_mac_rx_source
       seen.keep = rx_client.tkeep;
       seen.last = rx_client.tlast;
       seen.user = 34'(rx_client.tuser);
-      elt_tb_pkg::rx_beat(Port, 1'b1, seen);
+      if (!elt_tb_pkg::rx_mac_free[Port]) elt_tb_pkg::rx_beat(Port, 1'b1, seen);
       if (rx_client.tlast) begin
         frames_seen++;
         if (elt_tb_pkg::rx_ptp_mode[Port]) elt_tb_pkg::ptp.rx_last(Port, rx_client.stamp);

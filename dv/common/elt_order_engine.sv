@@ -79,7 +79,9 @@ module elt_order_engine
     frame_user.frame_id = (32'(Port + 1) << 28) | next_id;
     next_id++;
     frame_user.speculative = (pick(0, 99) < elt_tb_pkg::speculative_pct);
-    frame_user.two_step = (pick(0, 99) < elt_tb_pkg::two_step_pct);
+    frame_user.two_step = (pick(0, 99) < (elt_tb_pkg::two_step_port_pct[Port] >= 0 ?
+                                          elt_tb_pkg::two_step_port_pct[Port] :
+                                          elt_tb_pkg::two_step_pct));
     beat_index = 0;
     ptp_frame = elt_tb_pkg::ptp_tx_pct > 0 && pick(0, 99) < elt_tb_pkg::ptp_tx_pct;
     if (ptp_frame) new_ptp_frame();

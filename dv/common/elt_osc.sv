@@ -14,6 +14,9 @@ module elt_osc #(
   real     period_ns;
   realtime next_edge;
   longint  rising_edges;
+  int      burst_edges;
+  int      burst_run;
+  real     burst_pause_ns;
 
   function automatic void set_ppm(real value);
     ppm = value;
@@ -32,6 +35,14 @@ module elt_osc #(
     running = 1;
   endfunction
 
+  // Bursts of run_edges rising edges with a pause between them, or a steady
+  // clock again with run_edges 0
+  function automatic void set_burst(int run_edges, real pause_ns);
+    burst_run = run_edges;
+    burst_pause_ns = pause_ns;
+    burst_edges = 0;
+  endfunction
+
   // Edges are placed on an exact running phase so that rounding to the
   // time precision never accumulates into a frequency error.
   initial begin
@@ -41,6 +52,9 @@ module elt_osc #(
     ppm_limit = 100.0;
     running = 1;
     rising_edges = 0;
+    burst_edges = 0;
+    burst_run = 0;
+    burst_pause_ns = 0.0;
     next_edge = StartNs;
     forever begin
       period_ns = 1000.0 / (FreqMhz * (1.0 + ppm * 1.0e-6));
@@ -49,6 +63,7 @@ module elt_osc #(
       clk = ~clk;
       if (clk) begin
         rising_edges++;
+        burst_edges++;
         ppm = ppm + drift_ppm_per_us * period_ns * 1.0e-3;
         if (ppm > ppm_limit || ppm < -ppm_limit) begin
           drift_ppm_per_us = -drift_ppm_per_us;
@@ -56,6 +71,10 @@ module elt_osc #(
         end
       end else if (!running) begin
         wait (running);
+        next_edge = $realtime;
+      end else if (burst_run > 0 && burst_edges >= burst_run) begin
+        burst_edges = 0;
+        #(burst_pause_ns);
         next_edge = $realtime;
       end
     end

@@ -233,13 +233,24 @@
   bit rx_udp = 1;
   bit rx_ifg_mode[MaxPorts] = '{default: 0};
   int rx_first_edge[MaxPorts] = '{default: 0};
+  bit rx_mac_free[MaxPorts] = '{default: 0};
+
+  // Sync encapsulation on TX: -1 either, 0 Ethernet II, 1 UDP
+  int sync_encap = -1;
+
+  // A TX frame cut by a port reset is written to the pcap as far as it went
+  bit record_cut_frames = 0;
 
   // The RX stream takes beats again at this rising edge after a port reset
   localparam int RxOpenEdge = 3;
 
   // The core reset reaches the port clocks through a synchronizer of
   // unstated depth
-  localparam real CoreResetSettleNs = 50.0;
+  real CoreResetSettleNs = 50.0;
+
+  // A one-step Sync whose SOF came before the core reset fell must leave
+  // rewritten, not merely whole or unchanged
+  bit strict_core_reset = 0;
 
   function automatic int pick_in(int low, int high);
     return (high > low) ? low + int'($urandom % (high - low + 1)) : low;
@@ -271,7 +282,11 @@
   function automatic tb_ptp_recipe_t ptp_tx_recipe(int sequence_id);
     tb_ptp_recipe_t r;
     int choice;
-    r = base_recipe(pick_in(0, 1) ? EncapUdp : EncapEthernet, PtpSync, sequence_id);
+    tb_encap_e encap;
+    encap = pick_in(0, 1) ? EncapUdp : EncapEthernet;
+    if (sync_encap == 0) encap = EncapEthernet;
+    if (sync_encap == 1) encap = EncapUdp;
+    r = base_recipe(encap, PtpSync, sequence_id);
     // The client leaves garbage in originTimestamp, so a partial rewrite shows
     r.origin_sec = {$urandom, $urandom} & 48'hFFFF_FFFF_FFFF;
     r.origin_ns = $urandom;
@@ -344,6 +359,7 @@
   // A SOF on the MAC side, with its true line time
   typedef struct {
     int unsigned frame_id;
+    realtime     t;
     bit          time_valid;
     tb_time_t    line_time;
     int          epoch;
@@ -351,6 +367,8 @@
     bit          logged_expected;
     bit          enabled;
     bit          uncertain;
+    bit          core_reset;
+    bit          before_core_reset;
   } tb_ptp_sof_t;
 
   // A transmitted frame as written to the pcap, with what the model expects
@@ -369,6 +387,8 @@
     bit           ptp_v2;
     int           msg_type;
     bit           truncated;
+    bit           changed;
+    bit           sync_frame;
     int           field_at;
     bit [7:0]     seen_fields[$];
   } tb_ptp_tx_t;
@@ -439,6 +459,11 @@
     int                 rx_records;
     int                 rx_records_exact;
     int                 rx_unlocked_records;
+    int                 in_flight_unchanged;
+    int                 in_flight_rewritten;
+    int                 core_reset_unchanged;
+    int                 core_reset_rewritten;
+    int                 cut_frames;
 
     function new(bit minimal);
       has_one_step = !minimal;
@@ -464,6 +489,11 @@
     // Port reset: frames cut in the middle are forgotten, RX events of frames
     // in flight may or may not have been written
     function void flush_port(int port);
+      if (record_cut_frames && mac_bytes[port].size() > 0 &&
+          mac_bytes[port].size() == client_bytes[port].size()) begin
+        cut_frames++;
+        tx_frame_end(port, frame_id_of[port]);
+      end
       client_bytes[port].delete();
       mac_bytes[port].delete();
       sof_queue[port].delete();
@@ -479,7 +509,11 @@
       in_core_reset = 1;
       core_reset_at = t;
       for (int p = 0; p < MaxPorts; p++) begin
-        foreach (sof_queue[p][i]) sof_queue[p][i].uncertain = 1;
+        foreach (sof_queue[p][i]) begin
+          sof_queue[p][i].before_core_reset = !sof_queue[p][i].uncertain;
+          sof_queue[p][i].uncertain = 1;
+          sof_queue[p][i].core_reset = 1;
+        end
         for (int i = 0; i < rx_in_flight[p].size(); i++)
         rx_frames[rx_in_flight[p][i]].uncertain = 1;
       end
@@ -497,6 +531,7 @@
       tb_ptp_sof_t sof;
       tb_time_t    ideal;
       sof.frame_id = frame_id;
+      sof.t = t;
       sof.time_valid = phc.ideal_at(t, ideal);
       sof.line_time = tb_add_nf(ideal, longint'(sb.egress_ns(port) * NfPerNsReal));
       sof.epoch = phc.epoch;
@@ -504,6 +539,8 @@
       sof.enabled = sb.port_enabled(port) && !in_core_reset;
       sof.uncertain = (in_core_reset && t - core_reset_at < CoreResetSettleNs) ||
           t - sb.enabled_at[port] < EnableSettleNs;
+      sof.core_reset = in_core_reset && t - core_reset_at < CoreResetSettleNs;
+      sof.before_core_reset = 0;
       sof.logged_expected = !two_step_user && sb.capture_on[port] && sof.enabled;
       sof_queue[port].push_back(sof);
     endfunction
@@ -548,12 +585,15 @@
         check(0, $sformatf("TX port %0d: frame end with no SOF at the MAC", port));
         entry.sof = '{
             frame_id: 32'(frame_id),
+            t: 0,
             time_valid: 0,
             epoch: 0,
             locked: 0,
             logged_expected: 0,
             enabled: 0,
             uncertain: 0,
+            core_reset: 0,
+            before_core_reset: 0,
             line_time: tb_make(0, 0, 0)
         };
       end
@@ -564,6 +604,7 @@
             frame_id
             ));
       ptp_parse(sent, entry.info);
+      entry.sync_frame = entry.info.one_step;
       // Only frames whose SOF was stamped are rewritten
       if (!has_one_step || (!entry.sof.enabled && !entry.sof.uncertain)) begin
         entry.info.one_step = 0;
@@ -589,6 +630,7 @@
 
       // Everything else passes unchanged
       mismatches = 0;
+      entry.changed = 0;
       check(seen.size() == sent.size(), $sformatf(
             "TX port %0d frame %08h: %0d bytes sent, %0d seen",
             port,
@@ -600,6 +642,7 @@
         if (i >= seen.size()) break;
         if (patched[i]) begin
           if (seen[i] != sent[i]) tx_bytes_patched++;
+          if (seen[i] != sent[i]) entry.changed = 1;
         end else if (seen[i] != sent[i]) begin
           if (mismatches < 4)
             check(0, $sformatf(
@@ -874,6 +917,79 @@
       if (entry.info.one_step && !entry.sof.uncertain) begin
         check_field_bytes(entry, what);
         if (!entry.truncated) check_one_step(entry, field, what);
+      end
+      if (entry.info.one_step && entry.sof.uncertain) check_whole_or_unchanged(entry, field, what);
+    endfunction
+
+    // A one-step Sync that met a reset or an enable change on its way leaves
+    // either as sent or rewritten whole with its own SOF time, checksum
+    // included
+    function void check_whole_or_unchanged(tb_ptp_tx_t entry, longint field[12], string what);
+      bit       unchanged;
+      longint   k;
+      tb_time_t carried;
+      tb_time_t stamp;
+      real      error_ns;
+      if (entry.truncated || !entry.ptp_v2) return;
+      unchanged = field[8] == entry.sent_origin_sec && field[9] == entry.sent_origin_ns &&
+          field[10] == entry.sent_correction;
+      if (entry.sent_checksum >= 0) unchanged = unchanged && field[11] == entry.sent_checksum;
+      if (unchanged) begin
+        in_flight_unchanged++;
+        if (entry.sof.core_reset) core_reset_unchanged++;
+        check(!(strict_core_reset && entry.sof.before_core_reset && entry.sof.enabled), $sformatf(
+              "%s: Sync whose SOF was taken before the core reset fell passed unchanged", what));
+        return;
+      end
+      in_flight_rewritten++;
+      if (entry.sof.core_reset) core_reset_rewritten++;
+      check(entry.sent_checksum < 0 || field[11] == 0, $sformatf(
+            "%s: Sync in flight rewritten in part, UDP checksum %04h kept (sent %04h)",
+            what,
+            field[11],
+            entry.sent_checksum
+            ));
+      check(field[9] < 1_000_000_000 && field[10] >= 0 && field[10] <= 'hF000 &&
+            field[10] % 4096 == 0, $sformatf(
+            "%s: Sync in flight rewritten in part: origin %0d.%09d correction %0d, sent %0d.%09d %0d",
+            what,
+            field[8],
+            field[9],
+            field[10],
+            entry.sent_origin_sec,
+            entry.sent_origin_ns,
+            entry.sent_correction
+            ));
+      carried = tb_make(field[8], field[9] % 1_000_000_000, field[10] << 16);
+      k = frame_key(entry.port, entry.sof.frame_id);
+      if (own_stamp(k, stamp)) begin
+        check(field[8] == stamp.sec && field[9] == stamp.nf / NfPerNs &&
+              field[10] == expected_correction(stamp), $sformatf(
+              "%s: Sync in flight carries %0d.%09d correction %0d, its own stamp is %s",
+              what,
+              field[8],
+              field[9],
+              field[10],
+              tb_str(
+                  stamp
+              )
+              ));
+      end else if (entry.sof.locked && entry.sof.time_valid) begin
+        error_ns = tb_diff_ns(carried, entry.sof.line_time);
+        check(error_ns <= 1.5 && error_ns >= -1.5, $sformatf(
+              "%s: Sync in flight carries %s, %.3f ns from its own SOF line time %s (sent %0d.%09d %0d)",
+              what,
+              tb_str(
+                  carried
+              ),
+              error_ns,
+              tb_str(
+                  entry.sof.line_time
+              ),
+              entry.sent_origin_sec,
+              entry.sent_origin_ns,
+              entry.sent_correction
+              ));
       end
     endfunction
 

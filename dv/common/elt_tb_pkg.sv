@@ -639,6 +639,13 @@ package elt_tb_pkg;
     bit           capture_on        [MaxPorts];
     realtime      enabled_at        [MaxPorts];
 
+    // Stamps taken while a port's clock misbehaves, before the design can
+    // have seen it, are not held to the accuracy target
+    realtime      blind_from        [MaxPorts];
+    realtime      blind_to          [MaxPorts];
+    int           blind_skipped;
+    int           port_checked      [MaxPorts];
+
     // record stream state
     bit           have_prev;
     tb_time_t     prev_time;
@@ -679,6 +686,9 @@ package elt_tb_pkg;
         last_sof_t[p] = -1;
         capture_on[p] = 1;
         enabled_at[p] = -1.0e9;
+        blind_from[p] = -1.0;
+        blind_to[p] = -1.0;
+        port_checked[p] = 0;
         excl_records[p] = 0;
         incl_records[p] = 0;
         excl_reason[p] = 0;
@@ -697,6 +707,7 @@ package elt_tb_pkg;
       unlocked_records = 0;
       duplicates = 0;
       unknown_records = 0;
+      blind_skipped = 0;
       logged.delete();
     endfunction
 
@@ -962,6 +973,11 @@ package elt_tb_pkg;
       end
       if (!events[i].time_valid) return;
       if (!phc.epoch_offset(events[i].epoch, abs_epoch, offset)) return;
+      if (events[i].t >= blind_from[rec.port] && events[i].t <= blind_to[rec.port]) begin
+        blind_skipped++;
+        return;
+      end
+      port_checked[rec.port]++;
       expected = tb_add(events[i].true_time, offset);
       error_ns = tb_diff_ns(rec.time_value, expected);
       accuracy_checked++;
@@ -1039,6 +1055,7 @@ package elt_tb_pkg;
   int beats_max;
   int speculative_pct;
   int two_step_pct;
+  int two_step_port_pct[MaxPorts] = '{default: -1};
   int decision_delay_max;
   int sof_decision_pct;
   int abort_pct;
@@ -1046,6 +1063,7 @@ package elt_tb_pkg;
   // Two-step captures expected in the completion FIFOs
   typedef struct {
     int unsigned frame_id;
+    realtime     t;
     bit          time_valid;
     int          epoch;
     tb_time_t    true_time;
@@ -1059,6 +1077,7 @@ package elt_tb_pkg;
     tb_time_t     ideal;
     if (!sb.capture_on[port] || !sb.port_enabled(port)) return;
     entry.frame_id = frame_id;
+    entry.t = t;
     entry.time_valid = phc.ideal_at(t, ideal);
     entry.epoch = phc.epoch;
     entry.true_time = tb_add_nf(ideal, longint'(sb.egress_ns(port) * NfPerNsReal));

@@ -77,7 +77,7 @@ module tb_top;
         .Port(p)
     ) u_rx_source (
         .clk      (port_clk[p]),
-        .rst_n    (port_rst_n[p]),
+        .rst_n    (port_rst_n[p] | rx_mac_free[p]),
         .rx_mac   (rx_mac[p]),
         .rx_client(rx_client[p])
     );
@@ -465,12 +465,22 @@ module tb_top;
   bit                     host_on;
   bit                     two_step_service;
   int                     host_poll_cycles;
+
+  // A test that keeps the APB busy holds the read pointer writes back
+  bit                     host_rdptr_hold;
   int                     ring_log2;
   longint unsigned        ring_base;
   bit              [31:0] host_rdptr;
   bit              [31:0] last_wrptr;
   int                     host_bytes;
   int                     two_step_checked;
+  int                     two_step_reads;
+
+  // An overflow seen since the FIFO was last read empty: the entries still
+  // in it may follow dropped captures, even once the bit is cleared
+  bit                     ts_dropping      [NumPorts];
+  bit                     ts_skip_unread;
+  int                     ts_unread_skips;
   int                     two_step_dropped;
   real                    worst_two_step_ns;
 
@@ -543,7 +553,7 @@ module tb_top;
       host_bytes += length;
       moved = 1;
     end
-    if (moved) write_reg(RegRingRdptr, host_rdptr);
+    if (moved && !host_rdptr_hold) write_reg(RegRingRdptr, host_rdptr);
   endtask
 
   // Two-step captures read back over APB
@@ -553,10 +563,20 @@ module tb_top;
     bit [31:0] sec_low;
     bit [31:0] sec_high;
     read_reg(port_reg(p, PortTsFrameId), frame_id);
-    if (frame_id == 0) return;
+    if (frame_id == 0) begin
+      ts_dropping[p] = 0;
+      return;
+    end
     read_reg(port_reg(p, PortTsNs), ns_word);
     read_reg(port_reg(p, PortTsSecLo), sec_low);
     read_reg(port_reg(p, PortTsSecHi), sec_high);
+    two_step_check(p, frame_id, ns_word, sec_low, sec_high);
+  endtask
+
+  // One capture read from a completion FIFO, against the model
+  task automatic two_step_check(int p, bit [31:0] frame_id, bit [31:0] ns_word,
+                                bit [31:0] sec_low, bit [31:0] sec_high);
+    two_step_reads++;
     if (two_step_queue[p].size() == 0) begin
       check(0, $sformatf("two-step capture %08h on port %0d that the model lacks", frame_id, p));
       return;
@@ -570,15 +590,25 @@ module tb_top;
       expected = two_step_queue[p].pop_front();
       // A full completion FIFO drops the newest capture and sets TS_STATUS.overflow, so
       // after an overflow the captures the model still holds ahead of this one were dropped
+      if (frame_id != expected.frame_id && ts_skip_unread) begin
+        // A host that must keep its read rate takes the skip now, and the
+        // sticky overflow bit is checked once it stops
+        ts_unread_skips++;
+        while (frame_id != expected.frame_id && two_step_queue[p].size() > 0) begin
+          two_step_dropped++;
+          expected = two_step_queue[p].pop_front();
+        end
+      end
       if (frame_id != expected.frame_id) begin
         bit [31:0] ts_status;
         read_reg(port_reg(p, PortTsStatus), ts_status);
-        if (ts_status[8]) begin
+        if (ts_status[8]) ts_dropping[p] = 1;
+        if (ts_dropping[p]) begin
           while (frame_id != expected.frame_id && two_step_queue[p].size() > 0) begin
             two_step_dropped++;
             expected = two_step_queue[p].pop_front();
           end
-          write_reg(port_reg(p, PortTsStatus), 32'h100);
+          if (ts_status[8]) write_reg(port_reg(p, PortTsStatus), 32'h100);
         end
       end
       check(frame_id == expected.frame_id, $sformatf(
@@ -1171,6 +1201,7 @@ module tb_top;
 
   `include "tests_merger.svh"
   `include "tests_ptp.svh"
+  `include "tests_ports.svh"
 
   initial begin
     wait (test_started);
@@ -1178,7 +1209,7 @@ module tb_top;
                                    "clock_stop", "resets", "axi_error", "regs", "overload",
                                    "ring_full"} || servo_test_known(test_name) ||
                                    merger_test(test_name) ||
-                                   ptp_test(test_name);
+                                   ptp_test(test_name) || ports_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
