@@ -936,7 +936,7 @@
     end
     figure($sformatf("%s.rx_stamps_after", tag), $sformatf("%0d", ptp.rx_stamps_checked - rx_before
            ));
-    check(ptp.rx_stamps_checked - rx_before > 50, $sformatf(
+    check(!has_rx || ptp.rx_stamps_checked - rx_before > 50, $sformatf(
           "%s: no RX sideband checked after the rewrite", tag));
     check_running_ports(tag);
     closing_checks(0, tag);
