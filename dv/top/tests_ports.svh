@@ -193,7 +193,7 @@
     longint    unlock_cycles;
     int        checked;
     int        flagged_locked;
-    if (!$value$plusargs("pause_ns=%f", pause_ns)) pause_ns = 45.0;
+    if (!$value$plusargs("pause_ns=%f", pause_ns)) pause_ns = 25.0;
     if (!$value$plusargs("pause_delay_ns=%f", delay_ns)) delay_ns = 0.0;
     tag = (delay_ns > 0.0) ? "pause_short_shift" : "pause_short";
     full_load();
