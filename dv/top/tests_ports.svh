@@ -22,6 +22,10 @@
   // Helpers
   // ---------------------------------------------------------------------------
 
+  function automatic string build_tag(string name);
+    return minimal_build ? {name, "_minimal"} : name;
+  endfunction
+
   task automatic set_port_burst(int p, int run_edges, real pause_ns);
     case (p)
       0: g_port[0].u_osc.set_burst(run_edges, pause_ns);
@@ -82,7 +86,7 @@
     realtime   start_t;
     realtime   acquired_t;
     int        mark;
-    tag = "stop_lossless";
+    tag = build_tag("stop_lossless");
     full_load();
     bring_up(60.0, 40.0, 16);
     read_reg(RegTimeoutBound, bound);
@@ -284,7 +288,7 @@
     realtime acquired_t;
     int      mark;
     int      excl;
-    tag = "clock_bursty";
+    tag = build_tag("clock_bursty");
     full_load();
     bring_up(60.0, 40.0, 16);
     log_watch_on = 1;
@@ -813,7 +817,7 @@
   endtask
 
   task automatic test_ts_rate_ok();
-    completion_rate("ts_rate_ok", 0);
+    completion_rate(build_tag("ts_rate_ok"), 0);
   endtask
 
   task automatic test_ts_rate_over();
@@ -827,7 +831,7 @@
   task automatic test_ts_read_race();
     string tag;
     int    dropped;
-    tag = "ts_read_race";
+    tag = build_tag("ts_read_race");
     speculative_pct = 100;
     two_step_pct = 60;
     for (int p = 0; p < NumPorts; p++) begin
@@ -873,7 +877,7 @@
     int        checked_before [NumPorts];
     int        rx_before;
     bit [31:0] value;
-    tag = "comp_rewrite";
+    tag = build_tag("comp_rewrite");
     speculative_pct = 100;
     for (int p = 0; p < NumPorts; p++) begin
       ready_low_pct[p] = 10;
