@@ -115,6 +115,43 @@ package elt_merger_pkg;
     return !fine_less && !fine_equal;
   endfunction
 
+  // The same order as key_before, with the fine time compared by a tree of less and
+  // greater pairs. The pre-merge's stream choice drives the FIFO read in the same cycle,
+  // and a plain compare is mapped as a ripple chain of about 1 ns, so that comparator is
+  // built as a tree.
+  localparam int unsigned FineLevels = $clog2(FineWidth);
+
+  function automatic logic key_before_tree(elt_capture_t a, elt_capture_t b);
+    logic        [EpochWidth-1:0] epoch_diff;
+    logic        [ FineWidth-1:0] a_fine;
+    logic        [ FineWidth-1:0] b_fine;
+    logic        [ FineWidth-1:0] less;
+    logic        [ FineWidth-1:0] greater;
+    int unsigned                  stride;
+    epoch_diff = a.epoch - b.epoch;
+    a_fine     = {a.ns, a.subns};
+    b_fine     = {b.ns, b.subns};
+    less       = ~a_fine & b_fine;
+    greater    = a_fine & ~b_fine;
+
+    // Each pass folds a group into the group below it, the upper one deciding
+    for (int level = 0; level < FineLevels; level++) begin
+      stride = 1 << level;
+      for (int i = 0; i + stride < FineWidth; i += 2 * stride) begin
+        less[i]    = less[i+stride] || (!greater[i+stride] && less[i]);
+        greater[i] = greater[i+stride] || (!less[i+stride] && greater[i]);
+      end
+    end
+
+    if (epoch_diff != '0) begin
+      return epoch_diff[EpochWidth-1];
+    end
+    if (a.sec[0] == b.sec[0]) begin
+      return less[0];
+    end
+    return greater[0];
+  endfunction
+
   // Epochs that may meet in release: the current, the previous and, while a step is
   // pending, the next one, which a port can reach up to 100 ns before the PHC
   function automatic logic epoch_live(logic [EpochWidth-1:0] epoch, logic [EpochWidth-1:0] current,
