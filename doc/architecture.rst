@@ -454,9 +454,10 @@ time, which is that stream's head, or its frontier when it has no head. So a
 TX SOF stamped 100 ns ahead waits until the RX watermark has passed it.
 Without RX stamping the TX stream feeds the successor slot alone. The
 pre-merge's choice decides in the same cycle whether the TX stream reads its
-FIFO, so its comparator is built as a tree of less and greater pairs. A plain
-compare of the 34-bit fine time was mapped as a ripple chain of about 1 ns,
-and with it the FIFO's read pointer missed the core clock.
+FIFO, so its comparator splits the 34-bit fine time into four groups of 9
+bits that ripple side by side, and the highest unequal group decides. A plain
+compare was mapped as one ripple chain of about 1 ns, and with it the FIFO's
+read pointer missed the core clock.
 
 The four port sources then meet in a registered precedence matrix, one bit
 per pair of port heads. The smallest head is the one whose row is all set,

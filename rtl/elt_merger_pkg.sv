@@ -115,41 +115,45 @@ package elt_merger_pkg;
     return !fine_less && !fine_equal;
   endfunction
 
-  // The same order as key_before, with the fine time compared by a tree of less and
-  // greater pairs. The pre-merge's stream choice drives the FIFO read in the same cycle,
-  // and a plain compare is mapped as a ripple chain of about 1 ns, so that comparator is
-  // built as a tree.
-  localparam int unsigned FineLevels = $clog2(FineWidth);
+  // The same order as key_before, with the fine time compared in four groups that ripple
+  // side by side, the highest unequal group deciding. The pre-merge's stream choice drives
+  // the FIFO read in the same cycle, and a plain compare was mapped as one ripple chain of
+  // about 1 ns.
+  localparam int unsigned FineGroups = 4;
+  localparam int unsigned FineGroupWidth = (FineWidth + FineGroups - 1) / FineGroups;
+  localparam int unsigned FinePaddedWidth = FineGroups * FineGroupWidth;
 
-  function automatic logic key_before_tree(elt_capture_t a, elt_capture_t b);
-    logic        [EpochWidth-1:0] epoch_diff;
-    logic        [ FineWidth-1:0] a_fine;
-    logic        [ FineWidth-1:0] b_fine;
-    logic        [ FineWidth-1:0] less;
-    logic        [ FineWidth-1:0] greater;
-    int unsigned                  stride;
+  function automatic logic key_before_grouped(elt_capture_t a, elt_capture_t b);
+    logic [     EpochWidth-1:0] epoch_diff;
+    logic [FinePaddedWidth-1:0] a_fine;
+    logic [FinePaddedWidth-1:0] b_fine;
+    logic [     FineGroups-1:0] group_less;
+    logic [     FineGroups-1:0] group_equal;
+    logic                       fine_less;
+    logic                       fine_equal;
     epoch_diff = a.epoch - b.epoch;
-    a_fine     = {a.ns, a.subns};
-    b_fine     = {b.ns, b.subns};
-    less       = ~a_fine & b_fine;
-    greater    = a_fine & ~b_fine;
-
-    // Each pass folds a group into the group below it, the upper one deciding
-    for (int level = 0; level < FineLevels; level++) begin
-      stride = 1 << level;
-      for (int i = 0; i + stride < FineWidth; i += 2 * stride) begin
-        less[i]    = less[i+stride] || (!greater[i+stride] && less[i]);
-        greater[i] = greater[i+stride] || (!less[i+stride] && greater[i]);
-      end
+    a_fine     = FinePaddedWidth'({a.ns, a.subns});
+    b_fine     = FinePaddedWidth'({b.ns, b.subns});
+    for (int g = 0; g < FineGroups; g++) begin
+      group_less[g]  = a_fine[g*FineGroupWidth+:FineGroupWidth] <
+                       b_fine[g*FineGroupWidth+:FineGroupWidth];
+      group_equal[g] = a_fine[g*FineGroupWidth+:FineGroupWidth] ==
+                       b_fine[g*FineGroupWidth+:FineGroupWidth];
     end
+
+    fine_less = group_less[0];
+    for (int g = 1; g < FineGroups; g++) begin
+      fine_less = group_less[g] || (group_equal[g] && fine_less);
+    end
+    fine_equal = &group_equal;
 
     if (epoch_diff != '0) begin
       return epoch_diff[EpochWidth-1];
     end
     if (a.sec[0] == b.sec[0]) begin
-      return less[0];
+      return fine_less;
     end
-    return greater[0];
+    return !fine_less && !fine_equal;
   endfunction
 
   // Epochs that may meet in release: the current, the previous and, while a step is

@@ -100,7 +100,7 @@ module elt_merger_premerge
     assign rx_next         = rx_head_valid ? rx_head.key : rx_frontier;
     assign rx_next_valid   = rx_head_valid || rx_frontier_valid;
     assign rx_ready        = rx_head_valid && rx_head_live;
-    assign tx_first        = !key_before_tree(rx_next, tx_next);
+    assign tx_first        = !key_before_grouped(rx_next, tx_next);
     assign restart_waiting = tx_restart_waiting || rx_restart_waiting;
   end else begin : g_no_rx
     logic unused_rx;
