@@ -115,6 +115,47 @@ package elt_merger_pkg;
     return !fine_less && !fine_equal;
   endfunction
 
+  // The same order as key_before, with the fine time compared in four groups that ripple
+  // side by side, the highest unequal group deciding. The pre-merge's stream choice drives
+  // the FIFO read in the same cycle, and a plain compare was mapped as one ripple chain of
+  // about 1 ns.
+  localparam int unsigned FineGroups = 4;
+  localparam int unsigned FineGroupWidth = (FineWidth + FineGroups - 1) / FineGroups;
+  localparam int unsigned FinePaddedWidth = FineGroups * FineGroupWidth;
+
+  function automatic logic key_before_grouped(elt_capture_t a, elt_capture_t b);
+    logic [     EpochWidth-1:0] epoch_diff;
+    logic [FinePaddedWidth-1:0] a_fine;
+    logic [FinePaddedWidth-1:0] b_fine;
+    logic [     FineGroups-1:0] group_less;
+    logic [     FineGroups-1:0] group_equal;
+    logic                       fine_less;
+    logic                       fine_equal;
+    epoch_diff = a.epoch - b.epoch;
+    a_fine     = FinePaddedWidth'({a.ns, a.subns});
+    b_fine     = FinePaddedWidth'({b.ns, b.subns});
+    for (int g = 0; g < FineGroups; g++) begin
+      group_less[g]  = a_fine[g*FineGroupWidth+:FineGroupWidth] <
+                       b_fine[g*FineGroupWidth+:FineGroupWidth];
+      group_equal[g] = a_fine[g*FineGroupWidth+:FineGroupWidth] ==
+                       b_fine[g*FineGroupWidth+:FineGroupWidth];
+    end
+
+    fine_less = group_less[0];
+    for (int g = 1; g < FineGroups; g++) begin
+      fine_less = group_less[g] || (group_equal[g] && fine_less);
+    end
+    fine_equal = &group_equal;
+
+    if (epoch_diff != '0) begin
+      return epoch_diff[EpochWidth-1];
+    end
+    if (a.sec[0] == b.sec[0]) begin
+      return fine_less;
+    end
+    return !fine_less && !fine_equal;
+  endfunction
+
   // Epochs that may meet in release: the current, the previous and, while a step is
   // pending, the next one, which a port can reach up to 100 ns before the PHC
   function automatic logic epoch_live(logic [EpochWidth-1:0] epoch, logic [EpochWidth-1:0] current,
