@@ -707,7 +707,7 @@ module elt_regs
   // epoch parity, each register following the PHC while its parity is the
   // current one. The arming read compares the head's low 10 bits with the
   // reference of its own epoch and keeps the result with the reference's
-  // upper bits, and the later words add the resulting -1, 0 or +1, so the
+  // upper bits, and the next cycle adds the resulting -1, 0 or +1, so the
   // head takes the seconds nearest those of its epoch at the arming read, the
   // way the merger extends a capture.
   logic [    SecWidth-1:0] epoch_sec          [2];
@@ -747,31 +747,81 @@ module elt_regs
   assign head_ref_sec = (phc_epoch[0] == head_parity) ? phc_time.sec : epoch_sec[head_parity];
   assign {head_borrow, head_distance} = {1'b0, head_low} - {1'b0, head_ref_sec[LowSecWidth-1:0]};
 
-  logic rebuild_clk;
+  // The -1 or +1 is added in the cycle after the arming read, into the same
+  // register, because a 38-bit ripple in front of the read multiplexer does
+  // not close. The next transfer's setup cycle is two cycles after the
+  // arming read at the earliest, so every later word sees the result. Even
+  // alone the add is too long as one ripple, so the arming read also keeps,
+  // for each byte, whether every bit below it is one or zero, and each byte
+  // then takes its own carry or borrow.
+  localparam int unsigned RebuildBytes = (HighSecWidth + 7) / 8;
+
+  logic                    rebuild_adjust_q;
+  logic                    rebuild_clk;
+  logic [RebuildBytes-1:0] rebuild_ones_below_q;
+  logic [RebuildBytes-1:0] rebuild_zeros_below_q;
+  logic [RebuildBytes-1:0] head_ones_below;
+  logic [RebuildBytes-1:0] head_zeros_below;
+  logic [HighSecWidth-1:0] head_ref_high;
+  logic [HighSecWidth-1:0] rebuild_adjusted;
+
+  assign head_ref_high = head_ref_sec[SecWidth-1:LowSecWidth];
+
+  always_comb begin
+    for (int b = 0; b < RebuildBytes; b++) begin
+      head_ones_below[b]  = 1'b1;
+      head_zeros_below[b] = 1'b1;
+      for (int i = 0; i < 8 * b; i++) begin
+        head_ones_below[b]  = head_ones_below[b] & head_ref_high[i];
+        head_zeros_below[b] = head_zeros_below[b] & ~head_ref_high[i];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < RebuildBytes; b++) begin : g_rebuild_byte
+    localparam int unsigned Low = 8 * b;
+    localparam int unsigned Width = (HighSecWidth - Low < 8) ? HighSecWidth - Low : 8;
+
+    always_comb begin
+      if (rebuild_later_q && rebuild_ones_below_q[b]) begin
+        rebuild_adjusted[Low+:Width] = rebuild_ref_high_q[Low+:Width] + Width'(1);
+      end else if (rebuild_earlier_q && rebuild_zeros_below_q[b]) begin
+        rebuild_adjusted[Low+:Width] = rebuild_ref_high_q[Low+:Width] - Width'(1);
+      end else begin
+        rebuild_adjusted[Low+:Width] = rebuild_ref_high_q[Low+:Width];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rebuild_adjust_q <= 1'b0;
+    end else begin
+      rebuild_adjust_q <= ts_arm_read;
+    end
+  end
 
   elt_clock_gate u_rebuild_gate (
     .clk        (clk),
-    .enable     (ts_arm_read),
+    .enable     (ts_arm_read || rebuild_adjust_q),
     .test_enable(1'b0),
     .gated_clk  (rebuild_clk)
   );
 
   always_ff @(posedge rebuild_clk) begin
-    rebuild_earlier_q  <= head_distance[LowSecWidth-1] & ~head_borrow;
-    rebuild_later_q    <= ~head_distance[LowSecWidth-1] & head_borrow;
-    rebuild_ref_high_q <= head_ref_sec[SecWidth-1:LowSecWidth];
+    if (rebuild_adjust_q) begin
+      rebuild_ref_high_q <= rebuild_adjusted;
+    end else begin
+      rebuild_earlier_q     <= head_distance[LowSecWidth-1] & ~head_borrow;
+      rebuild_later_q       <= ~head_distance[LowSecWidth-1] & head_borrow;
+      rebuild_ref_high_q    <= head_ref_high;
+      rebuild_ones_below_q  <= head_ones_below;
+      rebuild_zeros_below_q <= head_zeros_below;
+    end
   end
 
   // Later words: the upper bits
-  always_comb begin
-    if (rebuild_earlier_q) begin
-      ts_high_sec = rebuild_ref_high_q - 1'b1;
-    end else if (rebuild_later_q) begin
-      ts_high_sec = rebuild_ref_high_q + 1'b1;
-    end else begin
-      ts_high_sec = rebuild_ref_high_q;
-    end
-  end
+  assign ts_high_sec = rebuild_ref_high_q;
 
   for (genvar p = NumPorts; p < MaxPorts; p++) begin : g_absent_port
     assign port_read_value[p] = '0;

@@ -529,15 +529,23 @@
   // ---------------------------------------------------------------------------
 
   // The MAC runs through the port reset. A client frame must start with a
-  // first beat from the MAC, and its sideband is valid exactly when it does.
+  // first beat from the MAC, and its sideband is valid only when it does and
+  // the port's local time has been set since the reset: surely not within the
+  // step lead of the reset, surely once the port is seen locked.
   bit rx_edge_check;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_rx_edges
-    bit client_open;
-    bit whole;
-    bit first_taken;
-    int frames_whole;
-    int frames_checked;
+    bit      client_open;
+    bit      whole;
+    bit      first_taken;
+    bit      time_unset;
+    bit      time_set;
+    realtime reset_at;
+    int      frames_whole;
+    int      frames_checked;
+    int      frames_time_unset;
+
+    always @(negedge port_rst_n[p]) reset_at = $realtime;
 
     always @(posedge port_clk[p] or negedge port_rst_n[p]) begin
       if (!port_rst_n[p]) begin
@@ -549,6 +557,8 @@
         if (rx_client[p].tvalid) begin
           if (!client_open) begin
             whole = first_taken;
+            time_set = port_locked[p];
+            time_unset = !time_set && $realtime - reset_at < real'(elt_pkg::StepLeadNs);
             check(whole, $sformatf(
                   "port %0d: rx_client starts a frame without its first beat at %.1f ns",
                   p,
@@ -558,13 +568,17 @@
           if (rx_client[p].tlast) begin
             frames_checked++;
             if (whole) frames_whole++;
-            check(rx_client[p].stamp.valid == whole, $sformatf(
-                  "port %0d: sideband valid %0b on a client frame %s its first beat at %.1f ns",
-                  p,
-                  rx_client[p].stamp.valid,
-                  whole ? "with" : "without",
-                  $realtime
-                  ));
+            if (whole && time_unset) frames_time_unset++;
+            if (!whole || time_unset || time_set) begin
+              check(rx_client[p].stamp.valid == (whole && time_set), $sformatf(
+                    "port %0d: sideband valid %0b on a client frame %s its first beat, local time %s, at %.1f ns",
+                    p,
+                    rx_client[p].stamp.valid,
+                    whole ? "with" : "without",
+                    time_set ? "set" : "not set",
+                    $realtime
+                    ));
+            end
           end
           client_open = !rx_client[p].tlast;
         end
@@ -633,6 +647,10 @@
     figure($sformatf("%s.release_positions", tag), $sformatf("%0d", release_at.num()));
     figure($sformatf("%s.client_frames", tag), $sformatf("%0d", client_frames));
     figure($sformatf("%s.whole_frames", tag), $sformatf("%0d", whole_frames));
+    figure($sformatf("%s.whole_frames_before_time_set", tag), $sformatf(
+           "%0d",
+           g_rx_edges[0].frames_time_unset + g_rx_edges[1].frames_time_unset +
+               g_rx_edges[2].frames_time_unset + g_rx_edges[3].frames_time_unset));
     check(has_rx, $sformatf("%s: needs RX stamping", tag));
     check(release_at.num() >= 10, $sformatf(
           "%s: the resets ended at only %0d beat positions", tag, release_at.num()));
