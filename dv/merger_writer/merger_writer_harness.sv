@@ -120,9 +120,14 @@ module merger_writer_harness
   int unsigned inject_count = 0;
   bit          force_step = 1'b0;
   longint      before_second = -1;
+  longint      advance_fine = 0;
 
   // Scoreboard
   event_t      sent                 [$];
+  bit          recording = 1'b0;
+  event_t      offered              [$];
+  longint      offered_fine         [$];
+  logic [EntryWidth-1:0] recorded   [$];
   longint      missing = 0;
   longint      reported = 0;
   int unsigned serial = 0;
@@ -140,7 +145,8 @@ module merger_writer_harness
     int unsigned                                count;
 
     cycle++;
-    now_fine += FinePerCycle;
+    now_fine += FinePerCycle + advance_fine;
+    advance_fine = 0;
     if (events_on && $urandom_range(999) < jump_permille) begin
       now_fine += longint'($urandom_range(800_000, 40_000));
     end
@@ -195,6 +201,10 @@ module merger_writer_harness
         stamps[lane]   = stamp;
         payloads[lane] = item.payload;
         sent.push_back(item);
+        if (recording) begin
+          offered.push_back(item);
+          offered_fine.push_back(stamp_fine);
+        end
         serial++;
         last_stamp       = stamp_fine;
         last_event_cycle = cycle;
@@ -349,6 +359,7 @@ module merger_writer_harness
         check(!wr_full, "write while full");
         check(!port_reset, "write in port reset");
         decode(wr_data);
+        if (recording) recorded.push_back(wr_data);
         unread_marks.push_back(wr_data[EntryWidth-1-:EntryTagWidth] inside {TagMark, TagRestart});
         fill++;
         seen_fill++;
@@ -425,11 +436,7 @@ module merger_writer_harness
     port_reset <= 1'b0;
   endtask
 
-  initial begin
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (4) @(posedge clk);
-
+  task automatic mixed_phases();
     // Event cycles at least 3 apart, with pairs, gaps and epoch changes
     lossless("sparse", 3000, 50, 50, 3, 20, 5);
 
@@ -532,6 +539,137 @@ module merger_writer_harness
     end
 
     lossless("sparse again", 1000, 50, 50, 3, 20, 5);
+  endtask
+
+  // Deltas across a second rollover
+  localparam longint DeltaLimit = 2048;  // 128 ns
+
+  int unsigned fitting_crossings = 0;
+  int unsigned marked_crossings = 0;
+  bit          wrap_crossed = 1'b0;
+
+  function automatic logic [EntryWidth-1:0] mark_entry(elt_capture_t stamp);
+    logic [EntryWidth-1:0] entry = '0;
+    entry[EntryWidth-1-:EntryTagWidth] = TagMark;
+    entry[CaptureWidth-1:0] = stamp;
+    return entry;
+  endfunction
+
+  function automatic logic [EntryWidth-1:0] event_entry(longint delta, payload_t payload);
+    logic [EntryWidth-1:0] entry = '0;
+    entry[EntryWidth-1-:EntryTagWidth] = TagEvent;
+    entry[EntryDeltaWidth+:PayloadWidth] = payload;
+    entry[EntryDeltaWidth-1:0] = EntryDeltaWidth'(delta);
+    return entry;
+  endfunction
+
+  function automatic string describe(logic [EntryWidth-1:0] entry);
+    elt_entry_tag_e tag = elt_entry_tag_e'(entry[EntryWidth-1-:EntryTagWidth]);
+    elt_capture_t   capture = entry[CaptureWidth-1:0];
+    if (tag == TagEvent) begin
+      return $sformatf("event %h with delta %0d/16 ns", entry[EntryDeltaWidth+:PayloadWidth],
+                       entry[EntryDeltaWidth-1:0]);
+    end
+    return $sformatf("%s at %0d s %0d ns %0d/16", tag.name(), capture.sec, capture.ns,
+                     capture.subns);
+  endfunction
+
+  // Set at the falling edge, so that the next port cycle takes the event
+  task automatic offer(input int unsigned gap, input longint extra);
+    repeat (gap) @(negedge clk);
+    advance_fine = extra;
+    inject_count = 1;
+  endtask
+
+  // The first event lands lead 1/16 ns before a second boundary, then one event
+  // follows per gap, each gap a number of port cycles plus extra 1/16 ns
+  task automatic rollover(input string name, input longint lead, input bit wrap,
+                          input int unsigned gaps[$], input longint extras[$]);
+    logic [EntryWidth-1:0] expected[$];
+    longint                second;
+    longint                target;
+
+    // We stop the reader, so the FIFO holds an event or three marks from here
+    // on and no watermark may come between the events
+    @(negedge clk);
+    read_percent = 0;
+    repeat (30) @(negedge clk);
+
+    // The first event is at least a second past every earlier entry, well
+    // inside the 10-bit seconds window
+    second = now_fine / FinePerSecond + 2;
+    if (wrap) second = (second + 1023) / 1024 * 1024;
+    target = second * FinePerSecond - lead;
+    check(target - now_fine < 256 * FinePerSecond, $sformatf("%s: jump too far", name));
+
+    offered.delete();
+    offered_fine.delete();
+    recorded.delete();
+    recording    = 1'b1;
+    advance_fine = target - now_fine - 5 * FinePerCycle;
+    offer(4, 0);
+    foreach (gaps[i]) offer(gaps[i], extras[i]);
+    repeat (8) @(negedge clk);
+    recording = 1'b0;
+
+    // Expected entries
+    check(offered.size() == gaps.size() + 1, $sformatf(
+          "%s: %0d events offered", name, offered.size()));
+    foreach (offered[i]) begin
+      longint delta = i == 0 ? DeltaLimit : offered_fine[i] - offered_fine[i-1];
+      bit     across = i > 0 && offered[i].stamp.sec != offered[i-1].stamp.sec;
+      if (delta >= DeltaLimit) begin
+        expected.push_back(mark_entry(offered[i].stamp));
+        delta = 0;
+        if (across) marked_crossings++;
+      end else if (across) begin
+        fitting_crossings++;
+        if (offered[i].stamp.sec == 0) wrap_crossed = 1'b1;
+      end
+      expected.push_back(event_entry(delta, offered[i].payload));
+    end
+
+    // Compare
+    check(recorded.size() == expected.size(), $sformatf(
+          "%s: %0d entries written where %0d were due", name, recorded.size(), expected.size()));
+    foreach (expected[i]) begin
+      if (i < recorded.size()) begin
+        check(recorded[i] == expected[i], $sformatf(
+              "%s: entry %0d is %s where %s was due", name, i, describe(recorded[i]),
+              describe(expected[i])));
+      end
+    end
+
+    settle();
+  endtask
+
+  task automatic second_delta();
+    rollover("every cycle", 200, 1'b0, {3, 1, 1, 1, 1, 1}, {0, 0, 0, 0, 0, 0});
+    rollover("sub-ns borrow", 143, 1'b0, {3, 1, 3}, {0, 0, 0});
+    rollover("widest delta", 1000, 1'b0, {3, 49, 3, 49, 3}, {0, 38, 0, 39, 0});
+    rollover("shortest gap for a mark", 1000, 1'b0, {3, 49, 3, 49}, {0, 39, 0, 38});
+    rollover("seconds wrap", 500, 1'b1, {3, 1, 10, 20, 49, 60}, {0, 0, 0, 0, 0, 0});
+
+    check(fitting_crossings >= 4 && marked_crossings >= 1 && wrap_crossed, $sformatf(
+          "rollover: %0d fitting and %0d marked deltas across a second, wrap %0d",
+          fitting_crossings, marked_crossings, wrap_crossed));
+    account("rollover");
+    check(missing == 0, $sformatf("rollover: %0d events lost", missing));
+  endtask
+
+  initial begin
+    string test_name;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    void'($value$plusargs("test=%s", test_name));
+    if (test_name == "second_delta") begin
+      second_delta();
+    end else begin
+      mixed_phases();
+    end
     done = 1'b1;
   end
 
