@@ -59,6 +59,11 @@ module elt_async_fifo_props #(
     end
   end
 
+  // A random start state is only cleared by a reset, so nothing is checked
+  // before a clock edge has seen the pointer reset
+  bit reset_seen = 1'b0;
+  always @(posedge wr_clk or posedge rd_clk) if (!wr_ptr_rst_n) reset_seen <= 1'b1;
+
 `ifdef FORMAL
   // Write side
   always @(posedge wr_clk) begin
@@ -81,21 +86,21 @@ module elt_async_fifo_props #(
 `else
   // Write side
   a_no_overflow :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) unread <= Depth);
+  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) unread <= Depth);
   a_no_write_when_full :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) write_taken |-> unread < Depth);
+  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) write_taken |-> unread < Depth);
   a_level_range :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) wr_level <= Depth);
+  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) wr_level <= Depth);
   a_level_covers_unread :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) wr_level >= unread);
+  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) wr_level >= unread);
   a_empty_is_level_zero :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) wr_empty == (wr_level == 0));
+  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) wr_empty == (wr_level == 0));
 
   // Read side
   a_no_read_when_empty :
-  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n) rd_valid |-> unread > 0);
+  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen) rd_valid |-> unread > 0);
   a_head_in_order :
-  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen)
                    rd_valid |-> rd_data == written[read_count[CountWidth-2:0]]);
 `endif
 endmodule

@@ -127,17 +127,22 @@ module elt_merger_props
     end
   end
 
+  // A random start state is only cleared by a reset, so nothing is checked
+  // before a clock edge has seen the reset
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_release_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) taken && have_last |-> in_order);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) taken && have_last |-> in_order);
   // Events offered around a core reset in mid-traffic may be counted as lost
   // after it, so the count is compared only up to the second reset
   int releases;
   always @(posedge rst_n) releases++;
 
   a_nothing_duplicated :
-  assert property (@(posedge clk) disable iff (!rst_n || releases > 1)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || releases > 1)
                    lost_count == '1 || records_out + longint'(lost_count) <= events_total);
   a_completions_not_duplicated :
-  assert property (@(posedge clk) disable iff (!rst_n) completions_out <= two_step_total);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) completions_out <= two_step_total);
 
 endmodule

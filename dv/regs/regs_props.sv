@@ -124,21 +124,26 @@ module elt_regs_props
     end
   end
 `else
+  // A random start state is only cleared by a reset, so nothing is checked
+  // before a clock edge has seen the reset
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_error_iff_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> apb_rsp.pslverr == !mapped(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) access |-> apb_rsp.pslverr == !mapped(
       apb_req.paddr
   ));
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) error_access && !apb_req.pwrite |-> apb_rsp.prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) error_access && !apb_req.pwrite |-> apb_rsp.prdata == '0);
   a_error_no_command :
-  assert property (@(posedge clk) disable iff (!rst_n) error_access || error_after[0] |-> strobes == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) error_access || error_after[0] |-> strobes == '0);
   a_error_no_setting_change :
-  assert property (@(posedge clk) disable iff (!rst_n) error_after[0] |-> settings == settings_last);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) error_after[0] |-> settings == settings_last);
   a_w1c_keeps_unwritten :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    status_compare |-> ((status_read & ~status_cleared) & ~apb_rsp.prdata) == '0);
   a_w1c_clears_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    status_exact |-> apb_rsp.prdata == (status_read & ~status_cleared));
 `endif
 endmodule

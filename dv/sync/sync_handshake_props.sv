@@ -37,6 +37,11 @@ module elt_sync_handshake_props #(
   assign pending = loads - updates;
   assign expected = loaded[updates[0]];
 
+  // A random start state is only cleared by a reset, so nothing is checked
+  // before a clock edge has seen both sides in reset
+  bit reset_seen = 1'b0;
+  always @(posedge src_clk or posedge dst_clk) if (!both_out_of_reset) reset_seen <= 1'b1;
+
   always_ff @(posedge src_clk or negedge both_out_of_reset) begin
     if (!both_out_of_reset) begin
       armed <= 1'b0;
@@ -79,16 +84,16 @@ module elt_sync_handshake_props #(
   end
 `else
   a_update_after_load :
-  assert property (@(posedge dst_clk) disable iff (!both_out_of_reset)
+  assert property (@(posedge dst_clk) disable iff (!both_out_of_reset || !reset_seen)
                    armed && dst_update |-> pending != 0);
   a_update_in_order :
-  assert property (@(posedge dst_clk) disable iff (!both_out_of_reset)
+  assert property (@(posedge dst_clk) disable iff (!both_out_of_reset || !reset_seen)
                    armed && dst_update |-> dst_data == expected);
   a_no_torn_bundle :
-  assert property (@(posedge dst_clk) disable iff (!both_out_of_reset)
+  assert property (@(posedge dst_clk) disable iff (!both_out_of_reset || !reset_seen)
                    armed && shown_valid && !dst_update |-> dst_data == shown);
   a_load_not_lost :
-  assert property (@(posedge src_clk) disable iff (!both_out_of_reset)
+  assert property (@(posedge src_clk) disable iff (!both_out_of_reset || !reset_seen)
                    load_taken |-> pending < MaxPending);
 `endif
 endmodule
