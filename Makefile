@@ -66,7 +66,10 @@ include $(BUILD)/tests.mk
 
 TEST_RESULTS := $(TESTS:%=$(BUILD)/test/%.result)
 VTEST_RESULTS := $(TESTS:%=$(BUILD)/vtest/%.result)
-COVER_RESULTS := $(TESTS:%=$(BUILD)/cover/%.result)
+# Coverage runs every unit test and the top-level tests of dv/top/cover_tests.txt
+COVER_TESTS := $(filter-out top.%,$(TESTS)) \
+  $(addprefix top.,$(shell grep -v '^\#' $(DV)/top/cover_tests.txt))
+COVER_RESULTS := $(COVER_TESTS:%=$(BUILD)/cover/%.result)
 
 # Simulator runs
 test: $(TEST_RESULTS)
@@ -92,7 +95,10 @@ vmodel = $(2)/obj/$(call test_unit,$(1)).$(test_$(1)_build)
 
 # Model build: unit and build from the folder name, options by run kind
 vmodel_options_vtest :=
-vmodel_options_cover := $(VERILATOR_COVER)
+# Coverage models are built without optimization and with more compile jobs,
+# because an optimized top-level model takes over half an hour to compile
+vmodel_options_cover := $(VERILATOR_COVER) -j 8 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 define vmodel_rule
 $(BUILD)/$(1)/obj/%/built: FORCE
 	@mkdir -p $$(@D) && rm -f $$@
@@ -130,9 +136,11 @@ $(BUILD)/vtest/%.result: $$(call vmodel,$$*,$(BUILD)/vtest)/built FORCE
 # models are named first so that their builds start first.
 VMODELS = $(sort $(foreach t,$(TESTS),$(call test_unit,$(t)).$(test_$(t)_build)))
 VMODELS_FIRST = $(filter top.%,$(VMODELS)) $(filter-out top.%,$(VMODELS))
+COVER_VMODELS = $(sort $(foreach t,$(COVER_TESTS),$(call test_unit,$(t)).$(test_$(t)_build)))
+COVER_VMODELS_FIRST = $(filter top.%,$(COVER_VMODELS)) $(filter-out top.%,$(COVER_VMODELS))
 
-coverage: $(VMODELS_FIRST:%=$(BUILD)/cover/obj/%/built) $(COVER_RESULTS)
-	@scripts/test_summary.sh $(BUILD)/cover $(KNOWN_FAILURES) $(TESTS) || true
+coverage: $(COVER_VMODELS_FIRST:%=$(BUILD)/cover/obj/%/built) $(COVER_RESULTS)
+	@scripts/test_summary.sh $(BUILD)/cover $(KNOWN_FAILURES) $(COVER_TESTS) || true
 	@scripts/coverage_summary.sh $(BUILD)/cover rtl $(COVER_EXCLUSIONS) \
 	  $(COVER_POINTS) $(KNOWN_FAILURES)
 
