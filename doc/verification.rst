@@ -13,8 +13,14 @@ Coverage
 
 ``make coverage`` builds each testbench once per build in Verilator with
 ``--coverage-line --coverage-user`` (``build/cover/obj/<unit>.<build>``), runs
-every test of ``make test`` on its own seed and plusargs with a random start
-state, and merges the coverage of all tests. It then prints:
+every unit test of ``make test`` and the top-level tests listed in
+``dv/top/cover_tests.txt`` on their own seeds and plusargs with a random start
+state, and merges the coverage of all runs. The models are compiled without
+optimization, because an optimized top-level model takes over half an hour
+to compile. At that speed a top-level test runs several times slower than
+in the simulator, and the servo tests that simulate milliseconds take ten
+minutes or more, so only the two short servo tests are in the list. It then
+prints:
 
 - line and branch coverage of the files under ``rtl/``, each against 90%;
 - every cover point of ``dv/top/cover_points.txt``, hit or missed.
@@ -83,19 +89,16 @@ Proof                      Depth     What it shows
 =========================  ========  =========================================
 ``async_fifo_prove``       full      4-entry FIFO, 2-bit data: no entry taken
                            (PDR)     while full, no head while empty, every
-                                     entry read once and in order (head and
-                                     lookahead), level never below the unread
+                                     entry read once and in order, level
+                                     never below the unread
                                      entries, and every synchronizer input
                                      flips at most one bit per change
 ``sync_handshake_prove``   full      each load taken by a free source gives
                            (PDR)     exactly one ``dst_update`` with its
                                      bundle, in order, and ``dst_data`` does
-                                     not change without an update. It fails
-                                     today: with the destination clock
-                                     stopped just after a load, ``src_busy``
-                                     falls two source cycles later and the
-                                     next load is taken before the first is
-                                     delivered (a known issue)
+                                     not change without an update, with
+                                     loads given only while the source is
+                                     free, as the wrapper's port rule says
 ``regs_bmc``               16 steps  an access is refused exactly when its
                            (BMC)     address is unmapped or misaligned, a
                                      refused read returns 0, a refused access
@@ -114,6 +117,10 @@ beyond that roughly doubles the solver time. The register map the properties che
 
 Properties in simulation
 ------------------------
+
+The simulation benches start the design from a random state, which only a
+reset clears, so each property module checks nothing until a clock edge has
+seen its reset asserted.
 
 =====================================  =======================================
 Bind file                              Runs in
