@@ -75,8 +75,13 @@ figure branch "$branch_hit" "$branch_all"
 for file in "$source"/*.sv; do
   grep -q '^module' "$file" || continue
   if ! grep -q "^SF:.*$file\$" "$dir/merged.info"; then
-    echo "no coverage data for $file"
-    status=1
+    reason=$(known_reason "coverage.$(basename "$file")")
+    if [ -n "$reason" ]; then
+      echo "no coverage data for $file (known issue: $reason)"
+    else
+      echo "no coverage data for $file"
+      status=1
+    fi
   fi
 done
 
