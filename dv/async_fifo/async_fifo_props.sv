@@ -59,10 +59,12 @@ module elt_async_fifo_props #(
     end
   end
 
+`ifndef FORMAL
   // A random start state is only cleared by a reset, so nothing is checked
   // before a clock edge has seen the pointer reset
   bit reset_seen = 1'b0;
   always @(posedge wr_clk or posedge rd_clk) if (!wr_ptr_rst_n) reset_seen <= 1'b1;
+`endif
 
 `ifdef FORMAL
   // Write side

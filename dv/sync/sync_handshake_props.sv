@@ -37,10 +37,12 @@ module elt_sync_handshake_props #(
   assign pending = loads - updates;
   assign expected = loaded[updates[0]];
 
+`ifndef FORMAL
   // A random start state is only cleared by a reset, so nothing is checked
   // before a clock edge has seen both sides in reset
   bit reset_seen = 1'b0;
   always @(posedge src_clk or posedge dst_clk) if (!both_out_of_reset) reset_seen <= 1'b1;
+`endif
 
   always_ff @(posedge src_clk or negedge both_out_of_reset) begin
     if (!both_out_of_reset) begin
