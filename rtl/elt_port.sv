@@ -167,6 +167,47 @@ module elt_port
     .dst_update()
   );
 
+  // A load waits only while the port's clock is stopped, and then the transfer already
+  // in flight carries older settings. The port keeps the enable it had until the newest
+  // transfer has been acknowledged, so that it never stamps under an enable the host
+  // has since overwritten.
+  logic          cfg_superseded_q;
+  logic          cfg_superseded;
+  logic          enable_held_q;
+  elt_port_cfg_t port_cfg_in_force;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_superseded_q <= 1'b0;
+    end else begin
+      cfg_superseded_q <= (cfg_superseded_q || (port_cfg_load && cfg_busy)) &&
+          (cfg_busy || cfg_pending_q);
+    end
+  end
+
+  elt_sync_bit #(
+    .Width (1),
+    .Stages(2)
+  ) u_superseded_sync (
+    .clk  (port_clk),
+    .rst_n(settings_rst_n),
+    .d    (cfg_superseded_q),
+    .q    (cfg_superseded)
+  );
+
+  always_comb begin
+    port_cfg_in_force        = port_cfg_local;
+    port_cfg_in_force.enable = cfg_superseded ? enable_held_q : port_cfg_local.enable;
+  end
+
+  always_ff @(posedge port_clk or negedge settings_rst_n) begin
+    if (!settings_rst_n) begin
+      enable_held_q <= 1'b0;
+    end else begin
+      enable_held_q <= port_cfg_in_force.enable;
+    end
+  end
+
   // TX stream
   axis_tx_t                    tx_open;
   logic                        sof_stamping;
@@ -216,7 +257,7 @@ module elt_port
     .port_clk       (port_clk),
     .port_rst_n     (event_rst_n),
     .stream_rst_n   (stream_rst_n),
-    .port_cfg       (port_cfg_local),
+    .port_cfg       (port_cfg_in_force),
     .local_time     (local_time),
     .local_epoch    (local_epoch),
     .local_locked   (local_locked),
@@ -239,7 +280,7 @@ module elt_port
       .port_rst_n  (event_rst_n),
       .stream_rst_n(rx_gate_rst_n),
       .track_rst_n (track_rst_n),
-      .port_cfg    (port_cfg_local),
+      .port_cfg    (port_cfg_in_force),
       .local_time  (local_time),
       .local_epoch (local_epoch),
       .local_locked(local_locked),
@@ -301,6 +342,10 @@ module elt_port
   a_cfg_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> !cfg_busy)
   else $error("settings loaded while the handshake is busy");
+
+  a_cfg_wait_superseded :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_pending_q |-> cfg_superseded_q)
+  else $error("settings load waiting while the transfer in flight is not marked superseded");
 `endif
 
 endmodule
