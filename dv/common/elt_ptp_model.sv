@@ -415,6 +415,7 @@
     tb_ptp_info_t info;
     bit           enabled;
     bit           event_expected;
+    bit           event_uncertain;
     bit           uncertain;
     bit           sideband_expected;
     bit           sideband_uncertain;
@@ -513,8 +514,10 @@
       client_bytes[port].delete();
       mac_bytes[port].delete();
       sof_queue[port].delete();
-      for (int i = 0; i < rx_in_flight[port].size(); i++)
-      rx_frames[rx_in_flight[port][i]].uncertain = 1;
+      for (int i = 0; i < rx_in_flight[port].size(); i++) begin
+        rx_frames[rx_in_flight[port][i]].uncertain = 1;
+        rx_frames[rx_in_flight[port][i]].event_uncertain = 1;
+      end
       rx_in_flight[port].delete();
     endfunction
 
@@ -530,8 +533,10 @@
           sof_queue[p][i].uncertain = 1;
           sof_queue[p][i].core_reset = 1;
         end
-        for (int i = 0; i < rx_in_flight[p].size(); i++)
-        rx_frames[rx_in_flight[p][i]].uncertain = 1;
+        for (int i = 0; i < rx_in_flight[p].size(); i++) begin
+          rx_frames[rx_in_flight[p][i]].uncertain = 1;
+          rx_frames[rx_in_flight[p][i]].event_uncertain = 1;
+        end
       end
     endfunction
 
@@ -1123,6 +1128,7 @@
     function void rx_sof(int port, input bit [7:0] bytes[$], input realtime t);
       tb_rx_frame_t frame;
       tb_time_t     ideal;
+      tb_capture_e  state;
       frame.port = port;
       frame.t = t;
       frame.time_valid = phc.ideal_at(t, ideal);
@@ -1131,8 +1137,12 @@
       frame.near_step = phc.near_step(t);
       ptp_parse(bytes, frame.info);
       frame.enabled = sb.port_enabled(port) && !in_core_reset;
-      frame.event_expected = has_rx && frame.info.rx_event && sb.capture_on[port] && frame.enabled;
+      state = sb.capture_state(port, t);
+      frame.event_expected = has_rx && frame.info.rx_event && sb.capture_on[port] &&
+          state != CaptureOff && !in_core_reset;
       frame.uncertain = (t - sb.enabled_at[port]) < EnableSettleNs ||
+          (in_core_reset && t - core_reset_at < CoreResetSettleNs);
+      frame.event_uncertain = state == CaptureEither ||
           (in_core_reset && t - core_reset_at < CoreResetSettleNs);
       frame.sideband_expected = frame.enabled && time_state(port, t) == TimeSet;
       frame.sideband_uncertain = frame.enabled && time_state(port, t) == TimeUnknown;
@@ -1306,7 +1316,7 @@
     function int rx_unmatched_uncertain();
       int n = 0;
       foreach (rx_frames[i])
-      if (rx_frames[i].event_expected && !rx_frames[i].matched && rx_frames[i].uncertain) n++;
+      if (rx_frames[i].event_expected && !rx_frames[i].matched && rx_frames[i].event_uncertain) n++;
       return n;
     endfunction
 

@@ -366,9 +366,25 @@ package elt_tb_pkg;
 
   localparam longint StepLeadNf = 64'sd2000 * NfPerNs;
 
-  // The enable crosses to the port through a handshake of unstated latency,
-  // so an event this soon after PORT_CTRL is written may or may not be taken
+  // One-step rewrites and RX sidebands this soon after PORT_CTRL is written may
+  // follow either value of the enable
   localparam real EnableSettleNs = 200.0;
+
+  // The port's stamping logic takes a PORT_CTRL write at the third or fourth
+  // port edge after the core edge that starts its load, which comes 1 to 8
+  // core cycles after the write. An event is sampled a port cycle after the
+  // edge that decides it, so only events between these bounds after the write
+  // may follow either value. The margin covers the port's ppm offset.
+  localparam real EnableCoreNs = 1000.0 / 360.0;
+  localparam real EnablePortNs = 2.56;
+  localparam real EnableEarliestNs = EnableCoreNs + 3 * EnablePortNs - 0.1;
+  localparam real EnableLatestNs = 8 * EnableCoreNs + 5 * EnablePortNs + 0.1;
+
+  typedef enum int {
+    CaptureOff,
+    CaptureOn,
+    CaptureEither
+  } tb_capture_e;
 
   class elt_phc_model;
     bit           anchored;
@@ -638,6 +654,7 @@ package elt_tb_pkg;
     realtime      last_sof_t        [MaxPorts];
     bit           capture_on        [MaxPorts];
     realtime      enabled_at        [MaxPorts];
+    bit           enabled_before    [MaxPorts];
 
     // Stamps taken while a port's clock misbehaves, before the design can
     // have seen it, are not held to the accuracy target
@@ -686,6 +703,7 @@ package elt_tb_pkg;
         last_sof_t[p] = -1;
         capture_on[p] = 1;
         enabled_at[p] = -1.0e9;
+        enabled_before[p] = 0;
         blind_from[p] = -1.0;
         blind_to[p] = -1.0;
         port_checked[p] = 0;
@@ -725,14 +743,28 @@ package elt_tb_pkg;
       return real'(regs.mirror_of(port_reg(port, PortEgress)) & 32'h7FFF) / 256.0;
     endfunction
 
+    // Whether the port's stamping logic had its enable set at t, by the last
+    // PORT_CTRL write and the enable in force before it
+    function tb_capture_e capture_state(int port, realtime t);
+      bit enabled;
+      enabled = port_enabled(port);
+      if (enabled == enabled_before[port] || t - enabled_at[port] >= EnableLatestNs)
+        return enabled ? CaptureOn : CaptureOff;
+      if (t - enabled_at[port] < EnableEarliestNs)
+        return enabled_before[port] ? CaptureOn : CaptureOff;
+      return CaptureEither;
+    endfunction
+
     // An event seen at the MAC-client boundary of an enabled port
     function void add_event(int port, elt_kind_e kind, int unsigned frame_id, bit speculative,
                             realtime t);
       tb_event_t ev;
       tb_time_t  ideal;
       longint    k;
+      tb_capture_e state;
       if (!capture_on[port]) return;
-      if (!port_enabled(port) && (t - enabled_at[port]) >= EnableSettleNs) return;
+      state = capture_state(port, t);
+      if (state == CaptureOff) return;
       ev.port        = port;
       ev.kind        = kind;
       ev.frame_id    = frame_id;
@@ -744,7 +776,7 @@ package elt_tb_pkg;
       ev.near_step   = phc.near_step(t);
       ev.pair        = -1;
       ev.matched     = 0;
-      ev.uncertain   = (t - enabled_at[port]) < EnableSettleNs;
+      ev.uncertain   = state == CaptureEither;
       k              = key(port, kind, frame_id);
       check(!index_of.exists(k), $sformatf("bench reused frame ID %08h on port %0d", frame_id, port
             ));
@@ -1208,7 +1240,10 @@ package elt_tb_pkg;
     end
     if (write) begin
       for (int p = 0; p < MaxPorts; p++) begin
-        if (addr == port_reg(p, PortCtrl)) sb.enabled_at[p] = $realtime;
+        if (addr == port_reg(p, PortCtrl)) begin
+          sb.enabled_before[p] = sb.port_enabled(p);
+          sb.enabled_at[p] = $realtime;
+        end
       end
       regs.predict_write(addr, wdata, strb);
       phc.apb_write(addr);

@@ -4,7 +4,7 @@
     return name inside {"stop_lossless", "stop_restart", "pause_short", "clock_bursty",
                         "stop_step", "sync_core_reset", "sync_port_reset", "rx_reset_edges",
                         "ts_rate_ok", "ts_rate_over", "ts_read_race", "comp_rewrite",
-                        "enable_latency"};
+                        "enable_latency", "enable_stopped"};
   endfunction
 
   // The clock-alive detector judges toggles over windows of about 64 core
@@ -916,9 +916,10 @@
     wait_ns(500.0);
     run_port_clock(1, 1);
 
-    // The settings cross in the port clock, so the new enable takes effect
-    // only once the clock runs. Release is held meanwhile for the bound,
-    // which the outage tests judge.
+    // The settings cross in the port clock, so they take effect only once the
+    // clock runs, and until then the port keeps the enable it had at the stop.
+    // Release is held meanwhile for the bound, which the outage tests judge.
+    sb.enabled_before[1] = 1'b1;
     sb.enabled_at[1] = $realtime;
     allow_loss(-1, out_t, $realtime);
     wait_acquired(1, acquired_t);
@@ -934,7 +935,6 @@
     rewrite_compensation(2, 17.75, 71.0);
     wait_ns(200.0);
     port_rst_n[2] = 1'b1;
-    sb.enabled_at[2] = $realtime;
     wait_acquired(2, acquired_t);
     wait_locked(4'b0100, 300.0);
     wait_included(has_rx ? 8'hFF : 8'h55);
@@ -964,6 +964,60 @@
     closing_checks(0, tag);
     report_figures(tag);
     report_rx(tag);
+  endtask
+
+  // A driver disables port 1 and enables it again while its clock is stopped,
+  // at four phases against its frames. The port keeps its enable through the
+  // restart, so every frame, decision and RX event it takes afterwards must be
+  // logged or counted.
+  task automatic test_enable_stopped();
+    string   tag;
+    realtime out_t;
+    realtime acquired_t;
+    int      checked_before;
+    tag = build_tag("enable_stopped");
+    speculative_pct = 100;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 10;
+      gap_max[p] = 4;
+    end
+    set_rx_ptp(4, 10, 0);
+    bring_up(60.0, 40.0);
+    traffic('1, 1);
+    wait_ns(4000.0);
+
+    for (int round = 0; round < 4; round++) begin
+      @(posedge port_clk[1]);
+      wait_ns(0.7 * round);
+      run_port_clock(1, 0);
+      out_t = $realtime;
+      port_locked[1] = 0;
+      wait_ns(300.0);
+      write_reg(port_reg(1, PortCtrl), 0);
+      write_reg(port_reg(1, PortCtrl), 1);
+      wait_ns(300.0);
+      run_port_clock(1, 1);
+      sb.enabled_before[1] = 1'b1;
+      sb.enabled_at[1] = $realtime;
+      allow_loss(-1, out_t, $realtime);
+      wait_acquired(1, acquired_t);
+      wait_included(has_rx ? 8'hFF : 8'h55);
+      allow_loss(1, out_t - SkidWindowNs, $realtime + 500.0);
+      wait_ns(2000.0);
+    end
+
+    wait_locked(4'b0010, 300.0);
+    checked_before = sb.port_checked[1];
+    wait_ns(4000.0);
+    drain();
+    figure($sformatf("%s.port1_stamps_after", tag), $sformatf(
+           "%0d", sb.port_checked[1] - checked_before));
+    check(sb.port_checked[1] - checked_before > 50, $sformatf(
+          "%s: only %0d stamps of port 1 checked after the last restart", tag,
+          sb.port_checked[1] - checked_before));
+    check_running_ports(tag);
+    closing_checks(0, tag);
+    report_figures(tag);
   endtask
 
   // Latency of PORT_CTRL.enable: Syncs back to back on port 0 and RX event
@@ -1150,6 +1204,14 @@
     wait (test_started);
     if (test_name == "comp_rewrite") begin
       test_comp_rewrite();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "enable_stopped") begin
+      test_enable_stopped();
       test_finished = 1;
     end
   end
