@@ -369,9 +369,14 @@ module elt_merger_output
 
   logic               written;
   logic               record_lost;
+  elt_kind_e          out_kind;
 
+  // Exclusion and inclusion records are not events, so one that finds the log full is
+  // dropped without a count. The kind is the low field of both record forms.
+  assign out_kind         = elt_kind_e'(out_data_q[$bits(elt_kind_e)-1:0]);
   assign written          = out_valid_q && log_ready;
-  assign record_lost      = out_valid_q && !out_gap_q && !log_ready;
+  assign record_lost      = out_valid_q && !out_gap_q && !log_ready &&
+                            out_kind != KindExcl && out_kind != KindIncl;
 
   assign log_rec.valid    = written;
   assign log_rec.long_rec = out_long_q;
