@@ -736,6 +736,23 @@ module tb_merger;
     global_may_lose = 1'b0;
     wait_ns(2000);
 
+    // Port 3 leaves and comes back while the log buffer is full. Its exclusion and
+    // inclusion records are dropped, and neither is a lost event.
+    global_may_lose = 1'b1;
+    wait_ns(1000);
+    @(posedge clk);
+    log_ready <= 1'b0;
+    wait_ns(500);
+    set_port_ok(3, 1'b0);
+    wait_ns(2000);
+    set_port_ok(3, 1'b1);
+    wait_ns(3000);
+    @(posedge clk);
+    log_ready <= 1'b1;
+    wait_ns(500);
+    global_may_lose = 1'b0;
+    wait_ns(2000);
+
     // Burst beyond the envelope on port 1, faster than release, so every port may lose
     global_may_lose = 1'b1;
     wait_ns(300);
