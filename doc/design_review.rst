@@ -11,8 +11,10 @@ found five more (rows 22 to 26). The area round that followed added a
 clock-alive detector for each port, read the two-step completions in place
 and gave every unit a flip-flop budget. A reading of that plan found rows 27
 to 30, and a reading of the resulting specification, from the documents
-alone, found rows 31 to 37. Every row below held for the plan it was
-found in, and the plan was changed. The last column names the
+alone, found rows 31 to 37. Rows 38 and 39 were found in the top-level
+tests, from the difference between the events missing from the log and the
+count in the gap records. Every row
+below held for the plan it was found in, and the plan was changed. The last column names the
 test or run that covers the row. A row that names a test that does not pass
 yet is listed in the README's known issues.
 
@@ -329,3 +331,24 @@ yet is listed in the README's known issues.
      - The specification states the limit (PHC rate offset plus 100 ppm at
        most 1,526 ppm), past which ports lose lock and are stepped back.
      - none, a stated limit
+   * - 38
+     - A driver clears and sets ``PORT_CTRL.enable`` while port 1's clock is
+       stopped. After the restart the port took the stale first load and ran
+       disabled for 20 to 40 ns before the newest settings arrived, so a
+       decision and an RX PTP frame it took then were neither logged nor
+       counted (``comp_rewrite``, 511 missing against 509 counted).
+     - high
+     - A load that waits for a busy handshake marks the transfer in flight
+       as superseded, and the port keeps its enable until the newest
+       transfer has been acknowledged.
+     - top tests ``enable_stopped`` and ``comp_rewrite``
+   * - 39
+     - An exclusion or inclusion record offered while the log buffer is full
+       was counted as a lost event, so the gap records counted one more
+       than the events lost (``resets``, core reset part, 8,453 counted
+       against 8,452 missing). Events near an enable, which the testbench
+       excused, had hidden it.
+     - medium
+     - Only event records that find the log buffer full are counted.
+     - merger unit test (a port leaves and returns while the log buffer is
+       full), top test ``resets``

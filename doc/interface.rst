@@ -1010,7 +1010,8 @@ Gap records
 
 Every lost event, whether dropped at a full event FIFO, found late or
 excluded at the merger, or not written because the log buffer was full, is
-counted. Before the next record after a loss, one gap record is written with
+counted. Exclusion and inclusion records are not events, so one that finds
+the log buffer full is dropped without a count. Before the next record after a loss, one gap record is written with
 the count of lost events in its payload. A gap record carries the epoch and
 time of the last record written, so it never moves log time. Every captured
 event therefore appears in the log exactly once or is counted in exactly one
@@ -1321,10 +1322,21 @@ port logic takes the setting      the load plus 3 to 4 ``port_clk[p]`` cycles,
 
 These bounds hold while the port's clock runs. The handshake returns its
 acknowledge within 4 port and 3 core cycles (about 19 ns), inside the load
-spacing, so a load never waits for the one before it. While the port's clock
-is stopped or the port is in reset, the load waits in the handshake register
-and the port takes the newest settings once its clock runs and its reset has
-ended. Because the merger sees a disable up to 32.5 ns before the port does,
+spacing, so a load never waits for the one before it. A port in reset takes
+its settings as usual and uses them once its reset has ended.
+
+While the port's clock is stopped, the first load waits in the handshake
+register and later writes wait behind it. Once the clock runs, the port takes
+the waiting loads in turn, but it keeps the enable it had when its clock
+stopped until the newest settings are in force, at most 10 port and 8 core
+cycles (48 ns) after its first clock edge. It never stamps or ignores an
+event under an enable that was overwritten while its clock was stopped, so
+every event it takes after the restart is logged or counted. For example, a
+driver that clears and sets ``PORT_CTRL.enable`` while the clock is stopped
+leaves the port enabled throughout. The latencies of an older load can be in
+force for a few cycles, while the port is still excluded after the stop.
+
+Because the merger sees a disable up to 32.5 ns before the port does,
 the port can still stamp events in that window, and the merger drains them
 before the port's exclusion record (see Exclusion and inclusion).
 
