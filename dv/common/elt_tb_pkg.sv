@@ -655,6 +655,8 @@ package elt_tb_pkg;
     bit           capture_on        [MaxPorts];
     realtime      enabled_at        [MaxPorts];
     bit           enabled_before    [MaxPorts];
+    real          enable_earliest   [MaxPorts];
+    real          enable_latest     [MaxPorts];
 
     // Stamps taken while a port's clock misbehaves, before the design can
     // have seen it, are not held to the accuracy target
@@ -704,6 +706,8 @@ package elt_tb_pkg;
         capture_on[p] = 1;
         enabled_at[p] = -1.0e9;
         enabled_before[p] = 0;
+        enable_earliest[p] = EnableEarliestNs;
+        enable_latest[p] = EnableLatestNs;
         blind_from[p] = -1.0;
         blind_to[p] = -1.0;
         port_checked[p] = 0;
@@ -748,9 +752,9 @@ package elt_tb_pkg;
     function tb_capture_e capture_state(int port, realtime t);
       bit enabled;
       enabled = port_enabled(port);
-      if (enabled == enabled_before[port] || t - enabled_at[port] >= EnableLatestNs)
+      if (enabled == enabled_before[port] || t - enabled_at[port] >= enable_latest[port])
         return enabled ? CaptureOn : CaptureOff;
-      if (t - enabled_at[port] < EnableEarliestNs)
+      if (t - enabled_at[port] < enable_earliest[port])
         return enabled_before[port] ? CaptureOn : CaptureOff;
       return CaptureEither;
     endfunction
@@ -1243,6 +1247,8 @@ package elt_tb_pkg;
         if (addr == port_reg(p, PortCtrl)) begin
           sb.enabled_before[p] = sb.port_enabled(p);
           sb.enabled_at[p] = $realtime;
+          sb.enable_earliest[p] = EnableEarliestNs;
+          sb.enable_latest[p] = EnableLatestNs;
         end
       end
       regs.predict_write(addr, wdata, strb);

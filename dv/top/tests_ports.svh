@@ -969,7 +969,7 @@
   // A driver disables port 1 and enables it again while its clock is stopped,
   // at four phases against its frames. The port keeps its enable through the
   // restart, so every frame, decision and RX event it takes afterwards must be
-  // logged or counted.
+  // logged or counted. A last stop leaves the port disabled.
   task automatic test_enable_stopped();
     string   tag;
     realtime out_t;
@@ -1006,7 +1006,30 @@
       wait_ns(2000.0);
     end
 
+    // The port must take a disable written while its clock was stopped within
+    // 10 port and 8 core cycles of its first edge, and take no event after
+    // that. One more port cycle covers the first edge and one the sampling.
+    @(posedge port_clk[1]);
+    run_port_clock(1, 0);
+    out_t = $realtime;
+    port_locked[1] = 0;
+    wait_ns(300.0);
+    write_reg(port_reg(1, PortCtrl), 1);
+    write_reg(port_reg(1, PortCtrl), 0);
+    wait_ns(300.0);
+    run_port_clock(1, 1);
+    sb.enabled_before[1] = 1'b1;
+    sb.enabled_at[1] = $realtime;
+    sb.enable_earliest[1] = 0.0;
+    sb.enable_latest[1] = 12 * EnablePortNs + 8 * EnableCoreNs + 0.1;
+    allow_loss(-1, out_t, $realtime);
+    wait_ns(1000.0);
+    write_reg(port_reg(1, PortCtrl), 1);
+    wait_acquired(1, acquired_t);
+    wait_included(has_rx ? 8'hFF : 8'h55);
+    allow_loss(1, out_t - SkidWindowNs, $realtime + 500.0);
     wait_locked(4'b0010, 300.0);
+
     checked_before = sb.port_checked[1];
     wait_ns(4000.0);
     drain();
