@@ -703,7 +703,7 @@ module tb_top;
     uncertain = sb.unmatched_uncertain();
     if (missing != sb.gap_total) sb.report_unmatched(trace_stamps ? 100000 : 10);
     check(missing - uncertain <= sb.gap_total && sb.gap_total <= missing, $sformatf(
-          "%s: %0d captured events missing from the log (%0d of them near an enable), gap records count %0d",
+          "%s: %0d captured events missing from the log (%0d of them may go either way), gap records count %0d",
           tag,
           missing,
           uncertain,
@@ -739,7 +739,7 @@ module tb_top;
     figure($sformatf("%s.records_8byte", tag), $sformatf("%0d", sb.short_records));
     figure($sformatf("%s.loss_count", tag), $sformatf("%0d", sb.gap_total));
     figure($sformatf("%s.missing_events", tag), $sformatf("%0d", sb.unmatched()));
-    figure($sformatf("%s.missing_near_enable", tag), $sformatf("%0d", sb.unmatched_uncertain()));
+    figure($sformatf("%s.missing_either_way", tag), $sformatf("%0d", sb.unmatched_uncertain()));
     figure($sformatf("%s.order_violations", tag), $sformatf("%0d", sb.order_violations));
     figure($sformatf("%s.worst_order_violation_ns", tag), $sformatf("%.3f", sb.worst_order_ns));
     figure($sformatf("%s.stamps_checked", tag), $sformatf("%0d", sb.accuracy_checked));
