@@ -1218,6 +1218,7 @@ module tb_top;
   `include "tests_merger.svh"
   `include "tests_ptp.svh"
   `include "tests_ports.svh"
+  `include "tests_closure.svh"
 
   initial begin
     wait (test_started);
@@ -1225,7 +1226,8 @@ module tb_top;
                                    "clock_stop", "resets", "axi_error", "regs", "overload",
                                    "ring_full"} || servo_test_known(test_name) ||
                                    merger_test(test_name) ||
-                                   ptp_test(test_name) || ports_test(test_name);
+                                   ptp_test(test_name) || ports_test(test_name) ||
+                                   closure_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
