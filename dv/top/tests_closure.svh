@@ -481,9 +481,21 @@
     longint         released;
     longint         accessed;
     realtime        enabled_t;
+    int             port;
+    int             sofs;
+    realtime        limit;
+
+    // At a random moment, or 0 to 3 port cycles after a SOF on a random port
     random_phase(1, 0);
     host_on = 0;
     while (u_apb.busy) @(posedge clk);
+    if ($urandom_range(1, 0)) begin
+      port  = $urandom_range(NumPorts - 1, 0);
+      sofs  = sof_count(port);
+      limit = $realtime + 2000.0;
+      while (sof_count(port) == sofs && $realtime < limit) @(posedge port_clk[port]);
+      repeat ($urandom_range(3, 0)) @(posedge port_clk[port]);
+    end
     wait_ns(real'($urandom_range(240, 10)) / 100.0);
     if (trace_stamps) $display("reset_random: core reset at %.2f ns", $realtime);
     core_reset_pulse();
@@ -593,7 +605,7 @@
     set_rx_ptp(4, 10, 1);
     for (int p = 0; p < NumPorts; p++) reset_out_since[p] = -1.0;
 
-    // Two resets of every port, three clock stops and two core resets, in
+    // Two resets of every port, three clock stops and three core resets, in
     // random order
     for (int p = 0; p < NumPorts; p++) begin
       plan.push_back(reset_step_t'{ActionPortReset, p});
@@ -601,7 +613,7 @@
     end
     for (int k = 0; k < 3; k++)
       plan.push_back(reset_step_t'{ActionClockStop, $urandom_range(NumPorts - 1, 0)});
-    for (int k = 0; k < 2; k++) plan.push_back(reset_step_t'{ActionCoreReset, 0});
+    for (int k = 0; k < 3; k++) plan.push_back(reset_step_t'{ActionCoreReset, 0});
     plan.shuffle();
 
     bring_up(30.0, 20.0, 16);
