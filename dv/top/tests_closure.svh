@@ -432,6 +432,10 @@
         injected_value.frame_id = 32'hF000_0000 | 32'(injected_decisions);
         @(negedge port_clk[p]);
         force_decision(p, 1);
+        @(posedge port_clk[p]);
+        #0.01;
+        check(decision[p] == injected_value, $sformatf(
+              "reset_random: the decision forced in the reset of port %0d is not at its input", p));
         @(negedge port_clk[p]);
         force_decision(p, 0);
         edge_count++;
