@@ -465,7 +465,8 @@
   endtask
 
   // Ports are enabled while no traffic is offered, because the enable
-  // reaches the port with a latency the specification leaves open
+  // reaches the port with a latency that the specification bounds but does
+  // not fix
   task automatic enable_quietly(bit [NumPorts-1:0] ports);
     realtime limit;
     traffic('0, 0);
@@ -636,7 +637,9 @@
           clock_stops++;
         end
         default: begin
-          // The segment before the core reset is judged whole first
+          // "Nothing is recorded until the core leaves reset and the ports
+          // are enabled and reacquire", and the reset empties the log, so
+          // the segment before it is judged whole first
           exact_segment_check(tag);
           traffic('1, 1);
           core_reset_action();
