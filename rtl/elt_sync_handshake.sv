@@ -7,9 +7,15 @@
 // copies the source register once its request synchronizer has settled, with
 // no dst_update, because nothing new was sent. A reset of the source alone
 // can deliver ResetValue with one dst_update.
+//
+// With HoldData clear there is no destination copy. dst_data is then the
+// source register itself and dst_update rises in the cycle the request is
+// taken, before the acknowledge leaves, so the bundle is only good in the
+// dst_update cycle and the destination must capture what it needs there.
 module elt_sync_handshake #(
   parameter type data_t = logic [31:0],
-  parameter data_t ResetValue = '0
+  parameter data_t ResetValue = '0,
+  parameter bit HoldData = 1'b1
 ) (
   input  logic  src_clk,
   input  logic  src_rst_n,
@@ -75,17 +81,30 @@ module elt_sync_handshake #(
       dst_settle_q <= '0;
       dst_primed_q <= 1'b0;
       dst_ack_q    <= 1'b0;
-      dst_update   <= 1'b0;
-      dst_data     <= ResetValue;
     end else begin
       dst_settle_q <= {dst_settle_q[Stages-2:0], 1'b1};
-      dst_update   <= dst_primed_q && dst_take;
       if (dst_take) begin
         dst_primed_q <= 1'b1;
         dst_ack_q    <= dst_req;
-        dst_data     <= src_hold_q;
       end
     end
+  end
+
+  if (HoldData) begin : g_hold
+    always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+      if (!dst_rst_n) begin
+        dst_update <= 1'b0;
+        dst_data   <= ResetValue;
+      end else begin
+        dst_update <= dst_primed_q && dst_take;
+        if (dst_take) begin
+          dst_data <= src_hold_q;
+        end
+      end
+    end
+  end else begin : g_pass
+    assign dst_update = dst_primed_q && dst_take;
+    assign dst_data   = src_hold_q;
   end
 
 `ifndef SYNTHESIS
@@ -93,13 +112,15 @@ module elt_sync_handshake #(
   assert property (@(posedge src_clk) disable iff (!src_rst_n) src_load |-> !src_busy)
   else $error("src_load given while the previous transfer is in flight");
 
-  a_data_with_update :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) 1'b1 ##1 !$stable(
-      dst_data
-  ) |-> dst_update || !$past(
-      dst_primed_q
-  ))
-  else $error("dst_data changed without dst_update");
+  if (HoldData) begin : g_hold_check
+    a_data_with_update :
+    assert property (@(posedge dst_clk) disable iff (!dst_rst_n) 1'b1 ##1 !$stable(
+        dst_data
+    ) |-> dst_update || !$past(
+        dst_primed_q
+    ))
+    else $error("dst_data changed without dst_update");
+  end
 `endif
 
 endmodule

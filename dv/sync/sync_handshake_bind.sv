@@ -1,6 +1,7 @@
 // Handshake register port properties in every instance
 bind elt_sync_handshake elt_sync_handshake_props #(
-    .data_t(data_t)
+    .data_t  (data_t),
+    .HoldData(HoldData)
 ) u_handshake_props (
     .src_clk   (src_clk),
     .src_rst_n (src_rst_n),

@@ -4,9 +4,12 @@
 // destination as exactly one dst_update carrying its bundle, in order, and
 // dst_data changes only with an update. The source may be free again one
 // destination cycle before the update shows, so two loads can be pending. The
-// checks start with the first load after both sides have left reset.
+// checks start with the first load after both sides have left reset. Without
+// a destination copy dst_data follows the source, so only the bundle carried
+// by each update is checked.
 module elt_sync_handshake_props #(
-    parameter type data_t = logic [31:0]
+    parameter type data_t = logic [31:0],
+    parameter bit HoldData = 1'b1
 ) (
     input logic  src_clk,
     input logic  src_rst_n,
@@ -74,7 +77,7 @@ module elt_sync_handshake_props #(
     if (both_out_of_reset && armed) begin
       assert (!dst_update || pending != 0);
       assert (!dst_update || dst_data == expected);
-      assert (!shown_valid || dst_update || dst_data == shown);
+      assert (!HoldData || !shown_valid || dst_update || dst_data == shown);
     end
   end
 
@@ -93,7 +96,7 @@ module elt_sync_handshake_props #(
                    armed && dst_update |-> dst_data == expected);
   a_no_torn_bundle :
   assert property (@(posedge dst_clk) disable iff (!both_out_of_reset || !reset_seen)
-                   armed && shown_valid && !dst_update |-> dst_data == shown);
+                   HoldData && armed && shown_valid && !dst_update |-> dst_data == shown);
   a_load_not_lost :
   assert property (@(posedge src_clk) disable iff (!both_out_of_reset || !reset_seen)
                    load_taken |-> pending < MaxPending);

@@ -87,6 +87,27 @@ module tb_sync;
     .dst_update(dst_update)
   );
 
+  // The same loads through a handshake without a destination copy
+  logic  src_busy_pass;
+  word_t dst_data_pass;
+  logic  dst_update_pass;
+
+  elt_sync_handshake #(
+    .data_t    (word_t),
+    .ResetValue(ResetWord),
+    .HoldData  (1'b0)
+  ) u_handshake_pass (
+    .src_clk   (src_clk),
+    .src_rst_n (src_rst_n),
+    .src_load  (src_load),
+    .src_data  (src_data),
+    .src_busy  (src_busy_pass),
+    .dst_clk   (dst_clk),
+    .dst_rst_n (dst_rst_n),
+    .dst_data  (dst_data_pass),
+    .dst_update(dst_update_pass)
+  );
+
   elt_sync_reset #(
     .Stages    (Stages),
     .SyncAssert(1'b0)
@@ -161,6 +182,32 @@ module tb_sync;
         check(dst_data == expected[0], $sformatf("update %h expected %h", dst_data, expected[0]));
         void'(expected.pop_front());
       end
+    end
+  end
+
+  // The handshake without a copy gives each update a cycle before the other
+  // one, with the same bundle, and its source side is busy alike
+  word_t pass_seen[$];
+
+  always @(posedge dst_clk) begin
+    if (dst_rst_n === 1'b1) begin
+      if (dst_update) begin
+        check(pass_seen.size() > 0, "update without an earlier update from the copyless handshake");
+        if (pass_seen.size() > 0) begin
+          check(dst_data == pass_seen[0], $sformatf(
+                "copyless handshake gave %h, expected %h", pass_seen[0], dst_data));
+          void'(pass_seen.pop_front());
+        end
+      end
+      if (dst_update_pass) begin
+        pass_seen.push_back(dst_data_pass);
+      end
+    end
+  end
+
+  always @(posedge src_clk) begin
+    if (src_rst_n === 1'b1) begin
+      check(src_busy_pass == src_busy, "copyless handshake busy out of step");
     end
   end
 
@@ -280,6 +327,7 @@ module tb_sync;
       dst_cycles(Stages + 2);
       check(dst_data == ResetWord && updates_seen == updates_reset, "priming gave an update");
       expected.delete();
+      pass_seen.delete();
 
       // Pulses at random spacing
       for (int i = 0; i < PulsesPerPhase; i++) begin
@@ -297,6 +345,7 @@ module tb_sync;
       wait_idle();
       dst_cycles(2);
       check(expected.size() == 0, "loads not delivered");
+      check(pass_seen.size() == 0, "copyless handshake gave an extra update");
       check(dst_data == last_loaded, "final value");
 
       // Destination reset alone: the last value comes back without an update
@@ -322,6 +371,7 @@ module tb_sync;
       dst_cycles(2);
       dst_rst_n <= 1'b1;
       expected.delete();
+      pass_seen.delete();
       wait_idle();
       dst_cycles(Stages + 3);
       check(dst_data == last_loaded, "value lost in a destination reset during transfer");
@@ -336,6 +386,7 @@ module tb_sync;
       dst_cycles(Stages + 3);
       check(dst_data == ResetWord || dst_data == last_loaded, "value after source reset");
       expected.delete();
+      pass_seen.delete();
       send_load(1'b1);
       dst_cycles(2);
       check(dst_data == last_loaded, "load after source reset");
