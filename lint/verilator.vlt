@@ -6,6 +6,9 @@
 lint_off -rule SYNCASYNCNET -file "rtl/elt_sync_reset.sv"
 lint_off -rule SYNCASYNCNET -file "rtl/elt_tsu.sv" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "rtl/elt_port.sv" -match "*port_reset_in_n*"
+// The stream gate is a reset of the stamping logic and also gates the
+// stream's valid and ready, so it reaches both kinds of pin on purpose.
+lint_off -rule SYNCASYNCNET -file "rtl/elt_port.sv" -match "*stream_rst_n*"
 
 // The package holds the definitions of both builds and of the testbench, so
 // one build leaves some of its constants unused.

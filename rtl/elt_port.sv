@@ -61,21 +61,6 @@ module elt_port
     .rst_n_out(event_rst_n)
   );
 
-  // Stream gate: the port's own reset alone, so the streams pass during a core
-  // reset. It closes at once, before the event writer stops, so the stamps still
-  // in the TX pipeline reach the writer, and it opens one cycle after the
-  // writer, so the first frame after a reset is recorded.
-  logic stream_rst_n;
-
-  elt_sync_reset #(
-    .Stages    (3),
-    .SyncAssert(1'b0)
-  ) u_stream_reset (
-    .clk      (port_clk),
-    .rst_n_in (port_rst_n),
-    .rst_n_out(stream_rst_n)
-  );
-
   // RX gate, released as soon as the port's reset ends
   logic rx_gate_rst_n;
 
@@ -86,6 +71,22 @@ module elt_port
     .rst_n_in (port_rst_n),
     .rst_n_out(rx_gate_rst_n)
   );
+
+  // Stream gate: the port's own reset alone, so the streams pass during a core
+  // reset. It closes at once, before the event writer stops, so the stamps still
+  // in the TX pipeline reach the writer, and it opens one cycle after the
+  // writer, so the first frame after a reset is recorded. We take it one flop
+  // behind the RX gate, whose output is already in this clock, instead of
+  // giving it a synchronizer of its own.
+  logic stream_rst_n;
+
+  always_ff @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      stream_rst_n <= 1'b0;
+    end else begin
+      stream_rst_n <= rx_gate_rst_n;
+    end
+  end
 
   // RX frame tracking, reset only while the port and the core are both in reset
   logic track_reset_in_n;
@@ -125,6 +126,7 @@ module elt_port
     .rst_n       (rst_n),
     .port_clk    (port_clk),
     .port_rst_n  (port_rst_n),
+    .alive_rst_n (event_rst_n),
     .pt_down     (pt_down),
     .pt_up       (pt_up),
     .locked_core (locked_core),

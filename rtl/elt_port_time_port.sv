@@ -20,6 +20,7 @@ module elt_port_time_port
   input logic rst_n,
   input logic port_clk,
   input logic port_rst_n,
+  input logic alive_rst_n,
 
   // Link to the core half (core clock)
   input  elt_pt_down_t pt_down,
@@ -54,16 +55,9 @@ module elt_port_time_port
   localparam int unsigned PastWidth = 3;
 
   // Port reset, asserted by either domain, and the restart of the time logic
-  logic alive_rst_n;
   logic local_rst_n;
   logic link_rst_n;
   logic in_reset;
-
-  elt_sync_reset u_alive_reset (
-    .clk      (port_clk),
-    .rst_n_in (port_rst_n & rst_n),
-    .rst_n_out(alive_rst_n)
-  );
 
   elt_sync_reset u_local_reset (
     .clk      (port_clk),
@@ -131,7 +125,8 @@ module elt_port_time_port
 
   elt_sync_handshake #(
     .data_t    (elt_pt_word_t),
-    .ResetValue('0)
+    .ResetValue('0),
+    .HoldData  (1'b0)
   ) u_down (
     .src_clk   (clk),
     .src_rst_n (link_rst_n),
@@ -320,7 +315,7 @@ module elt_port_time_port
 
   elt_clock_gate u_pending_gate (
     .clk        (port_clk),
-    .enable     (trim_word | ~local_rst_n),
+    .enable     (trim_word),
     .test_enable(1'b0),
     .gated_clk  (pending_clk)
   );
@@ -335,14 +330,10 @@ module elt_port_time_port
     end
   end
 
-  always_ff @(posedge pending_clk or negedge local_rst_n) begin
-    if (!local_rst_n) begin
-      trim_pending     <= '0;
-      trim_pending_seq <= 1'b0;
-    end else begin
-      trim_pending     <= word.payload[PtTrimWidth-1:0];
-      trim_pending_seq <= word.tag == PtTagTrim1;
-    end
+  // Read only while trim_waiting is set
+  always_ff @(posedge pending_clk) begin
+    trim_pending     <= word.payload[PtTrimWidth-1:0];
+    trim_pending_seq <= word.tag == PtTagTrim1;
   end
 
   always_ff @(posedge port_clk or negedge local_rst_n) begin
@@ -355,7 +346,7 @@ module elt_port_time_port
     end
   end
 
-  // Step words, one clock-gated bank each
+  // Step words, one clock-gated bank each, read only while step_armed is set
   logic [PtStepWords-1:0] step_word;
 
   for (genvar i = 0; i < PtStepWords; i++) begin : g_step_bank
@@ -369,17 +360,13 @@ module elt_port_time_port
 
     elt_clock_gate u_gate (
       .clk        (port_clk),
-      .enable     (step_word[i] | ~local_rst_n),
+      .enable     (step_word[i]),
       .test_enable(1'b0),
       .gated_clk  (bank_clk)
     );
 
-    always_ff @(posedge bank_clk or negedge local_rst_n) begin
-      if (!local_rst_n) begin
-        bank_q <= '0;
-      end else begin
-        bank_q <= word.payload[BankWidth-1:0];
-      end
+    always_ff @(posedge bank_clk) begin
+      bank_q <= word.payload[BankWidth-1:0];
     end
 
     assign step_bits[i*TrimWidth+:BankWidth] = bank_q;

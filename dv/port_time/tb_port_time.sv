@@ -68,6 +68,17 @@ module tb_port_time;
   );
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    // The port group's event reset, which the alive bit runs on
+    logic alive_rst_n;
+
+    elt_sync_reset #(
+        .SyncAssert(1'b1)
+    ) u_alive_reset (
+        .clk      (port_clk[p]),
+        .rst_n_in (port_rst_n[p] & rst_n),
+        .rst_n_out(alive_rst_n)
+    );
+
     elt_port_time_port #(
         .Cfg(Cfg)
     ) u_port (
@@ -75,6 +86,7 @@ module tb_port_time;
         .rst_n       (rst_n),
         .port_clk    (port_clk[p]),
         .port_rst_n  (port_rst_n[p]),
+        .alive_rst_n (alive_rst_n),
         .pt_down     (pt_down[p]),
         .pt_up       (pt_up[p]),
         .locked_core (port_locked[p]),
