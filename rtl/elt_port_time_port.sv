@@ -54,6 +54,12 @@ module elt_port_time_port
   // so three bits of ns give the distance run past T even across a second
   localparam int unsigned PastWidth = 3;
 
+  // Steps go only to acquired ports, with T the step lead (2 us) past the PHC
+  // or the marker time, so an armed T is never more than a few us from local
+  // time. Within a second we compare T's low 16 ns bits as a wrap-safe
+  // difference (+/-32 us) and keep no more of its ns.
+  localparam int unsigned ApplyNsWidth = 16;
+
   // Port reset, asserted by either domain, and the restart of the time logic
   logic local_rst_n;
   logic link_rst_n;
@@ -251,12 +257,14 @@ module elt_port_time_port
   // Step time reached, on the low seconds modulo 4: T is at most a second
   // ahead of local time
   logic [PtApplySecWidth-1:0] reach_sec_diff;
+  logic [   ApplyNsWidth-1:0] apply_gap;
   logic                       reached;
 
   always_comb begin
     reach_sec_diff = time_sec[PtApplySecWidth-1:0] - step.apply_sec;
+    apply_gap = time_ns[ApplyNsWidth-1:0] - step.apply_ns[ApplyNsWidth-1:0];
     if (reach_sec_diff == '0) begin
-      reached = time_ns >= step.apply_ns;
+      reached = !apply_gap[ApplyNsWidth-1];
     end else begin
       reached = reach_sec_diff != '1;
     end
@@ -346,14 +354,28 @@ module elt_port_time_port
     end
   end
 
-  // Step words, one clock-gated bank each, read only while step_armed is set
+  // Step words, one clock-gated bank each, read only while step_armed is set.
+  // apply_ns is the lowest field, so the ns bits of T above ApplyNsWidth are
+  // the step bits from ApplyNsWidth to NsWidth, and no bank keeps them.
+  localparam elt_pt_step_t ApplyNsProbe = elt_pt_step_t'(PtStepBits'(1));
+
   logic [PtStepWords-1:0] step_word;
+  logic                   unused_apply_ns;
+
+  assign step_bits[NsWidth-1:ApplyNsWidth] = '0;
+  assign unused_apply_ns = ^step.apply_ns[NsWidth-1:ApplyNsWidth];
 
   for (genvar i = 0; i < PtStepWords; i++) begin : g_step_bank
-    localparam int unsigned BankWidth = (i == PtStepWords - 1) ? PtStepBits - i * TrimWidth
-                                                                : TrimWidth;
+    localparam int unsigned BankLow = i * TrimWidth;
+    localparam int unsigned BankHigh = (i == PtStepWords - 1) ? PtStepBits : BankLow + TrimWidth;
+    localparam int unsigned KeepLow = (BankLow >= ApplyNsWidth && BankLow < NsWidth) ? NsWidth
+                                                                                      : BankLow;
+    localparam int unsigned KeepHigh = (BankHigh > ApplyNsWidth && BankHigh <= NsWidth) ?
+        ApplyNsWidth : BankHigh;
+    localparam int unsigned KeepWidth = KeepHigh - KeepLow;
+
     logic                 bank_clk;
-    logic [BankWidth-1:0] bank_q;
+    logic [KeepWidth-1:0] bank_q;
 
     assign step_word[i] = word_valid
                         && word.tag == elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + PtTagWidth'(i));
@@ -366,10 +388,16 @@ module elt_port_time_port
     );
 
     always_ff @(posedge bank_clk) begin
-      bank_q <= word.payload[BankWidth-1:0];
+      bank_q <= word.payload[KeepHigh-BankLow-1:KeepLow-BankLow];
     end
 
-    assign step_bits[i*TrimWidth+:BankWidth] = bank_q;
+    assign step_bits[KeepLow+:KeepWidth] = bank_q;
+
+`ifndef SYNTHESIS
+    if (BankLow < ApplyNsWidth && BankHigh > NsWidth) begin : g_bad_keep
+      $error("a step bank would keep two pieces");
+    end
+`endif
   end
 
   always_ff @(posedge port_clk or negedge local_rst_n) begin
@@ -449,6 +477,26 @@ module elt_port_time_port
   assert property (@(posedge port_clk) disable iff (!local_rst_n)
                    1'b1 ##1 $rose(step_armed) |-> !reached)
   else $error("step armed after its time had passed");
+
+  // The narrow comparison with T agrees with the full one. The full ns of T
+  // are kept here for the check only.
+  logic [NsWidth-1:0] full_apply_ns;
+
+  for (genvar i = 0; i * TrimWidth < NsWidth; i++) begin : g_full_apply
+    localparam int unsigned PieceWidth = ((i + 1) * TrimWidth > NsWidth) ? NsWidth - i * TrimWidth
+                                                                         : TrimWidth;
+    always @(posedge port_clk) begin
+      if (step_word[i]) full_apply_ns[i*TrimWidth+:PieceWidth] <= word.payload[PieceWidth-1:0];
+    end
+  end
+
+  if (ApplyNsProbe.apply_ns != NsWidth'(1)) begin : g_bad_layout
+    $error("apply_ns is not the lowest field of the step");
+  end
+
+  assert property (@(posedge port_clk) disable iff (!local_rst_n)
+                   step_armed && reach_sec_diff == '0 |-> reached == (time_ns >= full_apply_ns))
+  else $error("T more than %0d ns from local time", 1 << (ApplyNsWidth - 1));
 
   // Time stays inside one second. These start at the second edge, because
   // the state is unknown until the first edge in reset has cleared it.
