@@ -156,7 +156,8 @@ module elt_port
 
   elt_sync_handshake #(
     .data_t    (elt_port_cfg_t),
-    .ResetValue('0)
+    .ResetValue('0),
+    .GateData  (1'b1)
   ) u_cfg_sync (
     .src_clk   (clk),
     .src_rst_n (rst_n),

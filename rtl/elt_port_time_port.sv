@@ -132,7 +132,8 @@ module elt_port_time_port
   elt_sync_handshake #(
     .data_t    (elt_pt_word_t),
     .ResetValue('0),
-    .HoldData  (1'b0)
+    .HoldData  (1'b0),
+    .GateData  (1'b1)
   ) u_down (
     .src_clk   (clk),
     .src_rst_n (link_rst_n),

@@ -12,10 +12,13 @@
 // source register itself and dst_update rises in the cycle the request is
 // taken, before the acknowledge leaves, so the bundle is only good in the
 // dst_update cycle and the destination must capture what it needs there.
+// GateData writes the bundle registers through clock gates instead of enable
+// multiplexers.
 module elt_sync_handshake #(
   parameter type data_t = logic [31:0],
   parameter data_t ResetValue = '0,
-  parameter bit HoldData = 1'b1
+  parameter bit HoldData = 1'b1,
+  parameter bit GateData = 1'b0
 ) (
   input  logic  src_clk,
   input  logic  src_rst_n,
@@ -38,11 +41,36 @@ module elt_sync_handshake #(
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      src_hold_q <= ResetValue;
-      src_req_q  <= 1'b0;
+      src_req_q <= 1'b0;
     end else if (src_load) begin
-      src_hold_q <= src_data;
-      src_req_q  <= ~src_req_q;
+      src_req_q <= ~src_req_q;
+    end
+  end
+
+  if (GateData) begin : g_src_gated
+    logic src_hold_clk;
+
+    elt_clock_gate u_src_gate (
+      .clk        (src_clk),
+      .enable     (src_load),
+      .test_enable(1'b0),
+      .gated_clk  (src_hold_clk)
+    );
+
+    always_ff @(posedge src_hold_clk or negedge src_rst_n) begin
+      if (!src_rst_n) begin
+        src_hold_q <= ResetValue;
+      end else begin
+        src_hold_q <= src_data;
+      end
+    end
+  end else begin : g_src_enabled
+    always_ff @(posedge src_clk or negedge src_rst_n) begin
+      if (!src_rst_n) begin
+        src_hold_q <= ResetValue;
+      end else if (src_load) begin
+        src_hold_q <= src_data;
+      end
     end
   end
 
@@ -94,10 +122,33 @@ module elt_sync_handshake #(
     always_ff @(posedge dst_clk or negedge dst_rst_n) begin
       if (!dst_rst_n) begin
         dst_update <= 1'b0;
-        dst_data   <= ResetValue;
       end else begin
         dst_update <= dst_primed_q && dst_take;
-        if (dst_take) begin
+      end
+    end
+
+    if (GateData) begin : g_dst_gated
+      logic dst_data_clk;
+
+      elt_clock_gate u_dst_gate (
+        .clk        (dst_clk),
+        .enable     (dst_take),
+        .test_enable(1'b0),
+        .gated_clk  (dst_data_clk)
+      );
+
+      always_ff @(posedge dst_data_clk or negedge dst_rst_n) begin
+        if (!dst_rst_n) begin
+          dst_data <= ResetValue;
+        end else begin
+          dst_data <= src_hold_q;
+        end
+      end
+    end else begin : g_dst_enabled
+      always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+        if (!dst_rst_n) begin
+          dst_data <= ResetValue;
+        end else if (dst_take) begin
           dst_data <= src_hold_q;
         end
       end

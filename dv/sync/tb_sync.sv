@@ -72,9 +72,12 @@ module tb_sync;
     .dst_pulse(dst_pulse)
   );
 
+  // Both instances write their bundle registers through clock gates, as the
+  // ports do. The proof covers the enabled registers.
   elt_sync_handshake #(
     .data_t    (word_t),
-    .ResetValue(ResetWord)
+    .ResetValue(ResetWord),
+    .GateData  (1'b1)
   ) u_handshake (
     .src_clk   (src_clk),
     .src_rst_n (src_rst_n),
@@ -95,7 +98,8 @@ module tb_sync;
   elt_sync_handshake #(
     .data_t    (word_t),
     .ResetValue(ResetWord),
-    .HoldData  (1'b0)
+    .HoldData  (1'b0),
+    .GateData  (1'b1)
   ) u_handshake_pass (
     .src_clk   (src_clk),
     .src_rst_n (src_rst_n),
