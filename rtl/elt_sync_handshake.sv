@@ -7,17 +7,12 @@
 // copies the source register once its request synchronizer has settled, with
 // no dst_update, because nothing new was sent. A reset of the source alone
 // can deliver ResetValue with one dst_update.
-//
-// With HoldData clear there is no destination copy. dst_data is then the
-// source register itself and dst_update rises in the cycle the request is
-// taken, before the acknowledge leaves, so the bundle is only good in the
-// dst_update cycle and the destination must capture what it needs there.
-// GateData writes the bundle registers through clock gates instead of enable
-// multiplexers.
 module elt_sync_handshake #(
   parameter type data_t = logic [31:0],
   parameter data_t ResetValue = '0,
+  // Destination copy of the bundle
   parameter bit HoldData = 1'b1,
+  // Bundle registers through clock gates
   parameter bit GateData = 1'b0
 ) (
   input  logic  src_clk,
@@ -154,6 +149,9 @@ module elt_sync_handshake #(
       end
     end
   end else begin : g_pass
+    // The update rises in the take cycle, before the acknowledge leaves, so
+    // the source register cannot change until the destination has captured
+    // the bundle at the next edge. dst_data is only good with dst_update.
     assign dst_update = dst_primed_q && dst_take;
     assign dst_data   = src_hold_q;
   end
