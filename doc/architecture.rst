@@ -52,11 +52,27 @@ that reset does not clear) could leave the pointer half updated. The event
 flags of the TX and RX stamp units take the same reset as the writer. The
 streams close at once, but a SOF, decision or RX event taken in the last cycle
 before a port reset is still offered to the writer in the next cycle, while
-the writer still runs, and is logged or counted as lost.
+the writer still runs, and is logged or counted as lost. Resets that come from
+the same source share their synchronizer. The port's alive bit runs on the
+writer's reset, and the TX stream gate is the RX gate delayed by one
+flip-flop, which gives the three-cycle release it had with a synchronizer of
+its own.
 
 Only four primitives cross clocks, each behind a wrapper: a bit synchronizer,
 a toggle synchronizer for pulses, a handshake register for quasi-static
 bundles and the asynchronous FIFO with Gray pointers.
+
+The handshake register keeps its bundle in a source register and, by
+default, a copy on the destination side that changes only with an update.
+The copy can be left out where the destination takes each bundle into
+registers of its own anyway, as the port half of the time unit does with
+trim and step words. The update then rises in the cycle the request is taken
+and the bundle is read from the source register in that cycle. The source
+cannot load again until the acknowledge has crossed back, which is at least
+two source cycles after that edge, so the read is safe for any ratio of the
+two clocks. The bundle registers can also be written through clock gates
+instead of enable multiplexers. The settings crossing and the downward time
+link use the gates, which saves about 100 cells a port.
 
 PHC and steps
 -------------
@@ -174,8 +190,14 @@ A step reaches the port as five words with T, the stepped time at T (we call
 it R) and the new epoch and high seconds. T is never more than a few
 microseconds from the port's time when it arrives, so it carries only two
 bits of seconds, and the port compares them modulo 4, taking a T one second
-ahead as not yet reached and one or two behind as passed. The port keeps one
-counter. Its
+ahead as not yet reached and one or two behind as passed. Within the same
+second we compare only the low 16 bits of T's nanoseconds, as a wrap-safe
+difference, and the step banks keep no more of them (14 flip-flops less). A
+step goes only to an acquired port, with T 2 us past the PHC or marker time,
+and local time only moves forward, so an armed T stays within about 2.2 us
+of local time, well inside the +/-32 us that 16 bits resolve. In simulation
+the port half also keeps the full T and asserts that both comparisons agree.
+The port keeps one counter. Its
 compare of local time against T is registered, and in the cycle after it
 fires the counter loads R plus the distance it has already run past T plus
 this cycle's advance. That distance is under two addends, so three bits of
@@ -205,8 +227,10 @@ The trim is a feed-forward of the PHC rate offset scaled by 2.56 / 2.7778
 (0.9216, a shift-add) plus the output of a PI loop with power-of-two gains.
 A servo update or a slew edge then leaves the loop alone, and the loop only
 tracks the port oscillator. The trim crosses as one narrow word through the
-handshake register. The four core halves share one arithmetic datapath,
-which serves a marker in a few cycles.
+handshake register, which keeps no destination copy on this link. The port
+half takes a trim into its pending register and a step slice into its bank
+in the cycle the word's request is taken. The four core halves share one
+arithmetic datapath, which serves a marker in a few cycles.
 
 A large error, after reset or a clock stop, is removed by a port-only step.
 A port is acquired below 100 ns and locked once the filtered error has stayed
@@ -629,6 +653,35 @@ The event entry storage is about 4,300 of the merger's flip-flops and the
 completion entries about 1,300 of the registers'. Data registers have no
 reset, only control state does, and a wide register with an enable is
 written through the clock-gate wrapper.
+
+A port (``elt_port``) comes to 743 flip-flops and 2,927 cells in the default
+build and 423 flip-flops and 1,737 cells in the minimal build, so it is
+within the specification's 1,800 flip-flops but over its own budget of 450.
+Most of its state is time that some stamp needs whole. The run with
+every submodule kept apart shows where it is (762 flip-flops, because 16
+fraction bits that no stamp reads are only removed across the boundaries):
+
+=================================================  ==========
+Port storage (default build, parts run)            Flip-flops
+=================================================  ==========
+local time, its fraction lookahead, marker count          139
+step waiting for T, with its flags                        103
+trim in force and trim waiting for the marker              37
+time link, both directions                                 52
+settings crossing, source and destination copies           72
+TX stamp: event stamp, lock, frame IDs, flags             119
+one-step engine: SOF stamp copy, frame state               89
+RX stamp: SOF stamp copy, PTP fields, frame state         126
+synchronizers, resets, alive count, time flags             25
+=================================================  ==========
+
+The high seconds are held four times (the counter, the step, the one-step
+copy and the RX copy, 152 flip-flops). Each copy belongs to a different
+instant, and a step landing between a SOF and its patch or sideband would
+otherwise mix two time bases, which is the fault the step design exists to
+avoid. The TX event register cannot go, as the paragraph on TX stamping
+explains. The settings word cannot be split over two loads either, because
+the specification gives the settings' latency as that of one load.
 
 The event FIFOs are about half of the merger's share, and they cannot shrink
 below their depth times their entry width, so everything around them is
