@@ -192,7 +192,7 @@ microseconds from the port's time when it arrives, so it carries only two
 bits of seconds, and the port compares them modulo 4, taking a T one second
 ahead as not yet reached and one or two behind as passed. Within the same
 second we compare only the low 16 bits of T's nanoseconds, as a wrap-safe
-difference, and the step banks keep no more of them (14 flip-flops less). A
+difference, and the step banks keep no more of them (14 fewer flip-flops). A
 step goes only to an acquired port, with T 2 us past the PHC or marker time,
 and local time only moves forward, so an armed T stays within about 2.2 us
 of local time, well inside the +/-32 us that 16 bits resolve. In simulation
@@ -657,8 +657,8 @@ written through the clock-gate wrapper.
 A port (``elt_port``) comes to 743 flip-flops and 2,927 cells in the default
 build and 423 flip-flops and 1,737 cells in the minimal build, so it is
 within the specification's 1,800 flip-flops but over its own budget of 450.
-Most of its state is time that some stamp needs whole. The run with
-every submodule kept apart shows where it is (762 flip-flops, because 16
+Most of its state is time that some stamp needs whole. The run with every
+submodule kept apart shows where it is (762 flip-flops, mostly because 16
 fraction bits that no stamp reads are only removed across the boundaries):
 
 =================================================  ==========
