@@ -20,6 +20,7 @@ module elt_port_time_port
   input logic rst_n,
   input logic port_clk,
   input logic port_rst_n,
+  input logic alive_rst_n,
 
   // Link to the core half (core clock)
   input  elt_pt_down_t pt_down,
@@ -53,17 +54,16 @@ module elt_port_time_port
   // so three bits of ns give the distance run past T even across a second
   localparam int unsigned PastWidth = 3;
 
+  // Steps go only to acquired ports, with T the step lead (2 us) past the PHC
+  // or the marker time, so an armed T is never more than a few us from local
+  // time. Within a second we compare T's low 16 ns bits as a wrap-safe
+  // difference (+/-32 us) and keep no more of its ns.
+  localparam int unsigned ApplyNsWidth = 16;
+
   // Port reset, asserted by either domain, and the restart of the time logic
-  logic alive_rst_n;
   logic local_rst_n;
   logic link_rst_n;
   logic in_reset;
-
-  elt_sync_reset u_alive_reset (
-    .clk      (port_clk),
-    .rst_n_in (port_rst_n & rst_n),
-    .rst_n_out(alive_rst_n)
-  );
 
   elt_sync_reset u_local_reset (
     .clk      (port_clk),
@@ -131,7 +131,9 @@ module elt_port_time_port
 
   elt_sync_handshake #(
     .data_t    (elt_pt_word_t),
-    .ResetValue('0)
+    .ResetValue('0),
+    .HoldData  (1'b0),
+    .GateData  (1'b1)
   ) u_down (
     .src_clk   (clk),
     .src_rst_n (link_rst_n),
@@ -256,12 +258,14 @@ module elt_port_time_port
   // Step time reached, on the low seconds modulo 4: T is at most a second
   // ahead of local time
   logic [PtApplySecWidth-1:0] reach_sec_diff;
+  logic [   ApplyNsWidth-1:0] apply_gap;
   logic                       reached;
 
   always_comb begin
     reach_sec_diff = time_sec[PtApplySecWidth-1:0] - step.apply_sec;
+    apply_gap = time_ns[ApplyNsWidth-1:0] - step.apply_ns[ApplyNsWidth-1:0];
     if (reach_sec_diff == '0) begin
-      reached = time_ns >= step.apply_ns;
+      reached = !apply_gap[ApplyNsWidth-1];
     end else begin
       reached = reach_sec_diff != '1;
     end
@@ -320,7 +324,7 @@ module elt_port_time_port
 
   elt_clock_gate u_pending_gate (
     .clk        (port_clk),
-    .enable     (trim_word | ~local_rst_n),
+    .enable     (trim_word),
     .test_enable(1'b0),
     .gated_clk  (pending_clk)
   );
@@ -335,14 +339,10 @@ module elt_port_time_port
     end
   end
 
-  always_ff @(posedge pending_clk or negedge local_rst_n) begin
-    if (!local_rst_n) begin
-      trim_pending     <= '0;
-      trim_pending_seq <= 1'b0;
-    end else begin
-      trim_pending     <= word.payload[PtTrimWidth-1:0];
-      trim_pending_seq <= word.tag == PtTagTrim1;
-    end
+  // Read only while trim_waiting is set
+  always_ff @(posedge pending_clk) begin
+    trim_pending     <= word.payload[PtTrimWidth-1:0];
+    trim_pending_seq <= word.tag == PtTagTrim1;
   end
 
   always_ff @(posedge port_clk or negedge local_rst_n) begin
@@ -355,34 +355,50 @@ module elt_port_time_port
     end
   end
 
-  // Step words, one clock-gated bank each
+  // Step words, one clock-gated bank each, read only while step_armed is set.
+  // apply_ns is the lowest field, so the ns bits of T above ApplyNsWidth are
+  // the step bits from ApplyNsWidth to NsWidth, and no bank keeps them.
+  localparam elt_pt_step_t ApplyNsProbe = elt_pt_step_t'(PtStepBits'(1));
+
   logic [PtStepWords-1:0] step_word;
+  logic                   unused_apply_ns;
+
+  assign step_bits[NsWidth-1:ApplyNsWidth] = '0;
+  assign unused_apply_ns = ^step.apply_ns[NsWidth-1:ApplyNsWidth];
 
   for (genvar i = 0; i < PtStepWords; i++) begin : g_step_bank
-    localparam int unsigned BankWidth = (i == PtStepWords - 1) ? PtStepBits - i * TrimWidth
-                                                                : TrimWidth;
+    localparam int unsigned BankLow = i * TrimWidth;
+    localparam int unsigned BankHigh = (i == PtStepWords - 1) ? PtStepBits : BankLow + TrimWidth;
+    localparam int unsigned KeepLow = (BankLow >= ApplyNsWidth && BankLow < NsWidth) ? NsWidth
+                                                                                      : BankLow;
+    localparam int unsigned KeepHigh = (BankHigh > ApplyNsWidth && BankHigh <= NsWidth) ?
+        ApplyNsWidth : BankHigh;
+    localparam int unsigned KeepWidth = KeepHigh - KeepLow;
+
     logic                 bank_clk;
-    logic [BankWidth-1:0] bank_q;
+    logic [KeepWidth-1:0] bank_q;
 
     assign step_word[i] = word_valid
                         && word.tag == elt_pt_tag_e'(PtTagWidth'(PtTagStep0) + PtTagWidth'(i));
 
     elt_clock_gate u_gate (
       .clk        (port_clk),
-      .enable     (step_word[i] | ~local_rst_n),
+      .enable     (step_word[i]),
       .test_enable(1'b0),
       .gated_clk  (bank_clk)
     );
 
-    always_ff @(posedge bank_clk or negedge local_rst_n) begin
-      if (!local_rst_n) begin
-        bank_q <= '0;
-      end else begin
-        bank_q <= word.payload[BankWidth-1:0];
-      end
+    always_ff @(posedge bank_clk) begin
+      bank_q <= word.payload[KeepHigh-BankLow-1:KeepLow-BankLow];
     end
 
-    assign step_bits[i*TrimWidth+:BankWidth] = bank_q;
+    assign step_bits[KeepLow+:KeepWidth] = bank_q;
+
+`ifndef SYNTHESIS
+    if (BankLow < ApplyNsWidth && BankHigh > NsWidth) begin : g_bad_keep
+      $error("a step bank would keep two pieces");
+    end
+`endif
   end
 
   always_ff @(posedge port_clk or negedge local_rst_n) begin
@@ -462,6 +478,26 @@ module elt_port_time_port
   assert property (@(posedge port_clk) disable iff (!local_rst_n)
                    1'b1 ##1 $rose(step_armed) |-> !reached)
   else $error("step armed after its time had passed");
+
+  // The narrow comparison with T agrees with the full one. The full ns of T
+  // are kept here for the check only.
+  logic [NsWidth-1:0] full_apply_ns;
+
+  for (genvar i = 0; i * TrimWidth < NsWidth; i++) begin : g_full_apply
+    localparam int unsigned PieceWidth = ((i + 1) * TrimWidth > NsWidth) ? NsWidth - i * TrimWidth
+                                                                         : TrimWidth;
+    always @(posedge port_clk) begin
+      if (step_word[i]) full_apply_ns[i*TrimWidth+:PieceWidth] <= word.payload[PieceWidth-1:0];
+    end
+  end
+
+  if (ApplyNsProbe.apply_ns != NsWidth'(1)) begin : g_bad_layout
+    $error("apply_ns is not the lowest field of the step");
+  end
+
+  assert property (@(posedge port_clk) disable iff (!local_rst_n)
+                   step_armed && reach_sec_diff == '0 |-> reached == (time_ns >= full_apply_ns))
+  else $error("T more than %0d ns from local time", 1 << (ApplyNsWidth - 1));
 
   // Time stays inside one second. These start at the second edge, because
   // the state is unknown until the first edge in reset has cleared it.

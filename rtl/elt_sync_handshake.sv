@@ -9,7 +9,11 @@
 // can deliver ResetValue with one dst_update.
 module elt_sync_handshake #(
   parameter type data_t = logic [31:0],
-  parameter data_t ResetValue = '0
+  parameter data_t ResetValue = '0,
+  // Destination copy of the bundle
+  parameter bit HoldData = 1'b1,
+  // Bundle registers through clock gates
+  parameter bit GateData = 1'b0
 ) (
   input  logic  src_clk,
   input  logic  src_rst_n,
@@ -32,11 +36,36 @@ module elt_sync_handshake #(
 
   always_ff @(posedge src_clk or negedge src_rst_n) begin
     if (!src_rst_n) begin
-      src_hold_q <= ResetValue;
-      src_req_q  <= 1'b0;
+      src_req_q <= 1'b0;
     end else if (src_load) begin
-      src_hold_q <= src_data;
-      src_req_q  <= ~src_req_q;
+      src_req_q <= ~src_req_q;
+    end
+  end
+
+  if (GateData) begin : g_src_gated
+    logic src_hold_clk;
+
+    elt_clock_gate u_src_gate (
+      .clk        (src_clk),
+      .enable     (src_load),
+      .test_enable(1'b0),
+      .gated_clk  (src_hold_clk)
+    );
+
+    always_ff @(posedge src_hold_clk or negedge src_rst_n) begin
+      if (!src_rst_n) begin
+        src_hold_q <= ResetValue;
+      end else begin
+        src_hold_q <= src_data;
+      end
+    end
+  end else begin : g_src_enabled
+    always_ff @(posedge src_clk or negedge src_rst_n) begin
+      if (!src_rst_n) begin
+        src_hold_q <= ResetValue;
+      end else if (src_load) begin
+        src_hold_q <= src_data;
+      end
     end
   end
 
@@ -75,17 +104,56 @@ module elt_sync_handshake #(
       dst_settle_q <= '0;
       dst_primed_q <= 1'b0;
       dst_ack_q    <= 1'b0;
-      dst_update   <= 1'b0;
-      dst_data     <= ResetValue;
     end else begin
       dst_settle_q <= {dst_settle_q[Stages-2:0], 1'b1};
-      dst_update   <= dst_primed_q && dst_take;
       if (dst_take) begin
         dst_primed_q <= 1'b1;
         dst_ack_q    <= dst_req;
-        dst_data     <= src_hold_q;
       end
     end
+  end
+
+  if (HoldData) begin : g_hold
+    always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+      if (!dst_rst_n) begin
+        dst_update <= 1'b0;
+      end else begin
+        dst_update <= dst_primed_q && dst_take;
+      end
+    end
+
+    if (GateData) begin : g_dst_gated
+      logic dst_data_clk;
+
+      elt_clock_gate u_dst_gate (
+        .clk        (dst_clk),
+        .enable     (dst_take),
+        .test_enable(1'b0),
+        .gated_clk  (dst_data_clk)
+      );
+
+      always_ff @(posedge dst_data_clk or negedge dst_rst_n) begin
+        if (!dst_rst_n) begin
+          dst_data <= ResetValue;
+        end else begin
+          dst_data <= src_hold_q;
+        end
+      end
+    end else begin : g_dst_enabled
+      always_ff @(posedge dst_clk or negedge dst_rst_n) begin
+        if (!dst_rst_n) begin
+          dst_data <= ResetValue;
+        end else if (dst_take) begin
+          dst_data <= src_hold_q;
+        end
+      end
+    end
+  end else begin : g_pass
+    // The update rises in the take cycle, before the acknowledge leaves, so
+    // the source register cannot change until the destination has captured
+    // the bundle at the next edge. dst_data is only good with dst_update.
+    assign dst_update = dst_primed_q && dst_take;
+    assign dst_data   = src_hold_q;
   end
 
 `ifndef SYNTHESIS
@@ -93,13 +161,15 @@ module elt_sync_handshake #(
   assert property (@(posedge src_clk) disable iff (!src_rst_n) src_load |-> !src_busy)
   else $error("src_load given while the previous transfer is in flight");
 
-  a_data_with_update :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) 1'b1 ##1 !$stable(
-      dst_data
-  ) |-> dst_update || !$past(
-      dst_primed_q
-  ))
-  else $error("dst_data changed without dst_update");
+  if (HoldData) begin : g_hold_check
+    a_data_with_update :
+    assert property (@(posedge dst_clk) disable iff (!dst_rst_n) 1'b1 ##1 !$stable(
+        dst_data
+    ) |-> dst_update || !$past(
+        dst_primed_q
+    ))
+    else $error("dst_data changed without dst_update");
+  end
 `endif
 
 endmodule
