@@ -98,6 +98,16 @@ module elt_port_time_alive
   assign window_end = window == '1;
   assign half_end   = window[HalfWidth-1:0] == '1;
 
+  // Previous half counts, loaded at every half end
+  logic half_clk;
+
+  elt_clock_gate u_half_gate (
+    .clk        (clk),
+    .enable     (half_end),
+    .test_enable(1'b0),
+    .gated_clk  (half_clk)
+  );
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     logic                     alive_q;
     logic [ PtBoundWidth-1:0] gap;
@@ -145,13 +155,18 @@ module elt_port_time_alive
     assign lock_clear[p] = exclude[p] | gap_long | count_short;
     assign healthy[p] = healthy_q;
 
+    // No reset, because judging waits for armed[1], which is cleared with
+    // the port and set only after a half end has loaded this count
+    always_ff @(posedge half_clk) begin
+      half_prev <= (half_now == '1) ? half_now : half_now + HalfFlipWidth'(flip[p]);
+    end
+
     // Counted from one in the cycle after a flip, so that the bound is
     // reached exactly that many cycles after it
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         alive_q   <= 1'b0;
         gap       <= '0;
-        half_prev <= '0;
         half_now  <= '0;
         armed     <= '0;
         healthy_q <= 1'b0;
@@ -162,7 +177,6 @@ module elt_port_time_alive
 
         if (in_reset[p]) begin
           gap       <= '0;
-          half_prev <= '0;
           half_now  <= '0;
           armed     <= '0;
           healthy_q <= 1'b0;
@@ -186,7 +200,6 @@ module elt_port_time_alive
           // The first half after a reset is partial, so judging starts at
           // the third half end
           if (half_end) begin
-            half_prev <= (half_now == '1) ? half_now : half_now + HalfFlipWidth'(flip[p]);
             half_now  <= '0;
             armed     <= {armed[0], 1'b1};
           end else if (half_now != '1) begin
