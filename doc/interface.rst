@@ -593,6 +593,12 @@ out by the first sample, and a smaller one is pulled in without the clamp,
 both well inside the 32 samples of the target. A locked loop holds the offset
 under 4 ns, far below the threshold.
 
+At another period the lock threshold should be scaled with T like the gains
+(``SERVO_LOCK_TH`` = 8 ns x T / 100 us). The offsets of a loop pulling in a
+frequency error grow with T, so an unscaled 8 ns threshold at a 64 us period
+can pass eight samples of the pull-in and declare lock with the PHC still
+about 4.5 ns off.
+
 The largest gains the registers hold are kp = 1.6 and ki = 0.1 at 100 us.
 At a 10 us period ki is limited to 0.01.
 

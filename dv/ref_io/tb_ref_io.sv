@@ -296,7 +296,11 @@ module tb_ref_io;
   endtask
 
   // A period that divides the second without being a power of ten, held
-  // across a second boundary with no discard
+  // across a second boundary with no discard. The lock threshold is scaled
+  // with the gains, because the offsets of a settling loop scale with the
+  // period. Left at 8 ns, every offset of the 50 ppm pull-in at 64 us stays
+  // under it, and the servo could lock at the ninth sample with the PHC still
+  // 4.5 ns off.
   task automatic test_period();
     real  true_offset;
     real  worst;
@@ -307,6 +311,7 @@ module tb_ref_io;
     ref_cfg.period = NsWidth'(int'(grid));
     servo_cfg.kp = GainWidth'(longint'(0.3 * 1048576.0 * 1.0e6 / grid));
     servo_cfg.ki = GainWidth'(longint'(0.05 * 16777216.0 * 1.0e6 / grid));
+    servo_cfg.lock_threshold = ServoLockThresholdWidth'(int'(8.0 * 256.0 * grid / PeriodNs));
     lock_and_hold("acquire at 64 us", 10, 0.0);
     glitches_before = glitches;
     missing_before = missing;
