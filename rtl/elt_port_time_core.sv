@@ -471,16 +471,19 @@ module elt_port_time_core
 
   // Step adds. A PHC step is the same for every port, and only one port-only
   // step is outstanding at a time, so one copy of each serves all ports.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phc_csec       <= '0;
-      phc_cns        <= '0;
-      phc_step_epoch <= '0;
-    end else if (step_cmd_valid) begin
-      phc_csec       <= cmd_csec;
-      phc_cns        <= cmd_cns;
-      phc_step_epoch <= step_cmd.new_epoch;
-    end
+  logic phc_add_clk;
+
+  elt_clock_gate u_phc_add_gate (
+    .clk        (clk),
+    .enable     (step_cmd_valid),
+    .test_enable(1'b0),
+    .gated_clk  (phc_add_clk)
+  );
+
+  always_ff @(posedge phc_add_clk) begin
+    phc_csec       <= cmd_csec;
+    phc_cns        <= cmd_cns;
+    phc_step_epoch <= step_cmd.new_epoch;
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_out

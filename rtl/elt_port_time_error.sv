@@ -353,6 +353,29 @@ module elt_port_time_error
     end
   end
 
+  // The capture is negated less the synchronizer delay a cycle after it is
+  // taken, so that the arbiter stays off the adder's operands, and then
+  // takes the marker's wait
+  logic cap_update;
+  logic cap_clk;
+
+  assign cap_update = (state == SeqCapture) || (state >= SeqAge0 && state <= SeqAge5);
+
+  elt_clock_gate u_cap_gate (
+    .clk        (clk),
+    .enable     (take | cap_update),
+    .test_enable(1'b0),
+    .gated_clk  (cap_clk)
+  );
+
+  always_ff @(posedge cap_clk) begin
+    if (take) begin
+      cap_neg <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
+    end else begin
+      cap_neg <= add_sum;
+    end
+  end
+
   always_ff @(posedge feed_clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_forward <= '0;
@@ -454,7 +477,6 @@ module elt_port_time_error
       error_hold   <= 1'b0;
       second_pass  <= 1'b0;
       feed_step    <= '0;
-      cap_neg      <= '0;
       acc          <= '0;
       acc_sec      <= '0;
       applied      <= 1'b0;
@@ -467,24 +489,11 @@ module elt_port_time_error
       error_hold <= state == SeqError;
       case (state)
         SeqIdle: begin
-          if (serve_valid && !in_reset[serve_port]) begin
-            cap_neg <= WideWidth'({phc_time.ns, phc_time.frac[FracWidth-1-:UnitShift]});
-          end
           feed_step   <= feed_step_next;
           second_pass <= 1'b0;
           if (!serve_valid && !feed_done && !error_hold) begin
             acc <= add_sum;
           end
-        end
-
-        // The capture is negated less the synchronizer delay a cycle after it
-        // is taken, so that the arbiter stays off the adder's operands
-        SeqCapture: begin
-          cap_neg <= add_sum;
-        end
-
-        SeqAge0, SeqAge1, SeqAge2, SeqAge3, SeqAge4, SeqAge5: begin
-          cap_neg <= add_sum;
         end
 
         SeqMirror: begin

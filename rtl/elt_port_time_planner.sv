@@ -104,25 +104,17 @@ module elt_port_time_planner
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_busy        <= 1'b0;
-      plan_port        <= '0;
-      plan_stage       <= '0;
-      plan_csec        <= '0;
-      plan_cns         <= '0;
-      plan_epoch       <= '0;
-      plan_cap_quarter <= '0;
-      buf_result_due   <= 1'b0;
+      plan_busy      <= 1'b0;
+      plan_port      <= '0;
+      plan_stage     <= '0;
+      buf_result_due <= 1'b0;
     end else begin
       plan_stage     <= step_cmd_valid ? '0 : {plan_stage[Stages-2:0], plan_start};
       buf_result_due <= step_cmd_valid;
 
       if (plan_start) begin
-        plan_busy        <= 1'b1;
-        plan_port        <= start_port;
-        plan_csec        <= start_add_sec;
-        plan_cns         <= start_add_ns;
-        plan_epoch       <= start_epoch;
-        plan_cap_quarter <= phc_sec[LowSecWidth-1-:2];
+        plan_busy <= 1'b1;
+        plan_port <= start_port;
       end
 
       if (plan_commit || step_cmd_valid) begin
@@ -131,44 +123,149 @@ module elt_port_time_planner
     end
   end
 
+  // Plan operands, data read only while the plan or its step is live
+  logic plan_clk;
+
+  elt_clock_gate u_plan_gate (
+    .clk        (clk),
+    .enable     (plan_start),
+    .test_enable(1'b0),
+    .gated_clk  (plan_clk)
+  );
+
+  always_ff @(posedge plan_clk) begin
+    plan_csec        <= start_add_sec;
+    plan_cns         <= start_add_ns;
+    plan_epoch       <= start_epoch;
+    plan_cap_quarter <= phc_sec[LowSecWidth-1-:2];
+  end
+
   // Buffer. A plan only starts with the buffer idle, and a PHC step takes
-  // it over from a plan at once.
+  // it over from a plan at once. The buffer is data, written in clock-gated
+  // groups by the first of these that holds.
+  logic take_cmd;
+  logic take_plan;
+  logic take_sum;
+  logic take_wrap;
+  logic take_high;
+
+  always_comb begin
+    take_cmd  = step_cmd_valid;
+    take_plan = !take_cmd && plan_start;
+    take_sum  = !take_cmd && !plan_start && plan_stage[0];
+    take_wrap = !take_cmd && !plan_start && !plan_stage[0] && (buf_result_due || plan_stage[1]);
+    take_high = !take_cmd && !plan_start && !plan_stage[0] && !(buf_result_due || plan_stage[1])
+             && plan_stage[2] && (high_up || high_down);
+  end
+
+  logic                       apply_clk;
+  logic                       high_clk;
+  logic                       result_sec_clk;
+  logic                       result_ns_clk;
+  logic [PtApplySecWidth-1:0] buf_apply_sec;
+  logic [        NsWidth-1:0] buf_apply_ns;
+  logic [     EpochWidth-1:0] buf_new_epoch;
+  logic [   HighSecWidth-1:0] buf_high_sec;
+  logic [    LowSecWidth-1:0] buf_result_sec;
+  logic [        NsWidth-1:0] buf_result_ns;
+  logic [          NsWidth:0] cmd_result_sum;
+  logic [          NsWidth:0] plan_result_sum;
+
+  assign step_buf = '{
+          new_high_sec: buf_high_sec,
+          new_epoch: buf_new_epoch,
+          result_sec: buf_result_sec,
+          result_ns: buf_result_ns,
+          apply_sec: buf_apply_sec,
+          apply_ns: buf_apply_ns
+      };
+
+  assign cmd_result_sum  = (NsWidth + 1)'(step_cmd.apply_ns) + (NsWidth + 1)'(cmd_cns);
+  assign plan_result_sum = (NsWidth + 1)'(buf_apply_ns) + (NsWidth + 1)'(plan_cns);
+
+  elt_clock_gate u_apply_gate (
+    .clk        (clk),
+    .enable     (take_cmd | take_plan),
+    .test_enable(1'b0),
+    .gated_clk  (apply_clk)
+  );
+
+  elt_clock_gate u_high_gate (
+    .clk        (clk),
+    .enable     (take_cmd | take_plan | take_high),
+    .test_enable(1'b0),
+    .gated_clk  (high_clk)
+  );
+
+  elt_clock_gate u_result_sec_gate (
+    .clk        (clk),
+    .enable     (take_cmd | take_plan | take_wrap),
+    .test_enable(1'b0),
+    .gated_clk  (result_sec_clk)
+  );
+
+  elt_clock_gate u_result_ns_gate (
+    .clk        (clk),
+    .enable     (take_cmd | take_sum | (take_wrap & result_wrap)),
+    .test_enable(1'b0),
+    .gated_clk  (result_ns_clk)
+  );
+
+  always_ff @(posedge apply_clk) begin
+    if (take_cmd) begin
+      buf_apply_sec <= step_cmd.apply_sec[PtApplySecWidth-1:0];
+      buf_apply_ns  <= step_cmd.apply_ns;
+      buf_new_epoch <= step_cmd.new_epoch;
+    end else begin
+      buf_apply_sec <= PtApplySecWidth'(start_sec + LowSecWidth'(start_wrap));
+      buf_apply_ns  <= start_t_ns;
+      buf_new_epoch <= start_epoch;
+    end
+  end
+
+  // Result in another 1,024 s block than the PHC at the marker
+  always_ff @(posedge high_clk) begin
+    if (take_cmd) begin
+      buf_high_sec <= step_cmd.new_high_sec;
+    end else if (take_plan) begin
+      buf_high_sec <= phc_sec[SecWidth-1-:HighSecWidth];
+    end else if (high_up) begin
+      buf_high_sec <= buf_high_sec ^ high_ones;
+    end else begin
+      buf_high_sec <= buf_high_sec ^ high_zeros;
+    end
+  end
+
+  always_ff @(posedge result_sec_clk) begin
+    if (take_cmd) begin
+      buf_result_sec <= step_cmd.apply_sec + cmd_csec;
+    end else if (take_plan) begin
+      buf_result_sec <= start_sec + LowSecWidth'(start_wrap) + start_add_sec;
+    end else begin
+      buf_result_sec <= buf_result_sec + LowSecWidth'(result_wrap);
+    end
+  end
+
+  always_ff @(posedge result_ns_clk) begin
+    if (take_cmd) begin
+      buf_result_ns <= cmd_result_sum[NsWidth-1:0];
+    end else if (take_sum) begin
+      buf_result_ns <= plan_result_sum[NsWidth-1:0];
+    end else begin
+      buf_result_ns <= result_over[NsWidth-1:0];
+    end
+  end
+
+  // The sum's top bit waits for the wrap in the cycle after
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_buf   <= '0;
       result_top <= 1'b0;
-    end else begin
-      if (step_cmd_valid) begin
-        step_buf.apply_sec                  <= step_cmd.apply_sec[PtApplySecWidth-1:0];
-        step_buf.apply_ns                   <= step_cmd.apply_ns;
-        step_buf.new_epoch                  <= step_cmd.new_epoch;
-        step_buf.new_high_sec               <= step_cmd.new_high_sec;
-        step_buf.result_sec                 <= step_cmd.apply_sec + cmd_csec;
-        {result_top, step_buf.result_ns}    <= (NsWidth + 1)'(step_cmd.apply_ns)
-                                             + (NsWidth + 1)'(cmd_cns);
-      end else if (plan_start) begin
-        step_buf.apply_sec    <= PtApplySecWidth'(start_sec + LowSecWidth'(start_wrap));
-        step_buf.result_sec   <= start_sec + LowSecWidth'(start_wrap) + start_add_sec;
-        step_buf.apply_ns     <= start_t_ns;
-        step_buf.new_epoch    <= start_epoch;
-        step_buf.new_high_sec <= phc_sec[SecWidth-1-:HighSecWidth];
-      end else if (plan_stage[0]) begin
-        {result_top, step_buf.result_ns} <= (NsWidth + 1)'(step_buf.apply_ns)
-                                          + (NsWidth + 1)'(plan_cns);
-      end else if (buf_result_due || plan_stage[1]) begin
-        result_top          <= 1'b0;
-        step_buf.result_sec <= step_buf.result_sec + LowSecWidth'(result_wrap);
-        if (result_wrap) begin
-          step_buf.result_ns <= result_over[NsWidth-1:0];
-        end
-      end else if (plan_stage[2]) begin
-        // Result in another 1,024 s block than the PHC at the marker
-        if (high_up) begin
-          step_buf.new_high_sec <= step_buf.new_high_sec ^ high_ones;
-        end else if (high_down) begin
-          step_buf.new_high_sec <= step_buf.new_high_sec ^ high_zeros;
-        end
-      end
+    end else if (take_cmd) begin
+      result_top <= cmd_result_sum[NsWidth];
+    end else if (take_sum) begin
+      result_top <= plan_result_sum[NsWidth];
+    end else if (take_wrap) begin
+      result_top <= 1'b0;
     end
   end
 
