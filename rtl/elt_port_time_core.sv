@@ -418,11 +418,14 @@ module elt_port_time_core
   logic        [PtTrimWidth-1:0] send_trim;
   logic                          send_trim_now;
 
+  // The trim stage reads the state that the loop stage wrote a cycle before,
+  // through the loop stage's own selects. No error comes between the two, so
+  // loop_port still names the trim's port.
   always_comb begin
-    trim_int = (IntWidth + 1)'($signed(integral[trim_port]) >>> IntFracBits);
+    trim_int = (IntWidth + 1)'($signed(integral[loop_port]) >>> IntFracBits);
     trim_prop = (IntWidth + 1)'(trim_error >>> PropShift);
     trim_raw = RawWidth'(feed_forward) - RawWidth'(trim_int) - RawWidth'(trim_prop);
-    trim_filter_mag = filtered[trim_port][FilterWidth-1] ? -filtered[trim_port] : filtered[trim_port];
+    trim_filter_mag = filtered[loop_port][FilterWidth-1] ? -filtered[loop_port] : filtered[loop_port];
     if (trim_raw > RawWidth'(TrimLimit)) begin
       send_trim = PtTrimWidth'(TrimLimit);
     end else if (trim_raw < -RawWidth'(TrimLimit)) begin
@@ -904,6 +907,9 @@ module elt_port_time_core
                      out_valid[p] && !out_phc[p] |-> !acquired[p])
     else $error("port %0d acquired with a port-only step outstanding", p);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) trim_valid |-> trim_port == loop_port)
+  else $error("trim stage and loop stage name different ports");
 
   // The loop and trim stages read the error where the sequencer left it
   assert property (@(posedge clk) disable iff (!rst_n) loop_valid || trim_valid |-> $stable(
