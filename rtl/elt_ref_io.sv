@@ -256,6 +256,29 @@ module elt_ref_io
   assign pulse_valid = pulse_q && (cap_q == CapDone) && width_valid;
   assign pulse_short = pulse_q && !width_valid && !ref_sync;
 
+  // Width count, data read only while pulse_q is set
+  logic width_start;
+  logic width_step;
+  logic width_clk;
+
+  assign width_start = (cap_q == CapIdle) && rise && cfg.ref_enable && !refinding_q && !refind;
+  assign width_step  = pulse_q && !width_valid && ref_sync && (cap_q != CapIdle);
+
+  elt_clock_gate u_width_gate (
+    .clk        (clk),
+    .enable     (width_start | width_step),
+    .test_enable(1'b0),
+    .gated_clk  (width_clk)
+  );
+
+  always_ff @(posedge width_clk) begin
+    if (width_start) begin
+      width_count_q <= WidthStep;
+    end else begin
+      width_count_q <= width_count_q + WidthStep;
+    end
+  end
+
   // Window rules
   assign free_mode = (servo_state == ServoFreeRun) || (servo_state == ServoAcquire) || free_take_q;
   assign check_mode = cfg.ref_enable && !free_mode && !refinding_q;
@@ -293,7 +316,6 @@ module elt_ref_io
       near_next_q     <= 1'b0;
       advanced_q      <= 1'b0;
       pulse_q         <= 1'b0;
-      width_count_q   <= '0;
       served_prev_q   <= 1'b1;
       served_next_q   <= 1'b0;
       serve_prev_q    <= 1'b0;
@@ -343,10 +365,9 @@ module elt_ref_io
       // Capture sequence
       case (cap_q)
         CapIdle: begin
-          if (rise && cfg.ref_enable && !refinding_q && !refind) begin
+          if (width_start) begin
             cap_q          <= CapDiff;
             pulse_q        <= 1'b1;
-            width_count_q  <= WidthStep;
             advanced_q     <= 1'b0;
             advance_snap_q <= advance_count_q + AdvanceWidth'(rollover && advance_count_q != '1);
           end
@@ -404,11 +425,6 @@ module elt_ref_io
       if (refind || (pulse_q && (pulse_short || pulse_valid))) begin
         serve_prev_q <= 1'b0;
         serve_next_q <= 1'b0;
-      end
-
-      // Width count
-      if (pulse_q && !width_valid && ref_sync && cap_q != CapIdle) begin
-        width_count_q <= width_count_q + WidthStep;
       end
 
       // End of a pulse
