@@ -52,12 +52,12 @@ module elt_port_time_alive
   // nominal gap is 3.7 cycles and the synchronizer adds at most two.
   localparam int unsigned LockGap = 8;
 
-  // Lag in 2^-8 core cycles. A flip takes back the nominal core cycles of
+  // Lag in 2^-4 core cycles. A flip takes back the nominal core cycles of
   // four MAC cycles (3.6864), and every window end moves the lag a sixteenth
   // of a cycle towards zero, which covers a port 100 ppm off and the rounding
   // of the credit (300 ppm). A port is excluded once it has lost the bound
   // plus two cycles, so a stop is still timed out by its gap first.
-  localparam int unsigned LagFrac = 8;
+  localparam int unsigned LagFrac = 4;
   localparam int unsigned LagWidth = LagFrac + 7;
   localparam longint unsigned FlipCreditWide =
       ((FlipSpan << LagFrac) + 64'(CoreAddendNominal) / 2) / 64'(CoreAddendNominal);
