@@ -477,7 +477,6 @@ module elt_port_time_error
       error_hold   <= 1'b0;
       second_pass  <= 1'b0;
       feed_step    <= '0;
-      acc          <= '0;
       acc_sec      <= '0;
       applied      <= 1'b0;
       compare_step_q <= 1'b0;
@@ -491,13 +490,9 @@ module elt_port_time_error
         SeqIdle: begin
           feed_step   <= feed_step_next;
           second_pass <= 1'b0;
-          if (!serve_valid && !feed_done && !error_hold) begin
-            acc <= add_sum;
-          end
         end
 
         SeqMirror: begin
-          acc     <= add_sum;
           acc_sec <= SecAccWidth'(mirror_start_sec);
           applied <= ~echo.first & (echo.step_seq != step_seq[port]);
         end
@@ -508,7 +503,6 @@ module elt_port_time_error
         // takes out a step the port applied stores the mirror, with the
         // step's epoch, ahead of the compare.
         SeqSpan: begin
-          acc            <= add_sum;
           compare_step_q <= compare_step;
           base_epoch_ok  <= epoch_before == cap_epoch;
         end
@@ -516,7 +510,6 @@ module elt_port_time_error
         // Second wrap of the advanced mirror
         SeqWrap: begin
           if (over_second) begin
-            acc     <= add_sum;
             acc_sec <= acc_sec + SecAccWidth'(1);
           end
         end
@@ -524,7 +517,6 @@ module elt_port_time_error
         // Base plus the port's outstanding step, and on a second pass the
         // step added or taken out for the comparison
         SeqStep: begin
-          acc <= add_sum;
           if (second_pass && applied) begin
             acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] - step_sec);
           end else if (second_pass || applied) begin
@@ -536,10 +528,8 @@ module elt_port_time_error
 
         SeqStepWrap: begin
           if (acc[WideWidth-1]) begin
-            acc     <= add_sum;
             acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] - LowSecWidth'(1));
           end else if (over_second) begin
-            acc     <= add_sum;
             acc_sec <= SecAccWidth'(acc_sec[LowSecWidth-1:0] + LowSecWidth'(1));
           end
           if (step_again) begin
@@ -550,17 +540,14 @@ module elt_port_time_error
         // Mirror minus capture, seconds as a signed difference
         SeqDiff: begin
           second_pass <= 1'b0;
-          acc      <= add_sum;
           acc_sec  <= SecAccWidth'(compare_sec - cap_sec);
           epoch_ok <= compare_epoch_ok;
         end
 
         SeqNorm: begin
           if (acc[WideWidth-1]) begin
-            acc     <= add_sum;
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]} - SecAccWidth'(1);
           end else if (over_second) begin
-            acc     <= add_sum;
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]} + SecAccWidth'(1);
           end else begin
             acc_sec <= {acc_sec[LowSecWidth-1], acc_sec[LowSecWidth-1:0]};
@@ -570,6 +557,32 @@ module elt_port_time_error
         default: ;
       endcase
     end
+  end
+
+  // Accumulator, data written through a clock gate. Idle cycles build the
+  // feed-forward in it, except while a marker is taken or an error is held.
+  logic acc_write;
+  logic acc_clk;
+
+  always_comb begin
+    case (state)
+      SeqIdle: acc_write = !serve_valid && !feed_done && !error_hold;
+      SeqMirror, SeqSpan, SeqStep, SeqDiff: acc_write = 1'b1;
+      SeqWrap: acc_write = over_second;
+      SeqStepWrap, SeqNorm: acc_write = acc[WideWidth-1] || over_second;
+      default: acc_write = 1'b0;
+    endcase
+  end
+
+  elt_clock_gate u_acc_gate (
+    .clk        (clk),
+    .enable     (acc_write),
+    .test_enable(1'b0),
+    .gated_clk  (acc_clk)
+  );
+
+  always_ff @(posedge acc_clk) begin
+    acc <= add_sum;
   end
 
   // Step outputs
