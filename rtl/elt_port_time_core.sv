@@ -725,7 +725,8 @@ module elt_port_time_core
   end
 
   // Wide per-port state, in clock-gated groups. A port in reset, or at its
-  // first marker after one, clears its groups through the same gate.
+  // first marker after one, clears its trim and loop groups through the same
+  // gate.
   for (genvar p = 0; p < NumPorts; p++) begin : g_state
     logic mirror_load;
     logic force_load;
@@ -745,7 +746,7 @@ module elt_port_time_core
 
     elt_clock_gate u_mirror_gate (
       .clk        (clk),
-      .enable     (mirror_load | in_reset[p] | ~rst_n),
+      .enable     (mirror_load),
       .test_enable(1'b0),
       .gated_clk  (mirror_clk)
     );
@@ -781,26 +782,14 @@ module elt_port_time_core
     logic [FilterWidth-1:0] filtered_q;
     logic [   IntWidth-1:0] integral_q;
 
-    always_ff @(posedge mirror_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        mirror_sec_q    <= '0;
-        mirror_nsf_q    <= '0;
-        mirror_epoch_q  <= '0;
-        step_seq_q      <= 1'b0;
-        echo_trim_seq_q <= 1'b0;
-      end else if (in_reset[p]) begin
-        mirror_sec_q    <= '0;
-        mirror_nsf_q    <= '0;
-        mirror_epoch_q  <= '0;
-        step_seq_q      <= 1'b0;
-        echo_trim_seq_q <= 1'b0;
-      end else begin
-        mirror_sec_q    <= store_sec;
-        mirror_nsf_q    <= store_nsf;
-        mirror_epoch_q  <= store_epoch;
-        step_seq_q      <= diff_step_seq;
-        echo_trim_seq_q <= diff_trim_seq;
-      end
+    // The mirror group has no reset, because mirror_valid, which a reset
+    // clears, guards every read, and a port's first marker stores it afresh
+    always_ff @(posedge mirror_clk) begin
+      mirror_sec_q    <= store_sec;
+      mirror_nsf_q    <= store_nsf;
+      mirror_epoch_q  <= store_epoch;
+      step_seq_q      <= diff_step_seq;
+      echo_trim_seq_q <= diff_trim_seq;
     end
 
     always_ff @(posedge force_clk or negedge rst_n) begin
