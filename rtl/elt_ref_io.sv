@@ -200,22 +200,16 @@ module elt_ref_io
 
   assign edge_prev_d = restart ? '0 : edge_next[NsWidth-1:0];
 
-  // The gates also open while rst_n is low, so these banks reset on a clock
-  // edge even when rst_n is low from power-up with no falling edge.
-
+  // No reset, because start_q restarts the search in the first cycle
   elt_clock_gate u_edge_gate (
     .clk        (clk),
-    .enable     (edge_write | ~rst_n),
+    .enable     (edge_write),
     .test_enable(1'b0),
     .gated_clk  (edge_clk)
   );
 
-  always_ff @(posedge edge_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      edge_prev_q <= '0;
-    end else begin
-      edge_prev_q <= edge_prev_d;
-    end
+  always_ff @(posedge edge_clk) begin
+    edge_prev_q <= edge_prev_d;
   end
 
   // Capture: the offset to the last edge, then to the nearest one
@@ -235,19 +229,16 @@ module elt_ref_io
     end
   end
 
+  // Data, read only in the capture sequence and with a sample
   elt_clock_gate u_capture_gate (
     .clk        (clk),
-    .enable     (capture_write | ~rst_n),
+    .enable     (capture_write),
     .test_enable(1'b0),
     .gated_clk  (capture_clk)
   );
 
-  always_ff @(posedge capture_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offset_q <= '0;
-    end else begin
-      offset_q <= offset_d;
-    end
+  always_ff @(posedge capture_clk) begin
+    offset_q <= offset_d;
   end
 
   // Width
@@ -480,6 +471,8 @@ module elt_ref_io
   // Offset of the last valid pulse
   assign status_write = pulse_valid && !refind;
 
+  // The gate also opens while rst_n is low, so the status resets on a clock
+  // edge even when rst_n is low from power-up with no falling edge
   elt_clock_gate u_status_gate (
     .clk        (clk),
     .enable     (status_write | ~rst_n),
@@ -567,21 +560,18 @@ module elt_ref_io
     end
   end
 
+  // No reset, because start_q holds the output off and loads both times in
+  // the first cycle
   elt_clock_gate u_out_gate (
     .clk        (clk),
-    .enable     (out_write | ~rst_n),
+    .enable     (out_write),
     .test_enable(1'b0),
     .gated_clk  (out_clk)
   );
 
-  always_ff @(posedge out_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rise_q <= SecondNs;
-      fall_q <= '0;
-    end else begin
-      rise_q <= rise_d;
-      fall_q <= fall_d;
-    end
+  always_ff @(posedge out_clk) begin
+    rise_q <= rise_d;
+    fall_q <= fall_d;
   end
 
   // After a step the rise times are found again before the output resumes
