@@ -208,6 +208,27 @@ tracks the port oscillator. The trim crosses as one narrow word through the
 handshake register. The four core halves share one arithmetic datapath,
 which serves a marker in a few cycles.
 
+The core half keeps 1,250 flip-flops against its budget of 600. Most of them
+are per-port state that the loop cannot do without. The mirror must be exact
+to the trim's step of 2^-16 ns at every marker, or the measured error would
+drift. A trim that has been sent takes effect only at the port's next marker,
+so the trim in force and the trim sent are both kept until the port echoes
+the new one. The step buffer holds the five step words that every port is
+sent, because a port may take each word in a different cycle.
+
+=====================================================  ==========
+Storage (four ports)                                   Flip-flops
+=====================================================  ==========
+mirror (seconds, ns and fraction, epoch, echoes)              248
+loop filter and integrator                                    192
+trim in force and trim sent                                   136
+lock, acquisition, step, link and restart state               126
+marker sequencer (capture, accumulator, feed-forward)         190
+step buffer and plan operands                                 168
+PHC step adds, one copy                                        44
+clock-alive detector                                          146
+=====================================================  ==========
+
 A large error, after reset or a clock stop, is removed by a port-only step.
 A port is acquired below 100 ns and locked once the filtered error has stayed
 under 0.75 ns for 32 markers. It loses lock above 1.25 ns or when the
@@ -257,8 +278,8 @@ and pauses briefly and often. Take 70 MAC cycles running and 25 ns stopped.
 No gap comes near the bound, every window holds 13 changes or more, and the
 port falls about 90 ns further behind every marker period, which holds back
 release for every port until the marker error finally drops it. So we also
-count the port's lag. A 15-bit signed count per port, in 1/256 core cycle,
-goes up by one cycle every cycle and down by 3.6864 cycles (944/256) at every
+count the port's lag. An 11-bit signed count per port, in 1/16 core cycle,
+goes up by one cycle every cycle and down by 3.6864 cycles (59/16) at every
 change. It sits within about three cycles of zero for a live port, because
 of the flip phase and the synchronizer, and every window end moves it 1/16
 cycle towards zero, which takes out the drift of a port 100 ppm off and of
