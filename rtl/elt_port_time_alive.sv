@@ -52,12 +52,12 @@ module elt_port_time_alive
   // nominal gap is 3.7 cycles and the synchronizer adds at most two.
   localparam int unsigned LockGap = 8;
 
-  // Lag in 2^-8 core cycles. A flip takes back the nominal core cycles of
+  // Lag in 2^-4 core cycles. A flip takes back the nominal core cycles of
   // four MAC cycles (3.6864), and every window end moves the lag a sixteenth
   // of a cycle towards zero, which covers a port 100 ppm off and the rounding
   // of the credit (300 ppm). A port is excluded once it has lost the bound
   // plus two cycles, so a stop is still timed out by its gap first.
-  localparam int unsigned LagFrac = 8;
+  localparam int unsigned LagFrac = 4;
   localparam int unsigned LagWidth = LagFrac + 7;
   localparam longint unsigned FlipCreditWide =
       ((FlipSpan << LagFrac) + 64'(CoreAddendNominal) / 2) / 64'(CoreAddendNominal);
@@ -97,6 +97,16 @@ module elt_port_time_alive
 
   assign window_end = window == '1;
   assign half_end   = window[HalfWidth-1:0] == '1;
+
+  // Previous half counts, loaded at every half end
+  logic half_clk;
+
+  elt_clock_gate u_half_gate (
+    .clk        (clk),
+    .enable     (half_end),
+    .test_enable(1'b0),
+    .gated_clk  (half_clk)
+  );
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     logic                     alive_q;
@@ -145,13 +155,18 @@ module elt_port_time_alive
     assign lock_clear[p] = exclude[p] | gap_long | count_short;
     assign healthy[p] = healthy_q;
 
+    // No reset, because judging waits for armed[1], which is cleared with
+    // the port and set only after a half end has loaded this count
+    always_ff @(posedge half_clk) begin
+      half_prev <= (half_now == '1) ? half_now : half_now + HalfFlipWidth'(flip[p]);
+    end
+
     // Counted from one in the cycle after a flip, so that the bound is
     // reached exactly that many cycles after it
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         alive_q   <= 1'b0;
         gap       <= '0;
-        half_prev <= '0;
         half_now  <= '0;
         armed     <= '0;
         healthy_q <= 1'b0;
@@ -162,7 +177,6 @@ module elt_port_time_alive
 
         if (in_reset[p]) begin
           gap       <= '0;
-          half_prev <= '0;
           half_now  <= '0;
           armed     <= '0;
           healthy_q <= 1'b0;
@@ -186,7 +200,6 @@ module elt_port_time_alive
           // The first half after a reset is partial, so judging starts at
           // the third half end
           if (half_end) begin
-            half_prev <= (half_now == '1) ? half_now : half_now + HalfFlipWidth'(flip[p]);
             half_now  <= '0;
             armed     <= {armed[0], 1'b1};
           end else if (half_now != '1) begin

@@ -418,11 +418,14 @@ module elt_port_time_core
   logic        [PtTrimWidth-1:0] send_trim;
   logic                          send_trim_now;
 
+  // The trim stage reads the state that the loop stage wrote a cycle before,
+  // through the loop stage's own selects. No error comes between the two, so
+  // loop_port still names the trim's port.
   always_comb begin
-    trim_int = (IntWidth + 1)'($signed(integral[trim_port]) >>> IntFracBits);
+    trim_int = (IntWidth + 1)'($signed(integral[loop_port]) >>> IntFracBits);
     trim_prop = (IntWidth + 1)'(trim_error >>> PropShift);
     trim_raw = RawWidth'(feed_forward) - RawWidth'(trim_int) - RawWidth'(trim_prop);
-    trim_filter_mag = filtered[trim_port][FilterWidth-1] ? -filtered[trim_port] : filtered[trim_port];
+    trim_filter_mag = filtered[loop_port][FilterWidth-1] ? -filtered[loop_port] : filtered[loop_port];
     if (trim_raw > RawWidth'(TrimLimit)) begin
       send_trim = PtTrimWidth'(TrimLimit);
     end else if (trim_raw < -RawWidth'(TrimLimit)) begin
@@ -471,16 +474,19 @@ module elt_port_time_core
 
   // Step adds. A PHC step is the same for every port, and only one port-only
   // step is outstanding at a time, so one copy of each serves all ports.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phc_csec       <= '0;
-      phc_cns        <= '0;
-      phc_step_epoch <= '0;
-    end else if (step_cmd_valid) begin
-      phc_csec       <= cmd_csec;
-      phc_cns        <= cmd_cns;
-      phc_step_epoch <= step_cmd.new_epoch;
-    end
+  logic phc_add_clk;
+
+  elt_clock_gate u_phc_add_gate (
+    .clk        (clk),
+    .enable     (step_cmd_valid),
+    .test_enable(1'b0),
+    .gated_clk  (phc_add_clk)
+  );
+
+  always_ff @(posedge phc_add_clk) begin
+    phc_csec       <= cmd_csec;
+    phc_cns        <= cmd_cns;
+    phc_step_epoch <= step_cmd.new_epoch;
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_out
@@ -719,7 +725,8 @@ module elt_port_time_core
   end
 
   // Wide per-port state, in clock-gated groups. A port in reset, or at its
-  // first marker after one, clears its groups through the same gate.
+  // first marker after one, clears its trim and loop groups through the same
+  // gate.
   for (genvar p = 0; p < NumPorts; p++) begin : g_state
     logic mirror_load;
     logic force_load;
@@ -739,7 +746,7 @@ module elt_port_time_core
 
     elt_clock_gate u_mirror_gate (
       .clk        (clk),
-      .enable     (mirror_load | in_reset[p] | ~rst_n),
+      .enable     (mirror_load),
       .test_enable(1'b0),
       .gated_clk  (mirror_clk)
     );
@@ -775,26 +782,14 @@ module elt_port_time_core
     logic [FilterWidth-1:0] filtered_q;
     logic [   IntWidth-1:0] integral_q;
 
-    always_ff @(posedge mirror_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        mirror_sec_q    <= '0;
-        mirror_nsf_q    <= '0;
-        mirror_epoch_q  <= '0;
-        step_seq_q      <= 1'b0;
-        echo_trim_seq_q <= 1'b0;
-      end else if (in_reset[p]) begin
-        mirror_sec_q    <= '0;
-        mirror_nsf_q    <= '0;
-        mirror_epoch_q  <= '0;
-        step_seq_q      <= 1'b0;
-        echo_trim_seq_q <= 1'b0;
-      end else begin
-        mirror_sec_q    <= store_sec;
-        mirror_nsf_q    <= store_nsf;
-        mirror_epoch_q  <= store_epoch;
-        step_seq_q      <= diff_step_seq;
-        echo_trim_seq_q <= diff_trim_seq;
-      end
+    // The mirror group has no reset, because mirror_valid, which a reset
+    // clears, guards every read, and a port's first marker stores it afresh
+    always_ff @(posedge mirror_clk) begin
+      mirror_sec_q    <= store_sec;
+      mirror_nsf_q    <= store_nsf;
+      mirror_epoch_q  <= store_epoch;
+      step_seq_q      <= diff_step_seq;
+      echo_trim_seq_q <= diff_trim_seq;
     end
 
     always_ff @(posedge force_clk or negedge rst_n) begin
@@ -901,6 +896,9 @@ module elt_port_time_core
                      out_valid[p] && !out_phc[p] |-> !acquired[p])
     else $error("port %0d acquired with a port-only step outstanding", p);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) trim_valid |-> trim_port == loop_port)
+  else $error("trim stage and loop stage name different ports");
 
   // The loop and trim stages read the error where the sequencer left it
   assert property (@(posedge clk) disable iff (!rst_n) loop_valid || trim_valid |-> $stable(

@@ -200,22 +200,16 @@ module elt_ref_io
 
   assign edge_prev_d = restart ? '0 : edge_next[NsWidth-1:0];
 
-  // The gates also open while rst_n is low, so these banks reset on a clock
-  // edge even when rst_n is low from power-up with no falling edge.
-
+  // No reset, because start_q restarts the search in the first cycle
   elt_clock_gate u_edge_gate (
     .clk        (clk),
-    .enable     (edge_write | ~rst_n),
+    .enable     (edge_write),
     .test_enable(1'b0),
     .gated_clk  (edge_clk)
   );
 
-  always_ff @(posedge edge_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      edge_prev_q <= '0;
-    end else begin
-      edge_prev_q <= edge_prev_d;
-    end
+  always_ff @(posedge edge_clk) begin
+    edge_prev_q <= edge_prev_d;
   end
 
   // Capture: the offset to the last edge, then to the nearest one
@@ -235,19 +229,16 @@ module elt_ref_io
     end
   end
 
+  // Data, read only in the capture sequence and with a sample
   elt_clock_gate u_capture_gate (
     .clk        (clk),
-    .enable     (capture_write | ~rst_n),
+    .enable     (capture_write),
     .test_enable(1'b0),
     .gated_clk  (capture_clk)
   );
 
-  always_ff @(posedge capture_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offset_q <= '0;
-    end else begin
-      offset_q <= offset_d;
-    end
+  always_ff @(posedge capture_clk) begin
+    offset_q <= offset_d;
   end
 
   // Width
@@ -255,6 +246,29 @@ module elt_ref_io
   assign width_valid = (width_count_q >= width_needed);
   assign pulse_valid = pulse_q && (cap_q == CapDone) && width_valid;
   assign pulse_short = pulse_q && !width_valid && !ref_sync;
+
+  // Width count, data read only while pulse_q is set
+  logic width_start;
+  logic width_step;
+  logic width_clk;
+
+  assign width_start = (cap_q == CapIdle) && rise && cfg.ref_enable && !refinding_q && !refind;
+  assign width_step  = pulse_q && !width_valid && ref_sync && (cap_q != CapIdle);
+
+  elt_clock_gate u_width_gate (
+    .clk        (clk),
+    .enable     (width_start | width_step),
+    .test_enable(1'b0),
+    .gated_clk  (width_clk)
+  );
+
+  always_ff @(posedge width_clk) begin
+    if (width_start) begin
+      width_count_q <= WidthStep;
+    end else begin
+      width_count_q <= width_count_q + WidthStep;
+    end
+  end
 
   // Window rules
   assign free_mode = (servo_state == ServoFreeRun) || (servo_state == ServoAcquire) || free_take_q;
@@ -293,7 +307,6 @@ module elt_ref_io
       near_next_q     <= 1'b0;
       advanced_q      <= 1'b0;
       pulse_q         <= 1'b0;
-      width_count_q   <= '0;
       served_prev_q   <= 1'b1;
       served_next_q   <= 1'b0;
       serve_prev_q    <= 1'b0;
@@ -343,10 +356,9 @@ module elt_ref_io
       // Capture sequence
       case (cap_q)
         CapIdle: begin
-          if (rise && cfg.ref_enable && !refinding_q && !refind) begin
+          if (width_start) begin
             cap_q          <= CapDiff;
             pulse_q        <= 1'b1;
-            width_count_q  <= WidthStep;
             advanced_q     <= 1'b0;
             advance_snap_q <= advance_count_q + AdvanceWidth'(rollover && advance_count_q != '1);
           end
@@ -406,11 +418,6 @@ module elt_ref_io
         serve_next_q <= 1'b0;
       end
 
-      // Width count
-      if (pulse_q && !width_valid && ref_sync && cap_q != CapIdle) begin
-        width_count_q <= width_count_q + WidthStep;
-      end
-
       // End of a pulse
       if (pulse_q && (pulse_short || pulse_valid || refind)) begin
         pulse_q <= 1'b0;
@@ -464,6 +471,8 @@ module elt_ref_io
   // Offset of the last valid pulse
   assign status_write = pulse_valid && !refind;
 
+  // The gate also opens while rst_n is low, so the status resets on a clock
+  // edge even when rst_n is low from power-up with no falling edge
   elt_clock_gate u_status_gate (
     .clk        (clk),
     .enable     (status_write | ~rst_n),
@@ -551,21 +560,18 @@ module elt_ref_io
     end
   end
 
+  // No reset, because start_q holds the output off and loads both times in
+  // the first cycle
   elt_clock_gate u_out_gate (
     .clk        (clk),
-    .enable     (out_write | ~rst_n),
+    .enable     (out_write),
     .test_enable(1'b0),
     .gated_clk  (out_clk)
   );
 
-  always_ff @(posedge out_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rise_q <= SecondNs;
-      fall_q <= '0;
-    end else begin
-      rise_q <= rise_d;
-      fall_q <= fall_d;
-    end
+  always_ff @(posedge out_clk) begin
+    rise_q <= rise_d;
+    fall_q <= fall_d;
   end
 
   // After a step the rise times are found again before the output resumes
