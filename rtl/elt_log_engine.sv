@@ -124,28 +124,30 @@ module elt_log_engine
   // Ring settings
   assign read_pos = ring_read_ptr[31:QwordBytesLog2];
 
-  // The mask is registered beside the clamp, so the failing address and the burst plan
-  // see no shift behind a register. The ring size is the mask plus one.
-  logic [         4:0] size_log2_next;
-  logic [PosWidth-1:0] ring_mask;
+  // The mask is a thermometer code of RING_LOG2, one compare per bit, which
+  // also clamps the size to 4 KB and 1 GB. Only the bits that the size can
+  // change are registered, so the failing address and the burst plan see no
+  // decoder behind a register. The ring size is the mask plus one.
+  localparam int unsigned MaskLow = RingLog2Min - QwordBytesLog2;
+  localparam int unsigned MaskHigh = RingLog2Max - QwordBytesLog2 - 1;
 
-  always_comb begin
-    if (ring_log2 < 5'(RingLog2Min)) begin
-      size_log2_next = 5'(RingLog2Min);
-    end else if (ring_log2 > 5'(RingLog2Max)) begin
-      size_log2_next = 5'(RingLog2Max);
-    end else begin
-      size_log2_next = ring_log2;
-    end
+  logic [PosWidth-1:0] ring_mask;
+  logic [MaskHigh:MaskLow] mask_next;
+  logic [MaskHigh:MaskLow] mask_q;
+
+  for (genvar i = MaskLow; i <= MaskHigh; i++) begin : g_mask_bit
+    assign mask_next[i] = ring_log2 > 5'(i + QwordBytesLog2);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_mask <= (PosWidth'(1) << (RingLog2Min - QwordBytesLog2)) - 1'b1;
+      mask_q <= '0;
     end else begin
-      ring_mask <= (PosWidth'(1) << (size_log2_next - 5'(QwordBytesLog2))) - 1'b1;
+      mask_q <= mask_next;
     end
   end
+
+  assign ring_mask = {{(PosWidth - MaskHigh - 1) {1'b0}}, mask_q, {MaskLow{1'b1}}};
 
   // Burst plan, first stage: limits from registered pointers
   logic [PosWidth-1:0] ring_used;
@@ -256,13 +258,18 @@ module elt_log_engine
 
   assign aw_addr = plan_addr;
 
+  // The count is used only in the cycle after a load, so it follows the plan
+  // every cycle
+  always_ff @(posedge clk) begin
+    loaded_count <= plan_count;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_valid <= 1'b0;
       aw_len <= '0;
       plan_fresh <= 1'b0;
       loaded <= 1'b0;
-      loaded_count <= '0;
     end else begin
       if (load_writeback) begin
         aw_valid <= 1'b1;
@@ -274,19 +281,19 @@ module elt_log_engine
         aw_valid <= 1'b0;
       end
       loaded <= load_data;
-      if (load_data) begin
-        loaded_count <= plan_count;
-      end
       plan_fresh <= !(load_data || loaded || restart_apply || aw_valid);
     end
   end
 
   // Queue entries, one clock gate each. A write-back entry keeps no count,
   // because at most one write-back is outstanding and its index is kept
-  // instead.
+  // instead. A data burst has 1 to 128 qwords, so an entry keeps the count
+  // modulo 128 and a zero stands for 128.
+  localparam int unsigned EntryWidth = CountWidth - 1;
+
   for (genvar i = 0; i < MaxOutstanding; i++) begin : g_queue
     logic                  entry_clk;
-    logic [CountWidth-1:0] count_q;
+    logic [EntryWidth-1:0] count_q;
 
     elt_clock_gate u_gate (
       .clk        (clk),
@@ -296,10 +303,10 @@ module elt_log_engine
     );
 
     always_ff @(posedge entry_clk) begin
-      count_q <= plan_count;
+      count_q <= plan_count[EntryWidth-1:0];
     end
 
-    assign queue_count[i] = count_q;
+    assign queue_count[i] = {count_q == '0, count_q};
   end
 
   assign burst_pending = read_ptr != aw_ptr;
@@ -329,8 +336,6 @@ module elt_log_engine
       aw_ptr <= '0;
       read_ptr <= '0;
       response_ptr <= '0;
-      issue_pos <= '0;
-      ack_pos <= '0;
       drain_pos <= '0;
       drain_flag <= 1'b0;
       halted <= 1'b0;
@@ -347,9 +352,6 @@ module elt_log_engine
       // Issue side
       if (load_writeback || load_data) begin
         aw_ptr <= aw_ptr + 1'b1;
-      end
-      if (loaded) begin
-        issue_pos <= issue_pos + PosWidth'(loaded_count);
       end
       if (load_writeback) begin
         writeback_outstanding <= 1'b1;
@@ -370,8 +372,6 @@ module elt_log_engine
           end else begin
             writeback_retry <= 1'b1;
           end
-        end else if (b_okay && !halted) begin
-          ack_pos <= ack_pos + PosWidth'(response_count);
         end
       end
 
@@ -391,7 +391,6 @@ module elt_log_engine
       if (restart_apply) begin
         restart_pending <= 1'b0;
         halted <= 1'b0;
-        issue_pos <= ack_pos;
       end
 
       // Tail drain target
@@ -408,6 +407,48 @@ module elt_log_engine
       end else begin
         drain_flag <= drain_active;
       end
+    end
+  end
+
+  // Issue and producer positions, each clocked only when it moves and in reset
+  logic ack_move;
+  logic issue_move;
+  logic ack_clk;
+  logic issue_clk;
+
+  assign ack_move   = b_fire && !response_writeback && b_okay && !halted;
+  assign issue_move = loaded || restart_apply;
+
+  elt_clock_gate u_ack_gate (
+    .clk        (clk),
+    .enable     (ack_move || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (ack_clk)
+  );
+
+  elt_clock_gate u_issue_gate (
+    .clk        (clk),
+    .enable     (issue_move || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (issue_clk)
+  );
+
+  always_ff @(posedge ack_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_pos <= '0;
+    end else begin
+      ack_pos <= ack_pos + PosWidth'(response_count);
+    end
+  end
+
+  // A restart resumes from the failing burst
+  always_ff @(posedge issue_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_pos <= '0;
+    end else if (restart_apply) begin
+      issue_pos <= ack_pos;
+    end else begin
+      issue_pos <= issue_pos + PosWidth'(loaded_count);
     end
   end
 
