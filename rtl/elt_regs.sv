@@ -722,10 +722,11 @@ module elt_regs
 
   // The registers hold data only, so they have no reset. A parity becomes
   // the previous epoch's only after it has followed the PHC through a whole
-  // epoch.
+  // epoch. Both hold the complement, like the time shadow, so that the three
+  // share one set of inverters on the PHC seconds.
   for (genvar parity = 0; parity < 2; parity++) begin : g_epoch_sec
     logic                epoch_sec_clk;
-    logic [SecWidth-1:0] epoch_sec_q;
+    logic [SecWidth-1:0] epoch_sec_n_q;
 
     elt_clock_gate u_gate (
       .clk        (clk),
@@ -735,10 +736,10 @@ module elt_regs
     );
 
     always_ff @(posedge epoch_sec_clk) begin
-      epoch_sec_q <= phc_time.sec;
+      epoch_sec_n_q <= ~phc_time.sec;
     end
 
-    assign epoch_sec[parity] = epoch_sec_q;
+    assign epoch_sec[parity] = ~epoch_sec_n_q;
   end
 
   // Arming read: where the capture lies against the reference
@@ -874,12 +875,22 @@ module elt_regs
     .gated_clk  (time_clk)
   );
 
-  // The shadow is undefined until the first TIME_NS read, so it has no reset
+  // The shadow is undefined until the first TIME_NS read, so it has no reset.
+  // It holds the complement, so that the read multiplexer takes the
+  // flip-flops' inverted outputs.
+  logic [  SecWidth-1:0] time_sec_shadow_n_q;
+  logic [EpochWidth-1:0] time_epoch_shadow_n_q;
+  logic [ FracWidth-1:0] time_frac_shadow_n_q;
+
   always_ff @(posedge time_clk) begin
-    time_sec_shadow_q   <= phc_time.sec;
-    time_epoch_shadow_q <= phc_epoch;
-    time_frac_shadow_q  <= phc_time.frac;
+    time_sec_shadow_n_q   <= ~phc_time.sec;
+    time_epoch_shadow_n_q <= ~phc_epoch;
+    time_frac_shadow_n_q  <= ~phc_time.frac;
   end
+
+  assign time_sec_shadow_q   = ~time_sec_shadow_n_q;
+  assign time_epoch_shadow_q = ~time_epoch_shadow_n_q;
+  assign time_frac_shadow_q  = ~time_frac_shadow_n_q;
 
   // Read multiplexer
   logic [DataWidth-1:0] read_value;

@@ -29,9 +29,11 @@ module elt_regs_ts_fifo
   output logic                            overflow
 );
 
-  localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
-  localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(Depth - 1);
-  localparam logic [LevelWidth-1:0] FullLevel = LevelWidth'(Depth);
+  // Pointers carry one wrap bit above the slot index, so the level is their
+  // difference
+  localparam int unsigned SlotWidth = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned PointerWidth = SlotWidth + 1;
+  localparam logic [PointerWidth-1:0] FullLevel = PointerWidth'(Depth);
 
   typedef struct packed {
     logic [FrameIdWidth-1:0] frame_id;
@@ -43,13 +45,14 @@ module elt_regs_ts_fifo
 
   logic   [PointerWidth-1:0] write_ptr_q;
   logic   [PointerWidth-1:0] read_ptr_q;
-  logic   [  LevelWidth-1:0] level_q;
+  logic   [PointerWidth-1:0] level_q;
   logic                      overflow_q;
 
   logic                      empty;
   logic                      full;
   logic                      do_pop;
 
+  assign level_q = write_ptr_q - read_ptr_q;
   assign empty = (level_q == '0);
   assign full = (level_q == FullLevel);
 
@@ -59,23 +62,17 @@ module elt_regs_ts_fifo
   assign accepted = push & (~full | do_pop);
   assign dropped = push & full & ~do_pop;
 
-  // Pointers and level
+  // Pointers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
-      read_ptr_q <= '0;
-      level_q <= '0;
+      read_ptr_q  <= '0;
     end else begin
       if (accepted) begin
-        write_ptr_q <= (write_ptr_q == LastSlot) ? '0 : write_ptr_q + 1'b1;
+        write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (do_pop) begin
-        read_ptr_q <= (read_ptr_q == LastSlot) ? '0 : read_ptr_q + 1'b1;
-      end
-      if (accepted && !do_pop) begin
-        level_q <= level_q + 1'b1;
-      end else if (do_pop && !accepted) begin
-        level_q <= level_q - 1'b1;
+        read_ptr_q <= read_ptr_q + 1'b1;
       end
     end
   end
@@ -86,14 +83,14 @@ module elt_regs_ts_fifo
   // hold the complement. The inverters then sit once on the push data
   // instead of on every stored bit.
   for (genvar i = 0; i < Depth; i++) begin : g_entry
-    localparam logic [PointerWidth-1:0] Slot = PointerWidth'(i);
+    localparam logic [SlotWidth-1:0] Slot = SlotWidth'(i);
 
     logic   entry_clk;
     entry_t entry_q;
 
     elt_clock_gate u_gate (
       .clk        (clk),
-      .enable     (accepted && write_ptr_q == Slot),
+      .enable     (accepted && write_ptr_q[SlotWidth-1:0] == Slot),
       .test_enable(1'b0),
       .gated_clk  (entry_clk)
     );
@@ -105,7 +102,9 @@ module elt_regs_ts_fifo
     assign entry_mem[i] = ~entry_q;
   end
 
-  assign head = empty ? '0 : entry_mem[read_ptr_q];
+  // Only the frame ID is masked when empty. The capture is read only while
+  // armed, which needs a head, so it is left unmasked.
+  assign head = entry_mem[read_ptr_q[SlotWidth-1:0]];
 
   // Sticky overflow
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,16 +115,17 @@ module elt_regs_ts_fifo
     end
   end
 
-  assign head_frame_id = head.frame_id;
+  assign head_frame_id = empty ? '0 : head.frame_id;
   assign head_capture = head.capture;
   assign head_valid = ~empty;
-  assign level = level_q;
+  assign level = LevelWidth'(level_q);
   assign overflow = overflow_q;
 
 `ifndef SYNTHESIS
   initial begin
-    assert (Depth >= 1 && Depth < (1 << LevelWidth))
-    else $error("elt_regs_ts_fifo: Depth %0d does not fit the level field", Depth);
+    assert (Depth >= 2 && Depth < (1 << LevelWidth) && (Depth & (Depth - 1)) == 0)
+    else
+      $error("elt_regs_ts_fifo: Depth %0d is not a power of two that fits the level field", Depth);
   end
 
   property p_level_bounded;
@@ -141,9 +141,9 @@ module elt_regs_ts_fifo
   property p_level_tracks;
     @(posedge clk) disable iff (!rst_n) 1'b1 |=> level_q == $past(
         level_q
-    ) + LevelWidth'($past(
+    ) + PointerWidth'($past(
         accepted
-    )) - LevelWidth'($past(
+    )) - PointerWidth'($past(
         do_pop
     ));
   endproperty
@@ -151,7 +151,8 @@ module elt_regs_ts_fifo
 
   property p_pointer_distance;
     @(posedge clk) disable iff (!rst_n)
-      (level_q == '0 || level_q == FullLevel) |-> write_ptr_q == read_ptr_q;
+      (level_q == '0 || level_q == FullLevel) |->
+        write_ptr_q[SlotWidth-1:0] == read_ptr_q[SlotWidth-1:0];
   endproperty
   assert property (p_pointer_distance);
 
