@@ -60,10 +60,20 @@ module elt_log_packer
   assign fill_end = {1'b0, fill} + (log_rec.long_rec ? 2 : 1);
   assign word_done = accept && (fill_end >= (SlotWidth + 1)'(QwordsPerWord));
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Write position, clocked only when a record arrives and in reset
+  logic write_clk;
+
+  elt_clock_gate u_write_gate (
+    .clk        (clk),
+    .enable     (accept || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (write_clk)
+  );
+
+  always_ff @(posedge write_clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pos <= '0;
-    end else if (accept) begin
+    end else begin
       write_pos <= write_pos + (log_rec.long_rec ? 2 : 1);
     end
   end
@@ -156,16 +166,30 @@ module elt_log_packer
         (fill == LongFillSlot && log_rec.long_rec) ? record_high : record_low;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
+  // RAM position, clocked only on a RAM write and in reset
+  logic ram_pos_clk;
+
+  elt_clock_gate u_ram_pos_gate (
+    .clk        (clk),
+    .enable     (ram_write || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (ram_pos_clk)
+  );
+
+  always_ff @(posedge ram_pos_clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_pos <= '0;
+    end else if (word_done) begin
+      ram_pos <= {write_pos[PosWidth-1:SlotWidth] + 1'b1, SlotWidth'(0)};
+    end else begin
+      ram_pos <= write_pos;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       flush_done <= 1'b0;
     end else begin
-      if (word_done) begin
-        ram_pos <= {write_pos[PosWidth-1:SlotWidth] + 1'b1, SlotWidth'(0)};
-      end else if (flush_go) begin
-        ram_pos <= write_pos;
-      end
       flush_done <= flush_finish;
     end
   end

@@ -100,38 +100,68 @@ module elt_log_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pos <= '0;
-      read_left <= '0;
       read_active <= 1'b0;
       fetch_valid <= 1'b0;
-      fetch_writeback <= 1'b0;
-      fetch_high <= 1'b0;
-      fetch_lanes <= '0;
-      fetch_last <= 1'b0;
     end else begin
       fetch_valid <= start_writeback || read_go;
-      if (start_writeback) begin
-        fetch_writeback <= 1'b1;
-        fetch_lanes <= LanesPerBeat'(1) << writeback_lane;
-        fetch_last <= 1'b1;
-      end else if (read_go) begin
-        fetch_writeback <= 1'b0;
-        fetch_high <= read_pos[1];
-        fetch_lanes <= lane_mask;
-        fetch_last <= take_last;
-      end
-
       if (restart_apply) begin
-        read_pos <= restart_pos;
         read_active <= 1'b0;
       end else if (start_burst) begin
-        read_left   <= burst_count;
         read_active <= 1'b1;
       end else if (read_go) begin
-        read_pos <= read_pos + PosWidth'(take);
-        read_left <= read_left - CountWidth'(take);
         read_active <= !take_last;
       end
+    end
+  end
+
+  // The beat's lanes and place are used only while fetch_valid is set, so
+  // they are loaded in every cycle
+  always_ff @(posedge clk) begin
+    fetch_writeback <= start_writeback;
+    fetch_high <= read_pos[1];
+    fetch_lanes <= start_writeback ? LanesPerBeat'(1) << writeback_lane : lane_mask;
+    fetch_last <= start_writeback || take_last;
+  end
+
+  // Cursor, clocked only when it moves and in reset
+  logic cursor_move;
+  logic left_move;
+  logic cursor_clk;
+  logic left_clk;
+
+  assign cursor_move = restart_apply || read_go;
+  assign left_move   = start_burst || read_go;
+
+  elt_clock_gate u_cursor_gate (
+    .clk        (clk),
+    .enable     (cursor_move || !rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (cursor_clk)
+  );
+
+  elt_clock_gate u_left_gate (
+    .clk        (clk),
+    .enable     (left_move),
+    .test_enable(1'b0),
+    .gated_clk  (left_clk)
+  );
+
+  always_ff @(posedge cursor_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pos <= '0;
+    end else if (restart_apply) begin
+      read_pos <= restart_pos;
+    end else begin
+      read_pos <= read_pos + PosWidth'(take);
+    end
+  end
+
+  // The count left matters only while a burst is active
+  always_ff @(posedge left_clk) begin
+    if (start_burst) begin
+      read_left <= burst_count;
+    end else begin
+      read_left <= read_left - CountWidth'(take);
     end
   end
 
@@ -154,20 +184,16 @@ module elt_log_reader
   );
 
   always_ff @(posedge hold_clk) begin
-    hold_data <= fetch_data;
+    hold_data  <= fetch_data;
+    hold_lanes <= fetch_lanes;
+    hold_last  <= fetch_last;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
-      hold_lanes <= '0;
-      hold_last  <= 1'b0;
     end else begin
       hold_valid <= (hold_valid || fetch_valid) && !w_ready;
-      if (hold_load) begin
-        hold_lanes <= fetch_lanes;
-        hold_last  <= fetch_last;
-      end
     end
   end
 
