@@ -163,7 +163,15 @@ module elt_regs
 
   // Port blocks at 0x100 + 0x40 x p
   localparam logic [3:0] PortBlock = 4'h1;
+  localparam logic [PortWordWidth-1:0] PortCtrlWord = 4'd0;
+  localparam logic [PortWordWidth-1:0] EgressLatWord = 4'd1;
+  localparam logic [PortWordWidth-1:0] IngressLatWord = 4'd2;
+  localparam logic [PortWordWidth-1:0] PortStatusWord = 4'd3;
+  localparam logic [PortWordWidth-1:0] PhaseErrWord = 4'd4;
+  localparam logic [PortWordWidth-1:0] TsStatusWord = 4'd5;
   localparam logic [PortWordWidth-1:0] TsFrameIdWord = 4'd6;
+  localparam logic [PortWordWidth-1:0] TsNsWord = 4'd7;
+  localparam logic [PortWordWidth-1:0] TsSecLoWord = 4'd8;
   localparam logic [PortWordWidth-1:0] TsSecHiWord = 4'd9;
 
   // Reset values and limits
@@ -600,26 +608,28 @@ module elt_regs
   assign unused_ref_lost = ref_status.lost;
 
   // Port blocks
-  logic                                            port_write_block;
-  logic                                            port_read_block;
-  logic         [              1:0]                port_select;
-  logic         [PortWordWidth-1:0]                port_word;
-  logic         [     MaxPorts-1:0][DataWidth-1:0] port_read_value;
-  logic         [     NumPorts-1:0]                ts_accepted;
-  logic         [     NumPorts-1:0]                ts_dropped;
-  logic         [     NumPorts-1:0]                locked_rise;
-  logic         [     NumPorts-1:0]                locked_fall;
-  logic         [     NumPorts-1:0]                timeout_rise;
-  logic         [     NumPorts-1:0]                ts_pop;
-  logic         [     NumPorts-1:0]                ts_armed;
-  logic         [ HighSecWidth-1:0]                ts_high_sec;
-  logic         [     NumPorts-1:0]                ts_head_valid;
-  elt_capture_t [     NumPorts-1:0]                ts_head_capture;
-  elt_capture_t                                    ts_capture;
-  logic                                            ts_arm_read;
-  logic                                            ts_last_read;
-  logic                                            ts_armed_q;
-  logic         [              1:0]                ts_armed_port_q;
+  logic                                               port_write_block;
+  logic                                               port_read_block;
+  logic         [              1:0]                   port_select;
+  logic         [PortWordWidth-1:0]                   port_word;
+  logic         [    DataWidth-1:0]                   port_read_value;
+  logic         [     NumPorts-1:0][TsLevelWidth-1:0] ts_level;
+  logic         [     NumPorts-1:0]                   ts_overflow;
+  logic         [     NumPorts-1:0][FrameIdWidth-1:0] ts_head_frame_id;
+  logic         [     NumPorts-1:0]                   ts_accepted;
+  logic         [     NumPorts-1:0]                   ts_dropped;
+  logic         [     NumPorts-1:0]                   locked_rise;
+  logic         [     NumPorts-1:0]                   locked_fall;
+  logic         [     NumPorts-1:0]                   timeout_rise;
+  logic         [     NumPorts-1:0]                   ts_pop;
+  logic         [ HighSecWidth-1:0]                   ts_high_sec;
+  logic         [     NumPorts-1:0]                   ts_head_valid;
+  elt_capture_t [     NumPorts-1:0]                   ts_head_capture;
+  elt_capture_t                                       ts_capture;
+  logic                                               ts_arm_read;
+  logic                                               ts_last_read;
+  logic                                               ts_armed_q;
+  logic         [              1:0]                   ts_armed_port_q;
 
   assign port_write_block = write_valid & (address[11:8] == PortBlock);
   assign port_read_block = read_decode & (address[11:8] == PortBlock);
@@ -640,8 +650,8 @@ module elt_regs
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     localparam logic [1:0] PortIndex = 2'(p);
 
-    assign ts_pop[p]   = ts_last_read && ts_armed[p] && port_select == PortIndex;
-    assign ts_armed[p] = ts_armed_q && ts_armed_port_q == PortIndex;
+    assign ts_pop[p] = ts_last_read && ts_armed_q && ts_armed_port_q == PortIndex &&
+        port_select == PortIndex;
 
     elt_regs_port #(
       .Cfg        (Cfg),
@@ -649,34 +659,30 @@ module elt_regs
       .LevelWidth (TsLevelWidth),
       .LoadSpacing(LoadSpacing)
     ) u_port (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .write          (port_write_block && port_select == PortIndex),
-      .ts_pop         (ts_pop[p]),
-      .ts_armed       (ts_armed[p]),
-      .word           (port_word),
-      .wdata          (wdata),
-      .byte_mask      (byte_mask),
-      .read_value     (port_read_value[p]),
-      .port_cfg       (port_cfg[p]),
-      .port_cfg_load  (port_cfg_load[p]),
-      .acquired       (port_acquired[p]),
-      .locked         (port_locked[p]),
-      .timeout        (port_timeout[p]),
-      .included       (port_included[p]),
-      .stream_included(stream_included[2*p+:2]),
-      .phase_error    (port_phase_error[p]),
-      .locked_rise    (locked_rise[p]),
-      .locked_fall    (locked_fall[p]),
-      .timeout_rise   (timeout_rise[p]),
-      .ts_push        (ts_cpl.valid && ts_cpl.port == PortIndex),
-      .ts_frame_id    (ts_cpl.frame_id),
-      .ts_capture     (ts_capture),
-      .ts_accepted    (ts_accepted[p]),
-      .ts_dropped     (ts_dropped[p]),
-      .ts_high_sec    (ts_high_sec),
-      .ts_head_valid  (ts_head_valid[p]),
-      .ts_head_capture(ts_head_capture[p])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .write           (port_write_block && port_select == PortIndex),
+      .ts_pop          (ts_pop[p]),
+      .word            (port_word),
+      .wdata           (wdata),
+      .byte_mask       (byte_mask),
+      .port_cfg        (port_cfg[p]),
+      .port_cfg_load   (port_cfg_load[p]),
+      .locked          (port_locked[p]),
+      .timeout         (port_timeout[p]),
+      .locked_rise     (locked_rise[p]),
+      .locked_fall     (locked_fall[p]),
+      .timeout_rise    (timeout_rise[p]),
+      .ts_push         (ts_cpl.valid && ts_cpl.port == PortIndex),
+      .ts_frame_id     (ts_cpl.frame_id),
+      .ts_capture      (ts_capture),
+      .ts_accepted     (ts_accepted[p]),
+      .ts_dropped      (ts_dropped[p]),
+      .ts_level        (ts_level[p]),
+      .ts_overflow     (ts_overflow[p]),
+      .ts_head_frame_id(ts_head_frame_id[p]),
+      .ts_head_valid   (ts_head_valid[p]),
+      .ts_head_capture (ts_head_capture[p])
     );
   end
 
@@ -824,8 +830,73 @@ module elt_regs
   // Later words: the upper bits
   assign ts_high_sec = rebuild_ref_high_q;
 
-  for (genvar p = NumPorts; p < MaxPorts; p++) begin : g_absent_port
-    assign port_read_value[p] = '0;
+  // Port read multiplexer
+  //
+  // The addressed port's sources are selected first and the word after, so
+  // there is one word multiplexer for all ports. A port the build leaves out
+  // reads zero.
+  typedef struct packed {
+    elt_port_cfg_t           cfg;
+    logic [5:0]              status;
+    logic [31:0]             phase_error;
+    logic [TsLevelWidth-1:0] ts_level;
+    logic                    ts_overflow;
+    logic [FrameIdWidth-1:0] ts_frame_id;
+    elt_capture_t            ts_capture;
+  } port_view_t;
+
+  port_view_t [MaxPorts-1:0] port_view;
+  port_view_t                view;
+  logic                      view_armed;
+  logic       [SecWidth-1:0] view_sec;
+
+  for (genvar p = 0; p < MaxPorts; p++) begin : g_port_view
+    if (p < NumPorts) begin : g_present
+      assign port_view[p] = '{
+              cfg: port_cfg[p],
+              status: {
+                stream_included[2*p+:2],
+                port_included[p],
+                port_timeout[p],
+                port_locked[p],
+                port_acquired[p]
+              },
+              phase_error: port_phase_error[p],
+              ts_level: ts_level[p],
+              ts_overflow: ts_overflow[p],
+              ts_frame_id: ts_head_frame_id[p],
+              ts_capture: ts_head_capture[p]
+          };
+    end else begin : g_absent
+      assign port_view[p] = '0;
+    end
+  end
+
+  assign view = port_view[port_select];
+  assign view_armed = ts_armed_q && ts_armed_port_q == port_select;
+  assign view_sec = {ts_high_sec, view.ts_capture.sec};
+
+  always_comb begin
+    port_read_value = '0;
+    case (port_word)
+      PortCtrlWord: port_read_value = 32'(view.cfg.enable);
+      EgressLatWord: port_read_value = 32'(view.cfg.egress);
+      IngressLatWord: port_read_value = 32'(view.cfg.ingress);
+      PortStatusWord: port_read_value = 32'(view.status);
+      PhaseErrWord: port_read_value = view.phase_error;
+      TsStatusWord: port_read_value = {23'b0, view.ts_overflow, 3'b0, view.ts_level};
+      TsFrameIdWord: port_read_value = view.ts_frame_id;
+      TsNsWord: port_read_value = view_armed ? 32'(view.ts_capture.ns) : '0;
+      TsSecLoWord: port_read_value = view_armed ? view_sec[31:0] : '0;
+      TsSecHiWord: begin
+        if (view_armed) begin
+          port_read_value = {
+            1'b1, 7'b0, view.ts_capture.subns, view.ts_capture.epoch, view_sec[47:32]
+          };
+        end
+      end
+      default: ;
+    endcase
   end
 
   // STATUS and irq
@@ -900,7 +971,7 @@ module elt_regs
     read_value = '0;
     read_hit   = 1'b1;
     if (address[11:8] == PortBlock) begin
-      read_value = port_read_value[port_select];
+      read_value = port_read_value;
       read_hit   = (port_word <= TsSecHiWord);
     end else begin
       case (address)

@@ -1,4 +1,4 @@
-// Register block of one port: settings, load pacing, status and two-step completions
+// Register block of one port: settings, load pacing, status edges and two-step completions
 module elt_regs_port
   import elt_pkg::*;
 #(
@@ -10,29 +10,23 @@ module elt_regs_port
   input logic clk,
   input logic rst_n,
 
-  // Register access, already decoded to this port
-  input  logic                    write,
-  input  logic                    ts_pop,
-  input  logic                    ts_armed,
-  input  logic [   WordWidth-1:0] word,
-  input  logic [ApbDataWidth-1:0] wdata,
-  input  logic [ApbDataWidth-1:0] byte_mask,
-  output logic [ApbDataWidth-1:0] read_value,
+  // Register writes, already decoded to this port
+  input logic                    write,
+  input logic                    ts_pop,
+  input logic [   WordWidth-1:0] word,
+  input logic [ApbDataWidth-1:0] wdata,
+  input logic [ApbDataWidth-1:0] byte_mask,
 
   // Settings to the port
   output elt_port_cfg_t port_cfg,
   output logic          port_cfg_load,
 
   // Port state
-  input  logic        acquired,
-  input  logic        locked,
-  input  logic        timeout,
-  input  logic        included,
-  input  logic [ 1:0] stream_included,
-  input  logic [31:0] phase_error,
-  output logic        locked_rise,
-  output logic        locked_fall,
-  output logic        timeout_rise,
+  input  logic locked,
+  input  logic timeout,
+  output logic locked_rise,
+  output logic locked_fall,
+  output logic timeout_rise,
 
   // Two-step completions
   input  logic                            ts_push,
@@ -41,8 +35,10 @@ module elt_regs_port
   output logic                            ts_accepted,
   output logic                            ts_dropped,
 
-  // Head entry, and its seconds above bit 9 rebuilt by the register block
-  input  logic         [HighSecWidth-1:0] ts_high_sec,
+  // Completion state for the register block's read multiplexer
+  output logic         [  LevelWidth-1:0] ts_level,
+  output logic                            ts_overflow,
+  output logic         [FrameIdWidth-1:0] ts_head_frame_id,
   output logic                            ts_head_valid,
   output elt_capture_t                    ts_head_capture
 );
@@ -53,13 +49,7 @@ module elt_regs_port
   localparam logic [WordWidth-1:0] PortCtrlWord = 4'd0;
   localparam logic [WordWidth-1:0] EgressLatWord = 4'd1;
   localparam logic [WordWidth-1:0] IngressLatWord = 4'd2;
-  localparam logic [WordWidth-1:0] PortStatusWord = 4'd3;
-  localparam logic [WordWidth-1:0] PhaseErrWord = 4'd4;
   localparam logic [WordWidth-1:0] TsStatusWord = 4'd5;
-  localparam logic [WordWidth-1:0] TsFrameIdWord = 4'd6;
-  localparam logic [WordWidth-1:0] TsNsWord = 4'd7;
-  localparam logic [WordWidth-1:0] TsSecLoWord = 4'd8;
-  localparam logic [WordWidth-1:0] TsSecHiWord = 4'd9;
 
   localparam int unsigned OverflowBit = 8;
 
@@ -181,11 +171,7 @@ module elt_regs_port
   assign timeout_rise = timeout & ~timeout_q;
 
   // Two-step completions
-  logic                    overflow_clear;
-  logic [FrameIdWidth-1:0] head_frame_id;
-  logic [  LevelWidth-1:0] ts_level;
-  logic                    ts_overflow;
-  logic [    SecWidth-1:0] head_sec;
+  logic overflow_clear;
 
   assign overflow_clear = write & (word == TsStatusWord) & byte_mask[OverflowBit] &
       wdata[OverflowBit];
@@ -203,38 +189,12 @@ module elt_regs_port
     .dropped       (ts_dropped),
     .pop           (ts_pop),
     .overflow_clear(overflow_clear),
-    .head_frame_id (head_frame_id),
+    .head_frame_id (ts_head_frame_id),
     .head_valid    (ts_head_valid),
     .head_capture  (ts_head_capture),
     .level         (ts_level),
     .overflow      (ts_overflow)
   );
-
-  assign head_sec = {ts_high_sec, ts_head_capture.sec};
-
-  // Read values
-  always_comb begin
-    read_value = '0;
-    case (word)
-      PortCtrlWord: read_value = 32'(enable_q);
-      EgressLatWord: read_value = 32'(egress_q);
-      IngressLatWord: read_value = 32'(ingress);
-      PortStatusWord: begin
-        read_value = {26'b0, stream_included, included, timeout, locked, acquired};
-      end
-      PhaseErrWord: read_value = phase_error;
-      TsStatusWord: read_value = {23'b0, ts_overflow, 3'b0, ts_level};
-      TsFrameIdWord: read_value = head_frame_id;
-      TsNsWord: read_value = ts_armed ? 32'(ts_head_capture.ns) : '0;
-      TsSecLoWord: read_value = ts_armed ? head_sec[31:0] : '0;
-      TsSecHiWord: begin
-        if (ts_armed) begin
-          read_value = {1'b1, 7'b0, ts_head_capture.subns, ts_head_capture.epoch, head_sec[47:32]};
-        end
-      end
-      default: ;
-    endcase
-  end
 
 `ifndef SYNTHESIS
   property p_load_spacing;
