@@ -534,30 +534,90 @@ only by an OKAY response, so an SLVERR or DECERR halts the channel with
 nothing lost. The producer pointer is written back only after every burst
 below it has been answered.
 
+The log buffer logic and DMA keep 910 flip-flops against a budget of 500, and
+the table gives what they hold. The packer image and the W hold register are
+the largest. The image is explained above. The hold register is needed because
+the RAM macros give read data for one cycle only and a stalled W beat must
+stay put. The AW address is a register because it must hold still while AW
+waits, and the failing address is a copy because it must survive a restart and
+any later write to RING_BASE or WB_ADDR. The positions are qwords of the
+32-bit free-running byte pointers that the host sees (``RING_WRPTR``, the
+written-back pointer and the moderation's last signalled pointer), and the
+moderation's age is as wide as ``MOD_TIMER``. A burst queue entry keeps only
+its length, modulo 128, because bursts are contiguous in the log.
+
+====================================================  ==========
+Storage                                               Flip-flops
+====================================================  ==========
+packer image (three qword slots)                             192
+packer positions, idle count and flags                        36
+W hold register (beat, strobes, last)                        133
+reader cursor and fetched beat                                29
+burst queue (16 lengths of 7 bits) and its pointers          131
+AW address and length                                         72
+failing address and response                                  66
+issue, producer and written-back positions                    87
+drain position, ring mask, burst limits, control              71
+moderation pointers, age and outputs                          92
+====================================================  ==========
+
 Registers, reference and servo
 ------------------------------
 
-The register block decodes the address and selects the read data in the
-setup phase, into the one register that drives ``prdata``, so the wide read
+The register block decodes the address and selects the read data in the setup
+phase, into the one register that drives ``prdata``, so the wide read
 multiplexer has a whole cycle and the slave needs no wait states. Most
 settings are plain fields, one flip-flop a bit behind a clock gate per byte
 lane, so that ``pstrb`` needs no hold multiplexer. They hold the complement,
 because the library's flip-flops have only an inverted output and the
-inverters then sit once on the shared write data. Registers that only hold data (the time read shadow, the
-read data register and the epoch seconds of the completion rebuild) have no
-reset.
+inverters then sit once on the shared write data. The time read shadow and the
+epoch seconds of the completion rebuild hold the complement for the same
+reason, so the three share one set of inverters on the PHC seconds. Registers
+that only hold data (the time read shadow, the read data register and the
+epoch seconds of the completion rebuild) have no reset.
 
-The two-step completion FIFOs are read in place, with no copy of the head.
-One arming bit and a port number keep the four-word read atomic: a
-TS_FRAME_ID read of a port whose FIFO holds a capture arms it, the later
-words show the head only while that port is armed, and the TS_SEC_HI read of
-the armed port pops the head. A capture that arrives while the host reads an
-empty FIFO therefore never meets the later words of that read. The arming
-read also compares the head's 10-bit seconds with the reference seconds of
-its epoch and keeps the result beside the reference's upper bits, which one
-datapath does for all four ports. The later words only add -1, 0 or +1 to
-those bits, because doing the whole rebuild behind the APB address in the
-setup phase missed the clock.
+The two-step completion FIFOs are read in place, with no copy of the head. One
+arming bit and a port number keep the four-word read atomic: a TS_FRAME_ID
+read of a port whose FIFO holds a capture arms it, the later words show the
+head only while that port is armed, and the TS_SEC_HI read of the armed port
+pops the head. A capture that arrives while the host reads an empty FIFO
+therefore never meets the later words of that read. The arming read also
+compares the head's 10-bit seconds with the reference seconds of its epoch and
+keeps the result beside the reference's upper bits, which one datapath does
+for all four ports. The later words only add -1, 0 or +1 to those bits,
+because doing the whole rebuild behind the APB address in the setup phase
+missed the clock. The read multiplexer takes the addressed port's settings,
+status and completion head first and the word after, so the four ports share
+one word multiplexer.
+
+The register block keeps 2,625 flip-flops against its budget of 2,300, and the
+table gives what they hold. Every field is stored at the width the register
+map gives it. The PHC takes the step, time and slew values only when they are
+loaded, so its copies cannot stand in for those fields. A completion entry
+keeps only what the host reads (frame ID, epoch, 10-bit seconds, nanoseconds
+and sub-nanoseconds, 80 bits), and its upper seconds are rebuilt rather than
+stored. The rebuild needs the seconds of the previous epoch, and we keep them
+in two registers that take turns by epoch parity. One register would do only
+if it could see the seconds of the cycle before the epoch changed, which is a
+second copy of them anyway. The addend base fraction is a copy of ADDEND_FRAC
+because that register reads back what was written while the base changes only
+on an ADDEND_INT write.
+
+====================================================  ==========
+Storage                                               Flip-flops
+====================================================  ==========
+plain RW fields (33)                                         772
+completion entries (4 ports, 4 entries of 80 bits)         1,280
+completion pointers and overflow (4 ports)                    28
+port latencies, enable, load pacing, lock edges (4)          152
+time read shadow                                              84
+epoch seconds for the completion rebuild                      96
+completion arming and upper seconds rebuild                   52
+SET_NS, STEP_NS, SLEW_RATE, RING_LOG2                         74
+addend base fraction                                          32
+read data register and error                                  33
+STATUS, irq, command pulses, DMA enable, ready                22
+====================================================  ==========
 
 The servo and the reference unit sit in the core clock beside the PHC. The
 reference unit turns every reference pulse into an offset against the PHC and
