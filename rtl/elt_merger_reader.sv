@@ -1,10 +1,11 @@
 // Read side of one event stream
 //
 // Entries leave the event FIFO as soon as the stream has room: a mark or restart sets the
-// frontier, a loss entry is counted and an event is rebuilt from the frontier into the
-// stream head, which then becomes the frontier. The head and the frontier are the only
-// copies the stream keeps. A head from a dead epoch, or any event while the port is
-// closed, is dropped and counted here, before it meets a comparator.
+// base, a loss entry is counted and an event is rebuilt from the base into the stream
+// head, which then becomes the base. The stream's next possible time (the head's key, or
+// the base when there is no head) is kept in a register of its own, so the pre-merge
+// compares it straight from a flip-flop. A head from a dead epoch, or any event while the
+// port is closed, is dropped and counted here, before it meets a comparator.
 module elt_merger_reader
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -58,15 +59,18 @@ module elt_merger_reader
   assign mark_capture = body[CaptureWidth-1:0];
   assign loss_count   = body[EntryLossWidth-1:0];
 
-  // Rebuild from the frontier, which is the newest entry taken. A second is a whole number
-  // of 2^13 steps of 1/16 ns, so it has no bits below the delta, and a valid frontier is
-  // below one second. The sum therefore reaches the next second exactly when the delta
-  // carries into an upper part that is one short of the second, and the time then keeps
-  // only its low bits. The upper part and its increment depend on the frontier alone,
-  // so the FIFO read is followed by the low add and the selects.
+  // Rebuild from the base, which is the newest entry taken. A second is a whole number of
+  // 2^13 steps of 1/16 ns, so it has no bits below the delta, and a valid base is below
+  // one second. The sum therefore reaches the next second exactly when the delta carries
+  // into an upper part that is one short of the second, and the time then keeps only its
+  // low bits. The upper part and its increment depend on the base alone, so the FIFO read
+  // is followed by the low add and the selects.
   localparam int unsigned HighWidth = FineWidth - EntryDeltaWidth;
   localparam logic [HighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:EntryDeltaWidth];
 
+  elt_capture_t                     base_q;
+  elt_capture_t                     next_q;
+  logic                             base_valid;
   logic         [    FineWidth-1:0] base_fine;
   logic         [    HighWidth-1:0] base_high;
   logic         [    HighWidth-1:0] base_high_up;
@@ -76,17 +80,17 @@ module elt_merger_reader
   logic                             wrap;
   elt_capture_t                     rebuilt;
 
-  assign base_fine    = {frontier.ns, frontier.subns};
+  assign base_fine    = {base_q.ns, base_q.subns};
   assign base_high    = base_fine[FineWidth-1:EntryDeltaWidth];
   assign base_high_up = base_high + 1'b1;
-  assign base_sec_up  = frontier.sec + 1'b1;
+  assign base_sec_up  = base_q.sec + 1'b1;
   assign last_high    = base_high_up == SecondHigh;
 
   assign low_sum      = {1'b0, base_fine[EntryDeltaWidth-1:0]} + {1'b0, delta};
   assign wrap         = low_sum[EntryDeltaWidth] && last_high;
 
   always_comb begin
-    rebuilt = frontier;
+    rebuilt = base_q;
     if (wrap) begin
       {rebuilt.ns, rebuilt.subns} = {{HighWidth{1'b0}}, low_sum[EntryDeltaWidth-1:0]};
       rebuilt.sec = base_sec_up;
@@ -97,37 +101,38 @@ module elt_merger_reader
     end
   end
 
-  // Rebuilt event as a record
-  elt_merger_rec_t event_rec;
-  logic            entry_two_step;
+  // The head stores its payload only. Its key is the next possible time, which equals the
+  // base from the take until the head leaves, unless marks behind it move the base on.
+  logic [EventPayloadWidth-1:0] head_payload_q;
+  logic                         entry_two_step;
 
   if (IsRx) begin : g_rx_record
     elt_rx_payload_t rx_payload;
 
-    assign rx_payload     = elt_rx_payload_t'(payload);
+    assign rx_payload     = elt_rx_payload_t'(head_payload_q);
     assign entry_two_step = 1'b0;
 
     always_comb begin
-      event_rec          = '0;
-      event_rec.kind     = KindRxPtp;
-      event_rec.unlocked = !rx_payload.locked;
-      event_rec.key      = rebuilt;
-      event_rec.payload  = rx_payload.ptp;
+      head          = '0;
+      head.kind     = KindRxPtp;
+      head.unlocked = !rx_payload.locked;
+      head.key      = next_q;
+      head.payload  = rx_payload.ptp;
     end
   end else begin : g_tx_record
     elt_tx_payload_t tx_payload;
 
-    assign tx_payload     = elt_tx_payload_t'(payload);
-    assign entry_two_step = tx_payload.two_step;
+    assign tx_payload     = elt_tx_payload_t'(head_payload_q);
+    assign entry_two_step = payload[TxTwoStepBit];
 
     always_comb begin
-      event_rec             = '0;
-      event_rec.kind        = elt_kind_e'({1'b0, tx_payload.kind});
-      event_rec.unlocked    = !tx_payload.locked;
-      event_rec.speculative = tx_payload.speculative;
-      event_rec.two_step    = tx_payload.two_step;
-      event_rec.key         = rebuilt;
-      event_rec.payload     = tx_payload.frame_id;
+      head             = '0;
+      head.kind        = elt_kind_e'({1'b0, tx_payload.kind});
+      head.unlocked    = !tx_payload.locked;
+      head.speculative = tx_payload.speculative;
+      head.two_step    = tx_payload.two_step;
+      head.key         = next_q;
+      head.payload     = tx_payload.frame_id;
     end
   end
 
@@ -142,14 +147,14 @@ module elt_merger_reader
   // A restart waits at the FIFO head until the port has closed its old life
   assign restart_waiting = rd_valid && tag == TagRestart && open;
 
-  assign head_live = epoch_live(head.key.epoch, cur_epoch, step_pending);
+  assign head_live = epoch_live(next_q.epoch, cur_epoch, step_pending);
   assign head_drop = head_valid && (!head_live || !open);
   assign head_free = !head_valid || head_take || head_drop;
 
   // An event is dropped while the port is closed, or when no mark has come before it
   assign drop_event = rd_valid && !hold && !restart_waiting && tag == TagEvent &&
-                      (!open || !frontier_valid);
-  assign take_event = rd_valid && !hold && tag == TagEvent && open && frontier_valid && head_free;
+                      (!open || !base_valid);
+  assign take_event = rd_valid && !hold && tag == TagEvent && open && base_valid && head_free;
   assign take_mark = rd_valid && !hold && !restart_waiting && (tag == TagMark || tag == TagRestart);
   assign take_entry = take_mark || take_event || drop_event ||
                       (rd_valid && !hold && tag == TagLoss);
@@ -157,11 +162,11 @@ module elt_merger_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frontier_valid <= 1'b0;
-      head_valid     <= 1'b0;
+      base_valid <= 1'b0;
+      head_valid <= 1'b0;
     end else begin
       if (take_mark) begin
-        frontier_valid <= 1'b1;
+        base_valid <= 1'b1;
       end
 
       if (take_event) begin
@@ -172,15 +177,32 @@ module elt_merger_reader
     end
   end
 
-  // Head and frontier behind clock gates, with no reset: the valid bits cover them
-  logic frontier_clk;
-  logic head_clk;
+  // Base, next time and head payload behind clock gates, with no reset: the valid bits
+  // cover them. The next time follows the base whenever the stream has no head after
+  // this cycle.
+  logic         base_load;
+  logic         next_load;
+  elt_capture_t base_d;
+  logic         base_clk;
+  logic         next_clk;
+  logic         head_clk;
 
-  elt_clock_gate u_frontier_gate (
+  assign base_load = take_mark || take_event || (drop_event && base_valid);
+  assign base_d    = take_mark ? mark_capture : rebuilt;
+  assign next_load = head_free && (base_load || head_valid);
+
+  elt_clock_gate u_base_gate (
       .clk        (clk),
-      .enable     (take_mark || take_event || (drop_event && frontier_valid)),
+      .enable     (base_load),
       .test_enable(1'b0),
-      .gated_clk  (frontier_clk)
+      .gated_clk  (base_clk)
+  );
+
+  elt_clock_gate u_next_gate (
+      .clk        (clk),
+      .enable     (next_load),
+      .test_enable(1'b0),
+      .gated_clk  (next_clk)
   );
 
   elt_clock_gate u_head_gate (
@@ -190,17 +212,22 @@ module elt_merger_reader
       .gated_clk  (head_clk)
   );
 
-  always_ff @(posedge frontier_clk) begin
-    if (take_mark) begin
-      frontier <= mark_capture;
-    end else begin
-      frontier <= rebuilt;
-    end
+  always_ff @(posedge base_clk) begin
+    base_q <= base_d;
+  end
+
+  always_ff @(posedge next_clk) begin
+    next_q <= base_load ? base_d : base_q;
   end
 
   always_ff @(posedge head_clk) begin
-    head <= event_rec;
+    head_payload_q <= payload;
   end
+
+  // The pre-merge reads the frontier only while the head is empty, where it equals the
+  // next time, so both outputs come from that one register
+  assign frontier_valid = base_valid;
+  assign frontier = next_q;
 
   // Losses seen by this stream. A two-step capture is dropped without a count, because it
   // was never going to the log and the gap records count log records only.
@@ -225,6 +252,9 @@ module elt_merger_reader
     head_valid && !head_free |=> head_valid && $stable(
       head
   ));
+
+  a_next_is_base :
+  assert property (@(posedge clk) disable iff (!rst_n) base_valid && !head_valid |-> next_q == base_q);
 
   // Stream invariants
   a_restart_not_taken_open :

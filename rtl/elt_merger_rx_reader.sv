@@ -2,9 +2,10 @@
 //
 // RX entries carry their capture whole, so an event moves from the FIFO into the stream
 // head as it is and needs no rebuild. Marks and loss entries are taken as soon as they
-// arrive, also while the head waits, and the frontier follows every entry taken. An
-// event from a dead epoch, or any event while the port is closed, is dropped and counted
-// before it meets a comparator.
+// arrive, also while the head waits, and the base follows every entry taken. The next
+// possible time (the head's capture, or the base without a head) has its own register,
+// which the pre-merge compares directly. An event from a dead epoch, or any event while
+// the port is closed, is dropped and counted before it meets a comparator.
 module elt_merger_rx_reader
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -37,21 +38,19 @@ module elt_merger_rx_reader
     output logic [EntryLossWidth:0] lost_inc
 );
 
-  typedef struct packed {
-    elt_rx_payload_t payload;
-    elt_capture_t    capture;
-  } head_entry_t;
-
-  head_entry_t head_q;
+  elt_capture_t    base_q;
+  elt_capture_t    next_q;
+  elt_rx_payload_t head_payload_q;
+  logic            base_valid;
 
   always_comb begin
     head                = '0;
     head.kind           = KindRxPtp;
-    head.unlocked       = !head_q.payload.locked;
-    head.key            = head_q.capture;
-    head.payload[31:28] = head_q.payload.msg_type;
-    head.payload[23:16] = head_q.payload.domain;
-    head.payload[15:0]  = head_q.payload.sequence_id;
+    head.unlocked       = !head_payload_q.locked;
+    head.key            = next_q;
+    head.payload[31:28] = head_payload_q.msg_type;
+    head.payload[23:16] = head_payload_q.domain;
+    head.payload[15:0]  = head_payload_q.sequence_id;
   end
 
   // Entry take. A restart waits at the FIFO head until the port has closed its old life.
@@ -63,7 +62,7 @@ module elt_merger_rx_reader
   logic take_loss;
 
   assign restart_waiting = rd_valid && rd_data.tag == TagRestart && open;
-  assign head_live = epoch_live(head_q.capture.epoch, cur_epoch, step_pending);
+  assign head_live = epoch_live(next_q.epoch, cur_epoch, step_pending);
   assign head_drop = head_valid && (!head_live || !open);
   assign head_free = !head_valid || head_take || head_drop;
 
@@ -76,11 +75,11 @@ module elt_merger_rx_reader
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frontier_valid <= 1'b0;
-      head_valid     <= 1'b0;
+      base_valid <= 1'b0;
+      head_valid <= 1'b0;
     end else begin
       if (take_mark || take_event || drop_event) begin
-        frontier_valid <= 1'b1;
+        base_valid <= 1'b1;
       end
 
       if (take_event) begin
@@ -91,15 +90,30 @@ module elt_merger_rx_reader
     end
   end
 
-  // Head and frontier behind clock gates, with no reset: the valid bits cover them
-  logic frontier_clk;
+  // Base, next time and head payload behind clock gates, with no reset: the valid bits
+  // cover them. The next time follows the base whenever the stream has no head after
+  // this cycle.
+  logic base_load;
+  logic next_load;
+  logic base_clk;
+  logic next_clk;
   logic head_clk;
 
-  elt_clock_gate u_frontier_gate (
+  assign base_load = take_mark || take_event || drop_event;
+  assign next_load = head_free && (base_load || head_valid);
+
+  elt_clock_gate u_base_gate (
       .clk        (clk),
-      .enable     (take_mark || take_event || drop_event),
+      .enable     (base_load),
       .test_enable(1'b0),
-      .gated_clk  (frontier_clk)
+      .gated_clk  (base_clk)
+  );
+
+  elt_clock_gate u_next_gate (
+      .clk        (clk),
+      .enable     (next_load),
+      .test_enable(1'b0),
+      .gated_clk  (next_clk)
   );
 
   elt_clock_gate u_head_gate (
@@ -109,13 +123,22 @@ module elt_merger_rx_reader
       .gated_clk  (head_clk)
   );
 
-  always_ff @(posedge frontier_clk) begin
-    frontier <= rd_data.capture;
+  always_ff @(posedge base_clk) begin
+    base_q <= rd_data.capture;
+  end
+
+  always_ff @(posedge next_clk) begin
+    next_q <= base_load ? rd_data.capture : base_q;
   end
 
   always_ff @(posedge head_clk) begin
-    head_q <= '{payload: rd_data.payload, capture: rd_data.capture};
+    head_payload_q <= rd_data.payload;
   end
+
+  // The pre-merge reads the frontier only while the head is empty, where it equals the
+  // next time, so both outputs come from that one register
+  assign frontier_valid = base_valid;
+  assign frontier = next_q;
 
   assign lost_inc = (take_loss ? {1'b0, rd_data.capture[EntryLossWidth-1:0]} : '0) +
                     (EntryLossWidth + 1)'(head_drop) + (EntryLossWidth + 1)'(drop_event);
@@ -134,8 +157,11 @@ module elt_merger_rx_reader
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     head_valid && !head_free |=> head_valid && $stable(
-      head_q
+      head
   ));
+
+  a_next_is_base :
+  assert property (@(posedge clk) disable iff (!rst_n) base_valid && !head_valid |-> next_q == base_q);
 
   // Stream invariants
   a_restart_not_taken_open :
