@@ -499,9 +499,12 @@ A record released while the port time core reports its port unlocked
 of a port whose clock-alive detector has seen a shortfall carry the flag at
 once, before the port's next marker.
 
-Released records go through an order check, a four-entry queue and the
+Released records go through an order check, a three-entry queue and the
 extension, which finds the 48-bit seconds nearest the PHC seconds of the
-record's epoch. The previous epoch's seconds are a 48-bit subtraction split
+record's epoch. The matrix is let go a cycle ahead by a registered credit,
+which counts the queue's read of the same cycle, so three entries carry one
+record per cycle and a gap record or a settling extension stops release
+within two cycles. The previous epoch's seconds are a 48-bit subtraction split
 over two cycles, and the queue waits while they settle after a step or a
 second rollover. Records are compacted to 8 bytes when the epoch is
 unchanged and the delta from the previous record fits in 24 bits of 1/16 ns.

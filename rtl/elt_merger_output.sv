@@ -11,7 +11,7 @@ module elt_merger_output
 #(
     parameter int unsigned Streams = 8,
     parameter int unsigned Sources = 4,
-    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned QueueDepth = 3,
     parameter int unsigned GapFlushCycles = 16
 ) (
     input logic clk,
@@ -150,12 +150,14 @@ module elt_merger_output
     end
   end
 
-  // Release credit. The pop of this cycle is assumed, which keeps the late pop decision
-  // out of this path at the cost of one queue entry.
+  // Release credit. The matrix pop of this cycle is assumed, which keeps the late pop
+  // decision out of this path. The queue pop of this cycle is counted, so three entries
+  // carry one record per cycle.
   logic [QueueCountWidth:0] in_flight;
 
   assign in_flight = (QueueCountWidth + 1)'(queue_count_q) +
-                     (QueueCountWidth + 1)'(pop_valid) + 1'b1;
+                     (QueueCountWidth + 1)'(pop_valid) + 1'b1 -
+                     (QueueCountWidth + 1)'(queue_pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
