@@ -323,9 +323,11 @@ module elt_merger_writer
     assign held_counted   = 1'b1;
   end
 
-  // Losses, saturating. A port reset drops the held events into the count.
+  // Losses, saturating. A port reset drops the held events into the count. We add the
+  // drops of a cycle in the next one, from a register, because the drop decision comes
+  // late and the add and the saturation behind it missed the port clock.
   logic [     DropWidth-1:0] dropped;
-  logic [EntryLossWidth-1:0] loss_base;
+  logic [     DropWidth-1:0] dropped_q;
   logic [  EntryLossWidth:0] loss_sum;
   logic [EntryLossWidth-1:0] loss_next;
 
@@ -336,9 +338,12 @@ module elt_merger_writer
       dropped = dropped + DropWidth'(out_valid_q && out_counted) +
                 DropWidth'(held_valid_q && held_counted);
     end
-    loss_base = loss_written ? '0 : loss_q;
-    loss_sum  = {1'b0, loss_base} + (EntryLossWidth + 1)'(dropped);
-    loss_next = loss_sum[EntryLossWidth] ? LossMax : loss_sum[EntryLossWidth-1:0];
+    loss_sum = {1'b0, loss_q} + (EntryLossWidth + 1)'(dropped_q);
+    if (loss_written) begin
+      loss_next = EntryLossWidth'(dropped_q);
+    end else begin
+      loss_next = loss_sum[EntryLossWidth] ? LossMax : loss_sum[EntryLossWidth-1:0];
+    end
   end
 
   // Control
@@ -350,12 +355,14 @@ module elt_merger_writer
       mark_restart_q    <= 1'b0;
       ref_valid_q       <= 1'b0;
       loss_q            <= '0;
+      dropped_q         <= '0;
       loss_pending_q    <= 1'b0;
       idle_q            <= '0;
       tail_marks_q      <= '0;
     end else begin
+      dropped_q      <= dropped;
       loss_q         <= loss_next;
-      loss_pending_q <= (loss_pending_q && !loss_written) || dropped != '0;
+      loss_pending_q <= (loss_pending_q && !loss_written) || dropped_q != '0;
 
       // Marks written since the last event or loss entry
       if (event_written || loss_written) begin
