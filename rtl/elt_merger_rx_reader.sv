@@ -93,13 +93,20 @@ module elt_merger_rx_reader
   // Base, next time and head payload behind clock gates, with no reset: the valid bits
   // cover them. The next time follows the base whenever the stream has no head after
   // this cycle.
+  logic mark_behind;
   logic base_load;
   logic next_load;
   logic base_clk;
   logic next_clk;
   logic head_clk;
 
-  assign base_load = take_mark || take_event || drop_event;
+  // A watermark below the base is read but not used. The RX frontier at the port can fall
+  // back to an old SOF copy for a cycle, and the release check, which sees frontiers two
+  // cycles late, needs frontiers that never go back.
+  assign mark_behind = base_valid && rd_data.tag == TagMark && capture_before(
+      rd_data.capture, base_q
+  );
+  assign base_load = (take_mark && !mark_behind) || take_event || drop_event;
   assign next_load = head_free && (base_load || head_valid);
 
   elt_clock_gate u_base_gate (
@@ -158,6 +165,15 @@ module elt_merger_rx_reader
   assert property (@(posedge clk) disable iff (!rst_n)
     head_valid && !head_free |=> head_valid && $stable(
       head
+  ));
+
+  a_frontier_not_back :
+  assert property (@(posedge clk) disable iff (!rst_n) frontier_valid && $past(
+      frontier_valid
+  ) && $past(
+      rd_data.tag
+  ) == TagMark |-> !capture_before(
+      frontier, $past(frontier)
   ));
 
   a_next_is_base :
