@@ -442,9 +442,15 @@ cycles, where now they come every 3. An event that finds the FIFO full is
 dropped and counted, and the count follows as a loss entry.
 
 We release in two steps, because a precedence network over eight streams
-costs about a hundred wide comparators. Each stream keeps only its head
-(rebuilt from its delta in a TX stream) and its frontier (the newest entry
-taken); the next entry waits in the FIFO. The RX head is still a register and
+costs about a hundred wide comparators. Each stream keeps the payload of its
+head, its base (the newest entry taken, from which a TX event's time is
+rebuilt) and its next possible time, which is the head's key while there is
+a head and the base otherwise. The next entry waits in the FIFO. The next time
+is a register of its own, so the pre-merge compares stream times straight
+from flip-flops, and the head's key is not stored twice. An RX watermark
+below the base is read but not used, because the RX stamp unit's frontier
+can fall back to an old SOF copy for a cycle, and the release check needs
+frontiers that never go back. The RX head is still a register and
 not the FIFO's own head entry. Marks behind a waiting RX event could then not
 be read, the RX writer would see no read and write no watermark while the
 event waits, and the RX frontier would fall some 30 ns behind after every RX
@@ -465,12 +471,13 @@ and it leaves once it is not above the frontier of any gating port (the
 lower of that port's two stream times). Each successor is compared in advance
 with the other three heads and with the other successors (twelve and six
 comparators), so the matrix is right after any mix of pops and fills in one
-cycle, and the release loop is a row AND and a multiplexer. The frontiers
-reach the release check through a register in the pre-merge, a minimum
-register fed by all six pairs of port frontiers, and the eligibility bits,
-so the check sees them three cycles late. That is safe
-because a frontier only grows while its port gates, and a port that starts
-to gate holds release for those cycles. A port's successor is left out of
+cycle, and the release loop is a row AND and a multiplexer. A port's
+frontier is formed in the pre-merge from the streams' registers without a
+register of its own (192 flip-flops for four ports), and reaches the
+release check through a minimum register fed by all six pairs of port
+frontiers and the eligibility bits, so the check sees it two cycles late.
+That is safe because a frontier only grows while its port gates, and a port
+that starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.
 With several busy ports this sustains one record per core cycle. One port
 alone gets less, because its own late frontier holds back its next head.

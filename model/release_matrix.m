@@ -18,7 +18,7 @@ const
   MaxTime: 3;
 
   -- Cycles between a port frontier and the release check that uses it
-  FrontierDelay: 3;
+  FrontierDelay: 2;
   -- A stream's next possible time is its head when it has one, else its
   -- frontier
   NextIsHead: true;

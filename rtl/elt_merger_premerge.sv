@@ -217,20 +217,11 @@ module elt_merger_premerge
     end
   end
 
-  // Port frontier: the lower stream time, a cycle late, which only holds release back
-  // longer. The successor is left out, because the matrix compares it with every head
-  // before it can become one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frontier_valid <= 1'b0;
-    end else begin
-      frontier_valid <= tx_next_valid && rx_next_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    frontier <= low_next;
-  end
+  // Port frontier: the lower stream time, taken straight from the streams' registers.
+  // The successor is left out, because the matrix compares it with every head before it
+  // can become one.
+  assign frontier_valid = tx_next_valid && rx_next_valid;
+  assign frontier       = low_next;
 
   // Port state
   logic leave;
