@@ -233,6 +233,7 @@ module tb_merger;
   int unsigned cover_fill_pop = 0;
   int unsigned cover_two_fills = 0;
   int unsigned cover_tx_held = 0;
+  int unsigned cover_queue_full = 0;
 
   always @(posedge clk) begin
     logic [NumPorts-1:0] fill;
@@ -240,6 +241,9 @@ module tb_merger;
       fill = u_full.u_release.change & ~u_full.u_release.pop;
       if (u_full.u_release.pop != '0 && fill != '0) cover_fill_pop++;
       if ($countones(fill) >= 2) cover_two_fills++;
+      if (!u_full.u_output.release_enable && u_full.u_release.head_valid != '0) begin
+        cover_queue_full++;
+      end
     end
   end
 
@@ -980,16 +984,19 @@ module tb_merger;
                    sb_full.rollover_epochs
                    ));
     end
-    if (cover_fill_pop == 0 || cover_two_fills == 0 || cover_tx_held == 0) begin
+    if (cover_fill_pop == 0 || cover_two_fills == 0 || cover_tx_held == 0 ||
+        cover_queue_full == 0) begin
       sb_full.fail($sformatf(
-                   "release cases not reached: fill with pop %0d, two fills %0d, TX held %0d",
+                   "release cases not reached: fill with pop %0d, two fills %0d, TX held %0d, queue full %0d",
                    cover_fill_pop,
                    cover_two_fills,
-                   cover_tx_held
+                   cover_tx_held,
+                   cover_queue_full
                    ));
     end
-    $display("release cases: fill with pop %0d, two fills %0d, TX held behind RX %0d",
-             cover_fill_pop, cover_two_fills, cover_tx_held);
+    $display(
+        "release cases: fill with pop %0d, two fills %0d, TX held behind RX %0d, release held by a full queue %0d",
+        cover_fill_pop, cover_two_fills, cover_tx_held, cover_queue_full);
     if (full_port_included != 4'hf || min_port_included != 4'hf) begin
       sb_full.fail("ports not included at the end");
     end
