@@ -108,12 +108,69 @@ Proof                      Depth     What it shows
                                      hardware event the second of two STATUS
                                      reads is the first with the written
                                      ones cleared
+``merger_release_prove``   full      release matrix with two port sources:
+                           (PDR)     at most one release a cycle, every
+                                     successor taken is held until it is
+                                     released and leaves once with its own
+                                     contents, a record of a gating source
+                                     is never below an earlier release, no
+                                     release above a frontier that has gated
+                                     for three cycles, and a head that every
+                                     frontier has passed leaves within 5
+                                     cycles while every source gates and
+                                     release is enabled
 =========================  ========  =========================================
 
 The 16 steps of ``regs_bmc`` are 8 core cycles: two of reset, then a STATUS
 read, a write and a second read, or any other three APB transfers. Each step
 beyond that roughly doubles the solver time. The register map the properties check against is written out in
 ``dv/regs/regs_props.sv`` from the specification's tables.
+
+Release matrix
+~~~~~~~~~~~~~~
+
+Two port sources are the fewest at which heads collide, so the release proof
+runs ``elt_merger_release`` with ``Sources`` at 2. The harness draws every key
+from four bits, the epoch parity above three bits of nanoseconds, and holds
+the rest of the capture at zero, so the codes are ordered as the keys are and
+the release compares them with its own ``key_before``. Epochs 0 and 1 are
+adjacent, so a record of epoch 1 follows every record of epoch 0. The parts of
+a record that the harness holds constant are folded before the proof
+(``opt_dff -sat``), so those register bits start at zero. The key bits and all
+control state start free.
+
+The properties are in ``dv/merger/release_props.sv``. They see only the
+release's ports and keep their own copy of each port head, taken from the
+successor as it goes in, so a released record is compared with the record
+that went in. A record counts as gating when its source gated in the cycle it
+was first offered. Records of a closing port are drained without merging its
+two streams, so they are not held to the order, and the output drops and
+counts any that arrive below the last released record, as the specification
+requires. Inclusion records and two-step captures are left out of the order,
+because the output gives an inclusion the time of the last record and a
+two-step capture never reaches the log.
+
+The proof takes as given what the pre-merge promises about its successor slot
+and frontier:
+
+- an offered successor that is not taken holds still;
+- a fresh successor of a gating source is not below that source's last taken
+  record, nor below any frontier the source has shown since it began to gate;
+- no successor is offered below the last record the output kept, which the
+  pre-merge sees two cycles after its release;
+- a gating source has a valid frontier, and offers no new successor in the
+  cycle it begins to gate.
+
+The same module checks these promises as assertions (``a_promise_*``) in the
+merger bench, where the real pre-merge drives them, so every simulation run
+checks what the proof assumes. The pre-merge has no proof of its own, so the
+promises rest on simulation.
+
+The progress bound of 5 cycles for two sources is tight, and the same proof
+with a bound of 4 fails. Every other source may release its head and its
+successor first, and three cycles cover the hold and the frontier and
+eligibility registers. The merger bench checks ``2 * Sources + 1`` cycles,
+9 for four ports, which no proof covers.
 
 Properties in simulation
 ------------------------
@@ -132,6 +189,7 @@ Bind file                              Runs in
                                        bench
 ``dv/merger/merger_bind.sv``           the merger bench and the top-level
                                        bench
+``dv/merger/release_bind.sv``          the merger bench
 =====================================  =======================================
 
 The merger properties check its ports only: within an epoch no record taken
@@ -141,7 +199,7 @@ the writers, so nothing is duplicated. That count stops at a core reset in
 mid-traffic, because events offered around it may be counted as lost after
 it. That nothing is lost is checked by the
 benches' scoreboards, which know which events were still in flight at the end
-of a test. The merger has no proof yet. Its ports carry 48-bit captures and
-eight streams even at the smallest ``Cfg`` (fewer ports and shallower
-FIFOs), and its properties are written against those ports so that a proof
-harness can drive them once the restructured merger has landed.
+of a test. Only the release matrix inside the merger has a proof. The
+merger's own ports carry 48-bit captures and eight streams even at the
+smallest ``Cfg``, which is too large for the proof tools, so its port
+properties run in simulation only.

@@ -14,5 +14,7 @@ rtl/elt_merger_output.sv
 rtl/elt_merger.sv
 dv/merger/merger_props.sv
 dv/merger/merger_bind.sv
+dv/merger/release_props.sv
+dv/merger/release_bind.sv
 dv/merger/tb_merger_pkg.sv
 dv/merger/tb_merger.sv

@@ -1,0 +1,28 @@
+[tasks]
+prove
+
+[options]
+multiclock on
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_verilog -formal fv_step_delay.v
+read_slang -D FORMAL --top fv_merger_release --blackboxed-module fv_step_delay fv_step_delay_stub.sv elt_pkg.sv elt_merger_pkg.sv elt_clock_gate.sv elt_merger_release.sv release_props.sv fv_merger_release.sv
+hierarchy -top fv_merger_release
+prep -top fv_merger_release
+# Fold the record bits that the harness holds constant, which would otherwise start free
+opt_dff -sat
+opt -full
+
+[files]
+fv_step_delay.v
+fv_step_delay_stub.sv
+../rtl/elt_pkg.sv
+../rtl/elt_merger_pkg.sv
+../rtl/elt_clock_gate.sv
+../rtl/elt_merger_release.sv
+../dv/merger/release_props.sv
+fv_merger_release.sv
