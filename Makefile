@@ -152,7 +152,8 @@ $(BUILD)/cover/%.result: $$(call vmodel,$$*,$(BUILD)/cover)/built FORCE
 
 # Proofs: each formal/<name>.sby task, in build/formal/<name>_<task>
 FORMAL_TIMEOUT := 900
-FORMAL_PROOFS := async_fifo_prove sync_handshake_prove regs_bmc merger_release_prove
+FORMAL_PROOFS := async_fifo_prove sync_handshake_prove regs_bmc merger_release_prove \
+  merger_premerge_prove merger_premerge_bmc
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
 
 formal: $(FORMAL_RESULTS)

@@ -119,6 +119,21 @@ Proof                      Depth     What it shows
                                      frontier has passed leaves within 5
                                      cycles while every source gates and
                                      release is enabled
+``merger_premerge_prove``  full      pre-merge of one port with TX and RX:
+                           (PDR)     the successor slot holds an offered
+                                     record, a stream head taken reaches the
+                                     slot unchanged, nothing is offered below
+                                     the last released key, a gating port has
+                                     a frontier and offers nothing new as it
+                                     starts to gate, while it gates its
+                                     fresh successors are not below its
+                                     frontier floor and the last record it
+                                     handed over is not above either
+                                     stream's next time, and ties go to TX
+``merger_premerge_bmc``    30 steps  the same, and a fresh successor of a
+                           (BMC)     gating port is not below the last
+                                     record the port handed over, also
+                                     across an exclusion
 =========================  ========  =========================================
 
 The 16 steps of ``regs_bmc`` are 8 core cycles: two of reset, then a STATUS
@@ -163,14 +178,44 @@ and frontier:
 
 The same module checks these promises as assertions (``a_promise_*``) in the
 merger bench, where the real pre-merge drives them, so every simulation run
-checks what the proof assumes. The pre-merge has no proof of its own, so the
-promises rest on simulation.
+checks what the proof assumes. The pre-merge proof below shows the same
+promises at the pre-merge's own ports, all but one of them in full.
 
 The progress bound of 5 cycles for two sources is tight, and the same proof
 with a bound of 4 fails. Every other source may release its head and its
 successor first, and three cycles cover the hold and the frontier and
 eligibility registers. The merger bench checks ``2 * Sources + 1`` cycles,
 9 for four ports, which no proof covers.
+
+Pre-merge
+~~~~~~~~~
+
+The pre-merge proof runs ``elt_merger_premerge`` for one port with both
+streams, keys drawn as in the release proof, and its settle and drain counts
+cut to 2 and 3 cycles. The properties are in ``dv/merger/premerge_props.sv``
+and run in the merger bench as well. The harness stands in for the readers
+and the release matrix:
+
+- a stream's frontier stays valid once set and is valid under a head;
+- a head holds until the pre-merge takes it, or until it is not live or the
+  port is closed;
+- a stream's next possible time (its head, or its frontier without one) does
+  not fall while the port gates or in the cycle it starts to gate, because a
+  new port life starts only while the port is excluded;
+- the port head in the matrix is renewed when it pops or is empty, as the
+  matrix does;
+- the last released key never falls, and it is not below a record of this
+  port released two or more cycles earlier.
+
+The promise that a fresh successor is not below the last record the port
+handed over rests, across an exclusion and inclusion, on the last released
+key. PDR had not closed that case after 20 minutes, so
+``merger_premerge_prove`` leaves it and its helper ``check_taken_kept`` out
+(``FV_SKIP_ORDER``), and ``merger_premerge_bmc`` checks every property to 30
+steps, which is 13 core cycles after the reset. Within one gating the
+proof does show, through ``check_taken_below_next``, that the last record
+handed over is never above either stream's next possible time, which is
+where the next fresh successor comes from.
 
 Properties in simulation
 ------------------------

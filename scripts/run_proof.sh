@@ -25,7 +25,7 @@ start=$(date +%s)
 status=$?
 seconds=$(($(date +%s) - start))
 done_line=$(grep -E 'DONE \(' "$log" | tail -1)
-depth=$(awk '$1 == "depth" { print $2 }' "$file")
+depth=$(awk -v t="$task:" '$1 == "depth" || ($1 == t && $2 == "depth") { print $NF }' "$file" | tail -1)
 
 if [ $status -eq 124 ] || [ $status -eq 137 ]; then
   finish "FAIL timed out after ${limit} s"

@@ -16,5 +16,7 @@ dv/merger/merger_props.sv
 dv/merger/merger_bind.sv
 dv/merger/release_props.sv
 dv/merger/release_bind.sv
+dv/merger/premerge_props.sv
+dv/merger/premerge_bind.sv
 dv/merger/tb_merger_pkg.sv
 dv/merger/tb_merger.sv

@@ -1,0 +1,190 @@
+// Pre-merge properties: what the release matrix relies on at the successor slot
+//
+// These are the promises that the release proof takes as given. A successor is fresh
+// in the first cycle it is offered. While the port gates, fresh successors come in key
+// order and never below a frontier the port has shown since it began to gate, ties
+// between the streams go to TX, and a stream head that is taken reaches the slot
+// unchanged. Inclusion records take their time at the output and exclusion records are
+// re-timed there, so neither is held to the order.
+module elt_merger_premerge_props
+  import elt_pkg::*;
+  import elt_merger_pkg::*;
+#(
+    parameter bit HasRx = 1'b1
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            tx_head_valid,
+    input elt_merger_rec_t tx_head,
+    input logic            tx_frontier_valid,
+    input elt_capture_t    tx_frontier,
+    input logic            tx_take,
+    input logic            rx_head_valid,
+    input elt_merger_rec_t rx_head,
+    input logic            rx_frontier_valid,
+    input elt_capture_t    rx_frontier,
+    input logic            rx_take,
+    input logic            succ_offer,
+    input elt_merger_rec_t succ,
+    input logic            succ_take,
+    input logic            frontier_valid,
+    input elt_capture_t    frontier,
+    input logic            gating,
+    input logic            last_valid,
+    input elt_capture_t    last_key
+);
+
+  function automatic logic retimed(elt_merger_rec_t rec);
+    return rec.at_last || rec.kind == KindExcl;
+  endfunction
+
+  function automatic elt_capture_t later(elt_capture_t a, elt_capture_t b);
+    return key_before(a, b) ? b : a;
+  endfunction
+
+  logic            offered_q;
+  elt_merger_rec_t succ_q;
+  logic            gating_q;
+  logic            fresh;
+  logic            floor_valid_q;
+  elt_capture_t    floor_q;
+  logic            floor_valid;
+  elt_capture_t    floor_now;
+  logic            taken_valid_q;
+  elt_capture_t    taken_key_q;
+  logic            taken_gating_q;
+  logic            loaded_q;
+  elt_merger_rec_t loaded_rec_q;
+
+  assign fresh       = succ_offer && !offered_q;
+  assign floor_valid = gating && (floor_valid_q || frontier_valid);
+
+  always_comb begin
+    floor_now = floor_q;
+    if (gating && frontier_valid) begin
+      floor_now = floor_valid_q ? later(floor_q, frontier) : frontier;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q      <= 1'b0;
+      succ_q         <= '0;
+      gating_q       <= 1'b0;
+      floor_valid_q  <= 1'b0;
+      floor_q        <= '0;
+      taken_valid_q  <= 1'b0;
+      taken_key_q    <= '0;
+      taken_gating_q <= 1'b0;
+      loaded_q       <= 1'b0;
+      loaded_rec_q   <= '0;
+    end else begin
+      offered_q     <= succ_offer && !succ_take;
+      succ_q        <= succ;
+      gating_q      <= gating;
+      floor_valid_q <= floor_valid;
+      floor_q       <= floor_now;
+      if (succ_take && !retimed(succ)) begin
+        taken_valid_q  <= 1'b1;
+        taken_key_q    <= succ.key;
+        taken_gating_q <= gating;
+      end else if (!gating) begin
+        taken_gating_q <= 1'b0;
+      end
+      loaded_q     <= tx_take || rx_take;
+      loaded_rec_q <= tx_take ? tx_head : rx_head;
+    end
+  end
+
+  // Next possible time of each stream
+  elt_capture_t tx_next;
+  elt_capture_t rx_next;
+
+  assign tx_next = tx_head_valid ? tx_head.key : tx_frontier;
+  assign rx_next = rx_head_valid ? rx_head.key : rx_frontier;
+
+  logic check_stable;
+  logic check_source_order;
+  logic check_floor;
+  logic check_not_below_last;
+  logic check_frontier;
+  logic check_no_fresh_at_start;
+  logic check_tie_to_tx;
+  logic check_rx_first;
+  logic check_loaded;
+  logic check_taken_below_next;
+  logic check_taken_kept;
+
+  always_comb begin
+    check_stable = !(offered_q && succ_offer) || succ == succ_q;
+    check_source_order = !(fresh && gating && !retimed(succ) && taken_valid_q) ||
+        !key_before(succ.key, taken_key_q);
+    check_floor = !(fresh && gating && !retimed(succ) && floor_valid) ||
+        !key_before(succ.key, floor_now);
+    check_not_below_last = !(succ_offer && !retimed(succ) && last_valid) ||
+        !key_before(succ.key, last_key);
+    check_frontier = !gating || frontier_valid;
+    check_no_fresh_at_start = !(gating && !gating_q && fresh);
+    check_tie_to_tx = !(HasRx && gating && tx_take && rx_frontier_valid) ||
+        !key_before(rx_next, tx_head.key);
+    check_rx_first = !(HasRx && gating && rx_take && tx_frontier_valid) ||
+        key_before(rx_head.key, tx_next);
+    check_loaded = !loaded_q || succ == loaded_rec_q;
+    check_taken_below_next = !(gating && taken_valid_q && taken_gating_q) ||
+        ((!tx_frontier_valid || !key_before(tx_next, taken_key_q)) &&
+        (!HasRx || !rx_frontier_valid || !key_before(rx_next, taken_key_q)));
+    check_taken_kept = !(gating && taken_valid_q && !taken_gating_q) ||
+        (last_valid && !key_before(last_key, taken_key_q));
+  end
+
+`ifdef FORMAL
+  // The order across an exclusion rests on the output's last key, which the proof
+  // checks only to a bound, so a proof run can leave those two checks out
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (check_stable);
+      assert (check_floor);
+      assert (check_not_below_last);
+      assert (check_frontier);
+      assert (check_no_fresh_at_start);
+      assert (check_tie_to_tx);
+      assert (check_rx_first);
+      assert (check_loaded);
+      assert (check_taken_below_next);
+`ifndef FV_SKIP_ORDER
+      assert (check_source_order);
+      assert (check_taken_kept);
+`endif
+    end
+  end
+`else
+  // A random start state is only cleared by a reset, so nothing is checked
+  // before a clock edge has seen the reset
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  a_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_stable);
+  a_source_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_source_order);
+  a_floor :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_floor);
+  a_not_below_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_not_below_last);
+  a_frontier :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_frontier);
+  a_no_fresh_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_no_fresh_at_start);
+  a_tie_to_tx :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_tie_to_tx);
+  a_rx_first :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_rx_first);
+  a_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_loaded);
+  a_taken_below_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_below_next);
+  a_taken_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_kept);
+`endif
+
+endmodule
