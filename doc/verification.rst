@@ -170,7 +170,9 @@ and frontier:
 
 - an offered successor that is not taken holds still;
 - a fresh successor of a gating source is not below that source's last taken
-  record, nor below any frontier the source has shown since it began to gate;
+  record, nor below any frontier the source showed, since it began to gate,
+  before the cycle the successor is first offered (the frontier of that cycle
+  may already be past it);
 - no successor is offered below the last record the output kept, which the
   pre-merge sees two cycles after its release;
 - a gating source has a valid frontier, and offers no new successor in the
@@ -207,12 +209,21 @@ and the release matrix:
 - the last released key never falls, and it is not below a record of this
   port released two or more cycles earlier.
 
+A head from a stale epoch is an exception to the third rule. The reader takes
+it, moves its frontier back to the stale time and then drops the head, so the
+stream's next time falls for a while. The harness leaves out stale heads that
+would do that. In the merger bench they occur, so the helper
+``check_taken_below_next``, which needs that rule, is checked in the proof
+only. The promises themselves are checked in both.
+
 The promise that a fresh successor is not below the last record the port
 handed over rests, across an exclusion and inclusion, on the last released
-key. PDR had not closed that case after 20 minutes, so
-``merger_premerge_prove`` leaves it and its helper ``check_taken_kept`` out
-(``FV_SKIP_ORDER``), and ``merger_premerge_bmc`` checks every property to 30
-steps, which is 13 core cycles after the reset. Within one gating the
+key, and PDR needs far longer for it than for the rest. A full run that
+also checked the floor against the frontier of the offering cycle closed
+every property in 24 minutes on a heavily loaded machine, too long for CI.
+``merger_premerge_prove`` therefore leaves that promise and its helper
+``check_taken_kept`` out (``FV_SKIP_ORDER``), and ``merger_premerge_bmc``
+checks every property to 30 steps, which is 13 core cycles after the reset. Within one gating the
 proof does show, through ``check_taken_below_next``, that the last record
 handed over is never above either stream's next possible time, which is
 where the next fresh successor comes from.
@@ -235,6 +246,7 @@ Bind file                              Runs in
 ``dv/merger/merger_bind.sv``           the merger bench and the top-level
                                        bench
 ``dv/merger/release_bind.sv``          the merger bench
+``dv/merger/premerge_bind.sv``         the merger bench
 =====================================  =======================================
 
 The merger properties check its ports only: within an epoch no record taken
@@ -244,7 +256,7 @@ the writers, so nothing is duplicated. That count stops at a core reset in
 mid-traffic, because events offered around it may be counted as lost after
 it. That nothing is lost is checked by the
 benches' scoreboards, which know which events were still in flight at the end
-of a test. Only the release matrix inside the merger has a proof. The
-merger's own ports carry 48-bit captures and eight streams even at the
+of a test. Only the pre-merge and the release matrix inside the merger have
+proofs. The merger's own ports carry 48-bit captures and eight streams even at the
 smallest ``Cfg``, which is too large for the proof tools, so its port
 properties run in simulation only.

@@ -2,9 +2,8 @@
 //
 // These are the promises that the release proof takes as given. A successor is fresh
 // in the first cycle it is offered. While the port gates, fresh successors come in key
-// order and never below a frontier the port has shown since it began to gate, ties
-// between the streams go to TX, and a stream head that is taken reaches the slot
-// unchanged. Inclusion records take their time at the output and exclusion records are
+// order and never below a frontier the port showed before that cycle, ties between the
+// streams go to TX, and a stream head that is taken reaches the slot unchanged. Inclusion records take their time at the output and exclusion records are
 // re-timed there, so neither is held to the order.
 module elt_merger_premerge_props
   import elt_pkg::*;
@@ -119,8 +118,8 @@ module elt_merger_premerge_props
     check_stable = !(offered_q && succ_offer) || succ == succ_q;
     check_source_order = !(fresh && gating && !retimed(succ) && taken_valid_q) ||
         !key_before(succ.key, taken_key_q);
-    check_floor = !(fresh && gating && !retimed(succ) && floor_valid) ||
-        !key_before(succ.key, floor_now);
+    check_floor = !(fresh && gating && !retimed(succ) && floor_valid_q) ||
+        !key_before(succ.key, floor_q);
     check_not_below_last = !(succ_offer && !retimed(succ) && last_valid) ||
         !key_before(succ.key, last_key);
     check_frontier = !gating || frontier_valid;
@@ -139,7 +138,9 @@ module elt_merger_premerge_props
 
 `ifdef FORMAL
   // The order across an exclusion rests on the output's last key, which the proof
-  // checks only to a bound, so a proof run can leave those two checks out
+  // checks only to a bound, so a proof run can leave those two checks out. The helper
+  // check_taken_below_next holds only under the harness's stream rules, because a stale
+  // head moves its stream's frontier back, so the simulation does not check it.
   always @(posedge clk) begin
     if (rst_n) begin
       assert (check_stable);
@@ -181,8 +182,6 @@ module elt_merger_premerge_props
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_rx_first);
   a_loaded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_loaded);
-  a_taken_below_next :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_below_next);
   a_taken_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_kept);
 `endif

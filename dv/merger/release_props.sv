@@ -226,7 +226,8 @@ module elt_merger_release_props
   end
 
   // Pre-merge promises: a successor holds while it waits, a fresh one of a gating source
-  // is not below that source's earlier records or its frontier floor, nothing offered is
+  // is not below that source's earlier records or the frontiers it showed before this
+  // cycle (the frontier may already be past the successor it covers), nothing offered is
   // below the output's last key, a gating source has a frontier, and a source offers
   // nothing new in the cycle it starts to gate. A closing port drains its two streams
   // without merging them, so its records may come out of order.
@@ -260,8 +261,8 @@ module elt_merger_release_props
       promise_stable[i] = !(offered_q[i] && succ_offer[i]) || succ[i] == succ_q[i];
       promise_source_order[i] = !(fresh[i] && gating[i] && !retimed(succ[i]) && taken_valid_q[i]) ||
           !key_before(succ[i].key, taken_key_q[i]);
-      promise_floor[i] = !(fresh[i] && gating[i] && !retimed(succ[i]) && floor_valid[i]) ||
-          !key_before(succ[i].key, floor_now[i]);
+      promise_floor[i] = !(fresh[i] && gating[i] && !retimed(succ[i]) && floor_valid_q[i]) ||
+          !key_before(succ[i].key, floor_q[i]);
       promise_not_below_last[i] = !(succ_offer[i] && !retimed(succ[i]) && last_valid_q) ||
           !key_before(succ[i].key, last_key_q);
       promise_frontier[i] = !gating[i] || frontier_valid[i];
