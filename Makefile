@@ -94,11 +94,14 @@ test_unit = $(notdir $(patsubst %/,%,$(dir $(test_$(1)_list))))
 vmodel = $(2)/obj/$(call test_unit,$(1)).$(test_$(1)_build)
 
 # Model build: unit and build from the folder name, options by run kind
-vmodel_options_vtest :=
+# VTEST_UNOPTIMIZED=1 builds the make vtest models like the coverage models,
+# without optimization and without coverage
+VTEST_UNOPTIMIZED :=
+VERILATOR_UNOPTIMIZED := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+vmodel_options_vtest := $(if $(VTEST_UNOPTIMIZED),$(VERILATOR_UNOPTIMIZED))
 # Coverage models are built without optimization and with more compile jobs,
 # because an optimized top-level model takes over half an hour to compile
-vmodel_options_cover := $(VERILATOR_COVER) -j 8 \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+vmodel_options_cover := $(VERILATOR_COVER) -j 8 $(VERILATOR_UNOPTIMIZED)
 define vmodel_rule
 $(BUILD)/$(1)/obj/%/built: FORCE
 	@mkdir -p $$(@D) && rm -f $$@
