@@ -656,6 +656,13 @@ module tb_port_time;
   // left out of the budget here.
   localparam int PauseLockCycles = 11;
 
+  // No event control in the pause and burst tasks reads the port argument,
+  // because a fork uses it too. Verilator then moves it into the fork's own
+  // frame and builds the trigger before that frame exists, which stops the
+  // run at time 0. The edge is taken on a static copy, and a wait on one bit
+  // loops on a change of the whole vector.
+  int pause_edge_port;
+
   task automatic pause_port(input int port, input real pause_ns);
     bit              timed_out_seen;
     bit              dropped;
@@ -668,12 +675,13 @@ module tb_port_time;
     dropped = 1'b0;
     lost = 1'b0;
     measuring = 1'b0;
-    @(negedge port_clk[port]);
+    pause_edge_port = port;
+    @(negedge port_clk[pause_edge_port]);
     port_run[port] = 1'b0;
     pause_cycle = core_cycle;
     fork
       begin
-        wait (!port_locked[port]);
+        while (port_locked[port] !== 1'b0) @(port_locked);
         check(core_cycle - pause_cycle <= PauseLockCycles + 1, $sformatf(
               "pause of %0.0f ns: lock cleared %0d cycles after the last port edge", pause_ns,
               core_cycle - pause_cycle));
@@ -728,11 +736,11 @@ module tb_port_time;
         port_run[port] = 1'b1;
       end
       begin
-        wait (!port_locked[port]);
+        while (port_locked[port] !== 1'b0) @(port_locked);
         lock_lost_t = $realtime;
       end
       begin
-        wait (port_timeout[port]);
+        while (port_timeout[port] !== 1'b1) @(port_timeout);
         timeout_t = $realtime;
       end
     join
@@ -918,9 +926,11 @@ module tb_port_time;
   // between the port's T and the capture of its next marker.
   int second_out_count;
 
+  // The state is matched by name, because Verilator fails on a reference to
+  // an enum item through the hierarchy in some builds of this bench
   always @(posedge clk) begin
-    if (u_core.u_error.state == u_core.u_error.SeqStep && u_core.u_error.second_pass &&
-        u_core.u_error.applied) begin
+    if (u_core.u_error.second_pass && u_core.u_error.applied &&
+        u_core.u_error.state.name() == "SeqStep") begin
       second_out_count++;
     end
   end
