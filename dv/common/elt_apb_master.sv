@@ -25,8 +25,17 @@ module elt_apb_master
   bit                      done_err;
   int                      transfers;
 
+  // The driver writes a shadow of the request, which this block puts on the
+  // bus. A back-to-back transfer ends one transfer and starts the next in one
+  // time step, and of two nonblocking writes from a suspended process in one
+  // time step Verilator keeps the first, so the driver writes no port itself.
+  elt_apb_req_t drive;
+
+  always @(drive) req <= drive;
+
   initial begin
     req = '0;
+    drive = '0;
     busy = 0;
     posted = 0;
     done = 0;
@@ -71,15 +80,15 @@ module elt_apb_master
       wait (posted);
       posted = 0;
       if (!post_at_edge) @(posedge clk);
-      req.psel    <= 1'b1;
-      req.penable <= 1'b0;
-      req.pwrite  <= post_write;
-      req.paddr   <= post_addr;
-      req.pwdata  <= post_write ? post_wdata : 32'h0;
-      req.pstrb   <= post_write ? post_strb : 4'h0;
-      req.pprot   <= 3'b000;
+      drive.psel    = 1'b1;
+      drive.penable = 1'b0;
+      drive.pwrite  = post_write;
+      drive.paddr   = post_addr;
+      drive.pwdata  = post_write ? post_wdata : 32'h0;
+      drive.pstrb   = post_write ? post_strb : 4'h0;
+      drive.pprot   = 3'b000;
       @(posedge clk);
-      req.penable <= 1'b1;
+      drive.penable = 1'b1;
       waited = 0;
       forever begin
         @(posedge clk);
@@ -92,9 +101,9 @@ module elt_apb_master
       end
       done_rdata = rsp.prdata;
       done_err   = rsp.pslverr;
-      req.psel <= 1'b0;
-      req.penable <= 1'b0;
-      req.pwdata <= 32'h0;
+      drive.psel    = 1'b0;
+      drive.penable = 1'b0;
+      drive.pwdata  = 32'h0;
       transfers++;
       if (waited <= TimeoutCycles)
         elt_tb_pkg::apb_observed(post_write, 32'(post_addr), post_wdata, post_strb, done_rdata,
