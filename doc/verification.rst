@@ -29,8 +29,7 @@ It fails when a figure is under 90% or a cover point is missed, unless
 ``dv/known_failures.txt`` has a line for that shortfall (``coverage.line``,
 ``coverage.branch`` or ``cover.<point>``) with its reason. Lines that no test
 can reach are listed in ``dv/coverage_exclusions.txt`` as ``FILE:FIRST-LAST``
-with the reason beside each range. ``make vtest`` runs the same tests from the
-same kind of model without coverage.
+with the reason beside each range.
 
 Cover points
 ~~~~~~~~~~~~
@@ -69,6 +68,113 @@ Covergroup         Bins
                    write-back, a burst split at a 4 KB boundary inside the
                    ring and a burst that wraps from the ring end to its base
 =================  ===========================================================
+
+Runs in Verilator
+-----------------
+
+``make vtest`` runs every test of ``make test`` in Verilator, on the same
+seeds and plusargs and from a random start state, with models compiled with
+optimization. With ``VTEST_UNOPTIMIZED=1`` its models are built like the
+coverage models, without optimization and without coverage, which is the
+practical way to run a few top-level tests in Verilator::
+
+   make -j3 VTEST_UNOPTIMIZED=1 build/vtest/top.accuracy.result
+
+The unoptimized top-level model took four minutes of CPU time to build. Its
+results go to ``build/vtest``.
+
+Every unit test and every top-level test of ``dv/top/cover_tests.txt`` runs in
+Verilator under ``make coverage``. ``port_time.default``, ``port_time.alive``,
+``top.ts_rate_ok`` and ``top.ts_read_race`` used to fail there because of the
+bench constructs described below, and now pass in both simulators.
+``port_time.default`` now runs to its end, which took 814 s of CPU time in the
+unoptimized model (the simulator takes under five minutes). That is about as
+long as the whole coverage run took before, so this test will now set the
+run's length, and with the cost of counting coverage it comes near the 1,200 s
+limit of a test on a loaded machine. ``ref_io.period`` still fails in
+Verilator with an offset of 4.5 ns in the hold after lock, against a limit of
+4 ns. This is not a difference between the simulators. The simulator fails the
+same test on other seeds (5.19 ns with seed 102 and 5.06 ns with seed 104),
+each time after a lock reached in only 9 samples, while the seeds that lock
+after 14 to 17 samples hold under 2 ns. The two simulators draw different
+random numbers from one seed, and Verilator's stream for seed 24 is such a
+case.
+
+The top-level tests outside the coverage list were run once each in Verilator
+from the unoptimized model. The machine was shared and heavily loaded for most
+of these runs, so the wall-clock times below are up to six times the CPU
+times, and the CPU time is the better guide to what a test would add to
+``make coverage``.
+
+=========================  ======  ========  =======  ==========================================================
+Test                       Result  Wall (s)  CPU (s)  Note
+=========================  ======  ========  =======  ==========================================================
+``accuracy``               pass         651      106  added to the coverage list
+``resets``                 pass        1208      242
+``timeout_2000``           pass         314       74  added to the coverage list
+``step_reacq``             pass         610      153  added to the coverage list
+``onestep_minimal``        pass          47       46  added to the coverage list
+``onestep_disable``        pass         223       58  added to the coverage list
+``audit_rx``               fail         631           10 events lost, as in the simulator
+``ptp_resets``             pass        1279      195  added to the coverage list
+``stop_restart``           pass         565       63  added to the coverage list
+``pause_short``            pass         739      138  added to the coverage list
+``pause_short_shift``      pass         119      118  added to the coverage list
+``stop_step``              pass         151       71  added to the coverage list
+``sync_port_reset``        pass         107      105  added to the coverage list
+``rx_reset_edges``         fail         329           port 3 not acquired again, as in the simulator on seed 205
+``ts_rate_over``           pass         124       53  added to the coverage list
+``stop_lossless_minimal``  pass          50       50  added to the coverage list
+``clock_bursty_minimal``   pass          71       70  added to the coverage list
+``ts_rate_ok_minimal``     pass         281       47  added to the coverage list
+``ts_read_race_minimal``   pass         216       53  added to the coverage list
+``comp_rewrite_minimal``   pass         152       92  added to the coverage list
+=========================  ======  ========  =======  ==========================================================
+
+The tests marked in the last column now run under ``make coverage`` as well.
+Together they took 1492 s of CPU time (25 minutes), which on eight jobs adds
+about 3 to 4 minutes to the coverage run, the upper figure allowing for the
+cost of counting coverage. ``top.resets`` took four minutes of CPU time and
+was left out, and so were the tests that fail.
+
+``top.rx_reset_edges`` fails in Verilator because port 3 is not acquired again
+within 300 us after its 14 resets. The simulator passes it on its own seed but
+fails it the same way on seed 205, so the fault is not Verilator's. Its cause
+is not found yet, and the test is listed in ``dv/known_failures.txt``.
+
+Not run in Verilator: ``servo_lock``, ``servo_lock_phase``, ``servo_step``,
+``servo_host``, ``servo_holdover``, ``servo_return``, ``servo_glitch``,
+``servo_period``, ``ref_output``, ``servo_core_reset`` and
+``sync_core_reset``. The servo and reference tests simulate milliseconds and
+take ten minutes or more each in the unoptimized model, and the shared machine
+had no time left for them. They pass in the simulator.
+
+Bench constructs that Verilator runs differently
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three constructs of our benches ran differently in Verilator 5.052 and were
+rewritten so that both simulators give the same result. New bench code should
+avoid them:
+
+- Two nonblocking writes to one variable in one time step from a process
+  that waits (an initial block or a task). The language keeps the last, and
+  Verilator keeps the first. The APB master wrote its idle values at the end
+  of a transfer and the next setup phase in the same time step, so
+  back-to-back transfers lost their setup phase. The completion reads of
+  ``top.ts_rate_ok`` then found nothing (4 of 745 captures read). The master
+  now writes a shadow of the request with blocking writes, and one ``always``
+  block puts it on the bus.
+- An event control (``@`` or ``wait``) on an expression that reads a task
+  variable which a fork of the same task also uses. Verilator moves the
+  variable into the fork's frame and builds the trigger before that frame
+  exists, so ``port_time.default`` and ``port_time.alive`` stopped on a null
+  pointer at time 0. The port time bench takes such an edge on a static copy
+  of the variable, and a wait on one bit of a vector loops on a change of the
+  whole vector.
+- A reference to an enum item of a design module through the hierarchy (such
+  as ``u_core.u_error.SeqStep``). Verilator's width pass stops with an
+  internal error on it in some builds of the bench, depending on the
+  options, so the port time bench compares the state's ``name()`` instead.
 
 Proofs
 ------
