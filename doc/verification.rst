@@ -111,6 +111,9 @@ Test                       Result  Wall (s)  CPU (s)  Note
 =========================  ======  ========  =======  ==========================================================
 ``accuracy``               pass         651      106  added to the coverage list
 ``resets``                 pass        1208      242
+``servo_lock``             pass         802      554
+``servo_lock_phase``       pass         782      545
+``servo_step``             pass         421      291
 ``timeout_2000``           pass         314       74  added to the coverage list
 ``step_reacq``             pass         610      153  added to the coverage list
 ``onestep_minimal``        pass          47       46  added to the coverage list
@@ -121,6 +124,7 @@ Test                       Result  Wall (s)  CPU (s)  Note
 ``pause_short``            pass         739      138  added to the coverage list
 ``pause_short_shift``      pass         119      118  added to the coverage list
 ``stop_step``              pass         151       71  added to the coverage list
+``sync_core_reset``        pass         813      665
 ``sync_port_reset``        pass         107      105  added to the coverage list
 ``rx_reset_edges``         fail         329           port 3 not acquired again, as in the simulator on seed 205
 ``ts_rate_over``           pass         124       53  added to the coverage list
@@ -134,20 +138,20 @@ Test                       Result  Wall (s)  CPU (s)  Note
 The tests marked in the last column now run under ``make coverage`` as well.
 Together they took 1492 s of CPU time (25 minutes), which on eight jobs adds
 about 3 to 4 minutes to the coverage run, the upper figure allowing for the
-cost of counting coverage. ``top.resets`` took four minutes of CPU time and
-was left out, and so were the tests that fail.
+cost of counting coverage. ``top.resets`` (four minutes of CPU time),
+``top.sync_core_reset`` and the servo tests (five to eleven minutes) were left
+out, and so were the tests that fail.
 
 ``top.rx_reset_edges`` fails in Verilator because port 3 is not acquired again
 within 300 us after its 14 resets. The simulator passes it on its own seed but
 fails it the same way on seed 205, so the fault is not Verilator's. Its cause
 is not found yet, and the test is listed in ``dv/known_failures.txt``.
 
-Not run in Verilator: ``servo_lock``, ``servo_lock_phase``, ``servo_step``,
-``servo_host``, ``servo_holdover``, ``servo_return``, ``servo_glitch``,
-``servo_period``, ``ref_output``, ``servo_core_reset`` and
-``sync_core_reset``. The servo and reference tests simulate milliseconds and
-take ten minutes or more each in the unoptimized model, and the shared machine
-had no time left for them. They pass in the simulator.
+Not run in Verilator: ``servo_host``, ``servo_holdover``, ``servo_return``,
+``servo_glitch``, ``servo_period``, ``ref_output`` and ``servo_core_reset``.
+These tests simulate milliseconds and take five to ten minutes of CPU time
+each in the unoptimized model, and the shared machine had no time left for
+them. They pass in the simulator.
 
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
