@@ -99,9 +99,12 @@ vmodel = $(2)/obj/$(call test_unit,$(1)).$(test_$(1)_build)
 VTEST_UNOPTIMIZED :=
 VERILATOR_UNOPTIMIZED := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 vmodel_options_vtest := $(if $(VTEST_UNOPTIMIZED),$(VERILATOR_UNOPTIMIZED))
-# Coverage models are built without optimization and with more compile jobs,
-# because an optimized top-level model takes over half an hour to compile
-vmodel_options_cover := $(VERILATOR_COVER) -j 8 $(VERILATOR_UNOPTIMIZED)
+# Coverage models are built with more compile jobs. The top-level model is
+# built without optimization, because an optimized one takes over half an hour
+# to compile, while the unit benches compile quickly either way and run
+# several times faster optimized.
+vmodel_options_cover := $(VERILATOR_COVER) -j 8
+$(BUILD)/cover/obj/top.%/built: vmodel_speed := $(VERILATOR_UNOPTIMIZED)
 define vmodel_rule
 $(BUILD)/$(1)/obj/%/built: FORCE
 	@mkdir -p $$(@D) && rm -f $$@
@@ -109,7 +112,7 @@ $(BUILD)/$(1)/obj/%/built: FORCE
 	  defines="$$(define_default)"; \
 	  case $$$$build in minimal) defines="$$(define_minimal)";; macro) defines="$$(define_macro)";; esac; \
 	  echo "verilator model $$* ($(1))"; \
-	  if $$(VERILATOR_TEST) $$(vmodel_options_$(1)) --top-module tb_$$$$unit $$$$defines \
+	  if $$(VERILATOR_TEST) $$(vmodel_options_$(1)) $$(vmodel_speed) --top-module tb_$$$$unit $$$$defines \
 	    -f $$(DV)/$$$$unit/tb.f --Mdir $$(@D) > $$(@D)/build.log 2>&1; then \
 	    echo tb_$$$$unit > $$@; \
 	  else echo "verilator model $$*: build failed, see $$(@D)/build.log"; fi

@@ -15,11 +15,12 @@ Coverage
 ``--coverage-line --coverage-user`` (``build/cover/obj/<unit>.<build>``), runs
 every unit test of ``make test`` and the top-level tests listed in
 ``dv/top/cover_tests.txt`` on their own seeds and plusargs with a random start
-state, and merges the coverage of all runs. The models are compiled without
-optimization, because an optimized top-level model takes over half an hour
-to compile. At that speed a top-level test runs several times slower than
-in the simulator, and the servo tests that simulate milliseconds take ten
-minutes or more, so only the two short servo tests are in the list. It then
+state, and merges the coverage of all runs. The top-level model is compiled
+without optimization, because an optimized one takes over half an hour to
+compile, and the unit benches are compiled with optimization. At that speed
+a top-level test runs several times slower than in the simulator, and the
+servo tests that simulate milliseconds take ten minutes or more, so only the
+two short servo tests are in the list. It then
 prints:
 
 - line and branch coverage of the files under ``rtl/``, each against 90%;
@@ -87,18 +88,18 @@ Every unit test and every top-level test of ``dv/top/cover_tests.txt`` runs in
 Verilator under ``make coverage``. ``port_time.default``, ``port_time.alive``,
 ``top.ts_rate_ok`` and ``top.ts_read_race`` used to fail there because of the
 bench constructs described below, and now pass in both simulators.
-``port_time.default`` now runs to its end, which took 814 s of CPU time in the
-unoptimized model (the simulator takes under five minutes). That is about as
-long as the whole coverage run took before, so this test will now set the
-run's length, and with the cost of counting coverage it comes near the 1,200 s
-limit of a test on a loaded machine. ``ref_io.period`` still fails in
-Verilator with an offset of 4.5 ns in the hold after lock, against a limit of
-4 ns. This is not a difference between the simulators. The simulator fails the
-same test on other seeds (5.19 ns with seed 102 and 5.06 ns with seed 104),
-each time after a lock reached in only 9 samples, while the seeds that lock
-after 14 to 17 samples hold under 2 ns. The two simulators draw different
-random numbers from one seed, and Verilator's stream for seed 24 is such a
-case.
+``port_time.default`` took 814 s of CPU time in an unoptimized model and
+takes 204 s in the optimized coverage model (``make
+build/cover/port_time.default.result``).
+
+``ref_io.period`` used to fail in Verilator with an offset of 4.5 ns in the
+hold after lock, against a limit of 4 ns. The simulator failed it the same
+way on other seeds (5.19 ns with seed 102 and 5.06 ns with seed 104), each
+time after a lock reached in only 9 samples. The test scaled the gains to its
+64 us period but kept the lock threshold of the 100 us example, so the servo
+could report lock while the loop was still settling. The test now scales the
+threshold with the period, and seeds 1 to 30 in Verilator and 101 to 106 in
+the simulator hold under 2 ns.
 
 The top-level tests outside the coverage list were run once each in Verilator
 from the unoptimized model. The machine was shared and heavily loaded for most
