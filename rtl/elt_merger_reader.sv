@@ -4,8 +4,9 @@
 // base, a loss entry is counted and an event is rebuilt from the base into the stream
 // head, which then becomes the base. The stream's next possible time (the head's key, or
 // the base when there is no head) is kept in a register of its own, so the pre-merge
-// compares it straight from a flip-flop. A head from a dead epoch, or any event while the
-// port is closed, is dropped and counted here, before it meets a comparator.
+// compares it straight from a flip-flop. An event from a dead epoch, or any event while
+// the port is closed, is dropped and counted here, before it meets a comparator, and a dead
+// epoch never reaches the next time.
 module elt_merger_reader
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -143,6 +144,10 @@ module elt_merger_reader
   logic take_mark;
   logic take_event;
   logic drop_event;
+  logic event_ready;
+  logic event_live;
+  logic base_live;
+  logic mark_live;
 
   // A restart waits at the FIFO head until the port has closed its old life
   assign restart_waiting = rd_valid && tag == TagRestart && open;
@@ -151,10 +156,15 @@ module elt_merger_reader
   assign head_drop = head_valid && (!head_live || !open);
   assign head_free = !head_valid || head_take || head_drop;
 
-  // An event is dropped while the port is closed, or when no mark has come before it
-  assign drop_event = rd_valid && !hold && !restart_waiting && tag == TagEvent &&
-                      (!open || !base_valid);
-  assign take_event = rd_valid && !hold && tag == TagEvent && open && base_valid && head_free;
+  // An event shares the epoch of its base, so its epoch is known before the rebuild. It is
+  // dropped, with no need for a free head, while the port is closed, when no mark has come
+  // before it, or when its epoch is dead.
+  assign base_live = epoch_live(base_q.epoch, cur_epoch, step_pending);
+  assign mark_live = epoch_live(mark_capture.epoch, cur_epoch, step_pending);
+  assign event_ready = rd_valid && !hold && tag == TagEvent;
+  assign event_live = open && base_valid && base_live;
+  assign drop_event = event_ready && !event_live;
+  assign take_event = event_ready && event_live && head_free;
   assign take_mark = rd_valid && !hold && !restart_waiting && (tag == TagMark || tag == TagRestart);
   assign take_entry = take_mark || take_event || drop_event ||
                       (rd_valid && !hold && tag == TagLoss);
@@ -179,9 +189,10 @@ module elt_merger_reader
 
   // Base, next time and head payload behind clock gates, with no reset: the valid bits
   // cover them. The next time follows the base whenever the stream has no head after
-  // this cycle.
+  // this cycle, as long as the base is in a live epoch.
   logic         base_load;
   logic         next_load;
+  logic         next_live;
   elt_capture_t base_d;
   logic         base_clk;
   logic         next_clk;
@@ -189,7 +200,12 @@ module elt_merger_reader
 
   assign base_load = take_mark || take_event || (drop_event && base_valid);
   assign base_d    = take_mark ? mark_capture : rebuilt;
-  assign next_load = head_free && (base_load || head_valid);
+
+  // The base still follows a dead epoch, so its later deltas are judged dead too, but the
+  // next time keeps the last live value. A restart is always loaded, because it arrives
+  // with the port closed and it is what makes the next time valid after a reset.
+  assign next_live = take_mark ? mark_live || tag == TagRestart : base_live;
+  assign next_load = head_free && (base_load || head_valid) && next_live;
 
   elt_clock_gate u_base_gate (
       .clk        (clk),
@@ -254,11 +270,39 @@ module elt_merger_reader
   ));
 
   a_next_is_base :
-  assert property (@(posedge clk) disable iff (!rst_n) base_valid && !head_valid |-> next_q == base_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    base_valid && !head_valid && base_live && $past(
+      base_live
+  ) |-> next_q == base_q);
 
   // Stream invariants
   a_restart_not_taken_open :
   assert property (@(posedge clk) disable iff (!rst_n) restart_waiting |-> !rd_en);
+
+  a_head_taken_live :
+  assert property (@(posedge clk) disable iff (!rst_n) take_event |=> epoch_live(
+      next_q.epoch, $past(cur_epoch), $past(step_pending)
+  ));
+
+  // Within an epoch the frontier of an open stream only moves forward, and it never moves
+  // into a dead epoch
+  a_frontier_not_back :
+  assert property (@(posedge clk) disable iff (!rst_n) open && frontier_valid && $past(
+      open && frontier_valid
+  ) && frontier.epoch == $past(
+      frontier.epoch
+  ) |-> !capture_before(
+      frontier, $past(frontier)
+  ));
+
+  a_frontier_live :
+  assert property (@(posedge clk) disable iff (!rst_n) open && frontier_valid && $past(
+      open && frontier_valid
+  ) && frontier != $past(
+      frontier
+  ) |-> epoch_live(
+      frontier.epoch, $past(cur_epoch), $past(step_pending)
+  ));
 
 `endif
 

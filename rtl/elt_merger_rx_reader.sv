@@ -5,7 +5,8 @@
 // arrive, also while the head waits, and the base follows every entry taken. The next
 // possible time (the head's capture, or the base without a head) has its own register,
 // which the pre-merge compares directly. An event from a dead epoch, or any event while
-// the port is closed, is dropped and counted before it meets a comparator.
+// the port is closed, is dropped and counted before it meets a comparator, and an entry
+// from a dead epoch leaves the base and the next time as they were.
 module elt_merger_rx_reader
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -60,16 +61,21 @@ module elt_merger_rx_reader
   logic take_event;
   logic drop_event;
   logic take_loss;
+  logic entry_live;
+  logic base_load;
 
   assign restart_waiting = rd_valid && rd_data.tag == TagRestart && open;
   assign head_live = epoch_live(next_q.epoch, cur_epoch, step_pending);
   assign head_drop = head_valid && (!head_live || !open);
   assign head_free = !head_valid || head_take || head_drop;
 
+  // An event from a dead epoch is dropped as it leaves the FIFO and needs no free head
+  assign entry_live = epoch_live(rd_data.capture.epoch, cur_epoch, step_pending);
   assign take_mark = rd_valid && !hold && !restart_waiting &&
                      (rd_data.tag == TagMark || rd_data.tag == TagRestart);
-  assign take_event = rd_valid && !hold && rd_data.tag == TagEvent && open && head_free;
-  assign drop_event = rd_valid && !hold && rd_data.tag == TagEvent && !open;
+  assign take_event = rd_valid && !hold && rd_data.tag == TagEvent && open && entry_live &&
+                      head_free;
+  assign drop_event = rd_valid && !hold && rd_data.tag == TagEvent && (!open || !entry_live);
   assign take_loss = rd_valid && !hold && rd_data.tag == TagLoss;
   assign rd_en = take_mark || take_event || drop_event || take_loss;
 
@@ -78,7 +84,7 @@ module elt_merger_rx_reader
       base_valid <= 1'b0;
       head_valid <= 1'b0;
     end else begin
-      if (take_mark || take_event || drop_event) begin
+      if (base_load) begin
         base_valid <= 1'b1;
       end
 
@@ -94,7 +100,6 @@ module elt_merger_rx_reader
   // cover them. The next time follows the base whenever the stream has no head after
   // this cycle.
   logic mark_behind;
-  logic base_load;
   logic next_load;
   logic base_clk;
   logic next_clk;
@@ -106,7 +111,10 @@ module elt_merger_rx_reader
   assign mark_behind = base_valid && rd_data.tag == TagMark && capture_before(
       rd_data.capture, base_q
   );
-  assign base_load = (take_mark && !mark_behind) || take_event || drop_event;
+  // A restart is loaded whatever its epoch, because it arrives with the port closed and
+  // it is what makes the base valid after a reset
+  assign base_load = (take_mark && !mark_behind && (entry_live || rd_data.tag == TagRestart)) ||
+                     take_event || (drop_event && entry_live);
   assign next_load = head_free && (base_load || head_valid);
 
   elt_clock_gate u_base_gate (
@@ -167,13 +175,29 @@ module elt_merger_rx_reader
       head
   ));
 
+  a_head_taken_live :
+  assert property (@(posedge clk) disable iff (!rst_n) take_event |=> epoch_live(
+      next_q.epoch, $past(cur_epoch), $past(step_pending)
+  ));
+
+  // Within an epoch the frontier of an open stream only moves forward, and it never moves
+  // into a dead epoch
   a_frontier_not_back :
-  assert property (@(posedge clk) disable iff (!rst_n) frontier_valid && $past(
-      frontier_valid
-  ) && $past(
-      rd_data.tag
-  ) == TagMark |-> !capture_before(
+  assert property (@(posedge clk) disable iff (!rst_n) open && frontier_valid && $past(
+      open && frontier_valid
+  ) && frontier.epoch == $past(
+      frontier.epoch
+  ) |-> !capture_before(
       frontier, $past(frontier)
+  ));
+
+  a_frontier_live :
+  assert property (@(posedge clk) disable iff (!rst_n) open && frontier_valid && $past(
+      open && frontier_valid
+  ) && frontier != $past(
+      frontier
+  ) |-> epoch_live(
+      frontier.epoch, $past(cur_epoch), $past(step_pending)
   ));
 
   a_next_is_base :
