@@ -138,9 +138,7 @@ module elt_merger_premerge_props
 
 `ifdef FORMAL
   // The order across an exclusion rests on the output's last key, which the proof
-  // checks only to a bound, so a proof run can leave those two checks out. The helper
-  // check_taken_below_next holds only under the harness's stream rules, because a stale
-  // head moves its stream's frontier back, so the simulation does not check it.
+  // checks only to a bound, so a proof run can leave those two checks out.
   always @(posedge clk) begin
     if (rst_n) begin
       assert (check_stable);
@@ -184,6 +182,8 @@ module elt_merger_premerge_props
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_loaded);
   a_taken_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_kept);
+  a_taken_below_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_below_next);
 `endif
 
 endmodule

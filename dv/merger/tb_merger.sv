@@ -256,6 +256,46 @@ module tb_merger;
     end
   end
 
+  // Port 0 frontier while a stale frame passes. It must stay in a live epoch and never
+  // fall within one, in either build.
+  logic         watch_frontier = 1'b0;
+  int unsigned  frontier_faults = 0;
+  logic         full_frontier_valid_q = 1'b0;
+  logic         min_frontier_valid_q = 1'b0;
+  elt_capture_t full_frontier_q;
+  elt_capture_t min_frontier_q;
+
+  function automatic bit frontier_fault(logic valid, elt_capture_t now, logic last_valid,
+                                        elt_capture_t last);
+    if (!valid) return 1'b0;
+    if (!elt_merger_pkg::epoch_live(now.epoch, phc_epoch, step_pending)) return 1'b1;
+    return last_valid && now.epoch == last.epoch && elt_merger_pkg::capture_before(now, last);
+  endfunction
+
+  always @(posedge clk) begin
+    logic         full_valid;
+    logic         min_valid;
+    elt_capture_t full_now;
+    elt_capture_t min_now;
+    full_valid = u_full.g_port[0].u_premerge.gating && u_full.g_port[0].u_premerge.frontier_valid;
+    min_valid  = u_min.g_port[0].u_premerge.gating && u_min.g_port[0].u_premerge.frontier_valid;
+    full_now   = u_full.g_port[0].u_premerge.frontier;
+    min_now    = u_min.g_port[0].u_premerge.frontier;
+    if (watch_frontier) begin
+      if (frontier_fault(
+              full_valid, full_now, full_frontier_valid_q, full_frontier_q
+          ) || frontier_fault(
+              min_valid, min_now, min_frontier_valid_q, min_frontier_q
+          )) begin
+        frontier_faults++;
+      end
+    end
+    full_frontier_valid_q <= full_valid;
+    min_frontier_valid_q  <= min_valid;
+    full_frontier_q       <= full_now;
+    min_frontier_q        <= min_now;
+  end
+
   // Traffic control
   typedef enum int {
     ModeIdle,
@@ -263,16 +303,17 @@ module tb_merger;
     ModeRandom
   } mode_e;
 
-  mode_e                mode = ModeIdle;
-  logic  [NumPorts-1:0] burst = '0;
-  logic  [NumPorts-1:0] single = '0;
-  logic  [NumPorts-1:0] single_two_step = '0;
-  logic  [NumPorts-1:0] garbage = '0;
-  logic  [NumPorts-1:0] stale_epoch = '0;
-  logic  [NumPorts-1:0] quiet_rx = '0;
-  logic  [NumPorts-1:0] may_lose = '0;
-  logic                 global_may_lose = 1'b0;
-  logic                 coarse = 1'b0;
+  mode_e                      mode = ModeIdle;
+  logic        [NumPorts-1:0] burst = '0;
+  logic        [NumPorts-1:0] single = '0;
+  logic        [NumPorts-1:0] single_two_step = '0;
+  logic        [NumPorts-1:0] garbage = '0;
+  logic        [NumPorts-1:0] stale_epoch = '0;
+  int unsigned                stale_back = 2;
+  logic        [NumPorts-1:0] quiet_rx = '0;
+  logic        [NumPorts-1:0] may_lose = '0;
+  logic                       global_may_lose = 1'b0;
+  logic                       coarse = 1'b0;
   localparam longint CoarseFine = 64'd160;
   longint                ok_since        [NumPorts];
   logic   [NumPorts-1:0] port_ok_tb = '0;
@@ -318,8 +359,8 @@ module tb_merger;
       end else begin
         s = stamp_of(phc_rel(at_ps, steps) + offset, steps);
       end
-      // Two epochs back: neither the current nor the previous one
-      if (stale_epoch[p]) s.epoch = (s.epoch + 14) & 4'hf;
+      // Neither the current nor the previous epoch
+      if (stale_epoch[p]) s.epoch = (s.epoch + 16 - stale_back) & 4'hf;
       return s;
     endfunction
 
@@ -607,6 +648,7 @@ module tb_merger;
   int unsigned min_markers_before;
   int unsigned full_markers_added;
   int unsigned min_markers_added;
+  int unsigned stale_backs[2] = '{2, 8};
   int unsigned full_gaps_before;
   int unsigned min_gaps_before;
   longint unsigned full_gap_sum_before;
@@ -902,28 +944,48 @@ module tb_merger;
     // survives the reset and reaches a gap record, which the final accounting checks.
     port_reset(1, 1'b1);
 
-    // Quiet end. A frame two epochs back is dropped and reported alone in a gap record.
+    // Quiet end. A frame two epochs back, then one eight back (which compares as later
+    // modulo 16), is dropped and reported alone in a gap record, and port 0's frontier
+    // holds meanwhile.
     mode = ModeIdle;
     wait_ns(6000);
-    full_gaps_before = sb_full.gap_records;
-    min_gaps_before = sb_min.gap_records;
-    full_gap_sum_before = sb_full.gap_sum;
-    min_gap_sum_before = sb_min.gap_sum;
-    stale_epoch[0] = 1'b1;
-    single[0] = 1'b1;
-    wait_ns(20);
-    single[0] = 1'b0;
-    stale_epoch[0] = 1'b0;
-    wait_ns(2000);
-    if (sb_full.gap_records != full_gaps_before + 1 || sb_min.gap_records != min_gaps_before + 1 ||
-        sb_full.gap_sum != full_gap_sum_before + 1 || sb_min.gap_sum != min_gap_sum_before + 1) begin
-      sb_full.fail($sformatf(
-                   "stale epoch: %0d gap records carrying %0d, expected one carrying 1",
-                   sb_full.gap_records - full_gaps_before,
-                   sb_full.gap_sum - full_gap_sum_before
-                   ));
-    end else begin
-      sb_full.passed++;
+    foreach (stale_backs[i]) begin
+      stale_back = stale_backs[i];
+      full_gaps_before = sb_full.gap_records;
+      min_gaps_before = sb_min.gap_records;
+      full_gap_sum_before = sb_full.gap_sum;
+      min_gap_sum_before = sb_min.gap_sum;
+      frontier_faults = 0;
+      watch_frontier = 1'b1;
+      stale_epoch[0] = 1'b1;
+      single[0] = 1'b1;
+      wait_ns(20);
+      single[0] = 1'b0;
+      stale_epoch[0] = 1'b0;
+      wait_ns(2000);
+      watch_frontier = 1'b0;
+      if (sb_full.gap_records != full_gaps_before + 1 ||
+          sb_min.gap_records != min_gaps_before + 1 ||
+          sb_full.gap_sum != full_gap_sum_before + 1 || sb_min.gap_sum != min_gap_sum_before + 1)
+          begin
+        sb_full.fail($sformatf(
+                     "stale epoch %0d back: %0d gap records carrying %0d, expected one carrying 1",
+                     stale_back,
+                     sb_full.gap_records - full_gaps_before,
+                     sb_full.gap_sum - full_gap_sum_before
+                     ));
+      end else begin
+        sb_full.passed++;
+      end
+      if (frontier_faults != 0) begin
+        sb_full.fail($sformatf(
+                     "stale epoch %0d back: port 0 frontier dead or falling in %0d cycles",
+                     stale_back,
+                     frontier_faults
+                     ));
+      end else begin
+        sb_full.passed++;
+      end
     end
 
     // A two-step SOF and a plain SOF on port 2 while it is excluded. Both are dropped, and
