@@ -521,7 +521,8 @@ frontier is formed in the pre-merge from the streams' registers without a
 register of its own (192 flip-flops for four ports), and reaches the
 release check through a minimum register fed by all six pairs of port
 frontiers and the eligibility bits, so the check sees it two cycles late.
-That is safe because a frontier only grows while its port gates, and a port
+That is safe because a frontier only grows while its port gates (an entry of
+a dead epoch is read without moving it, see below), and a port
 that starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.
 With several busy ports this sustains one record per core cycle. One port
@@ -531,9 +532,21 @@ Comparisons use a narrowed key: the epoch modulo 16, the parity of the
 second and the time within the second (35 bits in all). That is exact while
 the two records are less than a second apart within an epoch. Anything below
 the last released record is dropped in the successor slot, and events of a
-dead epoch are dropped at the stream head, so what reaches the matrix always
-lies just above the last released record. The frame ID and flags ride along
+dead epoch are dropped as they leave the event FIFO, so what reaches the
+matrix always lies just above the last released record. The frame ID and flags ride along
 but take part in no comparison.
+
+The readers judge an event's epoch before it becomes a head. A TX event
+carries no epoch of its own and takes the base's, so we compare the base's
+epoch with the live window from registers and drop the event in the cycle it
+leaves the FIFO. The RX reader compares the capture's own epoch. A dead mark
+still loads the TX base, so the events behind it are recognized as dead, but
+neither reader loads it into the next-time register, which is the stream's
+frontier. A dead head that was loaded first and dropped a cycle later would
+leave its time in the frontier until the next entry. Two epochs back that
+only holds release, but eight or more back it compares as later modulo 16
+and can let release pass events still in the FIFO. Judging the epoch at the
+read costs no flip-flop and frees the head a cycle sooner.
 
 The port owns inclusion, because every cause of exclusion (clock-alive
 timeout, port reset, loss of acquisition, disable) belongs to the port. Closing a port

@@ -994,9 +994,8 @@ They were checked on the Murphi models of the log (``make model``).
 - A record is compared with others on its epoch modulo 16, the parity of its
   seconds and its time within the second. This is exact for records less
   than 8 epochs and, within an epoch, less than one second apart. Events
-  whose epoch is neither the current, the previous nor, while a step is
-  pending, the next one are dropped before they are compared, and so is
-  every record below the last released record.
+  of a dead epoch (see Dead epochs) are dropped before they are compared,
+  and so is every record below the last released record.
 - The merger accepts a scheduled step's epoch from the cycle the step is
   scheduled, because an acquired port can reach T up to 100 ns before the
   PHC does.
@@ -1010,6 +1009,45 @@ They were checked on the Murphi models of the log (``make model``).
   (seconds 0, nanoseconds 0). An inclusion record written before any record
   has been released therefore carries epoch 0 and time 0, and so does a gap
   record written before any record.
+
+Dead epochs
+~~~~~~~~~~~
+
+An epoch is live at the merger when it is the current epoch, the previous
+one or, while a step is pending, the next one. Any other epoch is dead. A
+stream entry of a dead epoch is handled as follows:
+
+=====================  ======================================================
+Entry                  Outcome
+=====================  ======================================================
+event                  dropped as it leaves the event FIFO, in the same cycle
+                       and whether or not the stream head is free, and
+                       counted in a gap record (a two-step capture is not
+                       counted)
+mark                   read, but not used as a watermark
+restart                used as usual, because the port is closed while it is
+                       read
+=====================  ======================================================
+
+A stream's watermark therefore never takes a dead epoch. It keeps its last
+value from a live epoch until a live mark or event arrives, so an entry of
+a dead epoch neither holds release back nor lets it pass a record that is
+still queued. A TX event takes its epoch from the mark before it, so every
+event behind a dead mark is dead too. A head that was live when it was read
+and whose epoch dies while it waits (a second step completes) is dropped and
+counted in the same way, and the watermark keeps the head's time or moves to
+the stream's newest live entry.
+
+While a port is open, its entries were written while it was included, and
+an included port applies every step. Steps are at least 2,000 ns apart, and
+a port drains for at most 256 core cycles after it is closed, so an open
+port reads entries at most one epoch behind, or two while it drains. A
+port's own entries 8 or more epochs behind, whose epoch modulo 16 would
+compare as later, reach the merger only while the port is closed, where
+every event is dropped and counted whatever its epoch. An entry that reaches
+an open stream with a dead epoch anyway (a port stamping in a wrong epoch)
+is dropped as above. Only an entry 15 to 17 epochs behind, which is equal to
+a live epoch modulo 16, cannot be told apart from a live one.
 
 Gap records
 ~~~~~~~~~~~
