@@ -13,7 +13,8 @@ and gave every unit a flip-flop budget. A reading of that plan found rows 27
 to 30, and a reading of the resulting specification, from the documents
 alone, found rows 31 to 37. Rows 38 and 39 were found in the top-level
 tests, from the difference between the events missing from the log and the
-count in the gap records. Every row
+count in the gap records. Row 40 was found by a pre-merge property bound
+into the merger unit test. Every row
 below held for the plan it was found in, and the plan was changed. The last column names the
 test or run that covers the row. A row that names a test that does not pass
 yet is listed in the README's known issues.
@@ -352,3 +353,17 @@ yet is listed in the README's known issues.
      - Only event records that find the log buffer full are counted.
      - merger unit test (a port leaves and returns while the log buffer is
        full), top test ``resets``
+   * - 40
+     - A TX event two epochs back was loaded into the stream head and dropped
+       a cycle later, and its time stayed in the stream frontier until the
+       next entry, below records the port had already passed on (taken key
+       epoch 3, frontier epoch 1). Eight or more epochs back the frontier
+       compares as later modulo 16 and release can pass events still queued.
+     - high
+     - The readers judge an entry's epoch as it leaves the event FIFO. A
+       dead event is dropped and counted there, and no dead entry moves the
+       frontier. The specification states how far behind an open port's
+       entries can be.
+     - merger unit test (frames two and eight epochs back with the frontier
+       watched), pre-merge property ``check_taken_below_next`` in
+       simulation
