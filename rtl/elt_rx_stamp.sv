@@ -7,7 +7,8 @@
 // through a clock gate, and the sideband of the last beat reads that copy. A
 // parser on the taken beats raises the RX event the cycle after the beat
 // holding sequenceId. The frontier is the live difference, held at the copy
-// while a frame may still give an event.
+// while a frame may still give an event, and held at its last valid value
+// while local time is not valid.
 module elt_rx_stamp
   import elt_pkg::*;
 #(
@@ -350,23 +351,55 @@ module elt_rx_stamp
   end
 
   // Frontier
-  logic event_pending;
+  logic         event_pending;
+  elt_capture_t live_frontier;
 
   assign event_pending = (stamped_q && match_q) || event_valid_q;
 
   always_comb begin
     if (event_pending) begin
-      rx_frontier.epoch = stamp_q.epoch;
-      rx_frontier.sec   = stamp_q.sec;
-      rx_frontier.ns    = stamp_q.ns;
-      rx_frontier.subns = stamp_q.subns;
+      live_frontier.epoch = stamp_q.epoch;
+      live_frontier.sec   = stamp_q.sec;
+      live_frontier.ns    = stamp_q.ns;
+      live_frontier.subns = stamp_q.subns;
     end else begin
-      rx_frontier.epoch = now.epoch;
-      rx_frontier.sec   = now.sec;
-      rx_frontier.ns    = now.ns;
-      rx_frontier.subns = now.subns;
+      live_frontier.epoch = now.epoch;
+      live_frontier.sec   = now.sec;
+      live_frontier.ns    = now.ns;
+      live_frontier.subns = now.subns;
     end
   end
+
+  // Last frontier with valid time
+  // A reset or restart of the port's time logic clears local time at once,
+  // while the event writer runs on for two edges. We show the frontier of the
+  // last cycle with valid time until the time is valid again, so that the
+  // cleared time (epoch 0, second 1023 after the ingress borrow) is never
+  // written as a watermark.
+  logic         held_clk;
+  logic         held_valid_q;
+  elt_capture_t held_frontier_q;
+
+  elt_clock_gate u_held_gate (
+    .clk        (port_clk),
+    .enable     (time_valid),
+    .test_enable(1'b0),
+    .gated_clk  (held_clk)
+  );
+
+  always_ff @(posedge held_clk) begin
+    held_frontier_q <= live_frontier;
+  end
+
+  always_ff @(posedge port_clk or negedge port_rst_n) begin
+    if (!port_rst_n) begin
+      held_valid_q <= 1'b0;
+    end else if (time_valid) begin
+      held_valid_q <= 1'b1;
+    end
+  end
+
+  assign rx_frontier = (time_valid || !held_valid_q) ? live_frontier : held_frontier_q;
 
   // Client stream with the sideband on the last beat. A frame of one beat
   // ends before its copy is loaded and gets no sideband, which costs nothing
@@ -423,6 +456,30 @@ module elt_rx_stamp
   assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
     rx_frontier.ns < NsPerSec)
   else $error("RX stamp nanoseconds out of range");
+
+  // Watermark never goes back
+  // Only a step may take it back. A PHC step moves the epoch on by one, and a
+  // port-only step, which stays in its epoch, meets only an unlocked port.
+  function automatic logic frontier_follows(elt_capture_t shown, elt_capture_t next);
+    logic [LowSecWidth-1:0] sec_delta;
+    if (next.epoch != shown.epoch) return next.epoch == shown.epoch + 1'b1;
+    sec_delta = next.sec - shown.sec;
+    if (sec_delta != '0) return !sec_delta[LowSecWidth-1];
+    return {next.ns, next.subns} >= {shown.ns, shown.subns};
+  endfunction
+
+  elt_capture_t shown_q;
+  logic         shown_checked_q;
+
+  always @(posedge port_clk) begin
+    shown_q         <= rx_frontier;
+    shown_checked_q <= port_rst_n && time_valid && local_locked;
+  end
+
+  a_frontier_never_back :
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    shown_checked_q |-> frontier_follows(shown_q, rx_frontier))
+  else $error("RX frontier went back");
 
   a_event_after_sequence :
   assert property (@(posedge port_clk) disable iff (!port_rst_n || !stream_rst_n)

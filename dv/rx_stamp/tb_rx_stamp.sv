@@ -145,10 +145,11 @@ module tb_rx_stamp;
     return capture;
   endfunction
 
-  // a is not above b, with the 10-bit seconds compared across their wrap
+  // a is not above b, with the 10-bit seconds compared across their wrap. A
+  // capture one epoch behind is below.
   function automatic bit capture_not_above(elt_capture_t a, elt_capture_t b);
     logic [LowSecWidth-1:0] sec_delta;
-    if (a.epoch != b.epoch) return 1'b0;
+    if (a.epoch != b.epoch) return a.epoch + 1'b1 == b.epoch;
     sec_delta = b.sec - a.sec;
     if (sec_delta != 0) return !sec_delta[LowSecWidth-1];
     return {a.ns, a.subns} <= {b.ns, b.subns};
@@ -190,6 +191,28 @@ module tb_rx_stamp;
   int            step_at;
   int            steps;
   int            steps_in_frame;
+
+  // Local time cleared by every reset, as the port's time logic does, and
+  // set again some cycles after the reset ends
+  bit            clear_time;
+  int            set_time_at;
+  longint        saved_sec;
+  longint        saved_ns;
+  longint        saved_frac;
+  logic [EpochWidth-1:0] saved_epoch;
+  int            time_clears;
+  int            unlocked_until;
+
+  // Model of the frontier kept while local time is not valid
+  bit            held_valid;
+  bit            held_idle;
+  elt_capture_t  held_now;
+  int            held_checks;
+
+  // Frontier of the cycle before, for the never-back check
+  elt_capture_t  last_frontier;
+  bit            last_checked;
+  int            never_back_checks;
 
   typedef enum int {
     ResetPort,
@@ -267,6 +290,20 @@ module tb_rx_stamp;
     if (sent.size() > frame_bytes.size() + 64 && sending) long_event_frames++;
   endfunction
 
+  // Local time cleared at once, as by the port's time logic reset. It comes
+  // back, in its old epoch, 150 cycles later.
+  bit clear_local;
+
+  function automatic void clear_local_time();
+    clear_local   = 1'b1;
+    local_epoch  <= '0;
+    time_valid   <= 1'b0;
+    local_locked <= 1'b0;
+    set_time_at   = segment_cycle + 150;
+    unlocked_until = SegmentCycles;
+    time_clears++;
+  endfunction
+
   // Position of the MAC in its frame, for coverage: the beat it sends next
   function automatic int mac_position();
     if (!sending) return 0;
@@ -316,12 +353,48 @@ module tb_rx_stamp;
         check(capture_not_above(rx_frontier, event_expected.stamp),
               "frontier above the event being sent");
       end
-      if (idle_cycles >= 2 && !event_due) begin
-        check(rx_frontier == now_capture, $sformatf(
-              "idle frontier %p expected %p", rx_frontier, now_capture));
-        idle_frontier_checks++;
+      if (time_valid || !(held_valid && event_rst_n === 1'b1)) begin
+        if (idle_cycles >= 2 && !event_due) begin
+          check(rx_frontier == now_capture, $sformatf(
+                "idle frontier %p expected %p", rx_frontier, now_capture));
+          idle_frontier_checks++;
+        end
+      end else if (held_idle) begin
+        check(rx_frontier == held_now, $sformatf(
+              "held frontier %p expected %p", rx_frontier, held_now));
+        held_checks++;
+      end else begin
+        check(capture_not_above(rx_frontier, held_now), $sformatf(
+              "held frontier %p above %p", rx_frontier, held_now));
+        held_checks++;
       end
     end
+
+    // The frontier never goes back while the writer runs and the port is
+    // locked. Only a step, which moves the epoch on by one, may take it back.
+    // An unlocked port can meet a port-only step, or still send an event
+    // stamped before its time was set. The time this bench sets
+    // at a segment start is skipped, since the port is disabled then.
+    if (last_checked && event_rst_n === 1'b1 && !(segment_cycle >= 8 && segment_cycle <= 10)) begin
+      if (rx_frontier.epoch == last_frontier.epoch) begin
+        check(capture_not_above(last_frontier, rx_frontier), $sformatf(
+              "frontier went back from %p to %p", last_frontier, rx_frontier));
+      end else begin
+        check(rx_frontier.epoch == last_frontier.epoch + 1'b1, $sformatf(
+              "frontier epoch went from %0d to %0d", last_frontier.epoch, rx_frontier.epoch));
+      end
+      never_back_checks++;
+    end
+    last_frontier = rx_frontier;
+    last_checked  = event_rst_n === 1'b1 && time_valid === 1'b1 && local_locked === 1'b1;
+
+    // Frontier taken while local time is valid, and the flag that follows it
+    if (time_valid) begin
+      now_stamp = reference_stamp();
+      held_now  = capture_of(now_stamp);
+      held_idle = port_rst_n === 1'b1 && core_rst_n === 1'b1 && idle_cycles >= 2 && !event_due;
+    end
+    held_valid = event_rst_n === 1'b1 && (held_valid || time_valid);
     event_due = 1'b0;
 
     // Reset inputs seen at this edge. The stream opens at the third edge after
@@ -449,6 +522,7 @@ module tb_rx_stamp;
     if (reset_armed == 1 && sending && sent_index == 0) begin
       reset_armed = 2;
       reset_at = segment_cycle + $urandom_range(0, Positions);
+      if (clear_time && set_time_at < 0) local_locked <= 1'b1;
     end
     if (reset_armed == 2 && (reset_after_sequence ? event_due : segment_cycle == reset_at)) begin
       int position;
@@ -462,6 +536,9 @@ module tb_rx_stamp;
       reset_count++;
       reset_pulses++;
       if (reset_kind != ResetCore) port_rst_n <= 1'b0;
+      if (clear_time && set_time_at < 0) begin
+        clear_local_time();
+      end
       if (reset_kind != ResetPort) begin
         core_rst_n <= 1'b0;
         port_cfg.enable <= 1'b0;
@@ -522,12 +599,31 @@ module tb_rx_stamp;
 
     // Next local time
     advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
+    if (clear_local) begin
+      saved_sec   = next_sec;
+      saved_ns    = next_ns;
+      saved_frac  = next_frac;
+      saved_epoch = local_epoch;
+      next_sec    = 0;
+      next_ns     = 0;
+      next_frac   = 0;
+      clear_local = 1'b0;
+    end else if (segment_cycle == set_time_at) begin
+      next_sec     = saved_sec;
+      next_ns      = saved_ns;
+      next_frac    = saved_frac;
+      local_epoch <= saved_epoch;
+      time_valid  <= 1'b1;
+      set_time_at  = -1;
+      unlocked_until = segment_cycle + 400;
+    end
 
     // Segment boundary: new time, ingress and epoch while disabled
     segment_cycle++;
     if (segment_cycle == SegmentCycles) begin
       segment++;
       segment_cycle = 0;
+      unlocked_until = -1;
     end
     if (segment_cycle == 0) begin
       port_cfg.enable <= 1'b0;
@@ -559,16 +655,22 @@ module tb_rx_stamp;
     // Local time not yet set after a reset, in windows that start and end
     // inside frames
     if (segment % 4 == 1 && segment_cycle == 300) time_valid <= 1'b0;
-    if (segment_cycle == 1100) time_valid <= 1'b1;
+    if (segment_cycle == 1100 && set_time_at < 0) time_valid <= 1'b1;
 
     // Step under traffic: time jumps up to 1,000 s either way in a new epoch
-    if (segment_cycle == step_at) begin
+    if (segment_cycle == step_at && set_time_at < 0) begin
       step(next_sec, next_ns);
       local_epoch <= local_epoch + 1'b1;
       steps++;
       if (in_frame) steps_in_frame++;
     end
-    if ($urandom_range(499) == 0) local_locked <= !local_locked;
+    if ($urandom_range(499) == 0 && segment_cycle > unlocked_until) begin
+      local_locked <= !local_locked;
+    end
+
+    // Unlocked from the edge before a segment's new time, which a real port
+    // reaches only through a step
+    if (segment_cycle == 7) local_locked <= 1'b0;
     full_sec  <= next_sec;
     time_ns   <= next_ns;
     time_frac <= next_frac;
@@ -584,6 +686,9 @@ module tb_rx_stamp;
     local_locked  = 1'b0;
     time_valid    = 1'b1;
     reset_after_sequence = $test$plusargs("reset_after_sequence");
+    clear_time    = $test$plusargs("clear_time");
+    set_time_at   = -1;
+    unlocked_until = -1;
     rx_mac        = '0;
     full_sec      = 64'h3ff;
     time_ns       = NsPerSecond - 64'd100;
@@ -644,6 +749,10 @@ module tb_rx_stamp;
     $display("%0d borrows, %0d across the wrap, %0d resets, %0d cut frames, %0d dropped",
              borrow_second, borrow_wrap, reset_pulses, cut_frames, dropped_frames);
     check(steps_in_frame > 0, "no step while a frame was in flight");
+    check(held_checks > 100 && never_back_checks > 10000, $sformatf(
+          "frontier checked %0d times while held and %0d times for going back", held_checks,
+          never_back_checks));
+    if (clear_time) check(time_clears > 10, $sformatf("local time cleared %0d times", time_clears));
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
     $display("%0d frames and %0d events before local time was set, %0d/%0d/%0d events after a reset fell",
              unset_time_frames, unset_time_events, events_at_reset[ResetPort],
