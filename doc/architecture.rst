@@ -429,7 +429,15 @@ event one cycle after the beat that holds sequenceId, from which it keeps the
 flip-flops) so that the sequenceId could be read from that register and the
 one-beat frame had its stamp. The RX frontier is local time minus the ingress
 latency, taken straight from the subtractor, except while a frame that can
-still give an event is in flight, when it is the copy. Another flag, set at
+still give an event is in flight, when it is the copy. A reset or restart of
+the port's time logic clears local time at once, while the event writer runs
+on for two edges on its synchronized reset. So the unit keeps the frontier of
+every cycle with valid time in a second copy (48 flip-flops behind a clock
+gate, and one flag cleared with the writer) and shows it while the time is not
+valid. Without it the writer sent the cleared time minus the ingress latency
+(epoch 0, second 1023) as a watermark at every port reset. The stamp copy
+cannot serve for this, because during a frame it must keep the SOF stamp for
+the sideband while the frontier has already moved on to local time. Another flag, set at
 the SOF, says whether ``time_valid`` was high then, and only that flag gives
 the sideband. Events are made either way, because the log marks a stamp taken
 before the port has locked again.

@@ -352,3 +352,16 @@ yet is listed in the README's known issues.
      - Only event records that find the log buffer full are counted.
      - merger unit test (a port leaves and returns while the log buffer is
        full), top test ``resets``
+   * - 40
+     - A port reset clears local time at once, while the RX event writer
+       runs on for two edges on its synchronized reset. In those edges the
+       RX frontier was the cleared time minus the ingress latency (epoch 0,
+       second 1023), and the writer sent it as a watermark (``step_reacq``,
+       port 2 at 43.4 us and 72.8 us). After a step or across the epoch wrap
+       such a value can compare as later and release records ahead of an RX
+       event still to come.
+     - medium
+     - The RX stamp unit keeps the frontier of the last cycle with valid
+       local time and shows it while the time is not valid. An assertion
+       checks that the watermark of a locked port goes back only on a step.
+     - RX stamp unit test ``time_cleared``, top test ``step_reacq``

@@ -272,7 +272,26 @@ no event.
 
 The RX stream's watermark is local time minus the ingress latency while no
 event is expected. From the SOF of a frame that may still give an event until
-that event is sent, it stays at the frame's SOF stamp.
+that event is sent, it stays at the frame's SOF stamp. It promises that no
+later RX event of the stream has an earlier stamp.
+
+While local time is not valid, the watermark keeps the value it had in the
+last cycle with valid time. A port reset or a core reset clears local time at
+once, and the event writer stops two edges later, so in those edges the writer
+sees the last valid watermark and never the cleared time (epoch 0, second 1023
+once the ingress latency has borrowed from zero). After the writer's reset has
+taken effect, and until local time is valid again, the watermark follows local
+time from zero in epoch 0, as the stamps taken then do. A restart of the
+port's time logic does not stop the writer, so its watermark stays at the last
+valid value until the port's time is set again.
+
+While the port is locked the watermark never goes back, except on a PHC step,
+which moves its epoch on by one and may take its time back by the step. An
+unlocked port can also see it go back within an epoch, on a port-only step or
+when a frame stamped before local time became valid sends its event after.
+Both happen only while the port is not acquired, so the merger has excluded
+it, and RX events stamped while local time is not valid are not covered by
+the promise.
 
 A frame reaches ``rx_client`` only whole, from its first beat, and the
 sideband is valid only on the last beat of a frame whose SOF was stamped. The
