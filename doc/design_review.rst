@@ -14,9 +14,9 @@ to 30, and a reading of the resulting specification, from the documents
 alone, found rows 31 to 37. Rows 38 and 39 were found in the top-level
 tests, from the difference between the events missing from the log and the
 count in the gap records. Row 40 was found by a pre-merge property bound
-into the merger unit test. Every row
-below held for the plan it was found in, and the plan was changed. The last column names the
-test or run that covers the row. A row that names a test that does not pass
+into the merger unit test, and row 41 by a release assertion in the top-level
+tests. Every row below held for the plan it was found in, and the plan was
+changed. The last column names the test or run that covers the row. A row that names a test that does not pass
 yet is listed in the README's known issues.
 
 .. list-table::
@@ -367,3 +367,16 @@ yet is listed in the README's known issues.
      - merger unit test (frames two and eight epochs back with the frontier
        watched), pre-merge property ``check_taken_below_next`` in
        simulation
+   * - 41
+     - A port reset clears local time at once, while the RX event writer
+       runs on for two edges on its synchronized reset. In those edges the
+       RX frontier was the cleared time minus the ingress latency (epoch 0,
+       second 1023), and the writer sent it as a watermark (``step_reacq``,
+       port 2 at 43.4 us and 72.8 us). After a step or across the epoch wrap
+       such a value can compare as later and release records ahead of an RX
+       event still to come.
+     - medium
+     - The RX stamp unit keeps the frontier of the last cycle with valid
+       local time and shows it while the time is not valid. An assertion
+       checks that the watermark of a locked port goes back only on a step.
+     - RX stamp unit test ``time_cleared``, top test ``step_reacq``
