@@ -501,9 +501,9 @@ rebuilt) and its next possible time, which is the head's key while there is
 a head and the base otherwise. The next entry waits in the FIFO. The next time
 is a register of its own, so the pre-merge compares stream times straight
 from flip-flops, and the head's key is not stored twice. An RX watermark
-below the base is read but not used, because the RX stamp unit's frontier
-can fall back to an old SOF copy for a cycle, and the release check needs
-frontiers that never go back. The RX head is still a register and
+below the base is read but not used, so the RX frontier never goes back even
+if a watermark does. The RX stamp unit holds its last valid frontier while a
+reset clears local time, so this is a second line of defence. The RX head is still a register and
 not the FIFO's own head entry. Marks behind a waiting RX event could then not
 be read, the RX writer would see no read and write no watermark while the
 event waits, and the RX frontier would fall some 30 ns behind after every RX
