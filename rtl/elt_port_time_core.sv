@@ -897,6 +897,34 @@ module elt_port_time_core
     else $error("port %0d acquired with a port-only step outstanding", p);
   end
 
+  // A port out of reset, enabled and with a healthy clock is acquired, or
+  // gets a port-only step, within a bounded number of its markers. Other
+  // ports' steps can hold it off for a few markers each, so the bound is loose.
+  localparam int unsigned StallMarkers = 32;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_assert_progress
+    logic       ready;
+    logic [5:0] stalled;
+
+    assign ready = err_valid && err_port == PortIdWidth'(p) && err_current && !acquired[p] &&
+        port_enable[p] && alive_ok[p] && !alive_lock_clear[p] && !restart_due[p] &&
+        !restart[p] && !in_reset[p] && !step_pending && !step_cmd_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stalled <= '0;
+      end else if (in_reset[p] || acquired[p] ||
+                   (err_port == PortIdWidth'(p) && (plan_start || err_acquire))) begin
+        stalled <= '0;
+      end else if (ready && stalled != '1) begin
+        stalled <= stalled + 6'd1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) stalled < 6'(StallMarkers))
+    else $error("port %0d ready for %0d markers with no acquisition or step", p, StallMarkers);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) trim_valid |-> trim_port == loop_port)
   else $error("trim stage and loop stage name different ports");
 

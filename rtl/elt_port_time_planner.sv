@@ -99,8 +99,13 @@ module elt_port_time_planner
 
   // Planner stages: the sum, under a second, the high seconds
   logic [Stages-1:0] plan_stage;
+  logic              plan_drop;
 
-  assign plan_commit = plan_stage[Stages-1] & plan_busy & ~step_cmd_valid & ~in_reset[plan_port];
+  // A reset of the plan's port drops the plan and frees the planner at once.
+  // Holding off the commit alone would leave the planner busy with no stage
+  // running, and no port-only step could start until the next PHC step.
+  assign plan_drop   = plan_busy & in_reset[plan_port];
+  assign plan_commit = plan_stage[Stages-1] & plan_busy & ~step_cmd_valid & ~plan_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +114,7 @@ module elt_port_time_planner
       plan_stage     <= '0;
       buf_result_due <= 1'b0;
     end else begin
-      plan_stage     <= step_cmd_valid ? '0 : {plan_stage[Stages-2:0], plan_start};
+      plan_stage     <= (step_cmd_valid || plan_drop) ? '0 : {plan_stage[Stages-2:0], plan_start};
       buf_result_due <= step_cmd_valid;
 
       if (plan_start) begin
@@ -117,7 +122,7 @@ module elt_port_time_planner
         plan_port <= start_port;
       end
 
-      if (plan_commit || step_cmd_valid) begin
+      if (plan_commit || plan_drop || step_cmd_valid) begin
         plan_busy <= 1'b0;
       end
     end
@@ -270,6 +275,14 @@ module elt_port_time_planner
   end
 
 `ifndef SYNTHESIS
+  // Every plan ends in its commit, a drop or a PHC step, so the planner is
+  // never busy past its last stage
+  assert property (@(posedge clk) disable iff (!rst_n) plan_busy [* Stages] |=> !plan_busy)
+  else $error("planner busy past its last stage, port %0d", plan_port);
+
+  assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> !plan_busy)
+  else $error("port-only step planned while the planner is busy");
+
   // The result words go down at least two handshakes after the step is loaded
   assert property (@(posedge clk) disable iff (!rst_n) plan_start |-> !buf_result_due)
   else $error("port-only step planned over a PHC step result");
