@@ -13,7 +13,8 @@ and gave every unit a flip-flop budget. A reading of that plan found rows 27
 to 30, and a reading of the resulting specification, from the documents
 alone, found rows 31 to 37. Rows 38 and 39 were found in the top-level
 tests, from the difference between the events missing from the log and the
-count in the gap records. Every row
+count in the gap records, and row 40 from a port that was never acquired
+again after repeated port resets. Every row
 below held for the plan it was found in, and the plan was changed. The last column names the
 test or run that covers the row. A row that names a test that does not pass
 yet is listed in the README's known issues.
@@ -352,3 +353,15 @@ yet is listed in the README's known issues.
      - Only event records that find the log buffer full are counted.
      - merger unit test (a port leaves and returns while the log buffer is
        full), top test ``resets``
+   * - 40
+     - A port reset that arrives while a port-only step is being planned for
+       that port held off the commit but left the planner busy. The port
+       counted as planning from then on, so it was never acquired again, and
+       no other port could be given a port-only step until the next PHC step
+       (``rx_reset_edges`` on seed 205, port 3 still out 300 us after its
+       last reset).
+     - high
+     - A reset of the plan's port drops the plan and frees the planner in the
+       same cycle. Assertions bound the planner's busy time and the markers a
+       ready port can go without an acquisition or a step.
+     - top tests ``rx_reset_edges`` and ``rx_reset_edges_205``
