@@ -364,4 +364,6 @@ yet is listed in the README's known issues.
      - A reset of the plan's port drops the plan and frees the planner in the
        same cycle. Assertions bound the planner's busy time and the markers a
        ready port can go without an acquisition or a step.
-     - top tests ``rx_reset_edges`` and ``rx_reset_edges_205``
+     - port time unit test (a port reset that reaches the core in the
+       plan's commit cycle), top tests ``rx_reset_edges`` and
+       ``rx_reset_edges_205``

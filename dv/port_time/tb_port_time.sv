@@ -1317,6 +1317,33 @@ module tb_port_time;
     wait_us(50.0);
     report_phase("acquisition at a wrap");
 
+    // Port reset while a port-only step is being planned for that port. The
+    // reset is timed to reach the core in the plan's commit cycle, so the plan
+    // must be dropped and the planner freed for the port to acquire again.
+    clear_worst();
+    port_rst_n[3] = 1'b0;
+    wait_us(0.5);
+    port_rst_n[3] = 1'b1;
+    begin
+      int waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(u_core.plan_start && u_core.err_port == 2'd3) && waited < 100_000);
+      check(waited < 100_000, "port 3 plans a port-only step after its reset");
+    end
+    @(posedge clk);
+    #0.1;
+    port_rst_n[3] = 1'b0;
+    wait_us(0.01);
+    port_rst_n[3] = 1'b1;
+    wait_core(8);
+    check(!u_core.plan_busy, "planner freed by a reset of the plan's port");
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "port reset during its planning relocks");
+    wait_us(20.0);
+    report_phase("port reset during planning");
+
     // Core reset alone: every port half returns to its reset state and the
     // unit acquires again from scratch
     clear_worst();
