@@ -461,8 +461,11 @@ module elt_port_time_port
   assign local_epoch = epoch;
 
 `ifndef SYNTHESIS
-  // Markers are 256 cycles apart, far longer than a handshake
-  assert property (@(posedge port_clk) disable iff (!local_rst_n) marker_load |-> !up_busy)
+  // Markers are 256 cycles apart, far longer than a handshake. This and the
+  // comparison with T below start at the second edge, because the state is
+  // unknown until the first edge in reset has cleared it.
+  assert property (@(posedge port_clk) disable iff (!local_rst_n)
+                   1'b1 ##1 marker_load |-> !up_busy)
   else $error("marker while the echo handshake is busy");
 
   assert property (@(posedge clk) disable iff (!link_rst_n) pt_down.load |-> !down_busy)
@@ -496,7 +499,8 @@ module elt_port_time_port
   end
 
   assert property (@(posedge port_clk) disable iff (!local_rst_n)
-                   step_armed && reach_sec_diff == '0 |-> reached == (time_ns >= full_apply_ns))
+                   1'b1 ##1 step_armed && reach_sec_diff == '0 |->
+                   reached == (time_ns >= full_apply_ns))
   else $error("T more than %0d ns from local time", 1 << (ApplyNsWidth - 1));
 
   // Time stays inside one second. These start at the second edge, because
