@@ -127,7 +127,7 @@ Test                       Result  Wall (s)  CPU (s)  Note
 ``stop_step``              pass         151       71  added to the coverage list
 ``sync_core_reset``        pass         813      665
 ``sync_port_reset``        pass         107      105  added to the coverage list
-``rx_reset_edges``         fail         329           port 3 not acquired again, as in the simulator on seed 205
+``rx_reset_edges``         fail         329           port 3 not acquired again (since fixed, passes in 61 s)
 ``ts_rate_over``           pass         124       53  added to the coverage list
 ``stop_lossless_minimal``  pass          50       50  added to the coverage list
 ``clock_bursty_minimal``   pass          71       70  added to the coverage list
@@ -143,10 +143,12 @@ cost of counting coverage. ``top.resets`` (four minutes of CPU time),
 ``top.sync_core_reset`` and the servo tests (five to eleven minutes) were left
 out, and so were the tests that fail.
 
-``top.rx_reset_edges`` fails in Verilator because port 3 is not acquired again
-within 300 us after its 14 resets. The simulator passes it on its own seed but
-fails it the same way on seed 205, so the fault is not Verilator's. Its cause
-is not found yet, and the test is listed in ``dv/known_failures.txt``.
+``top.rx_reset_edges`` failed in Verilator because port 3 was not acquired
+again within 300 us after its 14 resets, and the simulator failed it the same
+way on seed 205. A port reset that met the commit of a port-only step plan
+for that port left the step planner busy for good. With the planner fixed,
+the test passes in Verilator on its own seed and in the simulator on seeds 48
+and 205 (``top.rx_reset_edges_205``).
 
 Not run in Verilator: ``servo_host``, ``servo_holdover``, ``servo_return``,
 ``servo_glitch``, ``servo_period``, ``ref_output`` and ``servo_core_reset``.
