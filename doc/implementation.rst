@@ -173,26 +173,26 @@ per-landing CI. ``make pnr`` runs them after the units.
 Results
 -------
 
-The figures below were measured on the RTL of commit a58e5dc. ``make synth``
+The figures below were measured on the RTL of commit 46e8836. ``make synth``
 gives these parts of the default build with its units kept apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
 =========================================  ======  ======  ==========  ======
-each ``elt_port``                          3,196   2,000   844         450
-merger, with writers and event FIFOs       28,425  13,500  9,143       6,300
-port time core half                        6,273   2,200   1,262       600
-registers, with the completion FIFOs       6,431   3,200   2,977       2,300
-PHC                                        5,571   2,200   1,095       400
-servo                                      1,706   1,300   314         450 for
-reference input and periodic output        1,696   1,100   266         both
-log buffer logic and DMA                   4,575   2,400   1,010       500
-total, default build                       67,416  33,900  19,445      12,350
+each ``elt_port``                          3,117   2,000   796         450
+merger, with writers and event FIFOs       25,629  13,500  8,576       6,300
+port time core half                        5,628   2,200   1,250       600
+registers, with the completion FIFOs       5,839   3,200   2,625       2,300
+PHC                                        4,681   2,200   870         400
+servo                                      1,704   1,300   303         450 for
+reference input and periodic output        1,696   1,100   268         both
+log buffer logic and DMA                   4,309   2,400   910         500
+total, default build                       61,850  33,900  17,988      12,350
 =========================================  ======  ======  ==========  ======
 
 The port row is the largest of the four ports. With its own event writers
-and FIFOs a port has 2,288 flip-flops. The minimal build has 53,856 cells
-and 467 flip-flops in each port.
+and FIFOs a port has 2,182 flip-flops. The minimal build has 48,656 cells
+and 427 flip-flops in each port.
 
 In the layout results, slacks are in picoseconds after detailed routing,
 with extracted parasitics and propagated clocks. Cells are those of the
@@ -201,27 +201,28 @@ unit's own synthesis, without the macros.
 ========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
 Unit                      Cells   Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC    Equivalence
 ========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
-``elt_regs``              6,529   3,794      445.5     41.1     1,448.0   10.3     0         0      proved
-``elt_phc``               5,563   2,361      147.7     44.4     1,067.9   14.3     0         0      proved
-``elt_ref_io``            1,759   755        113.3     34.8     1,053.7   16.6     0         0      proved
-``elt_servo``             1,702   771        646.3     33.3     1,018.1   16.0     0         0      proved
-``elt_port_time_core``    6,202   2,641      313.9     25.3     856.3     18.1     0         0      proved
-``elt_port``              3,154   1,364      160.1     37.5     777.9     14.3     0         0      proved
-``elt_log_dma``           4,424   16,155     208.7     35.6     1,113.6   27.9     0         0      proved
-``elt_merger``            28,567  13,090     417.2     24.5     971.7     23.8     0         0      proved
+``elt_regs``              6,031   3,343      1,179.5   30.0     1,593.5   11.5     0         0      proved
+``elt_phc``               4,983   1,923      306.2     39.2     1,152.8   14.3     0         0      proved
+``elt_ref_io``            1,785   724        166.4     36.8     1,081.5   17.6     0         0      proved
+``elt_servo``             1,723   756        697.8     43.7     1,023.0   15.1     0         0      proved
+``elt_port_time_core``    5,637   2,389      309.1     23.6     846.1     15.9     0         0      proved
+``elt_port``              3,073   1,282      459.9     35.3     773.0     14.3     0         0      proved
+``elt_log_dma``           4,247   16,052     244.2     35.7     1,132.3   30.2     0         0      proved
+``elt_merger``            25,745  11,479     441.9     27.2     987.2     19.1     0         0      see below
 ========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
 
 The whole-block synthesis of ``make synth`` estimates the worst slow-corner
-slack at -28 ps in the default build (the PHC accumulator) and -87 ps in the
-minimal build (the port time error sequencer), with ideal clocks and
-estimated wires. Alone, each unit closes at both corners after layout. The
-minimal build is not laid out.
+slack at -40.1 ps in the default build (a TX stream's next time through the
+pre-merge into the release's frontier minimum) and -11.8 ps in the minimal
+build (the release's eligibility), with ideal clocks and estimated wires.
+Alone, each unit closes at both corners after layout. The minimal build is
+not laid out.
 
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,512 checks, no failure           77 s
-``gate.reset``     pass, 62,002 checks, no failure            10 s
+``gate.main``      pass, 197,412 checks, no failure           38 s
+``gate.reset``     pass, 62,002 checks, no failure            5 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and
