@@ -211,6 +211,11 @@ Unit                      Cells   Die (um2)  WC setup  WC hold  BC setup  BC hol
 ``elt_merger``            25,745  11,479     441.9     27.2     987.2     19.1     0         0      see below
 ========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
 
+The equivalence check of the merger's routed netlist ended undecided (exit
+2). It found no relation between the registers of the two netlists from
+their power-up state and asked for the resets to be named. The check stays
+failed in ``make pnr`` until it decides.
+
 The whole-block synthesis of ``make synth`` estimates the worst slow-corner
 slack at -40.1 ps in the default build (a TX stream's next time through the
 pre-merge into the release's frontier minimum) and -11.8 ps in the minimal
