@@ -213,8 +213,10 @@ Unit                      Cells   Die (um2)  WC setup  WC hold  BC setup  BC hol
 
 The equivalence check of the merger's routed netlist ended undecided (exit
 2). It found no relation between the registers of the two netlists from
-their power-up state and asked for the resets to be named. The check stays
-failed in ``make pnr`` until it decides.
+their power-up state and asked for the resets to be named. A second run
+with the core, event writer and port resets named ran out of its 20-minute
+budget, also undecided. The check stays failed in ``make pnr`` until it
+decides.
 
 The whole-block synthesis of ``make synth`` estimates the worst slow-corner
 slack at -40.1 ps in the default build (a TX stream's next time through the
