@@ -7,6 +7,7 @@ package elt_pkg;
     bit          HasServo;
     bit          HasOneStep;
     bit          HasRx;
+    bit          HasHist;
     int unsigned TxFifoDepth;
     int unsigned RxFifoDepth;
     int unsigned TsFifoDepth;
@@ -21,6 +22,7 @@ package elt_pkg;
     HasServo:     1'b1,
     HasOneStep:   1'b1,
     HasRx:        1'b1,
+    HasHist:      1'b0,
     TxFifoDepth:  16,
     RxFifoDepth:  4,
     TsFifoDepth:  4,
@@ -35,6 +37,23 @@ package elt_pkg;
     HasServo:     1'b0,
     HasOneStep:   1'b0,
     HasRx:        1'b0,
+    HasHist:      1'b0,
+    TxFifoDepth:  16,
+    RxFifoDepth:  4,
+    TsFifoDepth:  4,
+    FrameIdWidth: 32,
+    AxiAddrWidth: 64,
+    AxiDataWidth: 128,
+    AxiIdWidth:   4
+  };
+
+  // Default build with every finished later feature
+  localparam elt_cfg_t ExtendedCfg = '{
+    NumPorts:     4,
+    HasServo:     1'b1,
+    HasOneStep:   1'b1,
+    HasRx:        1'b1,
+    HasHist:      1'b1,
     TxFifoDepth:  16,
     RxFifoDepth:  4,
     TsFifoDepth:  4,
@@ -47,6 +66,8 @@ package elt_pkg;
   // Build selected at compile time
 `ifdef ELT_MINIMAL
   localparam elt_cfg_t BuildCfg = MinimalCfg;
+`elsif ELT_EXTENDED
+  localparam elt_cfg_t BuildCfg = ExtendedCfg;
 `else
   localparam elt_cfg_t BuildCfg = DefaultCfg;
 `endif
@@ -360,8 +381,23 @@ package elt_pkg;
   localparam logic [1:0] AxiRespDecErr = 2'b11;
   localparam logic [1:0] AxiBurstIncr = 2'b01;
 
-  // TX tuser on the first beat of a frame
+  // Trigger of an order: the SOF stamp of the received frame that caused it,
+  // with the two low bits of its seconds
+  localparam int unsigned TriggerSecWidth = 2;
+
   typedef struct packed {
+    logic                       valid;
+    logic                       locked;
+    logic [EpochWidth-1:0]      epoch;
+    logic [TriggerSecWidth-1:0] sec;
+    logic [NsWidth-1:0]         ns;
+    logic [SubNsWidth-1:0]      subns;
+  } elt_trigger_t;
+
+  // TX tuser on the first beat of a frame. The trigger is read only in builds
+  // with latency histograms.
+  typedef struct packed {
+    elt_trigger_t            trigger;
     logic                    two_step;
     logic                    speculative;
     logic [FrameIdWidth-1:0] frame_id;
@@ -385,8 +421,11 @@ package elt_pkg;
     logic                     tuser;
   } elt_axis_rx_t;
 
-  // RX sideband on the last beat
+  // RX sideband. The stamp is presented with valid on the last beat and, in
+  // builds with latency histograms, with sof_valid on every beat from the
+  // frame's second on.
   typedef struct packed {
+    logic                  sof_valid;
     logic                  valid;
     logic                  locked;
     logic [EpochWidth-1:0] epoch;
