@@ -5,6 +5,7 @@ rtl/elt_sync_handshake.sv
 rtl/elt_sync_reset.sv
 rtl/elt_clock_gate.sv
 rtl/elt_ram_sp.sv
+rtl/elt_regfile.sv
 rtl/elt_async_fifo.sv
 rtl/elt_regs_ts_fifo.sv
 rtl/elt_regs_field.sv
