@@ -18,10 +18,11 @@ TEST_TIMEOUT := 1200
 MUTANT_TIMEOUT := 1200
 MODEL_TIMEOUT := 300
 
-# Shipped builds
-BUILDS := default minimal
+# Shipped builds, and the extended build with every finished later feature
+BUILDS := default minimal extended
 define_default :=
 define_minimal := +define+ELT_MINIMAL
+define_extended := +define+ELT_EXTENDED
 # Default build on the RAM wrapper's macro branch, tested with the macro model
 define_macro := +define+ELT_ASAP7_MACROS
 
@@ -110,7 +111,7 @@ $(BUILD)/$(1)/obj/%/built: FORCE
 	@mkdir -p $$(@D) && rm -f $$@
 	@unit=$$$$(echo $$* | cut -d. -f1); build=$$$$(echo $$* | cut -d. -f2); \
 	  defines="$$(define_default)"; \
-	  case $$$$build in minimal) defines="$$(define_minimal)";; macro) defines="$$(define_macro)";; esac; \
+	  case $$$$build in minimal) defines="$$(define_minimal)";; extended) defines="$$(define_extended)";; macro) defines="$$(define_macro)";; esac; \
 	  echo "verilator model $$* ($(1))"; \
 	  if $$(VERILATOR_TEST) $$(vmodel_options_$(1)) $$(vmodel_speed) --top-module tb_$$$$unit $$$$defines \
 	    -f $$(DV)/$$$$unit/tb.f --Mdir $$(@D) > $$(@D)/build.log 2>&1; then \
