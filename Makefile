@@ -187,7 +187,10 @@ ASAP7_LIBS := \
   $(ASAP7)/lib/NLDM/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7)/lib/NLDM/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $(ASAP7)/lib/NLDM/fakeram7_256x256.lib
+  $(ASAP7)/lib/NLDM/fakeram7_256x256.lib \
+  $(ASAP7)/lib/NLDM/fakeregfile_32x46.lib \
+  $(ASAP7)/lib/NLDM/fakeregfile_64x64.lib \
+  $(ASAP7)/lib/NLDM/fakeregfile_128x64.lib
 # The platform's list without ICG*, which the clock gate wrapper maps to
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 SDC := syn/elt_tsu.sdc
