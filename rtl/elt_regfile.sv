@@ -9,40 +9,61 @@ module elt_regfile #(
   parameter int unsigned Words = 32,
   parameter int unsigned Width = 46
 ) (
-  input  logic                     wr_clk,
-  input  logic                     wr_en,
-  input  logic [$clog2(Words)-1:0] wr_addr,
-  input  logic [Width-1:0]         wr_data,
-  input  logic [Width-1:0]         wr_mask,
+  input logic                     wr_clk,
+  input logic                     wr_en,
+  input logic [$clog2(Words)-1:0] wr_addr,
+  input logic [        Width-1:0] wr_data,
+  input logic [        Width-1:0] wr_mask,
 
   input  logic                     rd_clk,
   input  logic                     rd_en,
   input  logic [$clog2(Words)-1:0] rd_addr,
-  output logic [Width-1:0]         rd_data
+  output logic [        Width-1:0] rd_data
 );
 
   localparam int unsigned AddrWidth = $clog2(Words);
 
 `ifdef ELT_ASAP7_MACROS
-  // Macro shape: the narrow 32-row macro where the rows fit it, else 64 or
-  // 128 rows of 64 bits. Wider rows take macros side by side, and more rows
-  // than one macro holds take banks.
-  localparam int unsigned MacroWords = Words <= 32 && Width <= 46 ? 32 : Words <= 64 ? 64 : 128;
-  localparam int unsigned MacroWidth = MacroWords == 32 ? 46 : 64;
+  // Macro shape: the one whose columns and banks take the least area, by the
+  // macros' Liberty areas in thousandths of a square micron. Wider rows take
+  // macros side by side, and more rows than one macro holds take banks.
+  localparam int unsigned Shapes = 3;
+  localparam int unsigned ShapeWords[Shapes] = '{32, 64, 128};
+  localparam int unsigned ShapeWidth[Shapes] = '{46, 64, 64};
+  localparam int unsigned ShapeArea[Shapes] = '{82_413, 229_324, 275_188};
+
+  function automatic int unsigned shape_cost(int unsigned shape);
+    return ((Width + ShapeWidth[shape] - 1) / ShapeWidth[shape]) *
+        ((Words + ShapeWords[shape] - 1) / ShapeWords[shape]) * ShapeArea[shape];
+  endfunction
+
+  function automatic int unsigned best_shape();
+    int unsigned best = 0;
+    for (int unsigned shape = 1; shape < Shapes; shape++) begin
+      if (shape_cost(shape) < shape_cost(best)) begin
+        best = shape;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned Shape = best_shape();
+  localparam int unsigned MacroWords = ShapeWords[Shape];
+  localparam int unsigned MacroWidth = ShapeWidth[Shape];
   localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned Banks = (Words + MacroWords - 1) / MacroWords;
   localparam int unsigned BankWidth = Banks > 1 ? $clog2(Banks) : 1;
   localparam int unsigned PaddedWidth = Columns * MacroWidth;
 
-  logic [PaddedWidth-1:0]                 padded_data;
-  logic [PaddedWidth-1:0]                 padded_mask;
-  logic [Banks-1:0][PaddedWidth-1:0]      bank_rdata;
-  logic [MacroAddrWidth-1:0]              wr_row;
-  logic [MacroAddrWidth-1:0]              rd_row;
-  logic [BankWidth-1:0]                   wr_bank;
-  logic [BankWidth-1:0]                   rd_bank;
-  logic [BankWidth-1:0]                   rd_bank_q;
+  logic [   PaddedWidth-1:0]                  padded_data;
+  logic [   PaddedWidth-1:0]                  padded_mask;
+  logic [         Banks-1:0][PaddedWidth-1:0] bank_rdata;
+  logic [MacroAddrWidth-1:0]                  wr_row;
+  logic [MacroAddrWidth-1:0]                  rd_row;
+  logic [     BankWidth-1:0]                  wr_bank;
+  logic [     BankWidth-1:0]                  rd_bank;
+  logic [     BankWidth-1:0]                  rd_bank_q;
 
   assign padded_data = PaddedWidth'(wr_data);
   assign padded_mask = PaddedWidth'(wr_mask);
@@ -50,8 +71,8 @@ module elt_regfile #(
   assign rd_row = MacroAddrWidth'(rd_addr);
 
   if (Banks > 1) begin : g_bank_select
-    assign wr_bank = wr_addr[AddrWidth-1 -: BankWidth];
-    assign rd_bank = rd_addr[AddrWidth-1 -: BankWidth];
+    assign wr_bank = wr_addr[AddrWidth-1-:BankWidth];
+    assign rd_bank = rd_addr[AddrWidth-1-:BankWidth];
   end else begin : g_one_bank
     assign wr_bank = '0;
     assign rd_bank = '0;
@@ -59,41 +80,41 @@ module elt_regfile #(
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     for (genvar c = 0; c < Columns; c++) begin : g_column
-      if (MacroWords == 32) begin : g_32x46
+      if (Shape == 0) begin : g_32x46
         fakeregfile_32x46 u_macro (
           .wclk     (wr_clk),
           .wen_in   (wr_en && wr_bank == BankWidth'(b)),
           .waddr_in (wr_row),
-          .wdata_in (padded_data[c*MacroWidth +: MacroWidth]),
-          .wmask_in (padded_mask[c*MacroWidth +: MacroWidth]),
+          .wdata_in (padded_data[c*MacroWidth+:MacroWidth]),
+          .wmask_in (padded_mask[c*MacroWidth+:MacroWidth]),
           .rclk     (rd_clk),
           .ren_in   (rd_en && rd_bank == BankWidth'(b)),
           .raddr_in (rd_row),
-          .rdata_out(bank_rdata[b][c*MacroWidth +: MacroWidth])
+          .rdata_out(bank_rdata[b][c*MacroWidth+:MacroWidth])
         );
-      end else if (MacroWords == 64) begin : g_64x64
+      end else if (Shape == 1) begin : g_64x64
         fakeregfile_64x64 u_macro (
           .wclk     (wr_clk),
           .wen_in   (wr_en && wr_bank == BankWidth'(b)),
           .waddr_in (wr_row),
-          .wdata_in (padded_data[c*MacroWidth +: MacroWidth]),
-          .wmask_in (padded_mask[c*MacroWidth +: MacroWidth]),
+          .wdata_in (padded_data[c*MacroWidth+:MacroWidth]),
+          .wmask_in (padded_mask[c*MacroWidth+:MacroWidth]),
           .rclk     (rd_clk),
           .ren_in   (rd_en && rd_bank == BankWidth'(b)),
           .raddr_in (rd_row),
-          .rdata_out(bank_rdata[b][c*MacroWidth +: MacroWidth])
+          .rdata_out(bank_rdata[b][c*MacroWidth+:MacroWidth])
         );
       end else begin : g_128x64
         fakeregfile_128x64 u_macro (
           .wclk     (wr_clk),
           .wen_in   (wr_en && wr_bank == BankWidth'(b)),
           .waddr_in (wr_row),
-          .wdata_in (padded_data[c*MacroWidth +: MacroWidth]),
-          .wmask_in (padded_mask[c*MacroWidth +: MacroWidth]),
+          .wdata_in (padded_data[c*MacroWidth+:MacroWidth]),
+          .wmask_in (padded_mask[c*MacroWidth+:MacroWidth]),
           .rclk     (rd_clk),
           .ren_in   (rd_en && rd_bank == BankWidth'(b)),
           .raddr_in (rd_row),
-          .rdata_out(bank_rdata[b][c*MacroWidth +: MacroWidth])
+          .rdata_out(bank_rdata[b][c*MacroWidth+:MacroWidth])
         );
       end
     end
@@ -114,7 +135,7 @@ module elt_regfile #(
 
 `else
   // Behavioural array for lint, design checks and simulation without macros
-  logic [Width-1:0] memory [Words];
+  logic [Width-1:0] memory  [Words];
   logic [Width-1:0] rdata_q;
 
   always_ff @(posedge wr_clk) begin
@@ -123,50 +144,59 @@ module elt_regfile #(
     end
   end
 
-`ifdef SYNTHESIS
   always_ff @(posedge rd_clk) begin
     if (rd_en) begin
       rdata_q <= memory[rd_addr];
     end
   end
+
+`ifdef SYNTHESIS
+  assign rd_data = rdata_q;
+`elsif FORMAL
+  assign rd_data = rdata_q;
 `else
   // In simulation the data goes unknown after an edge without a read, and a
   // read of the row written at the same edge returns unknown data, as the
-  // macros give.
-  realtime last_read_time = -1.0;
-  realtime last_write_time = -1.0;
-  logic [AddrWidth-1:0] last_read_addr;
-  logic [AddrWidth-1:0] last_write_addr;
+  // macros give. Each port stamps its edges, and the read is judged from
+  // the stamps once both ports have updated them. The last two writes are
+  // kept, because a faster write clock can write again before the next read.
+  realtime                 read_time_q;
+  logic    [AddrWidth-1:0] read_addr_q;
+  logic                    read_valid_q;
+  realtime                 write_time_q [2];
+  logic    [AddrWidth-1:0] write_addr_q [2];
+  logic                    read_spoiled;
 
-  always @(posedge rd_clk) begin
-    if (rd_en === 1'b1) begin
-      last_read_time = $realtime;
-      last_read_addr = rd_addr;
-      if (last_write_time == $realtime && last_write_addr == rd_addr) begin
-        rdata_q <= 'x;
-      end else begin
-        rdata_q <= memory[rd_addr];
-      end
-    end else begin
-      rdata_q <= 'x;
-    end
+  always_ff @(posedge rd_clk) begin
+    read_time_q  <= $realtime;
+    read_addr_q  <= rd_addr;
+    read_valid_q <= rd_en === 1'b1;
   end
 
-  always @(posedge wr_clk) begin
+  always_ff @(posedge wr_clk) begin
     if (wr_en === 1'b1) begin
-      last_write_time = $realtime;
-      last_write_addr = wr_addr;
-      if (last_read_time == $realtime && last_read_addr == wr_addr) begin
-        rdata_q <= 'x;
+      write_time_q[1] <= write_time_q[0];
+      write_addr_q[1] <= write_addr_q[0];
+      write_time_q[0] <= $realtime;
+      write_addr_q[0] <= wr_addr;
+    end
+  end
+
+  always_comb begin
+    read_spoiled = read_valid_q !== 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      if (write_time_q[i] == read_time_q && write_addr_q[i] === read_addr_q) begin
+        read_spoiled = 1'b1;
       end
     end
   end
-`endif
 
-  assign rd_data = rdata_q;
+  assign rd_data = read_spoiled ? 'x : rdata_q;
+`endif
 `endif
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   if (Words < 2 || (1 << AddrWidth) != Words) begin : g_bad_words
     $error("elt_regfile rows must be a power of two");
   end
@@ -178,6 +208,7 @@ module elt_regfile #(
   a_read_known :
   assert property (@(posedge rd_clk) !$isunknown(rd_en) && (!rd_en || !$isunknown(rd_addr)))
   else $error("register file read with unknown enable or address");
+`endif
 `endif
 
 endmodule
