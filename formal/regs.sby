@@ -11,7 +11,7 @@ abc bmc3
 
 [script]
 read_verilog -formal fv_step_delay.v
-read_slang -D FORMAL --top fv_regs --blackboxed-module fv_step_delay fv_step_delay_stub.sv elt_pkg.sv elt_clock_gate.sv elt_regs_field.sv elt_regs_ts_fifo.sv elt_regs_port.sv elt_regs.sv regs_props.sv regs_bind.sv fv_regs.sv
+read_slang -D FORMAL --top fv_regs --blackboxed-module fv_step_delay fv_step_delay_stub.sv elt_pkg.sv elt_clock_gate.sv elt_regs_field.sv elt_regfile.sv elt_regs_ts_fifo.sv elt_regs_port.sv elt_regs.sv regs_props.sv regs_bind.sv fv_regs.sv
 hierarchy -top fv_regs
 prep -top fv_regs
 
@@ -21,6 +21,7 @@ fv_step_delay_stub.sv
 ../rtl/elt_pkg.sv
 ../rtl/elt_clock_gate.sv
 ../rtl/elt_regs_field.sv
+../rtl/elt_regfile.sv
 ../rtl/elt_regs_ts_fifo.sv
 ../rtl/elt_regs_port.sv
 ../rtl/elt_regs.sv

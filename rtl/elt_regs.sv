@@ -5,7 +5,9 @@
 // access phase, so the wide read multiplexer gets a whole cycle. Read side
 // effects (the time shadow latch and the two-step read arming and pop) happen
 // in that same setup cycle, and writes take effect at the end of the access
-// phase.
+// phase. The completion words are the exception: their row of the completion
+// register file is read at the end of the setup phase and goes to prdata in
+// the access phase.
 module elt_regs
   import elt_pkg::*;
 #(
@@ -615,7 +617,6 @@ module elt_regs
   logic         [    DataWidth-1:0]                   port_read_value;
   logic         [     NumPorts-1:0][TsLevelWidth-1:0] ts_level;
   logic         [     NumPorts-1:0]                   ts_overflow;
-  logic         [     NumPorts-1:0][FrameIdWidth-1:0] ts_head_frame_id;
   logic         [     NumPorts-1:0]                   ts_accepted;
   logic         [     NumPorts-1:0]                   ts_dropped;
   logic         [     NumPorts-1:0]                   locked_rise;
@@ -624,8 +625,11 @@ module elt_regs
   logic         [     NumPorts-1:0]                   ts_pop;
   logic         [ HighSecWidth-1:0]                   ts_high_sec;
   logic         [     NumPorts-1:0]                   ts_head_valid;
-  elt_capture_t [     NumPorts-1:0]                   ts_head_capture;
+  logic         [     NumPorts-1:0]                   ts_overflow_clear;
+  logic         [ FrameIdWidth-1:0]                   ts_head_frame_id;
+  elt_capture_t                                       ts_head_capture;
   elt_capture_t                                       ts_capture;
+  logic                                               ts_row_read;
   logic                                               ts_arm_read;
   logic                                               ts_last_read;
   logic                                               ts_armed_q;
@@ -656,35 +660,54 @@ module elt_regs
     elt_regs_port #(
       .Cfg        (Cfg),
       .WordWidth  (PortWordWidth),
-      .LevelWidth (TsLevelWidth),
       .LoadSpacing(LoadSpacing)
     ) u_port (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .write           (port_write_block && port_select == PortIndex),
-      .ts_pop          (ts_pop[p]),
-      .word            (port_word),
-      .wdata           (wdata),
-      .byte_mask       (byte_mask),
-      .port_cfg        (port_cfg[p]),
-      .port_cfg_load   (port_cfg_load[p]),
-      .locked          (port_locked[p]),
-      .timeout         (port_timeout[p]),
-      .locked_rise     (locked_rise[p]),
-      .locked_fall     (locked_fall[p]),
-      .timeout_rise    (timeout_rise[p]),
-      .ts_push         (ts_cpl.valid && ts_cpl.port == PortIndex),
-      .ts_frame_id     (ts_cpl.frame_id),
-      .ts_capture      (ts_capture),
-      .ts_accepted     (ts_accepted[p]),
-      .ts_dropped      (ts_dropped[p]),
-      .ts_level        (ts_level[p]),
-      .ts_overflow     (ts_overflow[p]),
-      .ts_head_frame_id(ts_head_frame_id[p]),
-      .ts_head_valid   (ts_head_valid[p]),
-      .ts_head_capture (ts_head_capture[p])
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write            (port_write_block && port_select == PortIndex),
+      .word             (port_word),
+      .wdata            (wdata),
+      .byte_mask        (byte_mask),
+      .port_cfg         (port_cfg[p]),
+      .port_cfg_load    (port_cfg_load[p]),
+      .locked           (port_locked[p]),
+      .timeout          (port_timeout[p]),
+      .locked_rise      (locked_rise[p]),
+      .locked_fall      (locked_fall[p]),
+      .timeout_rise     (timeout_rise[p]),
+      .ts_overflow_clear(ts_overflow_clear[p])
     );
   end
+
+  // Completion FIFOs of every port in one register file. The head row of the
+  // addressed port is read in the setup phase of a TS_FRAME_ID, TS_NS or
+  // TS_SEC_LO read, so it is on ts_head_* in the access phase.
+  assign ts_row_read = port_read_block &&
+      (port_word == TsFrameIdWord || port_word == TsNsWord || port_word == TsSecLoWord);
+
+  elt_regs_ts_fifo #(
+    .NumPorts  (NumPorts),
+    .Depth     (Cfg.TsFifoDepth),
+    .LevelWidth(TsLevelWidth)
+  ) u_ts_fifo (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .push          (ts_cpl.valid),
+    .push_port     (ts_cpl.port),
+    .push_frame_id (ts_cpl.frame_id),
+    .push_capture  (ts_capture),
+    .accepted      (ts_accepted),
+    .dropped       (ts_dropped),
+    .read          (ts_row_read),
+    .read_port     (port_select),
+    .pop           (ts_pop),
+    .overflow_clear(ts_overflow_clear),
+    .head_frame_id (ts_head_frame_id),
+    .head_capture  (ts_head_capture),
+    .head_valid    (ts_head_valid),
+    .level         (ts_level),
+    .overflow      (ts_overflow)
+  );
 
   // Completion reads
   //
@@ -711,11 +734,11 @@ module elt_regs
   //
   // The seconds of the current epoch and of the one before are kept apart by
   // epoch parity, each register following the PHC while its parity is the
-  // current one. The arming read compares the head's low 10 bits with the
-  // reference of its own epoch and keeps the result with the reference's
-  // upper bits, and the next cycle adds the resulting -1, 0 or +1, so the
-  // head takes the seconds nearest those of its epoch at the arming read, the
-  // way the merger extends a capture.
+  // current one. In the access phase of the arming read the head's low 10
+  // bits are compared with the reference of its own epoch, and the result is
+  // kept with the reference's upper bits. The next cycle adds the resulting
+  // -1, 0 or +1, so the head takes the seconds nearest those of its epoch at
+  // the arming read, the way the merger extends a capture.
   logic [    SecWidth-1:0] epoch_sec          [2];
   logic [    SecWidth-1:0] head_ref_sec;
   logic [ LowSecWidth-1:0] head_low;
@@ -725,6 +748,9 @@ module elt_regs
   logic                    rebuild_earlier_q;
   logic                    rebuild_later_q;
   logic [HighSecWidth-1:0] rebuild_ref_high_q;
+  logic [  EpochWidth-1:0] rebuild_epoch_q;
+  logic [  SubNsWidth-1:0] rebuild_subns_q;
+  logic                    ts_arm_access_q;
 
   // The registers hold data only, so they have no reset. A parity becomes
   // the previous epoch's only after it has followed the PHC through a whole
@@ -748,19 +774,31 @@ module elt_regs
     assign epoch_sec[parity] = ~epoch_sec_n_q;
   end
 
-  // Arming read: where the capture lies against the reference
-  assign head_parity = ts_head_capture[port_select].epoch[0];
-  assign head_low = ts_head_capture[port_select].sec;
-  assign head_ref_sec = (phc_epoch[0] == head_parity) ? phc_time.sec : epoch_sec[head_parity];
+  // Arming read: where the capture lies against the reference. In the
+  // access phase the register of the current parity holds the PHC seconds of
+  // the setup phase, and the other one is unchanged since then, so the
+  // reference is the one the setup phase saw.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_arm_access_q <= 1'b0;
+    end else begin
+      ts_arm_access_q <= ts_arm_read;
+    end
+  end
+
+  assign head_parity = ts_head_capture.epoch[0];
+  assign head_low = ts_head_capture.sec;
+  assign head_ref_sec = epoch_sec[head_parity];
   assign {head_borrow, head_distance} = {1'b0, head_low} - {1'b0, head_ref_sec[LowSecWidth-1:0]};
 
-  // The -1 or +1 is added in the cycle after the arming read, into the same
-  // register, because a 38-bit ripple in front of the read multiplexer does
-  // not close. The next transfer's setup cycle is two cycles after the
-  // arming read at the earliest, so every later word sees the result. Even
-  // alone the add is too long as one ripple, so the arming read also keeps,
-  // for each byte, whether every bit below it is one or zero, and each byte
-  // then takes its own carry or borrow.
+  // The -1 or +1 is added in the cycle after the arming read's access phase,
+  // into the same register, because a 38-bit ripple behind the register file
+  // does not close. The next transfer's access phase is at that cycle's end
+  // at the earliest, so every later word sees the result. Even alone the add
+  // is too long as one ripple, so the compare also keeps, for each byte,
+  // whether every bit below it is one or zero, and each byte then takes its
+  // own carry or borrow. The epoch and sub-nanoseconds are kept too, so that
+  // the TS_SEC_HI read that pops the head reads no row.
   localparam int unsigned RebuildBytes = (HighSecWidth + 7) / 8;
 
   logic                    rebuild_adjust_q;
@@ -804,13 +842,13 @@ module elt_regs
     if (!rst_n) begin
       rebuild_adjust_q <= 1'b0;
     end else begin
-      rebuild_adjust_q <= ts_arm_read;
+      rebuild_adjust_q <= ts_arm_access_q;
     end
   end
 
   elt_clock_gate u_rebuild_gate (
     .clk        (clk),
-    .enable     (ts_arm_read || rebuild_adjust_q),
+    .enable     (ts_arm_access_q || rebuild_adjust_q),
     .test_enable(1'b0),
     .gated_clk  (rebuild_clk)
   );
@@ -824,6 +862,8 @@ module elt_regs
       rebuild_ref_high_q    <= head_ref_high;
       rebuild_ones_below_q  <= head_ones_below;
       rebuild_zeros_below_q <= head_zeros_below;
+      rebuild_epoch_q       <= ts_head_capture.epoch;
+      rebuild_subns_q       <= ts_head_capture.subns;
     end
   end
 
@@ -841,14 +881,11 @@ module elt_regs
     logic [31:0]             phase_error;
     logic [TsLevelWidth-1:0] ts_level;
     logic                    ts_overflow;
-    logic [FrameIdWidth-1:0] ts_frame_id;
-    elt_capture_t            ts_capture;
   } port_view_t;
 
   port_view_t [MaxPorts-1:0] port_view;
   port_view_t                view;
   logic                      view_armed;
-  logic       [SecWidth-1:0] view_sec;
 
   for (genvar p = 0; p < MaxPorts; p++) begin : g_port_view
     if (p < NumPorts) begin : g_present
@@ -863,9 +900,7 @@ module elt_regs
               },
               phase_error: port_phase_error[p],
               ts_level: ts_level[p],
-              ts_overflow: ts_overflow[p],
-              ts_frame_id: ts_head_frame_id[p],
-              ts_capture: ts_head_capture[p]
+              ts_overflow: ts_overflow[p]
           };
     end else begin : g_absent
       assign port_view[p] = '0;
@@ -874,7 +909,6 @@ module elt_regs
 
   assign view = port_view[port_select];
   assign view_armed = ts_armed_q && ts_armed_port_q == port_select;
-  assign view_sec = {ts_high_sec, view.ts_capture.sec};
 
   always_comb begin
     port_read_value = '0;
@@ -885,18 +919,55 @@ module elt_regs
       PortStatusWord: port_read_value = 32'(view.status);
       PhaseErrWord: port_read_value = view.phase_error;
       TsStatusWord: port_read_value = {23'b0, view.ts_overflow, 3'b0, view.ts_level};
-      TsFrameIdWord: port_read_value = view.ts_frame_id;
-      TsNsWord: port_read_value = view_armed ? 32'(view.ts_capture.ns) : '0;
-      TsSecLoWord: port_read_value = view_armed ? view_sec[31:0] : '0;
-      TsSecHiWord: begin
-        if (view_armed) begin
-          port_read_value = {
-            1'b1, 7'b0, view.ts_capture.subns, view.ts_capture.epoch, view_sec[47:32]
-          };
-        end
-      end
       default: ;
     endcase
+  end
+
+  // Completion words
+  //
+  // TS_FRAME_ID, TS_NS and TS_SEC_LO come from the register file, which
+  // returns the head row in the access phase. They bypass the response
+  // register and are ORed into prdata, which that register leaves at zero
+  // for them. Whether a word shows the entry is decided in the setup phase
+  // and kept in a flag for the access phase, so the undefined row of a read
+  // that met a push is never shown.
+  logic                 ts_frame_word_q;
+  logic                 ts_ns_word_q;
+  logic                 ts_sec_lo_word_q;
+  logic                 ts_sec_hi_word_q;
+  logic [ SecWidth-1:0] ts_sec;
+  logic [DataWidth-1:0] ts_read_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_frame_word_q  <= 1'b0;
+      ts_ns_word_q     <= 1'b0;
+      ts_sec_lo_word_q <= 1'b0;
+      ts_sec_hi_word_q <= 1'b0;
+    end else begin
+      ts_frame_word_q <= ts_arm_read && 32'(port_select) < NumPorts && ts_head_valid[port_select];
+      ts_ns_word_q <= port_read_block && port_word == TsNsWord && view_armed;
+      ts_sec_lo_word_q <= port_read_block && port_word == TsSecLoWord && view_armed;
+      ts_sec_hi_word_q <= ts_last_read && view_armed;
+    end
+  end
+
+  assign ts_sec = {ts_high_sec, ts_head_capture.sec};
+
+  always_comb begin
+    ts_read_value = '0;
+    if (ts_frame_word_q) begin
+      ts_read_value = ts_head_frame_id;
+    end
+    if (ts_ns_word_q) begin
+      ts_read_value = 32'(ts_head_capture.ns);
+    end
+    if (ts_sec_lo_word_q) begin
+      ts_read_value = ts_sec[31:0];
+    end
+    if (ts_sec_hi_word_q) begin
+      ts_read_value = {1'b1, 7'b0, rebuild_subns_q, rebuild_epoch_q, ts_sec[SecWidth-1:32]};
+    end
   end
 
   // STATUS and irq
@@ -1074,7 +1145,7 @@ module elt_regs
   end
 
   assign apb_rsp.pready = ready_q;
-  assign apb_rsp.prdata = ~read_data_n_q;
+  assign apb_rsp.prdata = ~read_data_n_q | ts_read_value;
   assign apb_rsp.pslverr = error_q;
   assign irq = irq_q;
 

@@ -1,10 +1,9 @@
-// Register block of one port: settings, load pacing, status edges and two-step completions
+// Register block of one port: settings, load pacing and status edges
 module elt_regs_port
   import elt_pkg::*;
 #(
   parameter elt_cfg_t Cfg = DefaultCfg,
   parameter int unsigned WordWidth = 4,
-  parameter int unsigned LevelWidth = 5,
   parameter int unsigned LoadSpacing = 8
 ) (
   input logic clk,
@@ -12,7 +11,6 @@ module elt_regs_port
 
   // Register writes, already decoded to this port
   input logic                    write,
-  input logic                    ts_pop,
   input logic [   WordWidth-1:0] word,
   input logic [ApbDataWidth-1:0] wdata,
   input logic [ApbDataWidth-1:0] byte_mask,
@@ -28,19 +26,8 @@ module elt_regs_port
   output logic locked_fall,
   output logic timeout_rise,
 
-  // Two-step completions
-  input  logic                            ts_push,
-  input  logic         [FrameIdWidth-1:0] ts_frame_id,
-  input  elt_capture_t                    ts_capture,
-  output logic                            ts_accepted,
-  output logic                            ts_dropped,
-
-  // Completion state for the register block's read multiplexer
-  output logic         [  LevelWidth-1:0] ts_level,
-  output logic                            ts_overflow,
-  output logic         [FrameIdWidth-1:0] ts_head_frame_id,
-  output logic                            ts_head_valid,
-  output elt_capture_t                    ts_head_capture
+  // Completion FIFO overflow clear, a W1C of TS_STATUS
+  output logic ts_overflow_clear
 );
 
   localparam int unsigned HoldoffWidth = $clog2(LoadSpacing);
@@ -170,31 +157,13 @@ module elt_regs_port
   assign locked_fall  = ~locked & locked_q;
   assign timeout_rise = timeout & ~timeout_q;
 
-  // Two-step completions
+  // Completion FIFO overflow clear
   logic overflow_clear;
 
   assign overflow_clear = write & (word == TsStatusWord) & byte_mask[OverflowBit] &
       wdata[OverflowBit];
 
-  elt_regs_ts_fifo #(
-    .Depth     (Cfg.TsFifoDepth),
-    .LevelWidth(LevelWidth)
-  ) u_ts_fifo (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .push          (ts_push),
-    .push_frame_id (ts_frame_id),
-    .push_capture  (ts_capture),
-    .accepted      (ts_accepted),
-    .dropped       (ts_dropped),
-    .pop           (ts_pop),
-    .overflow_clear(overflow_clear),
-    .head_frame_id (ts_head_frame_id),
-    .head_valid    (ts_head_valid),
-    .head_capture  (ts_head_capture),
-    .level         (ts_level),
-    .overflow      (ts_overflow)
-  );
+  assign ts_overflow_clear = overflow_clear;
 
 `ifndef SYNTHESIS
   property p_load_spacing;

@@ -281,6 +281,7 @@ module regs_env
   int unsigned                    ts_reads_completed;
   // Captures accepted during the race test, with the number of reads of each
   int unsigned                    ts_read_count         [logic [31:0]];
+  elt_stamp_t                     ts_pushed_stamp       [logic [31:0]];
   bit                             ts_track_ids;
   logic         [           31:0] ts_next_id;
 
@@ -618,7 +619,10 @@ module regs_env
           ts_queue[p].push_back('{frame_id: ts_cpl.frame_id, stamp: ts_cpl.stamp});
           status_set[StTsReady] = 1'b1;
           ts_pushes_accepted++;
-          if (ts_track_ids) ts_read_count[ts_cpl.frame_id] = 0;
+          if (ts_track_ids) begin
+            ts_read_count[ts_cpl.frame_id]   = 0;
+            ts_pushed_stamp[ts_cpl.frame_id] = ts_cpl.stamp;
+          end
         end else begin
           ts_overflow_m[p] = 1'b1;
           status_set[StTsOverflow] = 1'b1;
@@ -1343,7 +1347,8 @@ module regs_env
   // phase to the cycle after its last access phase, starting
   // from an empty, a partly filled and a full FIFO, with the words back to back
   // or with idle cycles between them. A stream of pushes in every cycle is also
-  // run against reads. Every accepted capture must be read exactly once.
+  // run against reads. Every accepted capture must be read exactly once and
+  // whole, all four words from the capture that word 0 names.
   task automatic read_completion_gapped(int p, bit back_to_back, output logic [31:0] words[4]);
     bit error;
     for (int w = 0; w < 4; w++) begin
@@ -1361,8 +1366,16 @@ module regs_env
     if (!ts_read_count.exists(words[0])) begin
       check(1'b0, $sformatf("completion 0x%08h read but never accepted", words[0]));
     end else begin
+      elt_stamp_t stamp;
       check(ts_read_count[words[0]] == 0, $sformatf("completion 0x%08h read twice", words[0]));
       ts_read_count[words[0]]++;
+
+      // Every word belongs to the capture that word 0 named
+      stamp = ts_pushed_stamp[words[0]];
+      check(words[1] == 32'(stamp.ns) && words[2][9:0] == stamp.sec[9:0] &&
+              words[3][23:16] == {stamp.subns, stamp.epoch},
+            $sformatf("completion 0x%08h read as %08h %08h %08h, pushed ns %0d sec %0d",
+                      words[0], words[1], words[2], words[3], stamp.ns, stamp.sec[9:0]));
     end
   endfunction
 
@@ -1395,6 +1408,7 @@ module regs_env
     int unsigned accepted;
     cases = 0;
     ts_read_count.delete();
+    ts_pushed_stamp.delete();
     ts_next_id = 32'h5000_0000;
     ts_track_ids = 1'b1;
     for (int p = 0; p < NumPorts; p++) begin

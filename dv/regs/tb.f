@@ -1,6 +1,7 @@
 rtl/elt_pkg.sv
 rtl/elt_clock_gate.sv
 rtl/elt_regs_field.sv
+rtl/elt_regfile.sv
 rtl/elt_regs_ts_fifo.sv
 rtl/elt_regs_port.sv
 rtl/elt_regs.sv
