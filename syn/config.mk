@@ -18,10 +18,11 @@ export VERILOG_DEFINES = -DELT_ASAP7_MACROS
 export SDC_FILE = $(REPO_DIR)/syn/elt_tsu.sdc
 export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 
-# Log buffer macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
-export GDS_ALLOW_EMPTY = fakeram.*
+# Macros: the log buffer's RAM and the register files
+MACROS = fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Slow and fast corners
