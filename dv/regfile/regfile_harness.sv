@@ -2,7 +2,6 @@
 module regfile_harness #(
   parameter int unsigned Words      = 16,
   parameter int unsigned Width      = 80,
-  parameter string       Name       = "16x80",
   parameter int unsigned Operations = 4000,
   // Share of reads aimed at the row written at the same edge, in percent,
   // for a harness whose two clocks are one
@@ -17,6 +16,7 @@ module regfile_harness #(
   timeunit 1ns; timeprecision 1fs;
 
   localparam int unsigned AddrWidth = $clog2(Words);
+  localparam string Name = $sformatf("%0dx%0d", Words, Width);
   // Edges of the two ports closer than this may meet inside the macros'
   // setup and hold window, so such a read may return either row or unknown
   localparam realtime Window = 0.050ns;
@@ -200,6 +200,10 @@ module regfile_harness #(
     $display(
         "[%s] %0d reads checked, %0d of a row being written, %0d near a write, %0d without enable, %0d masked writes",
         Name, reads_checked, reads_unknown, reads_window, reads_disabled, writes_masked);
+`ifdef ELT_ASAP7_MACROS
+    $display("[%s] %0d bank(s) of %0d macro(s) of %0d rows side by side", Name, u_dut.Banks,
+             u_dut.Columns, u_dut.MacroWords);
+`endif
     done = 1'b1;
   end
 

@@ -19,83 +19,36 @@ module tb_regfile;
     .port_clk(port_clk)
   );
 
-  // Completion FIFO shape: two narrow macros side by side, one clock
-  regfile_harness #(
-    .Words     (16),
-    .Width     (80),
-    .Name      ("16x80 one clock"),
-    .HitPercent(30)
-  ) u_16x80 (
-    .wr_clk(core_clk),
-    .rd_clk(core_clk),
-    .done  (harness_done[0]),
-    .passed(harness_passed[0]),
-    .failed(harness_failed[0])
-  );
+  // Shapes: the completion FIFO's (two narrow macros side by side) and the
+  // narrow macro alone on one clock, then two banks of the narrow macro, the
+  // 64-row and 128-row macros, and two banks of two 128-row macros side by
+  // side, each on the two asynchronous clocks
+  localparam int unsigned ShapeWords[Harnesses] = '{16, 32, 64, 64, 128, 256};
+  localparam int unsigned ShapeWidth[Harnesses] = '{80, 46, 40, 64, 64, 70};
+  localparam bit OneClock[Harnesses] = '{1, 1, 0, 0, 0, 0};
+  localparam bit WriteOnPort[Harnesses] = '{0, 1, 1, 0, 1, 1};
+  localparam int unsigned Operations[Harnesses] = '{4000, 4000, 4000, 4000, 4000, 8000};
 
-  regfile_harness #(
-    .Words     (32),
-    .Width     (46),
-    .Name      ("32x46 one clock"),
-    .HitPercent(30)
-  ) u_32x46 (
-    .wr_clk(port_clk),
-    .rd_clk(port_clk),
-    .done  (harness_done[1]),
-    .passed(harness_passed[1]),
-    .failed(harness_failed[1])
-  );
+  for (genvar h = 0; h < Harnesses; h++) begin : g_shape
+    logic wr_clk;
+    logic rd_clk;
 
-  // Two banks of the narrow macro
-  regfile_harness #(
-    .Words(64),
-    .Width(40),
-    .Name ("64x40")
-  ) u_64x40 (
-    .wr_clk(port_clk),
-    .rd_clk(core_clk),
-    .done  (harness_done[2]),
-    .passed(harness_passed[2]),
-    .failed(harness_failed[2])
-  );
+    assign wr_clk = WriteOnPort[h] ? port_clk : core_clk;
+    assign rd_clk = OneClock[h] ? wr_clk : (WriteOnPort[h] ? core_clk : port_clk);
 
-  regfile_harness #(
-    .Words(64),
-    .Width(64),
-    .Name ("64x64")
-  ) u_64x64 (
-    .wr_clk(core_clk),
-    .rd_clk(port_clk),
-    .done  (harness_done[3]),
-    .passed(harness_passed[3]),
-    .failed(harness_failed[3])
-  );
-
-  regfile_harness #(
-    .Words(128),
-    .Width(64),
-    .Name ("128x64")
-  ) u_128x64 (
-    .wr_clk(port_clk),
-    .rd_clk(core_clk),
-    .done  (harness_done[4]),
-    .passed(harness_passed[4]),
-    .failed(harness_failed[4])
-  );
-
-  // Two banks of two 128-row macros side by side
-  regfile_harness #(
-    .Words     (256),
-    .Width     (70),
-    .Name      ("256x70"),
-    .Operations(8000)
-  ) u_256x70 (
-    .wr_clk(port_clk),
-    .rd_clk(core_clk),
-    .done  (harness_done[5]),
-    .passed(harness_passed[5]),
-    .failed(harness_failed[5])
-  );
+    regfile_harness #(
+      .Words     (ShapeWords[h]),
+      .Width     (ShapeWidth[h]),
+      .Operations(Operations[h]),
+      .HitPercent(OneClock[h] ? 30 : 0)
+    ) u_harness (
+      .wr_clk(wr_clk),
+      .rd_clk(rd_clk),
+      .done  (harness_done[h]),
+      .passed(harness_passed[h]),
+      .failed(harness_failed[h])
+    );
+  end
 
   regfile_model_check u_model_check (
     .done  (model_done),
