@@ -59,10 +59,13 @@ lint-verilator-%: FORCE
 lint-slang-%: FORCE
 	slang --quiet --top $(TOP) $(define_$*) -f lint/slang.f -f $(RTL_LIST)
 
-# Test list: each dv/<unit>/tb.f with top tb_<unit>, expanded by tests.txt
+# Test list: each dv/<unit>/tb.f with top tb_<unit>, expanded by tests.txt.
+# Each make process writes its own temporary file and renames it into
+# place, because several can start at once and the rename is atomic.
+TESTS_MK_NEW := $(BUILD)/tests.mk.$(shell echo $$PPID).new
 $(shell mkdir -p $(BUILD) && \
-  scripts/list_tests.sh $(DV) > $(BUILD)/tests.mk.new && \
-  mv $(BUILD)/tests.mk.new $(BUILD)/tests.mk)
+  scripts/list_tests.sh $(DV) > $(TESTS_MK_NEW) && \
+  mv -f $(TESTS_MK_NEW) $(BUILD)/tests.mk; rm -f $(TESTS_MK_NEW))
 include $(BUILD)/tests.mk
 
 TEST_RESULTS := $(TESTS:%=$(BUILD)/test/%.result)
