@@ -101,6 +101,21 @@ could report lock while the loop was still settling. The test now scales the
 threshold with the period, and seeds 1 to 30 in Verilator and 101 to 106 in
 the simulator hold under 2 ns.
 
+``rx_stamp.time_cleared`` used to fail in Verilator with a held RX frontier
+near zero (epoch 0, second 0, 360 ns) at 226.7 us, while local time was in
+epoch 3. It was no race. The two simulators draw different random streams
+from the same seed, and the simulator failed the same way on 8 of seeds 1 to
+20. In each failure a frame began in the last cycle before local time was set
+again, so its PTP event was still pending, and local time was cleared by the
+next reset a few cycles later. The frontier then held that frame's SOF stamp,
+which the specification allows, but the bench expected the held frontier to
+be at or below local time. The bench now also accepts the SOF stamp of a
+frame still in flight, and resets again a few cycles after every time it sets
+local time, so that the case comes up in every run of the test (1 to 13
+times on seeds 1 to 24 in Verilator). The same bench also could start a
+segment at exactly one second, which Verilator showed on another seed as a
+frontier out of range, and now starts it at least 1 ns before.
+
 The top-level tests outside the coverage list were run once each in Verilator
 from the unoptimized model. The machine was shared and heavily loaded for most
 of these runs, so the wall-clock times below are up to six times the CPU

@@ -207,7 +207,11 @@ module tb_rx_stamp;
   bit            held_valid;
   bit            held_idle;
   elt_capture_t  held_now;
+  bit            held_in_frame;
+  bit            held_unset;
+  elt_capture_t  held_sof;
   int            held_checks;
+  int            held_unset_checks;
 
   // Frontier of the cycle before, for the never-back check
   elt_capture_t  last_frontier;
@@ -364,9 +368,13 @@ module tb_rx_stamp;
               "held frontier %p expected %p", rx_frontier, held_now));
         held_checks++;
       end else begin
-        check(capture_not_above(rx_frontier, held_now), $sformatf(
+        // A frame still in flight may hold it at the frame's SOF stamp, which
+        // is not below local time when the SOF came before time was set
+        check(capture_not_above(rx_frontier, held_now) ||
+                  (held_in_frame && rx_frontier == held_sof), $sformatf(
               "held frontier %p above %p", rx_frontier, held_now));
         held_checks++;
+        if (held_unset && rx_frontier == held_sof) held_unset_checks++;
       end
     end
 
@@ -390,9 +398,12 @@ module tb_rx_stamp;
 
     // Frontier taken while local time is valid, and the flag that follows it
     if (time_valid) begin
-      now_stamp = reference_stamp();
-      held_now  = capture_of(now_stamp);
-      held_idle = port_rst_n === 1'b1 && core_rst_n === 1'b1 && idle_cycles >= 2 && !event_due;
+      now_stamp     = reference_stamp();
+      held_now      = capture_of(now_stamp);
+      held_idle     = port_rst_n === 1'b1 && core_rst_n === 1'b1 && idle_cycles >= 2 && !event_due;
+      held_in_frame = frame_stamped && (in_frame || event_due);
+      held_unset    = held_in_frame && !frame_time_set;
+      held_sof      = capture_of(frame_stamp);
     end
     held_valid = event_rst_n === 1'b1 && (held_valid || time_valid);
     event_due = 1'b0;
@@ -616,6 +627,13 @@ module tb_rx_stamp;
       time_valid  <= 1'b1;
       set_time_at  = -1;
       unlocked_until = segment_cycle + 400;
+
+      // Reset again a few cycles later, so that the held frontier often
+      // meets a frame stamped before time was set
+      if (reset_left == 0 && segment_cycle < SegmentCycles - 320) begin
+        reset_armed = 2;
+        reset_at    = segment_cycle + $urandom_range(1, 6);
+      end
     end
 
     // Segment boundary: new time, ingress and epoch while disabled
@@ -637,7 +655,7 @@ module tb_rx_stamp;
       // Start just before a second, often at the end of a 1,024 s span, so
       // that early frames borrow from the new second
       next_sec = segment_seconds(segment);
-      next_ns = NsPerSecond - 64'($urandom_range(0, 400));
+      next_ns = NsPerSecond - 64'($urandom_range(1, 400));
       next_frac = 64'($urandom) % FracPerNs;
       valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
       reset_at = (segment % 3 == 2 || reset_after_sequence) ? 100 : -1;
@@ -752,8 +770,14 @@ module tb_rx_stamp;
     check(held_checks > 100 && never_back_checks > 10000, $sformatf(
           "frontier checked %0d times while held and %0d times for going back", held_checks,
           never_back_checks));
-    if (clear_time) check(time_clears > 10, $sformatf("local time cleared %0d times", time_clears));
+    if (clear_time) begin
+      check(time_clears > 10 && held_unset_checks > 0, $sformatf(
+            "local time cleared %0d times, %0d held checks on a stamp taken before time was set",
+            time_clears, held_unset_checks));
+    end
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
+    $display("%0d held frontier checks, %0d on a stamp taken before time was set", held_checks,
+             held_unset_checks);
     $display("%0d frames and %0d events before local time was set, %0d/%0d/%0d events after a reset fell",
              unset_time_frames, unset_time_events, events_at_reset[ResetPort],
              events_at_reset[ResetCore], events_at_reset[ResetBoth]);
