@@ -28,7 +28,7 @@ define_macro := +define+ELT_ASAP7_MACROS
 
 include tools/tools.mk
 
-.PHONY: all lint test vtest coverage formal elab synth pnr gate mutants \
+.PHONY: all lint test vtest coverage coverage-report formal elab synth pnr gate mutants \
   mutant-draw model check-tools tool-versions clean FORCE
 all: lint test elab
 
@@ -149,10 +149,19 @@ VMODELS_FIRST = $(filter top.%,$(VMODELS)) $(filter-out top.%,$(VMODELS))
 COVER_VMODELS = $(sort $(foreach t,$(COVER_TESTS),$(call test_unit,$(t)).$(test_$(t)_build)))
 COVER_VMODELS_FIRST = $(filter top.%,$(COVER_VMODELS)) $(filter-out top.%,$(COVER_VMODELS))
 
+# A test that fails in the coverage run, and is not a known failure, fails
+# coverage as a missed figure does. make coverage-report gives the summary of
+# the results already in the build folder.
+coverage_report = rm -f $(BUILD)/cover/summary.txt; \
+  scripts/test_summary.sh $(BUILD)/cover $(KNOWN_FAILURES) $(COVER_TESTS); \
+  scripts/coverage_summary.sh $(BUILD)/cover rtl $(COVER_EXCLUSIONS) \
+    $(COVER_POINTS) $(KNOWN_FAILURES) $(BUILD)/cover/summary.txt
+
 coverage: $(COVER_VMODELS_FIRST:%=$(BUILD)/cover/obj/%/built) $(COVER_RESULTS)
-	@scripts/test_summary.sh $(BUILD)/cover $(KNOWN_FAILURES) $(COVER_TESTS) || true
-	@scripts/coverage_summary.sh $(BUILD)/cover rtl $(COVER_EXCLUSIONS) \
-	  $(COVER_POINTS) $(KNOWN_FAILURES)
+	@$(coverage_report)
+
+coverage-report: FORCE
+	@$(coverage_report)
 
 $(BUILD)/cover/%.result: $$(call vmodel,$$*,$(BUILD)/cover)/built FORCE
 	@rm -f $(BUILD)/cover/$*.dat

@@ -28,7 +28,11 @@ prints:
 
 It fails when a figure is under 90% or a cover point is missed, unless
 ``dv/known_failures.txt`` has a line for that shortfall (``coverage.line``,
-``coverage.branch`` or ``cover.<point>``) with its reason. Lines that no test
+``coverage.branch`` or ``cover.<point>``) with its reason. It also fails when
+a test of the run fails and is not listed there as a known failure, because
+the coverage of a failed run proves nothing. ``make coverage-report`` prints
+the same summary for the results already in ``build/cover`` without running
+anything. Lines that no test
 can reach are listed in ``dv/coverage_exclusions.txt`` as ``FILE:FIRST-LAST``
 with the reason beside each range.
 

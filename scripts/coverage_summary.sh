@@ -1,10 +1,11 @@
 #!/bin/bash
 # Merges the coverage of every test, prints line and branch coverage of the
 # files under one folder and the test plan's cover points, and fails on a
-# figure under the target or a missed point that is not a known issue.
-# Usage: coverage_summary.sh COVER_DIR SOURCE_DIR EXCLUSIONS POINTS KNOWN_ISSUES
+# figure under the target or a missed point that is not a known issue, or
+# when the run's test summary counts a failed test.
+# Usage: coverage_summary.sh COVER_DIR SOURCE_DIR EXCLUSIONS POINTS KNOWN_ISSUES TEST_SUMMARY
 set -euo pipefail
-dir=$1 source=$2 exclusions=$3 points=$4 known=$5
+dir=$1 source=$2 exclusions=$3 points=$4 known=$5 tests=$6
 target=90
 
 shopt -s nullglob
@@ -119,5 +120,15 @@ while read -r point _; do
   fi
 done < "$points"
 echo "cover points: $hits hit, $misses missed"
+
+# Failed tests, known failures already left out by the test summary
+failed=$(awk '/ passed, [0-9]+ failed$/ { print $3 }' "$tests" 2> /dev/null || true)
+if [ -z "$failed" ]; then
+  echo "no test summary in $tests"
+  status=1
+elif [ "$failed" -gt 0 ]; then
+  echo "tests: $failed failed in the coverage run"
+  status=1
+fi
 [ $status -eq 0 ] && echo "coverage passed" || echo "coverage failed"
 exit $status
