@@ -411,9 +411,14 @@ PHC rate followed         \|PHC rate offset\| + 100 ppm up to 1,526 ppm
 ========================  ======================================================
 
 The ports follow the PHC rate through a trim of at most 1,526 ppm, which must
-also cover their own oscillator (100 ppm). A PHC rate offset beyond
-1,426 ppm, which ``FREQ_ADJ`` or a slew on top of a ``SERVO_CLAMP`` above
-926 ppm can reach, is outside that range. The ports then lose lock and, once
+also cover their own oscillator (100 ppm). The register block therefore
+bounds what the servo and a slew can ask for, instead of the trim being
+widened. ``SERVO_CLAMP`` saturates at 900 ppm and ``SLEW_RATE`` at 500 ppm, so
+the servo's frequency word plus a slew at its ceiling stays within 1,400 ppm
+at any setting of the two registers, and the remaining 26 ppm cover the
+product of the two rates and the loop's own error. ``FREQ_ADJ`` is not
+bounded. A host word that, with a slew, takes the PHC rate offset beyond
+1,426 ppm is outside the trim's range, and the ports then lose lock and, once
 their error passes 100 ns, acquisition, and are stepped back in turn.
 
 A port is not made acquired while a step is pending, and an acquisition that
@@ -1520,7 +1525,9 @@ Addr    Name               Access  Reset  Vol   Fields
 0x404   SERVO_KP           RW      0      no    23:0 proportional gain
 0x408   SERVO_KI           RW      0      no    23:0 integral gain
 0x40C   SERVO_STEP_TH      RW      0      no    29:0 step threshold, ns
-0x410   SERVO_CLAMP        RW      0      no    25:0 frequency clamp, 2^-16 ppm
+0x410   SERVO_CLAMP        RW      0      no    25:0 frequency clamp, 2^-16 ppm,
+                                                written values saturate at
+                                                0x3840000 (900 ppm)
 0x414   SERVO_OFFSET       RW      0      no    host offset, signed 2^-8 ns
 0x418   SERVO_STATE        RO      0      yes   1:0 free-run, acquire, locked, holdover
 0x41C   SERVO_FREQ         RO      0      yes   frequency word in force

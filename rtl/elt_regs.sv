@@ -179,6 +179,8 @@ module elt_regs
   localparam logic [9:0] SlewRateReset = 10'd100;
   localparam logic [9:0] SlewRateMin = 10'd1;
   localparam logic [9:0] SlewRateMax = 10'd500;
+  localparam int unsigned ServoClampMaxPpm = 900;
+  localparam logic [ClampWidth-1:0] ServoClampMax = ClampWidth'(ServoClampMaxPpm << 16);
   localparam logic [4:0] RingLog2Min = 5'd12;
   localparam logic [4:0] RingLog2Max = 5'd30;
   localparam logic [31:0] TimeoutBoundReset = 32'd24;
@@ -220,6 +222,10 @@ module elt_regs
       return SlewRateMax;
     end
     return rate;
+  endfunction
+
+  function automatic logic [ClampWidth-1:0] saturate_clamp(input logic [ClampWidth-1:0] clamp);
+    return (clamp > ServoClampMax) ? ServoClampMax : clamp;
   endfunction
 
   function automatic logic [4:0] clamp_ring_log2(input logic [4:0] log2);
@@ -386,16 +392,28 @@ module elt_regs
 
   assign write_lanes = write_valid ? apb_req.pstrb : '0;
 
+  // SERVO_CLAMP saturates at 900 ppm, so that the servo's word plus a slew at
+  // its ceiling stays inside the port trim. Like the clamped fields below it
+  // takes the merged word, with every lane written.
+  logic [StrbWidth-1:0] servo_clamp_lanes;
+  logic [DataWidth-1:0] servo_clamp_data;
+
+  assign servo_clamp_lanes = {StrbWidth{write_valid && address == AddrServoClamp}};
+  assign servo_clamp_data = DataWidth'(saturate_clamp(
+      ClampWidth'(merge_bytes(field_value[FieldServoClamp], wdata, byte_mask))
+  ));
+
   for (genvar f = 0; f < NumBaseFields; f++) begin : g_field
     elt_regs_field #(
       .Width    (Fields[f].width),
       .Offset   (Fields[f].offset),
       .ResetWord(Fields[f].reset)
     ) u_field (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .write(write_lanes & {StrbWidth{address == Fields[f].addr}}),
-      .data (wdata),
+      .write(f == FieldServoClamp ? servo_clamp_lanes :
+          write_lanes & {StrbWidth{address == Fields[f].addr}}),
+      .data(f == FieldServoClamp ? servo_clamp_data : wdata),
       .value(field_value[f])
     );
   end
@@ -1167,6 +1185,7 @@ module elt_regs
     @(posedge clk) disable iff (!rst_n)
       step_ns_q <= NsMax && set_ns_q <= NsMax &&
       slew_rate_q >= SlewRateMin && slew_rate_q <= SlewRateMax &&
+      servo_cfg.clamp <= ServoClampMax &&
       ring_log2_q >= RingLog2Min && ring_log2_q <= RingLog2Max;
   endproperty
   assert property (p_fields_in_range);

@@ -168,6 +168,7 @@
 #define ELT_SERVO_GAIN_MASK             0x00FFFFFFu
 #define ELT_SERVO_STEP_TH_MASK          0x3FFFFFFFu
 #define ELT_SERVO_CLAMP_MASK            0x03FFFFFFu
+#define ELT_SERVO_CLAMP_MAX             0x03840000u
 #define ELT_SERVO_LOCK_TH_MASK          0x0000FFFFu
 #define ELT_SERVO_LOCK_COUNT_MASK       0x000000FFu
 

@@ -352,6 +352,10 @@ package elt_reg_model_pkg;
         end else if (value[9:0] > 10'd500) begin
           value[9:0] = 10'd500;
         end
+      end else if (r.name == "SERVO_CLAMP") begin
+        if (value[25:0] > 26'd58_982_400) begin
+          value[25:0] = 26'd58_982_400;
+        end
       end else if (r.name == "RING_LOG2") begin
         if (value[4:0] < 5'd12) begin
           value[4:0] = 5'd12;

@@ -1029,6 +1029,20 @@ module regs_env
     check(data == 32'd500, $sformatf("SLEW_RATE 1000 reads %0d", data));
     wr(12'h084, 32'hFFFF_FC18);
 
+    // Servo clamp, saturated at 900 ppm: writes in turn and what each reads
+    if (Cfg.HasServo) begin
+      logic [31:0] clamp_writes[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'h0384_0001, 32'h0384_0000};
+      logic [3:0] clamp_strobes[4] = '{4'b1111, 4'b0111, 4'b1111, 4'b1111};
+      logic [31:0] clamp_reads[4] = '{32'h0384_0000, 32'h0300_0000, 32'h0384_0000, 32'h0384_0000};
+      foreach (clamp_writes[i]) begin
+        wr(12'h410, clamp_writes[i], clamp_strobes[i]);
+        rd(12'h410, data);
+        check(data == clamp_reads[i], $sformatf("SERVO_CLAMP write 0x%08h strobes %04b read 0x%08h",
+                                                clamp_writes[i], clamp_strobes[i], data));
+      end
+      wr(12'h410, 32'd6_553_600);
+    end
+
     // DMA restart reads 0, enable stays
     wr(12'h300, 32'h3);
     rd(12'h300, data);
