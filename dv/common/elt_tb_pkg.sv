@@ -105,7 +105,9 @@ package elt_tb_pkg;
     SpecStepNs,
     SpecRingLog2,
     SpecLatency,
-    SpecW1sCtrl
+    SpecW1sCtrl,
+    SpecSlewRate,
+    SpecServoClamp
   } reg_special_e;
 
   class elt_reg;
@@ -241,7 +243,7 @@ package elt_tb_pkg;
       add("ADDEND_CUR_FRAC", RegAddendCurFrac, 32'hC71C_71C7, 0, '1);
       add("ADDEND_CUR_INT", RegAddendCurInt, 32'h2, 0, '1);
       add("SLEW_OFFSET", RegSlewOffset, 0, '1, 0, 1);
-      add("SLEW_RATE", RegSlewRate, 100, 32'h3FF);
+      add("SLEW_RATE", RegSlewRate, 100, 32'h3FF, 0, 0, SpecSlewRate);
       add("PHC_STATUS", RegPhcStatus, 0, 0, '1);
       for (int p = 0; p < MaxPorts; p++) begin
         add($sformatf("PORT%0d_CTRL", p), port_reg(p, PortCtrl), 0, 32'h1, 0, 1, SpecNone, p);
@@ -280,7 +282,7 @@ package elt_tb_pkg;
       add("SERVO_KP", 'h404, 0, servo_rw & 32'hFF_FFFF);
       add("SERVO_KI", 'h408, 0, servo_rw & 32'hFF_FFFF);
       add("SERVO_STEP_TH", 'h40C, 0, servo_rw & 32'h3FFF_FFFF);
-      add("SERVO_CLAMP", 'h410, 0, servo_rw & 32'h3FF_FFFF);
+      add("SERVO_CLAMP", 'h410, 0, servo_rw & 32'h3FF_FFFF, 0, 0, SpecServoClamp);
       add("SERVO_OFFSET", RegServoOffset, 0, servo_rw, 0, 1);
       add("SERVO_STATE", 'h418, 0, 0, '1);
       add("SERVO_FREQ", 'h41C, 0, 0, '1);
@@ -326,6 +328,11 @@ package elt_tb_pkg;
           if (value[4:0] > 30) value[4:0] = 30;
         end
         SpecLatency: if (by_addr[port_reg(r.port, PortCtrl)].mirror[0]) value = r.mirror;
+        SpecSlewRate: begin
+          if (value[9:0] < 1) value[9:0] = 1;
+          if (value[9:0] > 500) value[9:0] = 500;
+        end
+        SpecServoClamp: if (value[25:0] > 26'd58_982_400) value[25:0] = 26'd58_982_400;
         default: ;
       endcase
       return value;

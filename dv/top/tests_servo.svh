@@ -22,6 +22,7 @@
   localparam int StatusRefGlitch = 10;
   localparam int StatusRefMissing = 11;
   localparam int StatusServoState = 12;
+  localparam int StatusPortUnlocked = 9;
 
   // Defaults of the specification for the 100 us reference
   localparam int ServoKpDefault = 'h30_0000;
@@ -919,10 +920,108 @@
     figure("servo_minimal.registers_checked", $sformatf("%0d", servo_addresses.size()));
   endtask
 
+  // Largest SERVO_CLAMP the register block keeps, 900 ppm
+  localparam int ServoClampBound = 58_982_400;
+
+  // With no proportional term, ki = 2^20 and a host offset of 1,228,800
+  // (4.8 us), each sample moves the integrator by 300 ppm
+  localparam int TrimEdgeKi = 1 << 20;
+  localparam int TrimEdgeOffset = 1_228_800;
+
+  // The PHC model takes the servo's word, then is moved onto the design's PHC
+  // to take out the time it ran on the old word
+  real trim_worst_anchor_ns;
+
+  task automatic follow_servo_word(bit [31:0] word);
+    tb_time_t seen;
+    tb_time_t expected;
+    bit       valid;
+    real      difference;
+    phc.freq_adj = int'(word);
+    phc.addend = phc.rate_addend(phc.addend_base, phc.freq_adj);
+    read_time(seen, expected, valid);
+    difference = tb_diff_ns(seen, expected);
+    if (magnitude(difference) > trim_worst_anchor_ns) trim_worst_anchor_ns = magnitude(difference);
+    check(valid && magnitude(difference) < 0.5, $sformatf(
+          "PHC %.3f ns from the model after SERVO_FREQ became %0d", difference, int'(word)));
+    phc.calibrate(tb_sub(seen, expected));
+  endtask
+
+  // Servo word at the clamp's bound and a slew at its ceiling in the same
+  // direction, with ports 100 ppm either side of the time clock. Every port
+  // must stay locked and every stamp within 1.5 ns.
+  task automatic test_trim_edge(string tag, int sign);
+    bit [31:0] word;
+    bit [31:0] value;
+    speculative_pct = 100;
+    for (int p = 0; p < NumPorts; p++) begin
+      set_port_clock(p, (p % 2 == 0) ? 100.0 : -100.0, 0.0);
+      ready_low_pct[p] = 30;
+      gap_min[p] = 0;
+      gap_max[p] = 10;
+    end
+    bring_up(90.0, 50.0);
+    clear_status(32'(1) << StatusPortUnlocked);
+    trim_worst_anchor_ns = 0.0;
+
+    // Every bit of the clamp written, and no step threshold
+    servo_program(1, 1, 0, TrimEdgeKi, 0, 32'h03FF_FFFF);
+    read_reg(RegServoClamp, value);
+    check(value == ServoClampBound, $sformatf("SERVO_CLAMP all ones reads %0d", value));
+
+    // Four samples: 300, 600 and 900 ppm, then held at the clamp
+    for (int count = 1; count <= 4; count++) begin
+      write_reg(RegServoOffset, 32'(-sign * TrimEdgeOffset));
+      void'(servo_model.sample(longint'(-sign * TrimEdgeOffset), 1, 0));
+      wait_ns(1000.0);
+      read_reg(RegServoFreq, word);
+      servo_check_word($sformatf("%s sample %0d", tag, count), word);
+      servo_check_addend(word);
+      follow_servo_word(word);
+      wait_ns(5000.0);
+    end
+    check(int'(word) == sign * ServoClampBound, $sformatf(
+          "%s: SERVO_FREQ %0d, expected the clamp's bound %0d", tag, int'(word),
+          sign * ServoClampBound));
+
+    // Slew at its ceiling on top, under traffic. All ones in SLEW_RATE is
+    // kept as 500 ppm, and 20 ns at 500 ppm lasts 40 us.
+    traffic('1, 1);
+    wait_ns(5000.0);
+    check_time_read();
+    write_reg(RegSlewRate, 32'h3FF);
+    write_reg(RegSlewOffset, 32'(sign * 20));
+    for (int i = 0; i < 5; i++) begin
+      wait_ns(9000.0);
+      check_time_read();
+    end
+    read_reg(RegPhcStatus, value);
+    check(!value[5], $sformatf("%s: slew still active after 45 us", tag));
+    wait_ns(5000.0);
+    drain();
+
+    // Nothing unlocked on the way
+    read_reg(RegStatus, value);
+    check(!value[StatusPortUnlocked], $sformatf("%s: a port lost lock (STATUS %08h)", tag, value));
+    for (int p = 0; p < NumPorts; p++) begin
+      read_reg(port_reg(p, PortStatus), value);
+      check(value[1], $sformatf("%s: port %0d not locked at the end", tag, p));
+    end
+    read_reg(RegServoFreq, word);
+    check(int'(word) == sign * ServoClampBound, $sformatf(
+          "%s: SERVO_FREQ %0d at the end", tag, int'(word)));
+    check(sb.unlocked_records == 0, $sformatf(
+          "%s: %0d records flagged unlocked", tag, sb.unlocked_records));
+    closing_checks(1, tag);
+    report_figures(tag);
+    figure($sformatf("%s.worst_model_anchor_ns", tag), $sformatf("%.3f", trim_worst_anchor_ns));
+  endtask
+
   function automatic bit servo_test_known(string name);
     return name inside {"servo_lock", "servo_lock_phase", "servo_step", "servo_host",
                         "servo_holdover", "servo_return", "servo_glitch", "servo_period",
-                        "ref_output", "servo_core_reset", "servo_minimal", "servo_fast"};
+                        "ref_output", "servo_core_reset", "servo_minimal", "servo_fast",
+                        "trim_edge_up", "trim_edge_down"};
   endfunction
 
   initial begin
@@ -940,6 +1039,8 @@
       "servo_core_reset": test_servo_core_reset();
       "servo_minimal": test_servo_minimal();
       "servo_fast": test_servo_fast();
+      "trim_edge_up": test_trim_edge("trim_edge_up", 1);
+      "trim_edge_down": test_trim_edge("trim_edge_down", -1);
       default: ;
     endcase
     if (servo_test_known(test_name)) test_finished = 1;
