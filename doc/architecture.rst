@@ -53,8 +53,8 @@ flags of the TX and RX stamp units take the same reset as the writer. The
 streams close at once, but a SOF, decision or RX event taken in the last cycle
 before a port reset is still offered to the writer in the next cycle, while
 the writer still runs, and is logged or counted as lost. Resets that come from
-the same source share their synchronizer. The port's alive bit runs on the
-writer's reset, and the TX stream gate is the RX gate delayed by one
+the same source share their synchronizer. The port's alive bit and its time
+counter run on the writer's reset, and the TX stream gate is the RX gate delayed by one
 flip-flop, which gives the three-cycle release it had with a synchronizer of
 its own.
 
@@ -232,20 +232,71 @@ half takes a trim into its pending register and a step slice into its bank
 in the cycle the word's request is taken. The four core halves share one
 arithmetic datapath, which serves a marker in a few cycles.
 
-The core half keeps 1,250 flip-flops against its budget of 600. Most of them
-are per-port state that the loop cannot do without. The mirror must be exact
-to the trim's step of 2^-16 ns at every marker, or the measured error would
-drift. A trim that has been sent takes effect only at the port's next marker,
-so the trim in force and the trim sent are both kept until the port echoes
-the new one. The step buffer holds the five step words that every port is
-sent, because a port may take each word in a different cycle.
+The state that a port needs only while its marker is served lives in a
+register file (``u_state``, one fakeregfile 32x46 behind the register file
+wrapper), and the shared datapath reads and writes it one row at a time. The
+mirror must be exact to the trim's step of 2^-16 ns at every marker, or the
+measured error would drift, so it is kept whole. Each port has three rows of
+46 bits:
+
+==========  ==================================================  ====
+Row         Fields                                              Bits
+==========  ==================================================  ====
+mirror      nanoseconds and fraction (2^-16 ns)                 46
+base        seconds, trim slot 0, trim slot 1                   44
+loop        integrator                                          24
+==========  ==================================================  ====
+
+A trim that has been sent takes effect only at the port's next marker, so
+both the trim in force and the trim sent are needed. We keep them as two
+slots: a new trim goes into the slot that the port's last echo does not
+name, and the mirror advance takes the slot that it names, so nothing is
+copied when the port adopts a trim. A service reads the mirror row for the
+mirror step, the base row a cycle later for the trim and the seconds, the
+mirror row again at the error for the step planner, and the loop row at the
+error for the loop stage. It writes the mirror row when the mirror is
+stored, and the seconds a cycle later from a 10-bit register that also feeds
+the planner. The loop stage writes the loop row and keeps the new integral
+in a 24-bit register, because the trim stage needs it in the next cycle. The
+trim stage writes one trim slot through the write mask.
+
+A register file has no reset, so each port keeps a state-valid flip-flop,
+cleared by the core reset and by the port's reset, which a restart of the
+port's time logic also raises. The first marker after a reset does not read
+its rows. It starts from zero, writes the whole base row and clears the
+loop row at its span step, so nothing from an earlier life of the port is
+read again. A marker without the first-marker flag from a port without valid
+state is dropped, because its mirror cannot be rebuilt, and the port's time
+logic is restarted. That happens only when a port reset falls and rises
+while the port's clock is stopped, which the counter does not see.
+
+The register file returns undefined data for a read of the row written at
+the same edge, and the sequence never does that. Within a service each row
+is read and written on different steps. Every write of a service is done by
+its trim stage, two cycles after the error, and the next service can start
+at the loop stage but reads only the mirror row by then, which the trim
+stage never writes. This holds even for two markers of one port back to
+back, which never come closer than about 236 cycles anyway. Assertions
+check one write a cycle and no read of a row at the edge that writes it.
+
+Flip-flops keep what other units see every cycle or what changes between
+markers: the filtered error (``PORT_PHASE_ERR``), lock and acquisition,
+outstanding steps and the step plan, the mirror's epoch and echo bits, the
+marker queue and the clock-alive detector. Synthesized alone by the
+synthesis step of ``make pnr-elt_port_time_core``, the core half has 822
+flip-flops and 4,798 cells beside the macro (82.4 um2), against 1,250
+flip-flops and 5,637 cells before, and its area with the macro is 771.4 um2
+against 878.9 um2. It is still over its share of 2,200 cells and 600
+flip-flops. The step buffer
+holds the five step words that every port is sent, because a port may take
+each word in a different cycle.
 
 =====================================================  ==========
 Storage (four ports)                                   Flip-flops
 =====================================================  ==========
-mirror (seconds, ns and fraction, epoch, echoes)              248
-loop filter and integrator                                    192
-trim in force and trim sent                                   136
+mirror epoch and echoes                                        24
+loop filter                                                    96
+row write-back (seconds, integral, write flags)                36
 lock, acquisition, step, link and restart state               126
 marker sequencer (capture, accumulator, feed-forward)         190
 step buffer and plan operands                                 168
@@ -338,6 +389,16 @@ overwritten, so the core half forgets the old step and restarts that port's
 time logic the same way. A port-only step never meets this, because its
 copy is only replaced once its port has echoed it or been reset.
 
+The counter is cleared on the event writer's own reset edge, not when a
+port or core reset falls, and leaves reset at the edge the writer does. The
+writer's reset is asserted synchronously, two edges after the reset falls,
+so in those two edges the stamp units still see valid local time, and a
+frontier of cleared time never reaches a running writer. The rest of the
+port half (handshakes, trim, step and flags) is reset at once, and the
+first-marker flag goes with the counter. A restart clears the counter at
+once, because it leaves the writer running and the port is excluded by
+then.
+
 The port half tells its port unit whether its time can be used. Its output
 ``time_valid`` falls with the port reset, the core reset or a restart, and
 rises in the cycle a step sent after that lands, or at the port's first lock
@@ -429,15 +490,12 @@ event one cycle after the beat that holds sequenceId, from which it keeps the
 flip-flops) so that the sequenceId could be read from that register and the
 one-beat frame had its stamp. The RX frontier is local time minus the ingress
 latency, taken straight from the subtractor, except while a frame that can
-still give an event is in flight, when it is the copy. A reset or restart of
-the port's time logic clears local time at once, while the event writer runs
-on for two edges on its synchronized reset. So the unit keeps the frontier of
-every cycle with valid time in a second copy (48 flip-flops behind a clock
-gate, and one flag cleared with the writer) and shows it while the time is not
-valid. Without it the writer sent the cleared time minus the ingress latency
-(epoch 0, second 1023) as a watermark at every port reset. The stamp copy
-cannot serve for this, because during a frame it must keep the SOF stamp for
-the sideband while the frontier has already moved on to local time. Another flag, set at
+still give an event is in flight, when it is the copy. The port half clears
+local time on the event writer's own reset edge (see Port time transfer), so
+the frontier never shows the cleared time (epoch 0, second 1023 after the
+ingress borrow) to a writer that still runs, and no second copy of the
+frontier is kept. An earlier version cleared local time as soon as the reset
+fell and kept such a copy, 49 flip-flops a port. Another flag, set at
 the SOF, says whether ``time_valid`` was high then, and only that flag gives
 the sideband. Events are made either way, because the log marks a stamp taken
 before the port has locked again.
@@ -502,8 +560,8 @@ a head and the base otherwise. The next entry waits in the FIFO. The next time
 is a register of its own, so the pre-merge compares stream times straight
 from flip-flops, and the head's key is not stored twice. An RX watermark
 below the base is read but not used, so the RX frontier never goes back even
-if a watermark does. The RX stamp unit holds its last valid frontier while a
-reset clears local time, so this is a second line of defence. The RX head is still a register and
+if a watermark does. Local time is cleared only on the writer's own reset
+edge, so this is a second line of defence. The RX head is still a register and
 not the FIFO's own head entry. Marks behind a waiting RX event could then not
 be read, the RX writer would see no read and write no watermark while the
 event waits, and the RX frontier would fall some 30 ns behind after every RX

@@ -63,7 +63,15 @@ core reset. What each stream shows when a reset starts or ends in the middle
 of a frame is given with the stream below.
 
 After a port reset, a core reset or a restart of the port's time logic (see
-Clock-alive detection), the port's local time starts again from zero. It is
+Clock-alive detection), the port's local time starts again from zero. At a
+port or core reset it is cleared at the edge at which the event writer stops,
+not when the reset falls, so neither stream's watermark ever carries the
+cleared time while the writer still runs. A restart clears it at once and
+leaves the writer running, but the port is excluded by then. A port reset
+that falls and rises while the port's clock is stopped is not seen by the
+writer or the counter. The port time core, which did see it, then drops the
+port's markers and restarts its time logic, and the port is acquired from
+the restart as above. It is
 valid again once a step the core sends afterwards (the port-only acquisition
 step or a PHC step) has been applied at the port, or once the port has locked.
 A port can lock with no step only when its time was already within 100 ns of
@@ -275,15 +283,14 @@ event is expected. From the SOF of a frame that may still give an event until
 that event is sent, it stays at the frame's SOF stamp. It promises that no
 later RX event of the stream has an earlier stamp.
 
-While local time is not valid, the watermark keeps the value it had in the
-last cycle with valid time. A port reset or a core reset clears local time at
-once, and the event writer stops two edges later, so in those edges the writer
-sees the last valid watermark and never the cleared time (epoch 0, second 1023
-once the ingress latency has borrowed from zero). After the writer's reset has
-taken effect, and until local time is valid again, the watermark follows local
-time from zero in epoch 0, as the stamps taken then do. A restart of the
-port's time logic does not stop the writer, so its watermark stays at the last
-valid value until the port's time is set again.
+The watermark follows local time also while local time is not valid. Local
+time is cleared at the edge at which the writer stops, so the writer never
+sees the cleared time (epoch 0, second 1023 once the ingress latency has
+borrowed from zero) before its reset. From the end of the writer's reset
+until local time is valid again, the watermark follows local time from zero
+in epoch 0, as the stamps taken then do. A restart of the port's time logic
+does not stop the writer, and its watermark then follows the restarted time
+in the same way, while the port is excluded.
 
 While the port is locked the watermark never goes back, except on a PHC step,
 which moves its epoch on by one and may take its time back by the step. An
@@ -517,6 +524,9 @@ changes again. Its local time then starts again from zero when its clock
 runs, and the port is acquired through a port-only step. Its TX and RX
 streams and settings are not touched. A port whose clock stops with no step
 outstanding keeps its time logic and is acquired again from its next marker.
+A port whose markers come without the first-marker flag after the core has
+seen it in reset (a reset that fell and rose while its clock was stopped) is
+restarted the same way, 6 to 7 windows after the first such marker.
 
 A large error is removed by a port-only step applied 2,000 ns after the marker
 that measured it. ``PORT_PHASE_ERR`` is the filtered error, a signed 24-bit

@@ -21,3 +21,9 @@ lint_off -rule PINCONNECTEMPTY
 // The merger still sets the writers' skid depth, which no longer sizes any
 // storage now that a writer holds at most one event.
 lint_off -rule UNUSEDPARAM -file "rtl/elt_merger_writer.sv" -match "*SkidDepth*"
+
+// The register file's simulation model notes the time and row of the last
+// read and write in its own processes, with blocking assignments, so that a
+// read meeting a write at the same edge returns unknown data.
+lint_off -rule BLKSEQ -file "rtl/elt_regfile.sv"
+lint_off -rule PROCASSINIT -file "rtl/elt_regfile.sv"

@@ -126,7 +126,7 @@ module elt_port
     .rst_n       (rst_n),
     .port_clk    (port_clk),
     .port_rst_n  (port_rst_n),
-    .alive_rst_n (event_rst_n),
+    .event_rst_n (event_rst_n),
     .pt_down     (pt_down),
     .pt_up       (pt_up),
     .locked_core (locked_core),

@@ -7,7 +7,9 @@
 // synchronizer delay and the marker's wait. The error drives a PI loop whose
 // output, plus a feed-forward of the PHC rate, goes back to the port as its
 // trim, and a large error is removed by a port-only step sent down the same
-// word link. A clock-alive detector judges each port clock between markers.
+// word link. State used only while a port's marker is served lives in a
+// register file, and a clock-alive detector judges each port clock between
+// markers.
 module elt_port_time_core
   import elt_pkg::*;
 #(
@@ -80,16 +82,12 @@ module elt_port_time_core
 
 
   // Per-port state
-  logic [NumPorts-1:0]                           mirror_valid;
-  logic [NumPorts-1:0][         LowSecWidth-1:0] mirror_sec;
-  logic [NumPorts-1:0][         NsFracWidth-1:0] mirror_nsf;
+  logic [NumPorts-1:0]                           state_valid;
   logic [NumPorts-1:0][          EpochWidth-1:0] mirror_epoch;
   logic [NumPorts-1:0]                           step_seq;
   logic [NumPorts-1:0]                           echo_trim_seq;
-  logic [NumPorts-1:0][         PtTrimWidth-1:0] trim_force;
   logic [NumPorts-1:0]                           sent_seq;
   logic [NumPorts-1:0][         FilterWidth-1:0] filtered;
-  logic [NumPorts-1:0][            IntWidth-1:0] integral;
   logic [NumPorts-1:0][      LockCountWidth-1:0] lock_count;
   logic [NumPorts-1:0]                           acquired;
   logic [NumPorts-1:0]                           locked;
@@ -211,6 +209,21 @@ module elt_port_time_core
   logic        [LowSecWidth-1:0] step_add_sec;
   logic        [    NsWidth-1:0] step_add_ns;
 
+  // State rows of the served port
+  logic                   read_mirror;
+  logic                   read_base;
+  logic                   read_loop;
+  logic                   use_row;
+  logic                   clear_loop;
+  logic                   drop_invalid;
+  logic [NsFracWidth-1:0] row_nsf;
+  logic [LowSecWidth-1:0] row_sec;
+  logic [PtTrimWidth-1:0] row_trim0;
+  logic [PtTrimWidth-1:0] row_trim1;
+  logic [   IntWidth-1:0] row_integral;
+  logic [LowSecWidth-1:0] stored_sec;
+  logic [   IntWidth-1:0] loop_integral_q;
+
   elt_port_time_error #(
     .NumPorts      (NumPorts),
     .PortIdWidth   (PortIdWidth),
@@ -231,17 +244,25 @@ module elt_port_time_core
     .phc_epoch    (phc_epoch),
     .rate_offset  (rate_offset),
     .in_reset     (in_reset),
-    .mirror_valid (mirror_valid),
-    .mirror_sec   (mirror_sec),
-    .mirror_nsf   (mirror_nsf),
+    .state_valid  (state_valid),
     .mirror_epoch (mirror_epoch),
-    .trim_force   (trim_force),
     .step_seq     (step_seq),
+    .echo_trim_seq(echo_trim_seq),
     .out_valid    (out_valid),
     .out_phc      (out_phc),
     .out_csec     (out_csec),
     .out_cns      (out_cns),
     .out_epoch    (out_epoch),
+    .read_mirror  (read_mirror),
+    .read_base    (read_base),
+    .read_loop    (read_loop),
+    .use_row      (use_row),
+    .clear_loop   (clear_loop),
+    .drop_invalid (drop_invalid),
+    .row_nsf      (row_nsf),
+    .row_sec      (row_sec),
+    .row_trim0    (row_trim0),
+    .row_trim1    (row_trim1),
     .feed_forward (feed_forward),
     .cap_first    (cap_first),
     .cap_port     (cap_port),
@@ -338,7 +359,7 @@ module elt_port_time_core
     end else begin
       loop_filter = filtered[loop_port] + FilterWidth'(loop_filter_diff >>> FilterShift);
     end
-    loop_int_sum = (IntWidth + 1)'($signed(integral[loop_port])) +
+    loop_int_sum = (IntWidth + 1)'($signed(row_integral)) +
         (IntWidth + 1)'(loop_error >>> (IntShift - IntFracBits));
     if (loop_int_sum > (IntWidth + 1)'(IntLimit)) begin
       loop_integral = IntLimit;
@@ -369,8 +390,8 @@ module elt_port_time_core
     .rst_n         (rst_n),
     .plan_start    (plan_start),
     .start_port    (err_port),
-    .start_sec     (mirror_sec[err_port]),
-    .start_ns      (mirror_nsf[err_port][NsFracWidth-1-:NsWidth]),
+    .start_sec     (stored_sec),
+    .start_ns      (row_nsf[NsFracWidth-1-:NsWidth]),
     .start_add_sec (step_add_sec),
     .start_add_ns  (step_add_ns),
     .start_epoch   (err_cap_epoch),
@@ -418,11 +439,11 @@ module elt_port_time_core
   logic        [PtTrimWidth-1:0] send_trim;
   logic                          send_trim_now;
 
-  // The trim stage reads the state that the loop stage wrote a cycle before,
-  // through the loop stage's own selects. No error comes between the two, so
-  // loop_port still names the trim's port.
+  // The trim stage takes the integral that the loop stage left in its
+  // register, and the filter through the loop stage's own select. No error
+  // comes between the two, so loop_port still names the trim's port.
   always_comb begin
-    trim_int = (IntWidth + 1)'($signed(integral[loop_port]) >>> IntFracBits);
+    trim_int = (IntWidth + 1)'($signed(loop_integral_q) >>> IntFracBits);
     trim_prop = (IntWidth + 1)'(trim_error >>> PropShift);
     trim_raw = RawWidth'(feed_forward) - RawWidth'(trim_int) - RawWidth'(trim_prop);
     trim_filter_mag = filtered[loop_port][FilterWidth-1] ? -filtered[loop_port] : filtered[loop_port];
@@ -511,10 +532,12 @@ module elt_port_time_core
   // stopped could still be applied once it runs again, after the step's add
   // here was replaced, so we restart the port half and acquire from its first
   // marker. The same holds for a port that left the step's wait set, by a
-  // disable or a large error, and had not echoed the step by the next one. The restart waits several windows, to keep the
-  // restarted time out of the merger while it drains the port. It is held
-  // until the alive bit moves, so that the port's reset synchronizer sees it
-  // on a running clock.
+  // disable or a large error, and had not echoed the step by the next one,
+  // and for a port whose reset came while its clock was stopped, which
+  // cleared the state here but not its counter. The restart waits several
+  // windows, to keep the restarted time out of the merger while it drains the
+  // port. It is held until the alive bit moves, so that the port's reset
+  // synchronizer sees it on a running clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_due  <= '0;
@@ -535,6 +558,9 @@ module elt_port_time_core
           if (step_cmd_valid && out_valid[p] && out_phc[p]) begin
             restart_due[p] <= 1'b1;
           end
+          if (drop_invalid && err_port == PortIdWidth'(p)) begin
+            restart_due[p] <= 1'b1;
+          end
           if (restart_due[p] && window_end) begin
             if (restart_wait[p] == '1) begin
               restart[p] <= 1'b1;
@@ -550,7 +576,7 @@ module elt_port_time_core
   // Per-port state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mirror_valid  <= '0;
+      state_valid   <= '0;
       sent_seq      <= '0;
       lock_count    <= '0;
       acquired      <= '0;
@@ -594,7 +620,7 @@ module elt_port_time_core
 
         // Mirror update
         if (diff_valid && diff_port == PortIdWidth'(p)) begin
-          mirror_valid[p] <= 1'b1;
+          state_valid[p] <= 1'b1;
           if (diff_applied) begin
             out_valid[p] <= 1'b0;
             step_echo[p] <= out_valid[p] & out_phc[p];
@@ -710,7 +736,7 @@ module elt_port_time_core
 
         // Port in reset
         if (in_reset[p]) begin
-          mirror_valid[p]  <= 1'b0;
+          state_valid[p]   <= 1'b0;
           sent_seq[p]      <= 1'b0;
           lock_count[p]    <= '0;
           acquired[p]      <= 1'b0;
@@ -724,24 +750,17 @@ module elt_port_time_core
     end
   end
 
-  // Wide per-port state, in clock-gated groups. A port in reset, or at its
-  // first marker after one, clears its trim and loop groups through the same
-  // gate.
+  // Narrow per-port state, in clock-gated groups. A port in reset, or at its
+  // first marker after one, clears its filter through the same gate.
   for (genvar p = 0; p < NumPorts; p++) begin : g_state
     logic mirror_load;
-    logic force_load;
-    logic sent_load;
     logic loop_load;
     logic clear;
     logic mirror_clk;
-    logic force_clk;
-    logic sent_clk;
     logic loop_clk;
 
     assign clear = in_reset[p] | (cap_first && cap_port == PortIdWidth'(p));
     assign mirror_load = diff_valid && diff_port == PortIdWidth'(p);
-    assign force_load = mirror_load && (diff_first || diff_trim_seq == sent_seq[p]);
-    assign sent_load = trim_go[p];
     assign loop_load = loop_valid && loop_port == PortIdWidth'(p);
 
     elt_clock_gate u_mirror_gate (
@@ -751,20 +770,6 @@ module elt_port_time_core
       .gated_clk  (mirror_clk)
     );
 
-    elt_clock_gate u_force_gate (
-      .clk        (clk),
-      .enable     (force_load | in_reset[p] | ~rst_n),
-      .test_enable(1'b0),
-      .gated_clk  (force_clk)
-    );
-
-    elt_clock_gate u_sent_gate (
-      .clk        (clk),
-      .enable     (sent_load | clear | ~rst_n),
-      .test_enable(1'b0),
-      .gated_clk  (sent_clk)
-    );
-
     elt_clock_gate u_loop_gate (
       .clk        (clk),
       .enable     (loop_load | clear | ~rst_n),
@@ -772,68 +777,162 @@ module elt_port_time_core
       .gated_clk  (loop_clk)
     );
 
-    logic [LowSecWidth-1:0] mirror_sec_q;
-    logic [NsFracWidth-1:0] mirror_nsf_q;
     logic [ EpochWidth-1:0] mirror_epoch_q;
     logic                   step_seq_q;
     logic                   echo_trim_seq_q;
-    logic [PtTrimWidth-1:0] trim_force_q;
-    logic [PtTrimWidth-1:0] trim_sent_q;
     logic [FilterWidth-1:0] filtered_q;
-    logic [   IntWidth-1:0] integral_q;
 
-    // The mirror group has no reset, because mirror_valid, which a reset
-    // clears, guards every read, and a port's first marker stores it afresh
+    // No reset here, because state_valid, which a reset clears, guards every
+    // read, and a port's first marker stores the group afresh
     always_ff @(posedge mirror_clk) begin
-      mirror_sec_q    <= store_sec;
-      mirror_nsf_q    <= store_nsf;
       mirror_epoch_q  <= store_epoch;
       step_seq_q      <= diff_step_seq;
       echo_trim_seq_q <= diff_trim_seq;
     end
 
-    always_ff @(posedge force_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        trim_force_q <= '0;
-      end else if (in_reset[p] || diff_first) begin
-        trim_force_q <= '0;
-      end else begin
-        trim_force_q <= trim_sent_q;
-      end
-    end
-
-    always_ff @(posedge sent_clk or negedge rst_n) begin
-      if (!rst_n) begin
-        trim_sent_q <= '0;
-      end else if (in_reset[p] || !sent_load) begin
-        trim_sent_q <= '0;
-      end else begin
-        trim_sent_q <= send_trim;
-      end
-    end
-
     always_ff @(posedge loop_clk or negedge rst_n) begin
       if (!rst_n) begin
         filtered_q <= '0;
-        integral_q <= '0;
       end else if (in_reset[p] || !loop_load) begin
         filtered_q <= '0;
-        integral_q <= '0;
       end else begin
         filtered_q <= loop_filter;
-        integral_q <= loop_integral;
       end
     end
 
-    assign mirror_sec[p]    = mirror_sec_q;
-    assign mirror_nsf[p]    = mirror_nsf_q;
     assign mirror_epoch[p]  = mirror_epoch_q;
     assign step_seq[p]      = step_seq_q;
     assign echo_trim_seq[p] = echo_trim_seq_q;
-    assign trim_force[p]    = trim_force_q;
     assign filtered[p]      = filtered_q;
-    assign integral[p]      = integral_q;
   end
+
+  // State register file
+  //
+  // Each port has three rows: the mirror's nanoseconds and fraction, a base
+  // row with the mirror's seconds and two trim slots, and the loop row with
+  // the integrator. The trim in force is the slot named by the port's last
+  // trim echo, and a new trim goes into the other slot, so the trim sent is
+  // never copied into the trim in force. A service reads the mirror row before
+  // its mirror step and again for the planner at the error, the base row at
+  // the mirror step and the loop row at the error. It writes the mirror row
+  // when the mirror is stored, the seconds a cycle later, the loop row at the
+  // loop stage and a trim slot at the trim stage. A first marker writes the
+  // whole base row and clears the loop row at its span step, so that no row
+  // of an earlier life is read again.
+  localparam int unsigned RowWidth = NsFracWidth;
+  localparam int unsigned RowIdWidth = 2;
+  localparam int unsigned StateWords = 2 ** (PortIdWidth + RowIdWidth);
+  localparam logic [RowIdWidth-1:0] RowMirror = 2'd0;
+  localparam logic [RowIdWidth-1:0] RowBase = 2'd1;
+  localparam logic [RowIdWidth-1:0] RowLoop = 2'd2;
+  localparam int unsigned Trim0Low = LowSecWidth;
+  localparam int unsigned Trim1Low = LowSecWidth + PtTrimWidth;
+  localparam logic [RowWidth-1:0] SecMask = RowWidth'((1 << LowSecWidth) - 1);
+  localparam logic [RowWidth-1:0] Trim0Mask = RowWidth'(((1 << PtTrimWidth) - 1) << Trim0Low);
+  localparam logic [RowWidth-1:0] Trim1Mask = RowWidth'(((1 << PtTrimWidth) - 1) << Trim1Low);
+
+  logic                               base_due;
+  logic                               base_first;
+  logic                               row_rd_en;
+  logic [PortIdWidth+RowIdWidth-1:0] row_rd_addr;
+  logic [               RowWidth-1:0] row_rd_data;
+  logic                               row_wr_en;
+  logic [PortIdWidth+RowIdWidth-1:0] row_wr_addr;
+  logic [               RowWidth-1:0] row_wr_data;
+  logic [               RowWidth-1:0] row_wr_mask;
+  logic                               trim_write;
+  logic                               base_write;
+
+  always_comb begin
+    row_rd_en   = read_mirror | read_base | read_loop;
+    row_rd_addr = {err_port, read_loop ? RowLoop : read_base ? RowBase : RowMirror};
+  end
+
+  assign row_nsf      = row_rd_data;
+  assign row_sec      = row_rd_data[LowSecWidth-1:0];
+  assign row_trim0    = row_rd_data[Trim0Low+:PtTrimWidth];
+  assign row_trim1    = row_rd_data[Trim1Low+:PtTrimWidth];
+  assign row_integral = row_rd_data[IntWidth-1:0];
+
+  // The seconds of the mirror wait a cycle for the write port, and stay for
+  // the planner at the error
+  logic stored_clk;
+
+  elt_clock_gate u_stored_gate (
+    .clk        (clk),
+    .enable     (diff_valid),
+    .test_enable(1'b0),
+    .gated_clk  (stored_clk)
+  );
+
+  always_ff @(posedge stored_clk) begin
+    stored_sec <= store_sec;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_due   <= 1'b0;
+      base_first <= 1'b0;
+    end else begin
+      base_due   <= diff_valid;
+      base_first <= diff_first;
+    end
+  end
+
+  // Integral for the trim stage
+  logic integral_clk;
+
+  elt_clock_gate u_integral_gate (
+    .clk        (clk),
+    .enable     (loop_valid),
+    .test_enable(1'b0),
+    .gated_clk  (integral_clk)
+  );
+
+  always_ff @(posedge integral_clk) begin
+    loop_integral_q <= loop_integral;
+  end
+
+  // One write a cycle, in the order of the sequence
+  assign trim_write = send_trim_now;
+  assign base_write = base_due & ~in_reset[err_port];
+
+  always_comb begin
+    row_wr_en   = diff_valid | base_write | clear_loop | loop_valid | trim_write;
+    row_wr_addr = {err_port, RowMirror};
+    row_wr_data = store_nsf;
+    row_wr_mask = '1;
+    if (base_write) begin
+      row_wr_addr = {err_port, RowBase};
+      row_wr_data = RowWidth'(stored_sec);
+      row_wr_mask = base_first ? '1 : SecMask;
+    end else if (clear_loop) begin
+      row_wr_addr = {err_port, RowLoop};
+      row_wr_data = '0;
+    end else if (loop_valid) begin
+      row_wr_addr = {loop_port, RowLoop};
+      row_wr_data = RowWidth'(loop_integral);
+    end else if (trim_write) begin
+      row_wr_addr = {trim_port, RowBase};
+      row_wr_data = RowWidth'({send_trim, send_trim}) << Trim0Low;
+      row_wr_mask = sent_seq[trim_port] ? Trim0Mask : Trim1Mask;
+    end
+  end
+
+  elt_regfile #(
+    .Words(StateWords),
+    .Width(RowWidth)
+  ) u_state (
+    .wr_clk (clk),
+    .wr_en  (row_wr_en),
+    .wr_addr(row_wr_addr),
+    .wr_data(row_wr_data),
+    .wr_mask(row_wr_mask),
+    .rd_clk (clk),
+    .rd_en  (row_rd_en),
+    .rd_addr(row_rd_addr),
+    .rd_data(row_rd_data)
+  );
 
   assign port_acquired = acquired;
   assign port_locked   = locked;
@@ -924,6 +1023,25 @@ module elt_port_time_core
     assert property (@(posedge clk) disable iff (!rst_n) stalled < 6'(StallMarkers))
     else $error("port %0d ready for %0d markers with no acquisition or step", p, StallMarkers);
   end
+
+  // The state register file takes one write a cycle. The sequence also keeps
+  // every read off the row written at the same edge: within a service each
+  // row is read and written on different steps, and every write of a service
+  // is done by its trim stage, where the next service, started at the loop
+  // stage, reads at most the mirror row, which the trim stage never writes.
+  // This holds for two markers of the same port back to back as well.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0({diff_valid, base_write, clear_loop, loop_valid, trim_write}))
+  else $error("two state row writes in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_rd_en && row_wr_en |-> row_rd_addr != row_wr_addr)
+  else $error("state row read at the edge that writes it");
+
+  // Row data is taken only for a port with valid state
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_base && use_row |-> state_valid[err_port])
+  else $error("state row read for a port without valid state");
 
   assert property (@(posedge clk) disable iff (!rst_n) trim_valid |-> trim_port == loop_port)
   else $error("trim stage and loop stage name different ports");

@@ -2,10 +2,11 @@
 //
 // We serve one marker at a time over a short sequence that reuses a single
 // adder. The PHC capture, less the synchronizer delay and the marker's wait,
-// is taken first, then the port's mirror is advanced by 256 addends and by any
-// step in flight and compared with the capture in the capture's own epoch. The
-// result is a signed error for the loop and, for a large one, the step that
-// takes it out. Idle cycles refresh the feed-forward term.
+// is taken first, then the port's mirror is read from the state register file,
+// advanced by 256 addends and by any step in flight, and compared with the
+// capture in the capture's own epoch. The result is a signed error for the loop
+// and, for a large one, the step that takes it out. Idle cycles refresh the
+// feed-forward term.
 module elt_port_time_error
   import elt_pkg::*;
 #(
@@ -32,18 +33,29 @@ module elt_port_time_error
   input  logic signed  [  RateWidth-1:0] rate_offset,
   input  logic         [   NumPorts-1:0] in_reset,
 
-  // Per-port state
-  input logic [NumPorts-1:0]                  mirror_valid,
-  input logic [NumPorts-1:0][LowSecWidth-1:0] mirror_sec,
-  input logic [NumPorts-1:0][NsFracWidth-1:0] mirror_nsf,
+  // Per-port state in flip-flops
+  input logic [NumPorts-1:0]                  state_valid,
   input logic [NumPorts-1:0][ EpochWidth-1:0] mirror_epoch,
-  input logic [NumPorts-1:0][PtTrimWidth-1:0] trim_force,
   input logic [NumPorts-1:0]                  step_seq,
+  input logic [NumPorts-1:0]                  echo_trim_seq,
   input logic [NumPorts-1:0]                  out_valid,
   input logic [NumPorts-1:0]                  out_phc,
   input logic [NumPorts-1:0][LowSecWidth-1:0] out_csec,
   input logic [NumPorts-1:0][    NsWidth-1:0] out_cns,
   input logic [NumPorts-1:0][ EpochWidth-1:0] out_epoch,
+
+  // State rows of the served port. Each read strobe gives its row's fields
+  // on the inputs below in the next cycle.
+  output logic                   read_mirror,
+  output logic                   read_base,
+  output logic                   read_loop,
+  output logic                   use_row,
+  output logic                   clear_loop,
+  output logic                   drop_invalid,
+  input  logic [NsFracWidth-1:0] row_nsf,
+  input  logic [LowSecWidth-1:0] row_sec,
+  input  logic [PtTrimWidth-1:0] row_trim0,
+  input  logic [PtTrimWidth-1:0] row_trim1,
 
   // Feed-forward of the PHC rate, in trim units
   output logic signed [FeedWidth-1:0] feed_forward,
@@ -188,34 +200,31 @@ module elt_port_time_error
   logic                   over_second;
 
   // Mirror advanced by 256 addends, from zero on a port's first marker. The
-  // trim goes in first and the nominal addend in the next step, to keep two
-  // wide adds out of one cycle.
+  // nominal addend goes in with the mirror row, and the trim in force a step
+  // later with the base row, which also gives the seconds.
   logic [NsFracWidth-1:0] mirror_start;
   logic [LowSecWidth-1:0] mirror_start_sec;
+  logic [PtTrimWidth-1:0] trim_start;
   logic [  WideWidth-1:0] span;
 
-  // The port's state is picked by one-hot registers, which keep a decode of
+  // The port's step is picked by a one-hot register, which keeps a decode of
   // the port number out of the adder's operand path
   logic [   NumPorts-1:0] port_pick;
-  logic [   NumPorts-1:0] mirror_pick;
-  logic [PtTrimWidth-1:0] trim_start;
+  logic                   trim_pick;
   logic [    NsWidth-1:0] step_ns;
   logic [LowSecWidth-1:0] step_sec;
 
   always_comb begin
-    mirror_start     = '0;
-    mirror_start_sec = '0;
-    trim_start       = '0;
-    step_ns          = '0;
-    step_sec         = '0;
+    step_ns  = '0;
+    step_sec = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      mirror_start     |= mirror_pick[p] ? mirror_nsf[p] : '0;
-      mirror_start_sec |= mirror_pick[p] ? mirror_sec[p] : '0;
-      trim_start       |= mirror_pick[p] ? trim_force[p] : '0;
-      step_ns          |= port_pick[p] ? out_cns[p] : '0;
-      step_sec         |= port_pick[p] ? out_csec[p] : '0;
+      step_ns  |= port_pick[p] ? out_cns[p] : '0;
+      step_sec |= port_pick[p] ? out_csec[p] : '0;
     end
-    span = WideWidth'($signed(trim_start));
+    mirror_start     = {NsFracWidth{use_row}} & row_nsf;
+    mirror_start_sec = {LowSecWidth{use_row}} & row_sec;
+    trim_start       = {PtTrimWidth{use_row}} & (trim_pick ? row_trim1 : row_trim0);
+    span             = WideWidth'($signed(trim_start));
   end
 
   // A PHC step counts in the comparison once the PHC has applied it, and a
@@ -290,8 +299,8 @@ module elt_port_time_error
           | ({WideWidth{b_feed}} & feed_b)
           | ({WideWidth{b_cap}} & cap_neg)
           | ({WideWidth{operand[OpAge]}} & age_add)
-          | ({WideWidth{operand[OpMirror]}} & span)
-          | ({WideWidth{operand[OpSpan]}} & WideWidth'(PortAddendNominal))
+          | ({WideWidth{operand[OpMirror]}} & WideWidth'(PortAddendNominal))
+          | ({WideWidth{operand[OpSpan]}} & span)
           | ({WideWidth{b_step}} & (WideWidth'(step_ns) << UnitShift));
     if (operand[OpNorm]) begin
       add_sub = ~acc[WideWidth-1];
@@ -333,19 +342,24 @@ module elt_port_time_error
     .gated_clk  (feed_clk)
   );
 
+  // The rows are read only for a port whose state is valid. A first marker
+  // starts from the initial state instead, and any other marker of a port
+  // without valid state is dropped at the mirror step below.
   always_ff @(posedge take_clk or negedge rst_n) begin
     if (!rst_n) begin
       port      <= '0;
-      port_pick   <= '0;
-      mirror_pick <= '0;
+      port_pick <= '0;
+      use_row   <= 1'b0;
+      trim_pick <= 1'b0;
       echo      <= '0;
       age       <= '0;
       cap_epoch <= '0;
       cap_sec   <= '0;
     end else begin
       port      <= serve_port;
-      port_pick   <= NumPorts'(1) << serve_port;
-      mirror_pick <= serve_echo.first ? '0 : NumPorts'(1) << serve_port;
+      port_pick <= NumPorts'(1) << serve_port;
+      use_row   <= ~serve_echo.first & state_valid[serve_port];
+      trim_pick <= echo_trim_seq[serve_port];
       echo      <= serve_echo;
       age       <= serve_age;
       cap_epoch <= phc_epoch;
@@ -401,7 +415,7 @@ module elt_port_time_error
 
   assign age_left = age >> (age_index + 1'b1);
 
-  assign abort = in_reset[port] | (state == SeqMirror & ~echo.first & ~mirror_valid[port]);
+  assign abort = in_reset[port] | (state == SeqMirror & ~echo.first & ~state_valid[port]);
   assign serve_ready = state == SeqIdle;
 
   // Next state, and the operand select it will need
@@ -493,7 +507,6 @@ module elt_port_time_error
         end
 
         SeqMirror: begin
-          acc_sec <= SecAccWidth'(mirror_start_sec);
           applied <= ~echo.first & (echo.step_seq != step_seq[port]);
         end
 
@@ -503,6 +516,7 @@ module elt_port_time_error
         // takes out a step the port applied stores the mirror, with the
         // step's epoch, ahead of the compare.
         SeqSpan: begin
+          acc_sec        <= SecAccWidth'(mirror_start_sec);
           compare_step_q <= compare_step;
           base_epoch_ok  <= epoch_before == cap_epoch;
         end
@@ -584,6 +598,20 @@ module elt_port_time_error
   always_ff @(posedge acc_clk) begin
     acc <= add_sum;
   end
+
+  // State rows: the mirror before the mirror step and again for the
+  // planner at the error, the base row during the mirror step, and the loop
+  // row for the loop stage. The loop row of a port starting afresh is
+  // cleared while its base row is read.
+  assign read_mirror = (state != SeqIdle && state_next == SeqMirror) || state == SeqNorm;
+  assign read_base   = state == SeqMirror && !abort;
+  assign read_loop   = state == SeqError;
+  assign clear_loop  = state == SeqSpan && !use_row && !in_reset[port];
+
+  // A marker that is not the first after a reset, from a port without valid
+  // state, is dropped here
+  assign drop_invalid = state == SeqMirror && !echo.first && !state_valid[port] &&
+      !in_reset[port];
 
   // Step outputs
   assign cap_first     = (state == SeqMirror) & echo.first & ~in_reset[port];

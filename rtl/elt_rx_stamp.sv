@@ -7,8 +7,7 @@
 // through a clock gate, and the sideband of the last beat reads that copy. A
 // parser on the taken beats raises the RX event the cycle after the beat
 // holding sequenceId. The frontier is the live difference, held at the copy
-// while a frame may still give an event, and held at its last valid value
-// while local time is not valid.
+// while a frame may still give an event.
 module elt_rx_stamp
   import elt_pkg::*;
 #(
@@ -370,36 +369,9 @@ module elt_rx_stamp
     end
   end
 
-  // Last frontier with valid time
-  // A reset or restart of the port's time logic clears local time at once,
-  // while the event writer runs on for two edges. We show the frontier of the
-  // last cycle with valid time until the time is valid again, so that the
-  // cleared time (epoch 0, second 1023 after the ingress borrow) is never
-  // written as a watermark.
-  logic         held_clk;
-  logic         held_valid_q;
-  elt_capture_t held_frontier_q;
-
-  elt_clock_gate u_held_gate (
-    .clk        (port_clk),
-    .enable     (time_valid),
-    .test_enable(1'b0),
-    .gated_clk  (held_clk)
-  );
-
-  always_ff @(posedge held_clk) begin
-    held_frontier_q <= live_frontier;
-  end
-
-  always_ff @(posedge port_clk or negedge port_rst_n) begin
-    if (!port_rst_n) begin
-      held_valid_q <= 1'b0;
-    end else if (time_valid) begin
-      held_valid_q <= 1'b1;
-    end
-  end
-
-  assign rx_frontier = (time_valid || !held_valid_q) ? live_frontier : held_frontier_q;
+  // Local time is cleared on this unit's own reset edge, so the live value
+  // never offers cleared time to a running writer
+  assign rx_frontier = live_frontier;
 
   // Client stream with the sideband on the last beat. A frame of one beat
   // ends before its copy is loaded and gets no sideband, which costs nothing
@@ -476,9 +448,12 @@ module elt_rx_stamp
     shown_checked_q <= port_rst_n && time_valid && local_locked;
   end
 
+  // Local time is cleared at the edge the reset takes effect, so a reset of
+  // a single cycle shows the cleared time at the edge it ends, where the
+  // disable no longer holds. The sampled reset keeps that edge out.
   a_frontier_never_back :
   assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
-    shown_checked_q |-> frontier_follows(shown_q, rx_frontier))
+    shown_checked_q && port_rst_n |-> frontier_follows(shown_q, rx_frontier))
   else $error("RX frontier went back");
 
   a_event_after_sequence :

@@ -68,15 +68,15 @@ module tb_port_time;
   );
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    // The port group's event reset, which the alive bit runs on
-    logic alive_rst_n;
+    // The port group's event reset, which the alive bit and the counter run on
+    logic event_rst_n;
 
     elt_sync_reset #(
         .SyncAssert(1'b1)
-    ) u_alive_reset (
+    ) u_event_reset (
         .clk      (port_clk[p]),
         .rst_n_in (port_rst_n[p] & rst_n),
-        .rst_n_out(alive_rst_n)
+        .rst_n_out(event_rst_n)
     );
 
     elt_port_time_port #(
@@ -86,7 +86,7 @@ module tb_port_time;
         .rst_n       (rst_n),
         .port_clk    (port_clk[p]),
         .port_rst_n  (port_rst_n[p]),
-        .alive_rst_n (alive_rst_n),
+        .event_rst_n (event_rst_n),
         .pt_down     (pt_down[p]),
         .pt_up       (pt_up[p]),
         .locked_core (port_locked[p]),
@@ -408,6 +408,21 @@ module tb_port_time;
       end
     end
     took_us = ($realtime - start) / 1000.0;
+  endtask
+
+  // The state rows of a port are overwritten with random values, as a register
+  // file may hold anything after a reset. A port whose state is read back
+  // from them would start from a mirror seconds away and relock there.
+  localparam int StateRows = 4;
+
+  task automatic scramble_rows(input logic [NumPorts-1:0] which);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (which[p]) begin
+        for (int r = 0; r < StateRows; r++) begin
+          u_core.u_state.memory[p*StateRows+r] = {$urandom, $urandom};
+        end
+      end
+    end
   endtask
 
   task automatic clear_worst();
@@ -1190,6 +1205,7 @@ module tb_port_time;
     saw_in_reset  = 1'b0;
     port_rst_n[2] = 1'b0;
     wait_us(1.0);
+    scramble_rows(4'b0100);
     saw_in_reset  = pt_up[2].in_reset;
     check(!time_valid[2], "time not valid in a port reset");
     port_rst_n[2] = 1'b1;
@@ -1216,6 +1232,40 @@ module tb_port_time;
     $display("port reset: relocked %0.1f us after release", took);
     wait_us(50.0);
     report_phase("port reset alone");
+
+    // Port reset while its clock is stopped. The counter and the writer miss
+    // it, so no first marker comes, and the core half, whose state the reset
+    // cleared, restarts the port's time logic before it acquires again.
+    // The reset synchronizer's release check samples its input only at clock
+    // edges, so it takes a pulse that falls and rises between two edges for
+    // an output that failed to follow, and is held off for this case.
+    clear_worst();
+    $assertkill(0, g_port[1].u_port.u_local_reset);
+    port_run[1] = 1'b0;
+    wait_us(0.2);
+    port_rst_n[1] = 1'b0;
+    wait_us(0.2);
+    port_rst_n[1] = 1'b1;
+    scramble_rows(4'b0010);
+    wait_us(0.2);
+    port_run[1] = 1'b1;
+    wait_us(0.1);
+    $asserton(0, g_port[1].u_port.u_local_reset);
+    begin
+      bit restarted = 1'b0;
+      realtime limit;
+      limit = $realtime + 20_000.0;
+      while (!restarted && $realtime < limit) begin
+        @(posedge clk);
+        restarted = pt_down[1].restart;
+      end
+      check(restarted, "port reset in a clock stop restarts the port's time logic");
+    end
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "port reset in a clock stop relocks");
+    $display("port reset in a clock stop: relocked %0.1f us after the clock ran again", took);
+    wait_us(50.0);
+    report_phase("port reset in a clock stop");
 
     // Port disabled, a PHC step while it is out, then enabled again. The
     // disabled port is not given the step and is not waited for, and it comes
@@ -1349,6 +1399,7 @@ module tb_port_time;
     clear_worst();
     rst_n = 1'b0;
     wait_us(1.0);
+    scramble_rows('1);
     check(port_acquired == '0 && local_locked == '0, "core reset clears both halves");
     check(time_valid == '0, "time not valid in a core reset");
     for (int p = 0; p < NumPorts; p++) begin

@@ -204,10 +204,7 @@ module tb_rx_stamp;
   int            unlocked_until;
 
   // Model of the frontier kept while local time is not valid
-  bit            held_valid;
-  bit            held_idle;
-  elt_capture_t  held_now;
-  int            held_checks;
+  int            unset_frontier_checks;
 
   // Frontier of the cycle before, for the never-back check
   elt_capture_t  last_frontier;
@@ -290,9 +287,11 @@ module tb_rx_stamp;
     if (sent.size() > frame_bytes.size() + 64 && sending) long_event_frames++;
   endfunction
 
-  // Local time cleared at once, as by the port's time logic reset. It comes
-  // back, in its old epoch, 150 cycles later.
+  // Local time cleared with a reset, on the edge the writer's reset takes
+  // effect, as the port's time logic does. It comes back, in its old epoch,
+  // 150 cycles later.
   bit clear_local;
+  bit clear_due;
 
   function automatic void clear_local_time();
     clear_local   = 1'b1;
@@ -353,20 +352,13 @@ module tb_rx_stamp;
         check(capture_not_above(rx_frontier, event_expected.stamp),
               "frontier above the event being sent");
       end
-      if (time_valid || !(held_valid && event_rst_n === 1'b1)) begin
-        if (idle_cycles >= 2 && !event_due) begin
-          check(rx_frontier == now_capture, $sformatf(
-                "idle frontier %p expected %p", rx_frontier, now_capture));
-          idle_frontier_checks++;
-        end
-      end else if (held_idle) begin
-        check(rx_frontier == held_now, $sformatf(
-              "held frontier %p expected %p", rx_frontier, held_now));
-        held_checks++;
-      end else begin
-        check(capture_not_above(rx_frontier, held_now), $sformatf(
-              "held frontier %p above %p", rx_frontier, held_now));
-        held_checks++;
+      // Local time is cleared only on the writer's reset edge, so the idle
+      // frontier follows it also while it is not valid
+      if (idle_cycles >= 2 && !event_due) begin
+        check(rx_frontier == now_capture, $sformatf(
+              "idle frontier %p expected %p", rx_frontier, now_capture));
+        idle_frontier_checks++;
+        if (!time_valid) unset_frontier_checks++;
       end
     end
 
@@ -388,13 +380,6 @@ module tb_rx_stamp;
     last_frontier = rx_frontier;
     last_checked  = event_rst_n === 1'b1 && time_valid === 1'b1 && local_locked === 1'b1;
 
-    // Frontier taken while local time is valid, and the flag that follows it
-    if (time_valid) begin
-      now_stamp = reference_stamp();
-      held_now  = capture_of(now_stamp);
-      held_idle = port_rst_n === 1'b1 && core_rst_n === 1'b1 && idle_cycles >= 2 && !event_due;
-    end
-    held_valid = event_rst_n === 1'b1 && (held_valid || time_valid);
     event_due = 1'b0;
 
     // Reset inputs seen at this edge. The stream opens at the third edge after
@@ -536,9 +521,7 @@ module tb_rx_stamp;
       reset_count++;
       reset_pulses++;
       if (reset_kind != ResetCore) port_rst_n <= 1'b0;
-      if (clear_time && set_time_at < 0) begin
-        clear_local_time();
-      end
+      if (clear_time && set_time_at < 0) clear_due = 1'b1;
       if (reset_kind != ResetPort) begin
         core_rst_n <= 1'b0;
         port_cfg.enable <= 1'b0;
@@ -596,6 +579,11 @@ module tb_rx_stamp;
     end
     rx_mac <= beat;
     reset_release = 1'b0;
+
+    if (clear_due && event_clears) begin
+      clear_local_time();
+      clear_due = 1'b0;
+    end
 
     // Next local time
     advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
@@ -749,9 +737,10 @@ module tb_rx_stamp;
     $display("%0d borrows, %0d across the wrap, %0d resets, %0d cut frames, %0d dropped",
              borrow_second, borrow_wrap, reset_pulses, cut_frames, dropped_frames);
     check(steps_in_frame > 0, "no step while a frame was in flight");
-    check(held_checks > 100 && never_back_checks > 10000, $sformatf(
-          "frontier checked %0d times while held and %0d times for going back", held_checks,
-          never_back_checks));
+    check(never_back_checks > 10000, $sformatf(
+          "frontier checked %0d times for going back", never_back_checks));
+    if (clear_time) check(unset_frontier_checks > 100, $sformatf(
+          "frontier checked %0d times while local time was not valid", unset_frontier_checks));
     if (clear_time) check(time_clears > 10, $sformatf("local time cleared %0d times", time_clears));
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
     $display("%0d frames and %0d events before local time was set, %0d/%0d/%0d events after a reset fell",

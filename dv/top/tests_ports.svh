@@ -4,7 +4,7 @@
     return name inside {"stop_lossless", "stop_restart", "pause_short", "clock_bursty",
                         "stop_step", "sync_core_reset", "sync_port_reset", "rx_reset_edges",
                         "ts_rate_ok", "ts_rate_over", "ts_read_race", "comp_rewrite",
-                        "enable_latency", "enable_stopped"};
+                        "enable_latency", "enable_stopped", "core_reset_state"};
   endfunction
 
   // The clock-alive detector judges toggles over windows of about 64 core
@@ -476,6 +476,68 @@
     check(ptp.core_reset_unchanged + ptp.core_reset_rewritten >= rounds, $sformatf(
           "%s: only %0d one-step Syncs met %0d core resets", tag,
           ptp.core_reset_unchanged + ptp.core_reset_rewritten, rounds));
+  endtask
+
+  // A core reset alone in mid-traffic, with the port time state rows holding
+  // the ports' old mirrors (1,000 s and more). The PHC comes back at 317 s,
+  // so a port whose first marker read its old rows would be stepped by the
+  // stale mirror and lock seconds away. In the build without the macros the
+  // rows are also overwritten with random values during the reset, which
+  // any field read from them would carry into the stamps.
+  localparam int StateRows = 4;
+
+  task automatic test_core_reset_state();
+    string tag;
+    tag = "core_reset_state";
+    bring_up();
+    traffic('1, 1);
+    wait_ns(3000.0);
+    for (int p = 0; p < NumPorts; p++) begin
+      check(u_dut.u_port_time_core.state_valid[p], $sformatf(
+            "%s: port %0d has no valid state before the reset", tag, p));
+    end
+    host_on = 0;
+    ptp.core_reset_begin($realtime);
+    rst_n = 1'b0;
+    cycles(20);
+`ifndef ELT_ASAP7_MACROS
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int r = 0; r < StateRows; r++) begin
+        u_dut.u_port_time_core.u_state.memory[p*StateRows+r] = {$urandom, $urandom};
+      end
+    end
+`endif
+    check(u_dut.u_port_time_core.state_valid == '0, $sformatf(
+          "%s: port state still valid in the core reset", tag));
+    @(negedge clk);
+    rst_n = 1'b1;
+    regs.reset_mirror();
+    phc.reset();
+    sb.clear();
+    ptp.core_reset_end();
+    for (int p = 0; p < NumPorts; p++) begin
+      port_locked[p] = 0;
+      two_step_queue[p].delete();
+    end
+    host_setup(RingBase + 64'h10_0000, 16);
+    time_write(64'd317, 32'd500_000_000);
+    wait_step_done();
+    calibrate_time();
+    configure_ports(60.0, 40.0);
+    wait_locked('1);
+    figure($sformatf("%s.relock_us", tag), $sformatf("%.1f", lock_time_us));
+    wait_included(has_rx ? 8'hFF : 8'h55);
+    wait_ns(20000.0);
+    drain();
+    for (int p = 0; p < NumPorts; p++) begin
+      check(sb.port_checked[p] > 20, $sformatf(
+            "%s: only %0d stamps of port %0d checked after the reset", tag, sb.port_checked[p],
+            p));
+    end
+    check(sb.worst_error_ns <= 1.5 && sb.worst_error_ns >= -1.5, $sformatf(
+          "%s: worst stamp error %.3f ns after the core reset", tag, sb.worst_error_ns));
+    closing_checks(0, tag);
+    report_figures(tag);
   endtask
 
   // The port 0 reset falls after each beat of an Ethernet II and a UDP Sync
@@ -1235,6 +1297,14 @@
     wait (test_started);
     if (test_name == "enable_stopped") begin
       test_enable_stopped();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "core_reset_state") begin
+      test_core_reset_state();
       test_finished = 1;
     end
   end
