@@ -486,6 +486,27 @@
   // any field read from them would carry into the stamps.
   localparam int StateRows = 4;
 
+  // Each port's first loop stage after the reset must start from a zero
+  // integrator, which only the cleared loop row gives
+  bit [NumPorts-1:0] first_loop_seen;
+
+  task automatic watch_first_loops(string tag);
+    first_loop_seen = '0;
+    while (first_loop_seen != '1) begin
+      @(negedge clk);
+      if (u_dut.u_port_time_core.loop_valid) begin
+        int p;
+        p = int'(u_dut.u_port_time_core.loop_port);
+        if (!first_loop_seen[p]) begin
+          first_loop_seen[p] = 1'b1;
+          check(u_dut.u_port_time_core.row_integral == '0, $sformatf(
+                "%s: port %0d's first loop stage after the reset took integrator %0d", tag, p,
+                $signed(u_dut.u_port_time_core.row_integral)));
+        end
+      end
+    end
+  endtask
+
   task automatic test_core_reset_state();
     string tag;
     tag = "core_reset_state";
@@ -511,6 +532,9 @@
           "%s: port state still valid in the core reset", tag));
     @(negedge clk);
     rst_n = 1'b1;
+    fork
+      watch_first_loops(tag);
+    join_none
     regs.reset_mirror();
     phc.reset();
     sb.clear();
@@ -526,6 +550,8 @@
     configure_ports(60.0, 40.0);
     wait_locked('1);
     figure($sformatf("%s.relock_us", tag), $sformatf("%.1f", lock_time_us));
+    check(first_loop_seen == '1, $sformatf(
+          "%s: loop stages after the reset seen for ports %b only", tag, first_loop_seen));
     wait_included(has_rx ? 8'hFF : 8'h55);
     wait_ns(20000.0);
     drain();
