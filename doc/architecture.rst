@@ -267,8 +267,8 @@ its rows. It starts from zero, writes the whole base row and clears the
 loop row at its span step, so nothing from an earlier life of the port is
 read again. A marker without the first-marker flag from a port without valid
 state is dropped, because its mirror cannot be rebuilt, and the port's time
-logic is restarted. That happens only when a port reset falls and rises
-while the port's clock is stopped, which the counter does not see.
+logic is restarted. That happens only when a port or core reset falls and
+rises while the port's clock is stopped, which the counter does not see.
 
 The register file returns undefined data for a read of the row written at
 the same edge, and the sequence never does that. Within a service each row

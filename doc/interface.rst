@@ -63,15 +63,7 @@ core reset. What each stream shows when a reset starts or ends in the middle
 of a frame is given with the stream below.
 
 After a port reset, a core reset or a restart of the port's time logic (see
-Clock-alive detection), the port's local time starts again from zero. At a
-port or core reset it is cleared at the edge at which the event writer stops,
-not when the reset falls, so neither stream's watermark ever carries the
-cleared time while the writer still runs. A restart clears it at once and
-leaves the writer running, but the port is excluded by then. A port reset
-that falls and rises while the port's clock is stopped is not seen by the
-writer or the counter. The port time core, which did see it, then drops the
-port's markers and restarts its time logic, and the port is acquired from
-the restart as above. It is
+Clock-alive detection), the port's local time starts again from zero. It is
 valid again once a step the core sends afterwards (the port-only acquisition
 step or a PHC step) has been applied at the port, or once the port has locked.
 A port can lock with no step only when its time was already within 100 ns of
@@ -81,6 +73,15 @@ are decided at the frame's SOF, so a frame that is in flight when local time
 becomes valid keeps the treatment it started with. TX and RX events keep their
 stamps while local time is not valid, and the log marks them by the port's
 lock state, which is low until the port has been acquired and locked again.
+
+At a port or core reset, local time is cleared at the edge at which the
+event writer stops, not when the reset falls, so neither stream's watermark
+carries the cleared time while the writer still runs. It leaves reset at the
+edge the writer does. A restart clears it at once and leaves the writer
+running, but the port is excluded by then. A port or core reset that falls
+and rises while the port's clock is stopped is seen neither by the writer
+nor by the counter. The port time core, which does see it, then drops the
+port's markers and restarts its time logic (see Clock-alive detection).
 
 Top-level ports
 ---------------
