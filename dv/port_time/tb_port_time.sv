@@ -1414,6 +1414,37 @@ module tb_port_time;
     wait_us(50.0);
     report_phase("core reset alone");
 
+    // Core reset while port 0's clock is stopped throughout. Port 0 misses
+    // it as in the port case above and is restarted, the others reset.
+    clear_worst();
+    $assertkill(0, g_port[0].u_port.u_local_reset);
+    port_run[0] = 1'b0;
+    wait_us(0.2);
+    rst_n = 1'b0;
+    wait_us(0.5);
+    scramble_rows('1);
+    @(posedge clk);
+    rst_n = 1'b1;
+    wait_us(0.2);
+    port_run[0] = 1'b1;
+    wait_us(0.1);
+    $asserton(0, g_port[0].u_port.u_local_reset);
+    begin
+      bit restarted = 1'b0;
+      realtime limit;
+      limit = $realtime + 20_000.0;
+      while (!restarted && $realtime < limit) begin
+        @(posedge clk);
+        restarted = pt_down[0].restart;
+      end
+      check(restarted, "core reset in a clock stop restarts the port's time logic");
+    end
+    wait_locked('1, 300.0, ok, took);
+    check(ok, "all ports relock after a core reset in a clock stop");
+    $display("core reset in a clock stop: relocked %0.1f us after the clock ran again", took);
+    wait_us(50.0);
+    report_phase("core reset in a clock stop");
+
     // Steps scheduled while port 2 has a port-only step going down or armed.
     // Every port is reset first, so that no port holds the step pending and
     // it completes right after T, as after a core reset. An armed case aims T
