@@ -808,17 +808,12 @@ module elt_port_time_core
 
   // State register file
   //
-  // Each port has three rows: the mirror's nanoseconds and fraction, a base
-  // row with the mirror's seconds and two trim slots, and the loop row with
-  // the integrator. The trim in force is the slot named by the port's last
-  // trim echo, and a new trim goes into the other slot, so the trim sent is
-  // never copied into the trim in force. A service reads the mirror row before
-  // its mirror step and again for the planner at the error, the base row at
-  // the mirror step and the loop row at the error. It writes the mirror row
-  // when the mirror is stored, the seconds a cycle later, the loop row at the
-  // loop stage and a trim slot at the trim stage. A first marker writes the
-  // whole base row and clears the loop row at its span step, so that no row
-  // of an earlier life is read again.
+  // Three rows a port: the mirror's nanoseconds and fraction, a base row with
+  // the mirror's seconds and two trim slots, and the loop row with the
+  // integrator. The trim in force is the slot named by the port's last echo,
+  // and a new trim goes into the other one, so the trim sent is never copied.
+  // A first marker writes the whole base row and clears the loop row, so that
+  // no row of an earlier life is read again.
   localparam int unsigned RowWidth = NsFracWidth;
   localparam int unsigned RowIdWidth = 2;
   localparam int unsigned StateWords = 2 ** (PortIdWidth + RowIdWidth);
@@ -827,17 +822,17 @@ module elt_port_time_core
   localparam logic [RowIdWidth-1:0] RowLoop = 2'd2;
   localparam int unsigned Trim0Low = LowSecWidth;
   localparam int unsigned Trim1Low = LowSecWidth + PtTrimWidth;
-  localparam logic [RowWidth-1:0] SecMask = RowWidth'((1 << LowSecWidth) - 1);
-  localparam logic [RowWidth-1:0] Trim0Mask = RowWidth'(((1 << PtTrimWidth) - 1) << Trim0Low);
-  localparam logic [RowWidth-1:0] Trim1Mask = RowWidth'(((1 << PtTrimWidth) - 1) << Trim1Low);
+  localparam logic [RowWidth-1:0] SecMask = RowWidth'({LowSecWidth{1'b1}});
+  localparam logic [RowWidth-1:0] Trim0Mask = RowWidth'({PtTrimWidth{1'b1}}) << Trim0Low;
+  localparam logic [RowWidth-1:0] Trim1Mask = RowWidth'({PtTrimWidth{1'b1}}) << Trim1Low;
 
   logic                               base_due;
   logic                               base_first;
   logic                               row_rd_en;
-  logic [PortIdWidth+RowIdWidth-1:0] row_rd_addr;
+  logic [ PortIdWidth+RowIdWidth-1:0] row_rd_addr;
   logic [               RowWidth-1:0] row_rd_data;
   logic                               row_wr_en;
-  logic [PortIdWidth+RowIdWidth-1:0] row_wr_addr;
+  logic [ PortIdWidth+RowIdWidth-1:0] row_wr_addr;
   logic [               RowWidth-1:0] row_wr_data;
   logic [               RowWidth-1:0] row_wr_mask;
   logic                               trim_write;
