@@ -824,9 +824,11 @@ completion entries about 1,300 of the registers'. Data registers have no
 reset, only control state does, and a wide register with an enable is
 written through the clock-gate wrapper.
 
-A port (``elt_port``) comes to 743 flip-flops and 2,927 cells in the default
-build and 423 flip-flops and 1,737 cells in the minimal build, so it is
-within the specification's 1,800 flip-flops but over its own budget of 450.
+A port (``elt_port``) comes to 749 flip-flops and 2,942 to 2,997 cells in
+the default build (``make build/synth/default/report.txt``, after the held RX
+frontier went) and to 423 flip-flops and 1,737 cells in the minimal build
+(last measured before that change), so it is within the specification's
+1,800 flip-flops but over its own budget of 450.
 Most of its state is time that some stamp needs whole. The run with every
 submodule kept apart shows where it is (762 flip-flops, mostly because 16
 fraction bits that no stamp reads are only removed across the boundaries):
