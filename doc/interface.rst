@@ -112,8 +112,8 @@ the last carries eight bytes. The stream passes from ``tx_client`` to
 ``tx_mac`` in the same cycle, with no register stage and no added stall, and
 ``tx_client_ready`` is ``tx_mac_ready``. The only change on the way is the
 one-step rewrite below. ``tuser`` is read on the first beat of a frame only
-and carries the frame ID (32 bits), the speculative flag and the two-step
-request.
+and carries the frame ID (32 bits), the speculative flag, the two-step
+request and, in the extended build, a trigger (see Latency histograms).
 
 The first beat of a frame accepted by the MAC (``tx_mac.tvalid`` and
 ``tx_mac_ready`` both high, after a port reset or after a beat with ``tlast``)
@@ -253,6 +253,9 @@ Field           Width     Meaning
 ``sec``         48        PHC seconds
 ``ns``          30        nanoseconds, 0 to 999,999,999
 ``subns``       4         1/16 ns, truncated
+``sof_valid``   1         extended build: high with ``tvalid`` from the
+                          second beat to the last of a frame whose last
+                          beat carries ``valid`` (see Early RX stamp)
 ==============  ========  ==================================================
 
 The other fields are defined only while ``valid`` is high. A frame of a
@@ -1233,6 +1236,285 @@ has advanced by at least ``MOD_COUNT`` x 8 bytes since the last interrupt, or
 ``MOD_TIMER`` core cycles after the first write-back not yet signalled. A
 zero value turns that trigger off.
 
+Latency histograms
+------------------
+
+The extended build measures tick-to-trade latency on every port: the time
+from the first byte of a received frame at the RX line to the first byte of
+the order it caused at the TX line. The order engine takes the SOF stamp of
+the trigger frame from the RX sideband, hands it back on the first beat of
+the order, and the TX stamp unit subtracts it from the order's own SOF stamp.
+The difference is a sample. Samples cross into the core through a small
+crossing per port, and the histogram unit bins them into one of two banks.
+The host reads the frozen bank while samples go on into the active one, and
+swaps the banks when it wants a new interval. Other builds have none of
+this: ``tuser.trigger`` is ignored, ``sof_valid`` is low and the addresses
+of the histogram registers are unmapped.
+
+Early RX stamp
+~~~~~~~~~~~~~~
+
+An order is often sent before its trigger frame has ended, so the SOF stamp
+is also presented early. ``rx_client.stamp.sof_valid`` is high with
+``tvalid`` on every beat of a frame from its second beat to its last, when
+that frame's last beat would carry ``valid`` (its SOF was stamped while local
+time was valid). The stamp fields then hold the frame's SOF stamp, the same
+on every one of those beats and on the last beat. A frame of one beat has no
+early stamp either. For example, a 64-byte frame of eight beats shows
+``sof_valid`` on beats 1 to 7 and ``valid`` on beat 7.
+
+Trigger
+~~~~~~~
+
+``tx_client.tuser.trigger`` (``elt_trigger_t``) is read on the SOF beat, the
+same beat that gives the frame ID. The order engine copies it from the
+sideband of any port's RX stream, because every port's local time is held to
+the PHC.
+
+===========  ========  =======================================================
+Field        Width     Meaning
+===========  ========  =======================================================
+``valid``    1         the frame has a trigger and gives a sample
+``locked``   1         ``stamp.locked`` of the trigger frame
+``epoch``    4         ``stamp.epoch`` of the trigger frame
+``sec``      2         bits 1:0 of ``stamp.sec``
+``ns``       30        ``stamp.ns``
+``subns``    4         ``stamp.subns``
+===========  ========  =======================================================
+
+A SOF gives a sample when it is stamped (``PORT_CTRL.enable`` is 1) and
+``trigger.valid`` is 1, whether it goes to the log or to the completion FIFO.
+The other beats' ``tuser`` is ignored.
+
+Latency
+~~~~~~~
+
+Let S be the SOF stamp of the order (the stamp its TX SOF event carries) and
+T the trigger. The latency L is in units of 1/16 ns:
+
+* s = (S.sec - T.sec) mod 4, from the two low bits of the seconds;
+* D = 16 x (S.ns - T.ns) + (S.subns - T.subns), a signed difference;
+* L = D when s is 0, L = D + 16 x 10^9 when s is 1, L is positive and too
+  large (see below) when s is 2, and L is negative when s is 3.
+
+A negative L means a trigger later than its SOF. A positive L is clamped to
+2^28 - 1 (16,777,215.9375 ns, about 16.8 ms), and a clamped sample always goes
+to the overflow bin. Because of the two seconds bits, a trigger taken 0 to 2 s
+before its SOF is measured correctly, and one older than 3 s wraps and can read
+as a short or negative latency.
+
+A sample is binned only when it has none of the four causes below. Otherwise
+it is counted under the first cause in this order, and only there:
+
+=====  ==================  ==================================================
+Order  Cause               Applies when
+=====  ==================  ==================================================
+1      epoch mismatch      ``trigger.epoch`` differs from the SOF's epoch
+2      port unlocked       the port was not locked at the SOF
+3      trigger unlocked    ``trigger.locked`` is 0
+4      trigger late        L is negative
+=====  ==================  ==================================================
+
+For example, a trigger with S.sec ending in binary 00 and T.sec ending in 11,
+S.ns 120 and T.ns 999,999,900, gives s = 1 and D = 16 x (120 - 999,999,900),
+so L = 16 x 220 = 3,520 (220 ns).
+
+Bins and statistics
+~~~~~~~~~~~~~~~~~~~
+
+Each port has 64 bins, a base B (``HIST_BASE``, in 1/16 ns) and a bin width of
+2^k sixteenths of a nanosecond (k is ``HIST_SHIFT``, 0 to 31). A binned sample
+with latency L goes to bin:
+
+* 63 (overflow) when L is 2^28 - 1 (clamped);
+* 0 (underflow) when L < B;
+* otherwise, with q = (L - B) >> k, bin q + 1 when q < 62 and bin 63 when
+  q >= 62.
+
+So bins 1 to 62 cover [B + (n - 1) x 2^k, B + n x 2^k) for bin n. With B = 0
+and k = 4 (1 ns bins), a 220 ns latency (3,520) gives q = 220 and lands in
+bin 63, and with B = 3,200 (200 ns) it gives q = 20 and bin 21.
+
+Each port keeps these counters in each bank, every one cleared to 0 by a
+clear:
+
+=======  ==================  ================================================
+Index    Name                Content
+=======  ==================  ================================================
+0..63    bin 0 to 63         samples in the bin, 32 bits, saturating
+64       BINNED              samples binned (in any bin), 32 bits, saturating
+65       MIN                 smallest L binned, 27:0, 0 while BINNED is 0
+66       MAX                 largest L binned, 27:0, 0 while BINNED is 0
+67       SUM_LO              sum of every L binned, bits 31:0
+68       SUM_HI              sum of every L binned, bits 63:32
+69       EPOCH_MISMATCH      samples not binned by cause 1, saturating
+70       PORT_UNLOCKED       samples not binned by cause 2, saturating
+71       TRIGGER_UNLOCKED    samples not binned by cause 3, saturating
+72       TRIGGER_LATE        samples not binned by cause 4, saturating
+73       LOST                samples lost at the crossing, saturating
+=======  ==================  ================================================
+
+The 64-bit sum saturates at 2^64 - 1. The counters saturate one by one, so
+once BINNED has saturated (after 2^32 - 1 samples, about 115 s of one port at
+line rate) the sum and the bins still move. Until then BINNED equals the sum
+of the 64 bins, and the sum equals the sum of the samples binned.
+
+Crossing
+~~~~~~~~
+
+Each port has a crossing of its own into the core, beside its event FIFOs,
+which holds 4 entries. A sample is written at the second port clock edge
+after its SOF edge. A sample that finds the crossing full is lost and counted in the port
+domain. The count reaches the bank's LOST word as an entry of its own, written
+in the first port cycle with room in the crossing and no sample to write, so
+it lands in the bank that is active when that entry is taken. The port's
+count of losses not yet sent saturates at 65,535. Losses happen only when the
+core does not drain the crossing, since the unit takes one entry per core
+cycle and four ports at line rate give one every 2.42 cycles.
+
+The unit takes one entry per core cycle from the four crossings, in turn among
+those that have one. While ``HIST_CTRL.enable`` is 0 every entry taken is
+discarded, loss entries included. A sample reaches the stage where its bank
+is chosen at most 40 ns after its SOF edge.
+
+Banks
+~~~~~
+
+Bank 0 and bank 1 each hold every port's bins and counters. One bank is
+active (``HIST_STATUS.ACTIVE``) and takes the samples. The other is frozen and
+is read by the host through ``HIST_ADDR`` and ``HIST_DATA``. A driver works
+like this:
+
+#. After reset, wait for ``HIST_STATUS.INIT`` to clear, set ``HIST_BASE``,
+   ``HIST_SHIFT`` and then ``HIST_CTRL.enable``.
+#. At the end of an interval write ``HIST_CMD.SWAP``. The bank that was active
+   is now frozen and holds the interval.
+#. Write ``HIST_ADDR`` with the frozen bank and port 0, index 0, and read
+   ``HIST_DATA`` 296 times. Each read returns one word and moves the address
+   on, through indices 0 to 73 of port 0, then of ports 1, 2 and 3.
+#. Write ``HIST_CMD.CLEAR`` and wait for ``HIST_STATUS.CLEAR_DONE`` (or
+   ``READY``) before the next swap.
+
+``HIST_CMD`` acts in the setup phase of its write, so the next transfer
+already sees its outcome. A swap is taken only while the frozen bank is
+clean, that is, a clear of it has finished since it was last active, and no
+clear is running. Then ``ACTIVE`` toggles, ``READY`` clears and
+``SWAP_DONE`` is set. Otherwise the swap is refused: ``SWAP_REFUSED`` is set
+and nothing else changes. The swap falls between two samples. A sample whose
+bank was chosen before the swap's setup edge is counted in the old bank, and
+every later one in the new bank, so each sample lands in exactly one bank. A
+sample whose SOF was more than 40 ns before that edge is therefore in the old
+bank, and one whose SOF came after it in the new bank.
+
+A clear zeroes the frozen bank in the background, one row per core cycle,
+for 128 core cycles from the setup edge of its write. While it runs,
+``CLEARING`` is set, reads of that bank return 0 and a swap is refused. At the
+end ``CLEARING`` falls, ``READY`` rises and ``CLEAR_DONE`` is set. A clear
+written while one is running is ignored. A write with both ``SWAP`` and
+``CLEAR`` set starts the clear and then refuses the swap.
+
+A ``HIST_DATA`` read returns the addressed word of the frozen bank in the
+same transfer (no wait states) and adds one to the address in its setup
+phase. After index 73 the address moves to index 0 of the next port, and
+from port 3 to port 0, in the same bank. Indices 74 to 127 read 0. A read
+that addresses the active bank, or a bank being cleared, returns 0 and still
+moves the address on, because the active bank's read port belongs to the
+samples. Reading a bank only after a swap and before the clear of it gives a
+consistent set: every word is fixed, and the SUM words need no shadow.
+
+Resets
+~~~~~~
+
+The core reset clears the crossings, the losses not yet sent, the settings and
+the status, and it stops the forming of samples in every port as it stops
+events. The banks are register files with no reset, so after the core reset
+the unit clears both banks, one row of each per core cycle for 128 cycles,
+before it bins anything. Meanwhile ``INIT`` and ``CLEARING`` are set, reads
+return 0, a swap is refused, and every entry taken while ``HIST_CTRL.enable``
+is 1 is counted in ``HIST_STATUS.INIT_DROPPED`` (one per sample, the count of
+a loss entry), which saturates at 255. In practice it stays 0, because the
+core reset also clears ``PORT_CTRL.enable`` and ``HIST_CTRL.enable``. Then
+bank 0 is active and bank 1 frozen and clean (``READY``).
+
+A port reset does not touch the crossing or the banks. A sample whose SOF was
+accepted before ``port_rst_n[p]`` fell is still formed and written, like the
+SOF event, and entries already in the crossing are binned. The loss count not
+yet sent is kept. A sample that is in the unit's pipeline when the core reset
+falls is lost with the banks.
+
+Histogram registers
+~~~~~~~~~~~~~~~~~~~
+
+The registers sit at 0x600 to 0x63C in the extended build and are unmapped
+(``pslverr``) in other builds. Addresses of the window not listed are
+unmapped as well.
+
+======  ================  ======  ==========  ====  ==========================================
+Addr    Name              Access  Reset       Vol   Fields
+======  ================  ======  ==========  ====  ==========================================
+0x600   HIST_CTRL         RW      0           no    0 enable
+0x604   HIST_CMD          W1S     0           no    0 SWAP, 1 CLEAR. Acts in the setup phase.
+0x608   HIST_STATUS       mixed   0xA00       yes   0 SWAP_REFUSED, 1 SWAP_DONE, 2 CLEAR_DONE
+                                                    (W1C); 8 ACTIVE, 9 CLEARING, 10 READY,
+                                                    11 INIT, 23:16 INIT_DROPPED (RO)
+0x60C   HIST_INT_EN       RW      0           no    one enable per W1C bit, 2:0
+0x610   HIST_ADDR         RW      0           yes   6:0 index, 8:7 port, 12 bank
+0x614   HIST_DATA         RC      0           yes   the addressed word. The read advances
+                                                    HIST_ADDR.
+0x620   HIST_BASE0        RW      0           no    27:0 base of port 0, 1/16 ns
+0x624   HIST_SHIFT0       RW      0           no    4:0 bin width exponent k of port 0
+0x628   HIST_BASE1        RW      0           no    as HIST_BASE0, port 1
+0x62C   HIST_SHIFT1       RW      0           no    as HIST_SHIFT0, port 1
+0x630   HIST_BASE2        RW      0           no    port 2
+0x634   HIST_SHIFT2       RW      0           no    port 2
+0x638   HIST_BASE3        RW      0           no    port 3
+0x63C   HIST_SHIFT3       RW      0           no    port 3
+======  ================  ======  ==========  ====  ==========================================
+
+``HIST_STATUS`` reads 0xA00 from reset until the reset clear ends 128 core
+cycles later, and 0x400 then. A new base or shift applies to samples binned
+from the next core cycle, so a driver changes them while the unit is disabled,
+or just before a swap, and discards that interval. ``irq`` also rises for the
+bits of (``HIST_STATUS`` AND ``HIST_INT_EN``), from a register, one cycle
+after the bits change, and as in ``STATUS`` a W1C write that meets a
+hardware set leaves the bit set. ``BUILD`` bit 11 is 1 in the extended build.
+
+Histogram requests that meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
++------------------------------------------------+----------------------------------------------+
+| Case                                           | Outcome                                      |
++================================================+==============================================+
+| swap while samples of the old bank are in the  | they are counted in the old bank, and a      |
+| update pipeline                                | HIST_DATA read in the next transfer sees     |
+|                                                | them                                         |
++------------------------------------------------+----------------------------------------------+
+| swap while a clear (host or reset) runs, or    | refused, SWAP_REFUSED, nothing else changes  |
+| before the frozen bank has been cleared        |                                              |
++------------------------------------------------+----------------------------------------------+
+| HIST_DATA read of a bank being cleared         | 0, and the address moves on                  |
++------------------------------------------------+----------------------------------------------+
+| HIST_DATA read of the active bank              | 0, and the address moves on                  |
++------------------------------------------------+----------------------------------------------+
+| clear while a clear runs                       | ignored                                      |
++------------------------------------------------+----------------------------------------------+
+| SWAP and CLEAR in one write                    | the clear starts, the swap is refused        |
++------------------------------------------------+----------------------------------------------+
+| samples from four ports in the same cycle      | all binned, one per core cycle, none lost    |
++------------------------------------------------+----------------------------------------------+
+| samples to the same row in consecutive cycles  | each adds to the row as updated by the one   |
+|                                                | before                                       |
++------------------------------------------------+----------------------------------------------+
+| core reset in mid-update                       | both banks cleared, samples meanwhile        |
+|                                                | counted in INIT_DROPPED                      |
++------------------------------------------------+----------------------------------------------+
+| port reset in mid-update                       | nothing in the crossing is lost, and the     |
+|                                                | sample of a SOF before the reset is formed   |
++------------------------------------------------+----------------------------------------------+
+| HIST_STATUS W1C write and a hardware set of    | the bit stays set                            |
+| the same bit                                   |                                              |
++------------------------------------------------+----------------------------------------------+
+
 APB register map
 ----------------
 
@@ -1258,12 +1540,14 @@ Global
 Addr    Name             Access  Reset       Vol   Fields
 ======  ===============  ======  ==========  ====  ==========================================
 0x000   ID               RO      0x454C5401  no    block identifier
-0x004   BUILD            RO      build       no    3:0 ports, 8 servo, 9 one-step, 10 RX
+0x004   BUILD            RO      build       no    3:0 ports, 8 servo, 9 one-step, 10 RX,
+                                                   11 histograms
 0x010   STATUS           W1C     0           yes   see below
 0x014   INT_EN           RW      0           no    one enable per STATUS bit, 12:0
 ======  ===============  ======  ==========  ====  ==========================================
 
-``BUILD`` reads 0x704 in the default build and 0x004 in the minimal build.
+``BUILD`` reads 0x704 in the default build, 0x004 in the minimal build and
+0xF04 in the extended build.
 
 ===  =================  ========================================================
 Bit  STATUS field       Set when

@@ -15,6 +15,7 @@
 #define ELT_BUILD_SERVO                 (1u << 8)
 #define ELT_BUILD_ONE_STEP              (1u << 9)
 #define ELT_BUILD_RX                    (1u << 10)
+#define ELT_BUILD_HIST                  (1u << 11)
 
 /* STATUS and INT_EN bits */
 #define ELT_STATUS_STEP_REFUSED         (1u << 0)
@@ -189,5 +190,53 @@
 #define ELT_REF_MIN_WIDTH_MASK          0x00FFFFFFu
 #define ELT_REF_DISCARD_LIMIT_MASK      0x0000000Fu
 #define ELT_OUT_NS_MASK                 0x3FFFFFFFu
+
+/* Latency histograms (extended build) */
+#define ELT_HIST_CTRL                   0x600u
+#define ELT_HIST_CMD                    0x604u
+#define ELT_HIST_STATUS                 0x608u
+#define ELT_HIST_INT_EN                 0x60Cu
+#define ELT_HIST_ADDR                   0x610u
+#define ELT_HIST_DATA                   0x614u
+#define ELT_HIST_BASE(p)                (0x620u + 0x8u * (p))
+#define ELT_HIST_SHIFT(p)               (0x624u + 0x8u * (p))
+
+#define ELT_HIST_CTRL_ENABLE            (1u << 0)
+#define ELT_HIST_CMD_SWAP               (1u << 0)
+#define ELT_HIST_CMD_CLEAR              (1u << 1)
+#define ELT_HIST_STATUS_SWAP_REFUSED    (1u << 0)
+#define ELT_HIST_STATUS_SWAP_DONE       (1u << 1)
+#define ELT_HIST_STATUS_CLEAR_DONE      (1u << 2)
+#define ELT_HIST_STATUS_W1C_ALL         0x00000007u
+#define ELT_HIST_STATUS_ACTIVE          (1u << 8)
+#define ELT_HIST_STATUS_CLEARING        (1u << 9)
+#define ELT_HIST_STATUS_READY           (1u << 10)
+#define ELT_HIST_STATUS_INIT            (1u << 11)
+#define ELT_HIST_STATUS_INIT_DROPPED_SHIFT 16
+#define ELT_HIST_STATUS_INIT_DROPPED_MASK 0x00FF0000u
+#define ELT_HIST_ADDR_INDEX_MASK        0x0000007Fu
+#define ELT_HIST_ADDR_PORT_SHIFT        7
+#define ELT_HIST_ADDR_PORT_MASK         0x00000180u
+#define ELT_HIST_ADDR_BANK              (1u << 12)
+#define ELT_HIST_ADDR_WORD(bank, port, index) \
+  (((bank) ? ELT_HIST_ADDR_BANK : 0u) | ((port) << ELT_HIST_ADDR_PORT_SHIFT) | (index))
+#define ELT_HIST_BASE_MASK              0x0FFFFFFFu
+#define ELT_HIST_SHIFT_MASK             0x0000001Fu
+
+/* Word indices behind HIST_DATA, per port */
+#define ELT_HIST_BINS                   64u
+#define ELT_HIST_BIN_OVERFLOW           63u
+#define ELT_HIST_IDX_BINNED             64u
+#define ELT_HIST_IDX_MIN                65u
+#define ELT_HIST_IDX_MAX                66u
+#define ELT_HIST_IDX_SUM_LO             67u
+#define ELT_HIST_IDX_SUM_HI             68u
+#define ELT_HIST_IDX_EPOCH_MISMATCH     69u
+#define ELT_HIST_IDX_PORT_UNLOCKED      70u
+#define ELT_HIST_IDX_TRIGGER_UNLOCKED   71u
+#define ELT_HIST_IDX_TRIGGER_LATE       72u
+#define ELT_HIST_IDX_LOST               73u
+#define ELT_HIST_WORDS_PER_PORT         74u
+#define ELT_HIST_LATENCY_MAX            0x0FFFFFFFu
 
 #endif /* ELT_TSU_REGS_H */
