@@ -21,3 +21,10 @@ lint_off -rule PINCONNECTEMPTY
 // The merger still sets the writers' skid depth, which no longer sizes any
 // storage now that a writer holds at most one event.
 lint_off -rule UNUSEDPARAM -file "rtl/elt_merger_writer.sv" -match "*SkidDepth*"
+
+// The register file's simulation model keeps the times of its last read and
+// write in variables, and makes the read data unknown from either clock's
+// process when a read meets a write of its row, as the macros do.
+lint_off -rule BLKSEQ -file "rtl/elt_regfile.sv"
+lint_off -rule PROCASSINIT -file "rtl/elt_regfile.sv"
+lint_off -rule MULTIDRIVEN -file "rtl/elt_regfile.sv" -match "*rdata_q*"

@@ -6,6 +6,7 @@
 // passing while the stamping logic is in reset.
 module elt_port
   import elt_pkg::*;
+  import elt_hist_pkg::*;
 #(
   parameter elt_cfg_t Cfg = DefaultCfg,
   parameter type axis_tx_t = elt_axis_tx_t,
@@ -43,7 +44,10 @@ module elt_port
   output elt_tx_event_t [1:0] tx_event,
   output elt_capture_t        tx_frontier,
   output elt_rx_event_t       rx_event,
-  output elt_capture_t        rx_frontier
+  output elt_capture_t        rx_frontier,
+
+  // Latency sample (port clock)
+  output elt_hist_sample_t    hist_sample
 );
 
   // Port resets
@@ -270,12 +274,14 @@ module elt_port
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
     .sof_stamping   (sof_stamping),
-    .egress_high_sec(egress_high_sec)
+    .egress_high_sec(egress_high_sec),
+    .hist_sample    (hist_sample)
   );
 
   // RX stream
   if (Cfg.HasRx) begin : g_rx
     elt_rx_stamp #(
+      .Cfg             (Cfg),
       .axis_rx_t       (axis_rx_t),
       .axis_rx_client_t(axis_rx_client_t)
     ) u_rx_stamp (

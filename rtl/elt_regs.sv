@@ -84,7 +84,11 @@ module elt_regs
 
   // Reference I/O
   output elt_ref_cfg_t    ref_cfg,
-  input  elt_ref_status_t ref_status
+  input  elt_ref_status_t ref_status,
+
+  // Latency histogram window, decoded in the histogram unit
+  input  logic [ApbDataWidth-1:0] hist_read_value,
+  input  logic                    hist_read_hit
 );
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
@@ -98,7 +102,7 @@ module elt_regs
   // Block identifier and build word
   localparam logic [DataWidth-1:0] IdValue = 32'h454C_5401;
   localparam logic [DataWidth-1:0] BuildValue = {
-    21'b0, Cfg.HasRx, Cfg.HasOneStep, Cfg.HasServo, 4'b0, 4'(Cfg.NumPorts)
+    20'b0, Cfg.HasHist, Cfg.HasRx, Cfg.HasOneStep, Cfg.HasServo, 4'b0, 4'(Cfg.NumPorts)
   };
 
   // Register addresses
@@ -163,6 +167,9 @@ module elt_regs
 
   // Port blocks at 0x100 + 0x40 x p
   localparam logic [3:0] PortBlock = 4'h1;
+
+  // Histogram window at 0x600 to 0x63F
+  localparam logic [5:0] HistWindow = 6'h18;
   localparam logic [PortWordWidth-1:0] PortCtrlWord = 4'd0;
   localparam logic [PortWordWidth-1:0] EgressLatWord = 4'd1;
   localparam logic [PortWordWidth-1:0] IngressLatWord = 4'd2;
@@ -973,6 +980,9 @@ module elt_regs
     if (address[11:8] == PortBlock) begin
       read_value = port_read_value;
       read_hit   = (port_word <= TsSecHiWord);
+    end else if (Cfg.HasHist && address[11:6] == HistWindow) begin
+      read_value = hist_read_value;
+      read_hit   = hist_read_hit;
     end else begin
       case (address)
         AddrId: read_value = IdValue;

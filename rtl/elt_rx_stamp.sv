@@ -12,6 +12,7 @@
 module elt_rx_stamp
   import elt_pkg::*;
 #(
+  parameter elt_cfg_t Cfg = DefaultCfg,
   parameter type axis_rx_t = elt_axis_rx_t,
   parameter type axis_rx_client_t = elt_axis_rx_client_t
 ) (
@@ -412,6 +413,7 @@ module elt_rx_stamp
     rx_client.tlast        = rx_mac.tlast;
     rx_client.tuser        = rx_mac.tuser;
     rx_client.stamp.valid  = take && rx_mac.tlast && !sof && sideband_q;
+    rx_client.stamp.sof_valid = Cfg.HasHist && take && !sof && sideband_q;
     rx_client.stamp.locked = stamp_q.locked;
     rx_client.stamp.epoch  = stamp_q.epoch;
     rx_client.stamp.sec    = {stamp_q.high_sec, stamp_q.sec};
@@ -487,6 +489,13 @@ module elt_rx_stamp
       sequence_load
   ))
   else $error("RX event without the sequenceId beat the cycle before");
+
+  if (Cfg.HasHist) begin : g_early_check
+    a_early_stamp_in_frame :
+    assert property (@(posedge port_clk)
+      rx_client.stamp.sof_valid |-> rx_client.tvalid && beat_q != '0)
+    else $error("RX early stamp outside a frame's later beats");
+  end
 
   a_sideband_on_last :
   assert property (@(posedge port_clk) rx_client.stamp.valid |-> rx_client.tvalid && rx_client.tlast)

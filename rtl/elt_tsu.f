@@ -1,4 +1,5 @@
 rtl/elt_pkg.sv
+rtl/elt_hist_pkg.sv
 rtl/elt_merger_pkg.sv
 rtl/elt_sync_bit.sv
 rtl/elt_sync_handshake.sv
@@ -38,4 +39,7 @@ rtl/elt_log_engine.sv
 rtl/elt_log_reader.sv
 rtl/elt_log_moderation.sv
 rtl/elt_log_dma.sv
+rtl/elt_hist_crossing.sv
+rtl/elt_hist_regs.sv
+rtl/elt_hist.sv
 rtl/elt_tsu.sv

@@ -1,6 +1,7 @@
 // Eltanin-TSU top level
 module elt_tsu
   import elt_pkg::*;
+  import elt_hist_pkg::*;
 #(
   parameter elt_cfg_t Cfg = BuildCfg,
   parameter type apb_req_t = elt_apb_req_t,
@@ -139,6 +140,15 @@ module elt_tsu
   logic                              dma_irq;
   logic                              dma_error;
 
+  // Latency histogram window and samples
+  logic [ApbDataWidth-1:0]           hist_read_value;
+  logic                              hist_read_hit;
+  logic                              hist_irq;
+  logic                              regs_irq;
+  elt_hist_sample_t [NumPorts-1:0]   hist_sample;
+
+  assign irq = regs_irq || hist_irq;
+
   // Registers
   elt_regs #(
     .Cfg      (Cfg),
@@ -149,7 +159,7 @@ module elt_tsu
     .rst_n           (core_rst_n),
     .apb_req         (apb_req),
     .apb_rsp         (apb_rsp),
-    .irq             (irq),
+    .irq             (regs_irq),
     .phc_time        (phc_time),
     .phc_epoch       (phc_epoch),
     .phc_addend      (phc_addend),
@@ -202,8 +212,35 @@ module elt_tsu
     .servo_status    (servo_status),
     .servo_state_change(servo_state_change),
     .ref_cfg         (ref_cfg),
-    .ref_status      (ref_status)
+    .ref_status      (ref_status),
+    .hist_read_value (hist_read_value),
+    .hist_read_hit   (hist_read_hit)
   );
+
+  // Latency histograms
+  if (Cfg.HasHist) begin : g_hist
+    elt_hist #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t)
+    ) u_hist (
+      .clk       (clk),
+      .rst_n     (core_rst_n),
+      .port_clk  (port_clk),
+      .sample    (hist_sample),
+      .apb_req   (apb_req),
+      .apb_ready (apb_rsp.pready),
+      .read_value(hist_read_value),
+      .read_hit  (hist_read_hit),
+      .irq       (hist_irq)
+    );
+  end else begin : g_no_hist
+    assign hist_read_value = '0;
+    assign hist_read_hit   = 1'b0;
+    assign hist_irq        = 1'b0;
+
+    logic unused_hist;
+    assign unused_hist = ^hist_sample;
+  end
 
   // PHC
   elt_phc #(
@@ -301,7 +338,8 @@ module elt_tsu
       .tx_event       (tx_event[p]),
       .tx_frontier    (tx_frontier[p]),
       .rx_event       (rx_event[p]),
-      .rx_frontier    (rx_frontier[p])
+      .rx_frontier    (rx_frontier[p]),
+      .hist_sample    (hist_sample[p])
     );
   end
 

@@ -9,6 +9,7 @@
 // share it.
 module elt_tx_stamp
   import elt_pkg::*;
+  import elt_hist_pkg::*;
 #(
   parameter elt_cfg_t Cfg = DefaultCfg,
   parameter type axis_tx_t = elt_axis_tx_t,
@@ -37,7 +38,10 @@ module elt_tx_stamp
 
   // SOF being stamped in this cycle, for the one-step engine
   output logic                    sof_stamping,
-  output logic [HighSecWidth-1:0] egress_high_sec
+  output logic [HighSecWidth-1:0] egress_high_sec,
+
+  // Latency sample, two edges after its SOF
+  output elt_hist_sample_t        hist_sample
 );
 
   localparam int unsigned LatencyFracWidth = 8;
@@ -198,6 +202,113 @@ module elt_tx_stamp
   assign tx_frontier     = stamp_next;
   assign sof_stamping    = port_rst_n && port_cfg.enable && sof;
   assign egress_high_sec = high_sec_next;
+
+  // Latency sample
+  if (Cfg.HasHist) begin : g_hist
+    localparam int unsigned TimeWidth = NsWidth + SubNsWidth;
+    localparam int unsigned DiffWidth = TimeWidth + 1;
+    localparam int unsigned WideWidth = TimeWidth + 2;
+    localparam logic [WideWidth-1:0] SecondSixteenths = WideWidth'(64'd16_000_000_000);
+
+    elt_trigger_t                   trigger;
+    logic                           trigger_valid_q;
+    logic                           epoch_match_q;
+    logic                           trigger_locked_q;
+    logic [TriggerSecWidth-1:0]     trigger_sec_q;
+    logic [      TimeWidth-1:0]     trigger_time_q;
+
+    assign trigger = tx_mac.tuser.trigger;
+
+    always_ff @(posedge port_clk or negedge port_rst_n) begin
+      if (!port_rst_n) begin
+        trigger_valid_q <= 1'b0;
+      end else begin
+        trigger_valid_q <= sof_stamping && trigger.valid;
+      end
+    end
+
+    // The SOF's epoch is local_epoch, so the compare is made here and only
+    // its result is kept
+    always_ff @(posedge port_clk) begin
+      epoch_match_q    <= trigger.epoch == local_epoch;
+      trigger_locked_q <= trigger.locked;
+      trigger_sec_q    <= trigger.sec;
+      trigger_time_q   <= {trigger.ns, trigger.subns};
+    end
+
+    // Difference and causes
+    logic                       sample_valid_q;
+    logic [      DiffWidth-1:0] difference;
+    logic [      DiffWidth-1:0] difference_q;
+    logic [TriggerSecWidth-1:0] sec_delta_q;
+    elt_hist_code_e             cause;
+    elt_hist_code_e             cause_q;
+
+    assign difference = {1'b0, stamp_q.ns, stamp_q.subns} - {1'b0, trigger_time_q};
+
+    always_comb begin
+      cause = HistBinned;
+      if (!epoch_match_q) begin
+        cause = HistEpochMismatch;
+      end else if (!locked_q) begin
+        cause = HistPortUnlocked;
+      end else if (!trigger_locked_q) begin
+        cause = HistTriggerUnlocked;
+      end
+    end
+
+    always_ff @(posedge port_clk or negedge port_rst_n) begin
+      if (!port_rst_n) begin
+        sample_valid_q <= 1'b0;
+      end else begin
+        sample_valid_q <= trigger_valid_q;
+      end
+    end
+
+    always_ff @(posedge port_clk) begin
+      difference_q <= difference;
+      sec_delta_q  <= stamp_q.sec[TriggerSecWidth-1:0] - trigger_sec_q;
+      cause_q      <= cause;
+    end
+
+    // Seconds modulo four: 3 is a trigger a second ahead, 2 is always
+    // beyond the clamp
+    logic [WideWidth-1:0] same_second;
+    logic [WideWidth-1:0] next_second;
+    logic [WideWidth-1:0] latency;
+    logic                 late;
+    logic                 clamp;
+
+    assign same_second = {difference_q[DiffWidth-1], difference_q};
+    assign next_second = same_second + SecondSixteenths;
+
+    always_comb begin
+      latency = same_second;
+      late    = 1'b0;
+      clamp   = 1'b0;
+      case (sec_delta_q)
+        2'd0: late = difference_q[DiffWidth-1];
+        2'd1: latency = next_second;
+        2'd2: clamp = 1'b1;
+        default: late = 1'b1;
+      endcase
+      if (!late && (|latency[WideWidth-1:HistLatencyWidth] ||
+                    latency[HistLatencyWidth-1:0] == HistLatencyMax)) begin
+        clamp = 1'b1;
+      end
+    end
+
+    always_comb begin
+      hist_sample.valid       = sample_valid_q;
+      hist_sample.entry.code  = cause_q;
+      hist_sample.entry.value = clamp ? HistLatencyMax : latency[HistLatencyWidth-1:0];
+      if (cause_q == HistBinned && late) begin
+        hist_sample.entry.code = HistTriggerLate;
+      end
+    end
+  end else begin : g_no_hist
+    assign hist_sample = '0;
+  end
 
   // Ingress latency belongs to the RX side
   logic unused_ingress;

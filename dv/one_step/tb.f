@@ -1,4 +1,5 @@
 rtl/elt_pkg.sv
+rtl/elt_hist_pkg.sv
 dv/common/elt_port_stim_pkg.sv
 rtl/elt_clock_gate.sv
 rtl/elt_sync_reset.sv
