@@ -1406,8 +1406,9 @@ every later one in the new bank, so each sample lands in exactly one bank. A
 sample whose SOF was more than 40 ns before that edge is therefore in the old
 bank, and one whose SOF came after it in the new bank.
 
-A clear zeroes the frozen bank in the background, one row per core cycle,
-for 128 core cycles from the setup edge of its write. While it runs,
+A clear zeroes the frozen bank in the background, one row per core cycle, at
+the 128 core edges after the setup edge of its write, and ends at the edge
+after those (129 core cycles in all). While it runs,
 ``CLEARING`` is set, reads of that bank return 0 and a swap is refused. At the
 end ``CLEARING`` falls, ``READY`` rises and ``CLEAR_DONE`` is set. A clear
 written while one is running is ignored. A write with both ``SWAP`` and
@@ -1415,8 +1416,8 @@ written while one is running is ignored. A write with both ``SWAP`` and
 
 A ``HIST_DATA`` read returns the addressed word of the frozen bank in the
 same transfer (no wait states) and adds one to the address in its setup
-phase. After index 73 the address moves to index 0 of the next port, and
-from port 3 to port 0, in the same bank. Indices 74 to 127 read 0. A read
+phase. From index 73, or any index above it, the address moves to index 0
+of the next port, and from port 3 to port 0, in the same bank. Indices 74 to 127 read 0. A read
 that addresses the active bank, or a bank being cleared, returns 0 and still
 moves the address on, because the active bank's read port belongs to the
 samples. Reading a bank only after a swap and before the clear of it gives a
@@ -1428,8 +1429,8 @@ Resets
 The core reset clears the crossings, the losses not yet sent, the settings and
 the status, and it stops the forming of samples in every port as it stops
 events. The banks are register files with no reset, so after the core reset
-the unit clears both banks, one row of each per core cycle for 128 cycles,
-before it bins anything. Meanwhile ``INIT`` and ``CLEARING`` are set, reads
+the unit clears both banks, one row of each per core cycle, and ends 129 core
+cycles after the reset, before it bins anything. Meanwhile ``INIT`` and ``CLEARING`` are set, reads
 return 0, a swap is refused, and every entry taken while ``HIST_CTRL.enable``
 is 1 is counted in ``HIST_STATUS.INIT_DROPPED`` (one per sample, the count of
 a loss entry), which saturates at 255. In practice it stays 0, because the
@@ -1471,7 +1472,7 @@ Addr    Name              Access  Reset       Vol   Fields
 0x63C   HIST_SHIFT3       RW      0           no    port 3
 ======  ================  ======  ==========  ====  ==========================================
 
-``HIST_STATUS`` reads 0xA00 from reset until the reset clear ends 128 core
+``HIST_STATUS`` reads 0xA00 from reset until the reset clear ends 129 core
 cycles later, and 0x400 then. A new base or shift applies to samples binned
 from the next core cycle, so a driver changes them while the unit is disabled,
 or just before a swap, and discards that interval. ``irq`` also rises for the
