@@ -46,13 +46,16 @@ if {$keep eq "parts"} {
 } else {
   set units {
     elt_regs elt_phc elt_ref_io elt_servo elt_port_time_core elt_port
-    elt_merger elt_log_dma
+    elt_merger elt_log_dma elt_hist
   }
 }
 read_rtl -top $top {*}$define_options {*}$sources
 # Units that a build leaves out are not in its design
 if {[lsearch $define_options ELT_MINIMAL] >= 0} {
   set units [lsearch -all -inline -not -exact $units elt_servo]
+}
+if {[lsearch $define_options ELT_EXTENDED] < 0} {
+  set units [lsearch -all -inline -not -exact $units elt_hist]
 }
 set kept {}
 foreach unit $units {
@@ -79,7 +82,7 @@ proc is_flop {cell} {
   return [regexp {^(DFF|ASYNC_DFF|SDF)} $cell]
 }
 proc is_macro {cell} {
-  return [regexp {^fakeram} $cell]
+  return [regexp {^fake(ram|regfile)} $cell]
 }
 set usage [open $out_dir/cells.txt r]
 set module ""
