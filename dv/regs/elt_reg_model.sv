@@ -95,6 +95,7 @@ package elt_reg_model_pkg;
     bit          has_servo;
     bit          has_one_step;
     bit          has_rx;
+    bit          has_hist;
     int unsigned num_ports;
 
     // Counters for the summary line
@@ -102,10 +103,12 @@ package elt_reg_model_pkg;
     int unsigned writes_predicted;
     int unsigned mismatches;
 
-    function new(bit has_servo, bit has_one_step, bit has_rx, int unsigned num_ports);
+    function new(bit has_servo, bit has_one_step, bit has_rx, int unsigned num_ports,
+                 bit has_hist = 1'b0);
       this.has_servo = has_servo;
       this.has_one_step = has_one_step;
       this.has_rx = has_rx;
+      this.has_hist = has_hist;
       this.num_ports = num_ports;
       build();
       reset();
@@ -134,7 +137,7 @@ package elt_reg_model_pkg;
       bit [31:0] build_word;
 
       // Global
-      build_word = {21'b0, has_rx, has_one_step, has_servo, 4'b0, 4'(num_ports)};
+      build_word = {20'b0, has_hist, has_rx, has_one_step, has_servo, 4'b0, 4'(num_ports)};
       r = make("ID", 12'h000);
       r.add("ID", 0, 32, AccRO, 1'b0, 32'h454C_5401);
       r = make("BUILD", 12'h004);
@@ -142,6 +145,7 @@ package elt_reg_model_pkg;
       r.add("SERVO", 8, 1, AccRO, 1'b0, 32'(has_servo));
       r.add("ONE_STEP", 9, 1, AccRO, 1'b0, 32'(has_one_step));
       r.add("RX", 10, 1, AccRO, 1'b0, 32'(has_rx));
+      r.add("HIST", 11, 1, AccRO, 1'b0, 32'(has_hist));
       r = make("STATUS", 12'h010);
       r.add("STATUS", 0, 13, AccW1C, 1'b1, 0);
       r = make("INT_EN", 12'h014);
@@ -310,6 +314,38 @@ package elt_reg_model_pkg;
       r.add("PERIOD", 0, 30, AccRW, 1'b0, 0);
       r = make("OUT_WIDTH", 12'h528);
       r.add("WIDTH", 0, 30, AccRW, 1'b0, 0);
+
+      // Latency histograms, mapped only in builds that have them. HIST_ADDR
+      // moves on every HIST_DATA read, which the predictor follows.
+      if (has_hist) begin
+        r = make("HIST_CTRL", 12'h600);
+        r.add("ENABLE", 0, 1, AccRW, 1'b0, 0);
+        r = make("HIST_CMD", 12'h604);
+        r.add("SWAP", 0, 1, AccW1S, 1'b0, 0);
+        r.add("CLEAR", 1, 1, AccW1S, 1'b0, 0);
+        r.side_effect = 1'b1;
+        r = make("HIST_STATUS", 12'h608);
+        r.add("EVENTS", 0, 3, AccW1C, 1'b1, 0);
+        r.add("ACTIVE", 8, 1, AccRO, 1'b1, 0);
+        r.add("CLEARING", 9, 1, AccRO, 1'b1, 1);
+        r.add("READY", 10, 1, AccRO, 1'b1, 0);
+        r.add("INIT", 11, 1, AccRO, 1'b1, 1);
+        r.add("INIT_DROPPED", 16, 8, AccRO, 1'b1, 0);
+        r = make("HIST_INT_EN", 12'h60C);
+        r.add("INT_EN", 0, 3, AccRW, 1'b0, 0);
+        r = make("HIST_ADDR", 12'h610);
+        r.add("INDEX", 0, 7, AccRW, 1'b0, 0);
+        r.add("PORT", 7, 2, AccRW, 1'b0, 0);
+        r.add("BANK", 12, 1, AccRW, 1'b0, 0);
+        r = make("HIST_DATA", 12'h614);
+        r.add("DATA", 0, 32, AccRC, 1'b1, 0);
+        for (int p = 0; p < num_ports; p++) begin
+          r = make($sformatf("HIST_BASE%0d", p), 12'(12'h620 + 8 * p));
+          r.add("BASE", 0, 28, AccRW, 1'b0, 0);
+          r = make($sformatf("HIST_SHIFT%0d", p), 12'(12'h624 + 8 * p));
+          r.add("SHIFT", 0, 5, AccRW, 1'b0, 0);
+        end
+      end
     endfunction
 
     function void reset();
@@ -405,6 +441,24 @@ package elt_reg_model_pkg;
       return 1'b1;
     endfunction
 
+    // A HIST_DATA read moves the address to the next word, and from index 73
+    // or above to the next port's first word
+    local function void step_hist_addr();
+      elt_reg r;
+      bit [6:0] index;
+      bit [1:0] port;
+      r = by_addr[int'(12'h610)];
+      index = r.mirror[6:0];
+      port = r.mirror[8:7];
+      if (index >= 7'd73) begin
+        index = '0;
+        port = port + 1'b1;
+      end else begin
+        index = index + 1'b1;
+      end
+      r.mirror[8:0] = {port, index};
+    endfunction
+
     // Compare a completed read with the mirror outside volatile bits, then
     // take the value read (a direct prediction)
     function bit check_read(bit [11:0] addr, bit [31:0] data, output string message);
@@ -416,6 +470,9 @@ package elt_reg_model_pkg;
         return 1'b1;
       end
       reads_checked++;
+      if (r.name == "HIST_DATA") begin
+        step_hist_addr();
+      end
       care = ~r.volatile_mask();
       if ((data & care) != (r.mirror & care)) begin
         mismatches++;

@@ -1,6 +1,7 @@
 // Register block port properties in every instance
 bind elt_regs elt_regs_props #(
-    .NumPorts(Cfg.NumPorts)
+    .NumPorts(Cfg.NumPorts),
+    .HasHist (Cfg.HasHist)
 ) u_regs_props (
     .clk(clk),
     .rst_n(rst_n),

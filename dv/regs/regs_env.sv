@@ -93,6 +93,9 @@ module regs_env
   logic                                   servo_state_change;
   elt_ref_cfg_t                           ref_cfg;
   elt_ref_status_t                        ref_status;
+  logic          [            31:0]       hist_read_value;
+  logic                                   hist_read_hit;
+  logic                                   hist_irq;
 
   elt_regs #(
     .Cfg(Cfg)
@@ -154,8 +157,31 @@ module regs_env
     .servo_status    (servo_status),
     .servo_state_change(servo_state_change),
     .ref_cfg         (ref_cfg),
-    .ref_status      (ref_status)
+    .ref_status      (ref_status),
+    .hist_read_value (hist_read_value),
+    .hist_read_hit   (hist_read_hit)
   );
+
+  // Histogram window, with the unit behind it and no samples
+  if (Cfg.HasHist) begin : g_hist
+    elt_hist #(
+      .Cfg(Cfg)
+    ) u_hist (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_clk  ({NumPorts{clk}}),
+      .sample    ('0),
+      .apb_req   (apb_req),
+      .apb_ready (apb_rsp.pready),
+      .read_value(hist_read_value),
+      .read_hit  (hist_read_hit),
+      .irq       (hist_irq)
+    );
+  end else begin : g_no_hist
+    assign hist_read_value = '0;
+    assign hist_read_hit   = 1'b0;
+    assign hist_irq        = 1'b0;
+  end
 
   // Clock
   initial begin
@@ -355,6 +381,12 @@ module regs_env
     end
     if (!time_shadow_defined_m && (addr == 12'h044 || addr == 12'h048 || addr == 12'h04C)) begin
       return '0;
+    end
+    // The histogram's status and banks are checked by its own bench
+    if (Cfg.HasHist && addr[11:6] == 6'h18) begin
+      elt_reg r;
+      r = model.find(addr);
+      if (r != null) return ~r.volatile_mask();
     end
     return '1;
   endfunction
@@ -661,6 +693,7 @@ module regs_env
     if (checks_on && rst_n && !$isunknown(apb_req)) begin
       check(irq == irq_expected, $sformatf("irq %0b, STATUS and INT_EN give %0b", irq, irq_expected
             ));
+      check(!hist_irq || hist_enabled_q != 0, "histogram irq high with its enables off");
       if (irq) irq_high_cycles++;
       check(freq_load == expect_freq_load, "freq_load pulse");
       check(step_load == expect_step_load, "step_load pulse");
@@ -722,6 +755,15 @@ module regs_env
         if (port_cfg_load[p]) load_pulses[p]++;
       end
     end
+  end
+
+  // Histogram enables in the last two cycles, for its irq
+  logic [1:0] hist_enabled_q;
+
+  always @(posedge clk) begin
+    hist_enabled_q[1] <= hist_enabled_q[0];
+    hist_enabled_q[0] <= Cfg.HasHist && model != null &&
+        model.get("HIST_INT_EN").mirror[2:0] != 0;
   end
 
   // Stimulus
@@ -1667,7 +1709,7 @@ module regs_env
     phc_running = 1'b0;
     random_inputs = 1'b0;
     void'($urandom(Seed));
-    model = new(Cfg.HasServo, Cfg.HasOneStep, Cfg.HasRx, Cfg.NumPorts);
+    model = new(Cfg.HasServo, Cfg.HasOneStep, Cfg.HasRx, Cfg.NumPorts, Cfg.HasHist);
     reg_int_en = model.get("INT_EN");
     reg_step_sec_hi = model.get("STEP_SEC_HI");
     reg_step_sec_lo = model.get("STEP_SEC_LO");

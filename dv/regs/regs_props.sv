@@ -9,7 +9,8 @@
 module elt_regs_props
   import elt_pkg::*;
 #(
-    parameter int unsigned NumPorts = 4
+    parameter int unsigned NumPorts = 4,
+    parameter bit          HasHist  = 1'b0
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -42,6 +43,8 @@ module elt_regs_props
     if (addr >= 'h400 && addr <= 'h428) return 1'b1;
     if (addr >= 'h500 && addr <= 'h514) return 1'b1;
     if (addr >= 'h520 && addr <= 'h528) return 1'b1;
+    if (HasHist && addr >= 'h600 && addr <= 'h614) return 1'b1;
+    if (HasHist && addr >= 'h620 && addr < 'h620 + 'h008 * NumPorts) return 1'b1;
     return 1'b0;
   endfunction
 
