@@ -1,0 +1,6 @@
+rtl/elt_pkg.sv
+rtl/elt_hist_pkg.sv
+rtl/elt_sync_reset.sv
+rtl/elt_tx_stamp.sv
+dv/tx_latency/tb_tx_latency.sv
+--timescale 1ns/1ps
