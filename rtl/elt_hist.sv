@@ -58,10 +58,16 @@ module elt_hist
   typedef logic [BinPairWidth-1:0] bin_pair_t;
   typedef logic [HistCountWidth-1:0] count_t;
 
+  // Saturating add of a latency-wide amount. The carry out of the low part
+  // and an all-ones check of the high part give the saturation early, so it
+  // does not wait for the whole carry chain.
   function automatic count_t add_saturate(count_t value, logic [LatWidth-1:0] amount);
-    logic [HistCountWidth:0] total;
-    total = {1'b0, value} + (HistCountWidth + 1)'(amount);
-    return total[HistCountWidth] ? '1 : total[HistCountWidth-1:0];
+    logic [LatWidth:0] low;
+    low = {1'b0, value[LatWidth-1:0]} + {1'b0, amount};
+    if (low[LatWidth] && &value[HistCountWidth-1:LatWidth]) begin
+      return '1;
+    end
+    return {value[HistCountWidth-1:LatWidth] + low[LatWidth], low[LatWidth-1:0]};
   endfunction
 
   // Register slice
@@ -257,6 +263,10 @@ module elt_hist
   assign stat_row = {bin_port_q, SlotWidth'(bin_code_q)};
   assign bin_row  = {bin_port_q, bin[HistBinWidth-1:1]};
 
+  // A swap steers the entry in the bin stage to the new bank already, so the
+  // old bank's last update is written a cycle before the host can read it
+  logic active_next;
+
   // Update stage: the rows read for the entry, or the rows just written
   logic                 update_valid_q;
   logic                 update_bank_q;
@@ -276,7 +286,7 @@ module elt_hist
   end
 
   always_ff @(posedge clk) begin
-    update_bank_q     <= active_q;
+    update_bank_q     <= active_next;
     update_binned_q   <= binned;
     update_lost_q     <= bin_code_q == HistLost;
     update_half_q     <= bin[0];
@@ -314,14 +324,23 @@ module elt_hist
   count_t                old_count;
   logic [LatWidth-1:0]   old_min;
   logic [LatWidth-1:0]   old_max;
-  logic [HistSumWidth:0] sum_total;
+  logic [HistSumWidth-1:0] sum_total;
   stat_t                 stat_new;
   bin_pair_t             bin_new;
 
   assign old_count = stat_old[CountLsb+:HistCountWidth];
   assign old_min   = stat_old[MinLsb+:LatWidth];
   assign old_max   = stat_old[MaxLsb+:LatWidth];
-  assign sum_total = {1'b0, stat_old[SumLsb+:HistSumWidth]} + (HistSumWidth + 1)'(update_value_q);
+  // The sum saturates the same way as the counters
+  logic [LatWidth:0] sum_low;
+  logic              sum_full;
+
+  assign sum_low  = {1'b0, stat_old[SumLsb+:LatWidth]} + {1'b0, update_value_q};
+  assign sum_full = sum_low[LatWidth] && &stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth];
+  assign sum_total = {
+    stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth] + sum_low[LatWidth],
+    sum_low[LatWidth-1:0]
+  };
 
   always_comb begin
     stat_new = stat_old;
@@ -334,7 +353,7 @@ module elt_hist
       if (old_count == '0 || update_value_q > old_max) begin
         stat_new[MaxLsb+:LatWidth] = update_value_q;
       end
-      stat_new[SumLsb+:HistSumWidth] = sum_total[HistSumWidth] ? '1 : sum_total[HistSumWidth-1:0];
+      stat_new[SumLsb+:HistSumWidth] = sum_full ? '1 : sum_total[HistSumWidth-1:0];
     end
   end
 
@@ -369,6 +388,7 @@ module elt_hist
 
   assign clear_last  = clear_count_q[ClearWidth-1];
   assign swap_accept = swap_cmd && !clear_cmd && !clearing_q && ready_q;
+  assign active_next = swap_accept ? !active_q : active_q;
   assign swap_refused = swap_cmd && !swap_accept;
   assign swap_done    = swap_accept;
   assign clear_done   = clearing_q && clear_last && !init_q;
@@ -419,7 +439,7 @@ module elt_hist
 
     assign clear_here  = clearing_q && !clear_last && (init_q || active_q != b);
     assign update_here = update_valid_q && update_bank_q == b;
-    assign read_here   = active_q == b;
+    assign read_here   = active_next == b;
 
     elt_regfile #(
       .Words(StatRows),
@@ -458,33 +478,19 @@ module elt_hist
 `endif
   end
 
-  // Host word. The update of the cycle after a swap still writes the bank
-  // the host may now read, so that row is forwarded here as well.
-  logic      host_stat_forward_q;
-  logic      host_bin_forward_q;
-  stat_t     host_stat;
-  bin_pair_t host_bin;
+  // Host word
+  stat_t                     host_stat;
+  bin_pair_t                 host_bin;
   logic [HistIndexWidth-1:0] index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_stat_forward_q <= 1'b0;
-      host_bin_forward_q  <= 1'b0;
-    end else begin
-      host_stat_forward_q <= update_valid_q && update_bank_q == host_addr_next.bank &&
-          update_stat_row_q == host_stat_row;
-      host_bin_forward_q <= update_valid_q && update_binned_q &&
-          update_bank_q == host_addr_next.bank && update_bin_row_q == host_bin_row;
-    end
-  end
-
-  assign host_stat = host_stat_forward_q ? written_stat_q : stat_read[host_addr.bank];
-  assign host_bin  = host_bin_forward_q ? written_bin_q : bin_read[host_addr.bank];
+  assign host_stat = stat_read[host_addr.bank];
+  assign host_bin  = bin_read[host_addr.bank];
   assign index     = host_addr.index;
 
-  // The rows were chosen from the next address, so its port is not read here
-  logic unused_port;
-  assign unused_port = ^host_addr.port;
+  // The rows were chosen from the next address, whose bank the word does not
+  // need, and the word is chosen from the current one, whose port is in the rows
+  logic unused_address;
+  assign unused_address = ^{host_addr.port, host_addr_next.bank};
 
   always_comb begin
     host_word = '0;
@@ -527,6 +533,10 @@ module elt_hist
   a_ready_means_idle :
   assert property (@(posedge clk) disable iff (!rst_n) ready_q |-> !clearing_q)
   else $error("frozen bank ready while a clear runs");
+
+  a_update_active :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid_q |-> update_bank_q == active_q)
+  else $error("update written to the frozen bank");
 
   a_update_known :
   assert property (@(posedge clk) disable iff (!rst_n)

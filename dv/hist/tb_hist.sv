@@ -476,6 +476,60 @@ module tb_hist;
     swap_and_check("swap after the reset");
   endtask
 
+  // Counters and the sum saturate. Rows of port 0 are loaded close to the top
+  // of the active bank through the register file model, then filled.
+  task automatic test_saturate();
+    localparam int unsigned StatRowBits = 152;
+    localparam logic [63:0] SumStart = 64'hFFFF_FFFF_C000_0000;
+    logic [StatRowBits-1:0] row;
+    logic [31:0] start[Words];
+    logic [31:0] expected[Words];
+    logic [31:0] data;
+    longint unsigned sum;
+    bank_words_t words;
+    setup(0);
+    foreach (start[i]) start[i] = '0;
+    start[63] = 32'hFFFF_FFF8;
+    start[64] = 32'hFFFF_FFF0;
+    start[65] = 32'd500;
+    start[66] = 32'd600;
+    start[67] = SumStart[31:0];
+    start[68] = SumStart[63:32];
+    start[69] = 32'hFFFF_FFFA;
+    row = '0;
+    row[31:0] = start[64];
+    row[59:32] = start[65][27:0];
+    row[87:60] = start[66][27:0];
+    row[151:88] = SumStart;
+    dut.g_bank[0].u_stats.memory[0] = row;
+    dut.g_bank[0].u_stats.memory[1] = {120'b0, start[69]};
+    dut.g_bank[0].u_bins.memory[31] = {start[63], 32'b0};
+    for (int i = 0; i < 20; i++) plan[0].push_back('{code: HistBinned, value: 32'(HistLatencyMax), gap: 3});
+    for (int i = 0; i < 10; i++) plan[0].push_back('{code: HistEpochMismatch, value: 7, gap: 3});
+    wait_idle();
+    write_reg(AddrCmd, 32'h1);
+    read_bank(1'b0, words);
+    expected = start;
+    sum = SumStart;
+    foreach (sent[0][i]) begin
+      if (sent[0][i].code == HistBinned) begin
+        expected[63] = add32(expected[63], 1);
+        expected[64] = add32(expected[64], 1);
+        expected[66] = sent[0][i].value;
+        sum = (sum > 64'hFFFF_FFFF_FFFF_FFFF - sent[0][i].value) ? 64'hFFFF_FFFF_FFFF_FFFF : sum + sent[0][i].value;
+      end else begin
+        expected[69] = add32(expected[69], 1);
+      end
+    end
+    expected[67] = sum[31:0];
+    expected[68] = sum[63:32];
+    check(expected[64] == 32'hFFFF_FFFF && sum == 64'hFFFF_FFFF_FFFF_FFFF, "saturation not reached by the model");
+    for (int i = 0; i < Words; i++) begin
+      check(words[0][i] === expected[i], $sformatf("saturate: word %0d is 0x%08h, expected 0x%08h",
+                                                 i, words[0][i], expected[i]));
+    end
+  endtask
+
   // Crossings overrun: every sample is binned, counted or counted lost
   task automatic test_loss();
     bank_words_t words;
@@ -516,6 +570,7 @@ module tb_hist;
       "refused": test_refused();
       "reset": test_reset();
       "loss": test_loss();
+      "saturate": test_saturate();
       default: check(0, {"unknown test ", name});
     endcase
     repeat (10) @(posedge clk);
