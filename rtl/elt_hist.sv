@@ -10,22 +10,22 @@ module elt_hist
   import elt_pkg::*;
   import elt_hist_pkg::*;
 #(
-  parameter elt_cfg_t Cfg = ExtendedCfg,
-  parameter type apb_req_t = elt_apb_req_t
+    parameter elt_cfg_t Cfg = ExtendedCfg,
+    parameter type apb_req_t = elt_apb_req_t
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Samples (port clocks)
-  input  logic             [Cfg.NumPorts-1:0]  port_clk,
-  input  elt_hist_sample_t [Cfg.NumPorts-1:0]  sample,
+    // Samples (port clocks)
+    input logic             [Cfg.NumPorts-1:0] port_clk,
+    input elt_hist_sample_t [Cfg.NumPorts-1:0] hist_sample,
 
-  // Register window
-  input  apb_req_t                             apb_req,
-  input  logic                                 apb_ready,
-  output logic             [ApbDataWidth-1:0]  read_value,
-  output logic                                 read_hit,
-  output logic                                 irq
+    // Register window
+    input  apb_req_t                    apb_req,
+    input  logic                        apb_ready,
+    output logic     [ApbDataWidth-1:0] read_value,
+    output logic                        read_hit,
+    output logic                        irq
 );
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
@@ -71,50 +71,50 @@ module elt_hist
   endfunction
 
   // Register slice
-  logic                                 enable;
-  logic [NumPorts-1:0][LatWidth-1:0]    base;
-  logic [NumPorts-1:0][HistShiftWidth-1:0] shift;
-  logic                                 swap_cmd;
-  logic                                 clear_cmd;
-  logic                                 active_q;
-  logic                                 clearing_q;
-  logic                                 ready_q;
-  logic                                 init_q;
-  logic [7:0]                           init_dropped_q;
-  logic                                 swap_refused;
-  logic                                 swap_done;
-  logic                                 clear_done;
-  elt_hist_addr_t                       host_addr;
-  elt_hist_addr_t                       host_addr_next;
-  logic [ApbDataWidth-1:0]              host_word;
+  logic                                                  enable;
+  logic           [    NumPorts-1:0][      LatWidth-1:0] base;
+  logic           [    NumPorts-1:0][HistShiftWidth-1:0] shift;
+  logic                                                  swap_cmd;
+  logic                                                  clear_cmd;
+  logic                                                  active_q;
+  logic                                                  clearing_q;
+  logic                                                  ready_q;
+  logic                                                  init_q;
+  logic           [             7:0]                     init_dropped_q;
+  logic                                                  swap_refused;
+  logic                                                  swap_done;
+  logic                                                  clear_done;
+  elt_hist_addr_t                                        host_addr;
+  elt_hist_addr_t                                        host_addr_next;
+  logic           [ApbDataWidth-1:0]                     host_word;
 
   elt_hist_regs #(
-    .Cfg      (Cfg),
-    .apb_req_t(apb_req_t)
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t)
   ) u_regs (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .apb_req       (apb_req),
-    .apb_ready     (apb_ready),
-    .read_value    (read_value),
-    .read_hit      (read_hit),
-    .irq           (irq),
-    .enable        (enable),
-    .base          (base),
-    .shift         (shift),
-    .swap_cmd      (swap_cmd),
-    .clear_cmd     (clear_cmd),
-    .active        (active_q),
-    .clearing      (clearing_q),
-    .ready         (ready_q),
-    .init          (init_q),
-    .init_dropped  (init_dropped_q),
-    .swap_refused  (swap_refused),
-    .swap_done     (swap_done),
-    .clear_done    (clear_done),
-    .host_addr     (host_addr),
-    .host_addr_next(host_addr_next),
-    .host_word     (host_word)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_req       (apb_req),
+      .apb_ready     (apb_ready),
+      .read_value    (read_value),
+      .read_hit      (read_hit),
+      .irq           (irq),
+      .enable        (enable),
+      .base          (base),
+      .shift         (shift),
+      .swap_cmd      (swap_cmd),
+      .clear_cmd     (clear_cmd),
+      .active        (active_q),
+      .clearing      (clearing_q),
+      .ready         (ready_q),
+      .init          (init_q),
+      .init_dropped  (init_dropped_q),
+      .swap_refused  (swap_refused),
+      .swap_done     (swap_done),
+      .clear_done    (clear_done),
+      .host_addr     (host_addr),
+      .host_addr_next(host_addr_next),
+      .host_word     (host_word)
   );
 
   // Port crossings
@@ -126,20 +126,20 @@ module elt_hist
     logic ptr_rst_n;
 
     elt_sync_reset u_ptr_reset (
-      .clk      (port_clk[p]),
-      .rst_n_in (rst_n),
-      .rst_n_out(ptr_rst_n)
+        .clk      (port_clk[p]),
+        .rst_n_in (rst_n),
+        .rst_n_out(ptr_rst_n)
     );
 
     elt_hist_crossing u_crossing (
-      .port_clk (port_clk[p]),
-      .ptr_rst_n(ptr_rst_n),
-      .sample   (sample[p]),
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rd_en    (take[p]),
-      .not_empty(not_empty[p]),
-      .rd_data  (crossing_data[p])
+        .port_clk (port_clk[p]),
+        .ptr_rst_n(ptr_rst_n),
+        .sample   (hist_sample[p]),
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .rd_en    (take[p]),
+        .not_empty(not_empty[p]),
+        .rd_data  (crossing_data[p])
     );
   end
 
@@ -177,10 +177,10 @@ module elt_hist
   end
 
   // Fetch: the entry arrives, and its offset from the port's base is formed
-  logic                     fetch_valid_q;
-  logic [HistPortWidth-1:0] fetch_port_q;
-  elt_hist_entry_t          fetched;
-  logic [LatWidth:0]        offset;
+  logic                                fetch_valid_q;
+  logic            [HistPortWidth-1:0] fetch_port_q;
+  elt_hist_entry_t                     fetched;
+  logic            [       LatWidth:0] offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,12 +216,12 @@ module elt_hist
   end
 
   // Bin stage
-  logic                     bin_valid_q;
-  logic [HistPortWidth-1:0] bin_port_q;
-  elt_hist_code_e           bin_code_q;
-  logic [LatWidth-1:0]      bin_value_q;
-  logic [LatWidth-1:0]      bin_offset_q;
-  logic                     bin_below_q;
+  logic                               bin_valid_q;
+  logic           [HistPortWidth-1:0] bin_port_q;
+  elt_hist_code_e                     bin_code_q;
+  logic           [     LatWidth-1:0] bin_value_q;
+  logic           [     LatWidth-1:0] bin_offset_q;
+  logic                               bin_below_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,13 +239,13 @@ module elt_hist
     bin_below_q  <= offset[LatWidth];
   end
 
-  logic [    LatWidth-1:0] steps;
-  logic [HistBinWidth-1:0] bin;
-  logic                    binned;
-  stat_row_t               stat_row;
-  bin_row_t                bin_row;
+  logic      [    LatWidth-1:0] steps;
+  logic      [HistBinWidth-1:0] bin;
+  logic                         binned;
+  stat_row_t                    stat_row;
+  bin_row_t                     bin_row;
 
-  assign steps = bin_offset_q >> shift[bin_port_q];
+  assign steps  = bin_offset_q >> shift[bin_port_q];
   assign binned = bin_code_q == HistBinned;
 
   always_comb begin
@@ -265,17 +265,17 @@ module elt_hist
 
   // A swap steers the entry in the bin stage to the new bank already, so the
   // old bank's last update is written a cycle before the host can read it
-  logic active_next;
+  logic                     active_next;
 
   // Update stage: the rows read for the entry, or the rows just written
-  logic                 update_valid_q;
-  logic                 update_bank_q;
-  logic                 update_binned_q;
-  logic                 update_lost_q;
-  logic                 update_half_q;
-  stat_row_t            update_stat_row_q;
-  bin_row_t             update_bin_row_q;
-  logic [LatWidth-1:0]  update_value_q;
+  logic                     update_valid_q;
+  logic                     update_bank_q;
+  logic                     update_binned_q;
+  logic                     update_lost_q;
+  logic                     update_half_q;
+  stat_row_t                update_stat_row_q;
+  bin_row_t                 update_bin_row_q;
+  logic      [LatWidth-1:0] update_value_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,12 +321,12 @@ module elt_hist
   end
 
   // New rows
-  count_t                old_count;
-  logic [LatWidth-1:0]   old_min;
-  logic [LatWidth-1:0]   old_max;
-  logic [HistSumWidth-1:0] sum_total;
-  stat_t                 stat_new;
-  bin_pair_t             bin_new;
+  count_t                       old_count;
+  logic      [    LatWidth-1:0] old_min;
+  logic      [    LatWidth-1:0] old_max;
+  logic      [HistSumWidth-1:0] sum_total;
+  stat_t                        stat_new;
+  bin_pair_t                    bin_new;
 
   assign old_count = stat_old[CountLsb+:HistCountWidth];
   assign old_min   = stat_old[MinLsb+:LatWidth];
@@ -335,11 +335,10 @@ module elt_hist
   logic [LatWidth:0] sum_low;
   logic              sum_full;
 
-  assign sum_low  = {1'b0, stat_old[SumLsb+:LatWidth]} + {1'b0, update_value_q};
+  assign sum_low = {1'b0, stat_old[SumLsb+:LatWidth]} + {1'b0, update_value_q};
   assign sum_full = sum_low[LatWidth] && &stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth];
   assign sum_total = {
-    stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth] + sum_low[LatWidth],
-    sum_low[LatWidth-1:0]
+    stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth] + sum_low[LatWidth], sum_low[LatWidth-1:0]
   };
 
   always_comb begin
@@ -425,7 +424,7 @@ module elt_hist
   stat_row_t host_stat_row;
   bin_row_t  host_bin_row;
 
-  assign host_bin_row  = {host_addr_next.port, host_addr_next.index[HistBinWidth-1:1]};
+  assign host_bin_row = {host_addr_next.port, host_addr_next.index[HistBinWidth-1:1]};
   assign host_stat_row = {
     host_addr_next.port,
     host_addr_next.index >= HistIndexFirstCause ?
@@ -442,33 +441,33 @@ module elt_hist
     assign read_here   = active_next == b;
 
     elt_regfile #(
-      .Words(StatRows),
-      .Width(StatWidth)
+        .Words(StatRows),
+        .Width(StatWidth)
     ) u_stats (
-      .wr_clk (clk),
-      .wr_en  ((clear_here && clear_count_q < ClearWidth'(StatRows)) || update_here),
-      .wr_addr(clear_here ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q),
-      .wr_data(clear_here ? '0 : stat_new),
-      .wr_mask('1),
-      .rd_clk (clk),
-      .rd_en  (read_here ? bin_valid_q : 1'b1),
-      .rd_addr(read_here ? stat_row : host_stat_row),
-      .rd_data(stat_read[b])
+        .wr_clk (clk),
+        .wr_en  ((clear_here && clear_count_q < ClearWidth'(StatRows)) || update_here),
+        .wr_addr(clear_here ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q),
+        .wr_data(clear_here ? '0 : stat_new),
+        .wr_mask('1),
+        .rd_clk (clk),
+        .rd_en  (read_here ? bin_valid_q : 1'b1),
+        .rd_addr(read_here ? stat_row : host_stat_row),
+        .rd_data(stat_read[b])
     );
 
     elt_regfile #(
-      .Words(BinRows),
-      .Width(BinPairWidth)
+        .Words(BinRows),
+        .Width(BinPairWidth)
     ) u_bins (
-      .wr_clk (clk),
-      .wr_en  (clear_here || (update_here && update_binned_q)),
-      .wr_addr(clear_here ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q),
-      .wr_data(clear_here ? '0 : bin_new),
-      .wr_mask('1),
-      .rd_clk (clk),
-      .rd_en  (read_here ? bin_valid_q && binned : 1'b1),
-      .rd_addr(read_here ? bin_row : host_bin_row),
-      .rd_data(bin_read[b])
+        .wr_clk (clk),
+        .wr_en  (clear_here || (update_here && update_binned_q)),
+        .wr_addr(clear_here ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q),
+        .wr_data(clear_here ? '0 : bin_new),
+        .wr_mask('1),
+        .rd_clk (clk),
+        .rd_en  (read_here ? bin_valid_q && binned : 1'b1),
+        .rd_addr(read_here ? bin_row : host_bin_row),
+        .rd_data(bin_read[b])
     );
 
 `ifndef SYNTHESIS
@@ -479,9 +478,9 @@ module elt_hist
   end
 
   // Host word
-  stat_t                     host_stat;
-  bin_pair_t                 host_bin;
-  logic [HistIndexWidth-1:0] index;
+  stat_t                          host_stat;
+  bin_pair_t                      host_bin;
+  logic      [HistIndexWidth-1:0] index;
 
   assign host_stat = stat_read[host_addr.bank];
   assign host_bin  = bin_read[host_addr.bank];
@@ -539,18 +538,23 @@ module elt_hist
   else $error("update written to the frozen bank");
 
   a_update_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid_q |-> !$isunknown(stat_new[CountLsb+:HistCountWidth]))
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid_q |-> !$isunknown(
+      stat_new[CountLsb+:HistCountWidth]
+  ))
   else $error("histogram update read an unknown row");
 
   a_bin_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid_q && update_binned_q |-> !$isunknown(bin_new))
+    update_valid_q && update_binned_q |-> !$isunknown(
+      bin_new
+  ))
   else $error("histogram bin update read an unknown row");
 
   a_host_word_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_req.psel && !apb_req.penable && !apb_req.pwrite && read_hit |-> !$isunknown(read_value))
+    apb_req.psel && !apb_req.penable && !apb_req.pwrite && read_hit |-> !$isunknown(
+      read_value
+  ))
   else $error("histogram register read returned unknown data");
 `endif
 

@@ -8,20 +8,20 @@
 module elt_hist_crossing
   import elt_hist_pkg::*;
 #(
-  parameter int unsigned Depth = 4,
-  parameter int unsigned LossWidth = 16
+    parameter int unsigned Depth = 4,
+    parameter int unsigned LossWidth = 16
 ) (
-  // Port side
-  input  logic             port_clk,
-  input  logic             ptr_rst_n,
-  input  elt_hist_sample_t sample,
+    // Port side
+    input logic             port_clk,
+    input logic             ptr_rst_n,
+    input elt_hist_sample_t sample,
 
-  // Core side: data the cycle after rd_en
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             rd_en,
-  output logic             not_empty,
-  output elt_hist_entry_t  rd_data
+    // Core side: data the cycle after rd_en
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            rd_en,
+    output logic            not_empty,
+    output elt_hist_entry_t rd_data
 );
 
   localparam int unsigned AddrWidth = $clog2(Depth);
@@ -35,17 +35,17 @@ module elt_hist_crossing
   endfunction
 
   // Pointers
-  ptr_t                 rd_bin_q;
-  ptr_t                 rd_gray_q;
+  ptr_t                            rd_bin_q;
+  ptr_t                            rd_gray_q;
 
   // Write side
-  ptr_t                 wr_bin_q;
-  ptr_t                 wr_gray_q;
-  ptr_t                 rd_gray_at_wr;
-  logic                 full;
-  logic                 write;
-  logic [LossWidth-1:0] loss_q;
-  elt_hist_entry_t      wr_entry;
+  ptr_t                            wr_bin_q;
+  ptr_t                            wr_gray_q;
+  ptr_t                            rd_gray_at_wr;
+  logic                            full;
+  logic                            write;
+  logic            [LossWidth-1:0] loss_q;
+  elt_hist_entry_t                 wr_entry;
 
   assign full = wr_gray_q == (rd_gray_at_wr ^ {2'b11, {(PtrWidth - 2) {1'b0}}});
 
@@ -82,42 +82,42 @@ module elt_hist_crossing
   end
 
   elt_sync_bit #(
-    .Width (PtrWidth),
-    .Stages(2)
+      .Width (PtrWidth),
+      .Stages(2)
   ) u_rd_sync (
-    .clk  (port_clk),
-    .rst_n(ptr_rst_n),
-    .d    (rd_gray_q),
-    .q    (rd_gray_at_wr)
+      .clk  (port_clk),
+      .rst_n(ptr_rst_n),
+      .d    (rd_gray_q),
+      .q    (rd_gray_at_wr)
   );
 
   // Entries
   elt_regfile #(
-    .Words(Depth),
-    .Width(EntryWidth)
+      .Words(Depth),
+      .Width(EntryWidth)
   ) u_entries (
-    .wr_clk (port_clk),
-    .wr_en  (write),
-    .wr_addr(wr_bin_q[AddrWidth-1:0]),
-    .wr_data(wr_entry),
-    .wr_mask('1),
-    .rd_clk (clk),
-    .rd_en  (rd_en),
-    .rd_addr(rd_bin_q[AddrWidth-1:0]),
-    .rd_data(rd_data)
+      .wr_clk (port_clk),
+      .wr_en  (write),
+      .wr_addr(wr_bin_q[AddrWidth-1:0]),
+      .wr_data(wr_entry),
+      .wr_mask('1),
+      .rd_clk (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_bin_q[AddrWidth-1:0]),
+      .rd_data(rd_data)
   );
 
   // Read side
   ptr_t wr_gray_at_rd;
 
   elt_sync_bit #(
-    .Width (PtrWidth),
-    .Stages(2)
+      .Width (PtrWidth),
+      .Stages(2)
   ) u_wr_sync (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .d    (wr_gray_q),
-    .q    (wr_gray_at_rd)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (wr_gray_q),
+      .q    (wr_gray_at_rd)
   );
 
   assign not_empty = rd_gray_q != wr_gray_at_rd;
@@ -150,8 +150,9 @@ module elt_hist_crossing
   else $error("latency crossing written while full");
 
   a_gray_one_bit :
-  assert property (@(posedge port_clk) disable iff (!ptr_rst_n)
-    $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1)
+  assert property (@(posedge port_clk) disable iff (!ptr_rst_n) $countones(
+      wr_gray_q ^ $past(wr_gray_q)
+  ) <= 1)
   else $error("latency crossing write pointer moved by more than one Gray step");
 
   a_loss_sent_whole :

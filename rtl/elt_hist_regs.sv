@@ -8,40 +8,40 @@ module elt_hist_regs
   import elt_pkg::*;
   import elt_hist_pkg::*;
 #(
-  parameter elt_cfg_t Cfg = ExtendedCfg,
-  parameter type apb_req_t = elt_apb_req_t
+    parameter elt_cfg_t Cfg = ExtendedCfg,
+    parameter type apb_req_t = elt_apb_req_t
 ) (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB, seen beside the register block
-  input  apb_req_t                                     apb_req,
-  input  logic                                         apb_ready,
-  output logic            [        ApbDataWidth-1:0]   read_value,
-  output logic                                         read_hit,
-  output logic                                         irq,
+    // APB, seen beside the register block
+    input  apb_req_t                    apb_req,
+    input  logic                        apb_ready,
+    output logic     [ApbDataWidth-1:0] read_value,
+    output logic                        read_hit,
+    output logic                        irq,
 
-  // Settings
-  output logic                                         enable,
-  output logic            [Cfg.NumPorts-1:0][HistLatencyWidth-1:0] base,
-  output logic            [Cfg.NumPorts-1:0][  HistShiftWidth-1:0] shift,
+    // Settings
+    output logic                                          enable,
+    output logic [Cfg.NumPorts-1:0][HistLatencyWidth-1:0] base,
+    output logic [Cfg.NumPorts-1:0][  HistShiftWidth-1:0] shift,
 
-  // Commands and status of the banks
-  output logic                                         swap_cmd,
-  output logic                                         clear_cmd,
-  input  logic                                         active,
-  input  logic                                         clearing,
-  input  logic                                         ready,
-  input  logic                                         init,
-  input  logic            [                     7:0]   init_dropped,
-  input  logic                                         swap_refused,
-  input  logic                                         swap_done,
-  input  logic                                         clear_done,
+    // Commands and status of the banks
+    output logic       swap_cmd,
+    output logic       clear_cmd,
+    input  logic       active,
+    input  logic       clearing,
+    input  logic       ready,
+    input  logic       init,
+    input  logic [7:0] init_dropped,
+    input  logic       swap_refused,
+    input  logic       swap_done,
+    input  logic       clear_done,
 
-  // Indirect read
-  output elt_hist_addr_t                               host_addr,
-  output elt_hist_addr_t                               host_addr_next,
-  input  logic            [        ApbDataWidth-1:0]   host_word
+    // Indirect read
+    output elt_hist_addr_t                    host_addr,
+    output elt_hist_addr_t                    host_addr_next,
+    input  logic           [ApbDataWidth-1:0] host_word
 );
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
@@ -64,7 +64,7 @@ module elt_hist_regs
   logic                 write;
   logic [DataWidth-1:0] byte_mask;
   logic                 port_word;
-  logic [1:0]           word_port;
+  logic [          1:0] word_port;
 
   assign word = apb_req.paddr[WordWidth+1:2];
   assign in_window = apb_req.paddr[ApbAddrWidth-1:6] == Window && apb_req.paddr[1:0] == 2'b00;
@@ -81,14 +81,14 @@ module elt_hist_regs
   assign wdata = apb_req.pwdata & byte_mask;
 
   // Commands
-  assign swap_cmd  = decode && apb_req.pwrite && word == CmdWord && wdata[0];
+  assign swap_cmd = decode && apb_req.pwrite && word == CmdWord && wdata[0];
   assign clear_cmd = decode && apb_req.pwrite && word == CmdWord && wdata[1];
 
   // Settings
-  logic                                       enable_q;
-  logic [EventCount-1:0]                      int_en_q;
-  logic [NumPorts-1:0][HistLatencyWidth-1:0] base_q;
-  logic [NumPorts-1:0][  HistShiftWidth-1:0] shift_q;
+  logic                                        enable_q;
+  logic [EventCount-1:0]                       int_en_q;
+  logic [  NumPorts-1:0][HistLatencyWidth-1:0] base_q;
+  logic [  NumPorts-1:0][  HistShiftWidth-1:0] shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +119,7 @@ module elt_hist_regs
   logic [EventCount-1:0] event_clear;
   logic                  irq_q;
 
-  assign event_set = {clear_done, swap_done, swap_refused};
+  assign event_set   = {clear_done, swap_done, swap_refused};
   assign event_clear = (write && word == StatusWord) ? wdata[EventCount-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,15 +182,15 @@ module elt_hist_regs
       read_value = word[0] ? DataWidth'(shift_q[word_port]) : DataWidth'(base_q[word_port]);
     end else begin
       case (word)
-        CtrlWord: read_value = DataWidth'(enable_q);
-        CmdWord: read_value = '0;
+        CtrlWord:  read_value = DataWidth'(enable_q);
+        CmdWord:   read_value = '0;
         StatusWord: begin
           read_value = {8'b0, init_dropped, 4'b0, init, ready, clearing, active, 5'b0, events_q};
         end
         IntEnWord: read_value = DataWidth'(int_en_q);
-        AddrWord: read_value = {19'b0, addr_q.bank, 3'b0, addr_q.port, addr_q.index};
-        DataWord: read_value = host_word;
-        default: read_hit = 1'b0;
+        AddrWord:  read_value = {19'b0, addr_q.bank, 3'b0, addr_q.port, addr_q.index};
+        DataWord:  read_value = host_word;
+        default:   read_hit = 1'b0;
       endcase
     end
     if (!read_hit || apb_req.pwrite) begin
@@ -202,21 +202,19 @@ module elt_hist_regs
   logic unused_request;
   assign unused_request = ^{apb_req.pprot, wdata[DataWidth-1:HistLatencyWidth]};
 
-  assign irq       = irq_q;
-  assign enable    = enable_q;
-  assign base      = base_q;
-  assign shift     = shift_q;
-  assign host_addr = addr_q;
+  assign irq            = irq_q;
+  assign enable         = enable_q;
+  assign base           = base_q;
+  assign shift          = shift_q;
+  assign host_addr      = addr_q;
 
 `ifndef SYNTHESIS
   a_address_steps :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    data_read |=> addr_q == $past(addr_step))
+  assert property (@(posedge clk) disable iff (!rst_n) data_read |=> addr_q == $past(addr_step))
   else $error("HIST_DATA read did not step the address by one word");
 
   a_irq_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    irq == $past(|(events_q & int_en_q)))
+  assert property (@(posedge clk) disable iff (!rst_n) irq == $past(|(events_q & int_en_q)))
   else $error("histogram irq does not follow its events");
 `endif
 

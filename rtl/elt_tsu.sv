@@ -226,7 +226,7 @@ module elt_tsu
       .clk       (clk),
       .rst_n     (core_rst_n),
       .port_clk  (port_clk),
-      .sample    (hist_sample),
+      .hist_sample(hist_sample),
       .apb_req   (apb_req),
       .apb_ready (apb_rsp.pready),
       .read_value(hist_read_value),

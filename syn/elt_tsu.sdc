@@ -10,7 +10,7 @@ set port_period 2560
 # Port streams, each in its own port clock. A bus carries one slice per port.
 set port_stream_names {
   tx_client tx_client_ready tx_mac tx_mac_ready decision rx_mac rx_client
-  event_rst_n tx_event tx_frontier rx_event rx_frontier
+  event_rst_n tx_event tx_frontier rx_event rx_frontier hist_sample
 }
 
 # Asynchronous inputs, which get delays like the others and are then cut

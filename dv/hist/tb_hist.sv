@@ -61,7 +61,7 @@ module tb_hist;
     .clk       (clk),
     .rst_n     (rst_n),
     .port_clk  (port_clk),
-    .sample    (sample),
+    .hist_sample(sample),
     .apb_req   (apb_req),
     .apb_ready (apb_ready),
     .read_value(read_value),

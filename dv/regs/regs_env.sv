@@ -170,7 +170,7 @@ module regs_env
       .clk       (clk),
       .rst_n     (rst_n),
       .port_clk  ({NumPorts{clk}}),
-      .sample    ('0),
+      .hist_sample('0),
       .apb_req   (apb_req),
       .apb_ready (apb_rsp.pready),
       .read_value(hist_read_value),
