@@ -12,7 +12,8 @@ module elt_port
   parameter type axis_tx_t = elt_axis_tx_t,
   parameter type axis_rx_t = elt_axis_rx_t,
   parameter type axis_rx_client_t = elt_axis_rx_client_t,
-  parameter type decision_t = elt_decision_t
+  parameter type decision_t = elt_decision_t,
+  parameter type hist_sample_t = elt_hist_sample_t
 ) (
   input  logic                clk,
   input  logic                rst_n,
@@ -47,7 +48,7 @@ module elt_port
   output elt_capture_t        rx_frontier,
 
   // Latency sample (port clock)
-  output elt_hist_sample_t    hist_sample
+  output hist_sample_t        hist_sample
 );
 
   // Port resets
@@ -216,6 +217,7 @@ module elt_port
   end
 
   // TX stream
+  elt_hist_sample_t            tx_hist_sample;
   axis_tx_t                    tx_open;
   logic                        sof_stamping;
   logic     [HighSecWidth-1:0] egress_high_sec;
@@ -275,8 +277,18 @@ module elt_port
     .tx_frontier    (tx_frontier),
     .sof_stamping   (sof_stamping),
     .egress_high_sec(egress_high_sec),
-    .hist_sample    (hist_sample)
+    .hist_sample    (tx_hist_sample)
   );
+
+  // A build without histograms has a one-bit sample port that reads zero
+  if (Cfg.HasHist) begin : g_hist_sample
+    assign hist_sample = tx_hist_sample;
+  end else begin : g_no_hist_sample
+    assign hist_sample = '0;
+
+    logic unused_hist_sample;
+    assign unused_hist_sample = ^tx_hist_sample;
+  end
 
   // RX stream
   if (Cfg.HasRx) begin : g_rx

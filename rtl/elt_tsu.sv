@@ -145,7 +145,13 @@ module elt_tsu
   logic                              hist_read_hit;
   logic                              hist_irq;
   logic                              regs_irq;
-  elt_hist_sample_t [NumPorts-1:0]   hist_sample;
+
+  // A build without histograms keeps a one-bit sample port on each port, so
+  // that the ports synthesize as before
+  localparam int unsigned HistSampleWidth = Cfg.HasHist ? $bits(elt_hist_sample_t) : 1;
+  typedef logic [HistSampleWidth-1:0] hist_sample_t;
+
+  hist_sample_t [NumPorts-1:0]       hist_sample;
 
   assign irq = regs_irq || hist_irq;
 
@@ -316,7 +322,8 @@ module elt_tsu
       .axis_tx_t       (axis_tx_t),
       .axis_rx_t       (axis_rx_t),
       .axis_rx_client_t(axis_rx_client_t),
-      .decision_t      (decision_t)
+      .decision_t      (decision_t),
+      .hist_sample_t   (hist_sample_t)
     ) u_port (
       .clk            (clk),
       .rst_n          (core_rst_n),
