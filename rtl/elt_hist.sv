@@ -285,6 +285,25 @@ module elt_hist
     end
   end
 
+  // The entry in the update stage is the one whose rows are written at the
+  // edge this entry's rows are read, so the match is decided here and the
+  // update stage only selects
+  logic stat_forward_q;
+  logic bin_forward_q;
+  logic same_bank;
+
+  assign same_bank = update_valid_q && update_bank_q == active_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_forward_q <= 1'b0;
+      bin_forward_q  <= 1'b0;
+    end else begin
+      stat_forward_q <= same_bank && update_stat_row_q == stat_row;
+      bin_forward_q  <= same_bank && update_binned_q && update_bin_row_q == bin_row;
+    end
+  end
+
   always_ff @(posedge clk) begin
     update_bank_q     <= active_next;
     update_binned_q   <= binned;
@@ -297,28 +316,13 @@ module elt_hist
 
   stat_t     [Banks-1:0] stat_read;
   bin_pair_t [Banks-1:0] bin_read;
-  logic                  written_stat_valid_q;
-  logic                  written_bin_valid_q;
-  logic                  written_bank_q;
-  stat_row_t             written_stat_row_q;
-  bin_row_t              written_bin_row_q;
   stat_t                 written_stat_q;
   bin_pair_t             written_bin_q;
   stat_t                 stat_old;
   bin_pair_t             bin_old;
 
-  always_comb begin
-    stat_old = stat_read[update_bank_q];
-    if (written_stat_valid_q && written_bank_q == update_bank_q &&
-        written_stat_row_q == update_stat_row_q) begin
-      stat_old = written_stat_q;
-    end
-    bin_old = bin_read[update_bank_q];
-    if (written_bin_valid_q && written_bank_q == update_bank_q &&
-        written_bin_row_q == update_bin_row_q) begin
-      bin_old = written_bin_q;
-    end
-  end
+  assign stat_old = stat_forward_q ? written_stat_q : stat_read[update_bank_q];
+  assign bin_old  = bin_forward_q ? written_bin_q : bin_read[update_bank_q];
 
   // New rows
   count_t                       old_count;
@@ -362,22 +366,9 @@ module elt_hist
         add_saturate(bin_old[update_half_q*HistCountWidth+:HistCountWidth], LatWidth'(1));
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written_stat_valid_q <= 1'b0;
-      written_bin_valid_q  <= 1'b0;
-    end else begin
-      written_stat_valid_q <= update_valid_q;
-      written_bin_valid_q  <= update_valid_q && update_binned_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    written_bank_q     <= update_bank_q;
-    written_stat_row_q <= update_stat_row_q;
-    written_bin_row_q  <= update_bin_row_q;
-    written_stat_q     <= stat_new;
-    written_bin_q      <= bin_new;
+    written_stat_q <= stat_new;
+    written_bin_q  <= bin_new;
   end
 
   // Bank control
