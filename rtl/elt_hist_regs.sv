@@ -84,33 +84,73 @@ module elt_hist_regs
   assign swap_cmd = decode && apb_req.pwrite && word == CmdWord && wdata[0];
   assign clear_cmd = decode && apb_req.pwrite && word == CmdWord && wdata[1];
 
-  // Settings
+  // Settings, written through a clock gate per byte lane
+  localparam int unsigned Lanes = DataWidth / 8;
+
+  logic [     Lanes-1:0]                       write_lanes;
+  logic [ DataWidth-1:0]                       ctrl_value;
+  logic [ DataWidth-1:0]                       int_en_value;
+  logic [  NumPorts-1:0][       DataWidth-1:0] base_value;
+  logic [  NumPorts-1:0][       DataWidth-1:0] shift_value;
   logic                                        enable_q;
   logic [EventCount-1:0]                       int_en_q;
   logic [  NumPorts-1:0][HistLatencyWidth-1:0] base_q;
   logic [  NumPorts-1:0][  HistShiftWidth-1:0] shift_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_q <= 1'b0;
-      int_en_q <= '0;
-      base_q   <= '0;
-      shift_q  <= '0;
-    end else if (write) begin
-      if (word == CtrlWord && apb_req.pstrb[0]) begin
-        enable_q <= apb_req.pwdata[0];
-      end
-      if (word == IntEnWord && apb_req.pstrb[0]) begin
-        int_en_q <= apb_req.pwdata[EventCount-1:0];
-      end
-      if (port_word && !word[0]) begin
-        base_q[word_port] <= (base_q[word_port] & ~byte_mask[HistLatencyWidth-1:0]) |
-            wdata[HistLatencyWidth-1:0];
-      end
-      if (port_word && word[0] && apb_req.pstrb[0]) begin
-        shift_q[word_port] <= apb_req.pwdata[HistShiftWidth-1:0];
-      end
-    end
+  assign write_lanes = {Lanes{write}} & apb_req.pstrb;
+
+  elt_regs_field #(
+      .Width(1)
+  ) u_ctrl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(write_lanes & {Lanes{word == CtrlWord}}),
+      .data (apb_req.pwdata),
+      .value(ctrl_value)
+  );
+
+  elt_regs_field #(
+      .Width(EventCount)
+  ) u_int_en (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(write_lanes & {Lanes{word == IntEnWord}}),
+      .data (apb_req.pwdata),
+      .value(int_en_value)
+  );
+
+  assign enable_q = ctrl_value[0];
+  assign int_en_q = int_en_value[EventCount-1:0];
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic base_word;
+    logic shift_word;
+
+    assign base_word  = port_word && word_port == 2'(p) && !word[0];
+    assign shift_word = port_word && word_port == 2'(p) && word[0];
+
+    elt_regs_field #(
+        .Width(HistLatencyWidth)
+    ) u_base (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .write(write_lanes & {Lanes{base_word}}),
+        .data (apb_req.pwdata),
+        .value(base_value[p])
+    );
+
+    elt_regs_field #(
+        .Width(HistShiftWidth)
+    ) u_shift (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .write(write_lanes & {Lanes{shift_word}}),
+        .data (apb_req.pwdata),
+        .value(shift_value[p])
+    );
+
+    assign base_q[p]  = base_value[p][HistLatencyWidth-1:0];
+    assign shift_q[p] = shift_value[p][HistShiftWidth-1:0];
   end
 
   // Status: three W1C events, a hardware set wins over a clear
@@ -179,15 +219,15 @@ module elt_hist_regs
     read_value = '0;
     read_hit   = in_window;
     if (port_word) begin
-      read_value = word[0] ? DataWidth'(shift_q[word_port]) : DataWidth'(base_q[word_port]);
+      read_value = word[0] ? shift_value[word_port] : base_value[word_port];
     end else begin
       case (word)
-        CtrlWord:  read_value = DataWidth'(enable_q);
+        CtrlWord:  read_value = ctrl_value;
         CmdWord:   read_value = '0;
         StatusWord: begin
           read_value = {8'b0, init_dropped, 4'b0, init, ready, clearing, active, 5'b0, events_q};
         end
-        IntEnWord: read_value = DataWidth'(int_en_q);
+        IntEnWord: read_value = int_en_value;
         AddrWord:  read_value = {19'b0, addr_q.bank, 3'b0, addr_q.port, addr_q.index};
         DataWord:  read_value = host_word;
         default:   read_hit = 1'b0;
@@ -200,7 +240,7 @@ module elt_hist_regs
 
   // pprot is ignored, and the top of a written word past the widest field
   logic unused_request;
-  assign unused_request = ^{apb_req.pprot, wdata[DataWidth-1:HistLatencyWidth]};
+  assign unused_request = ^{apb_req.pprot, wdata[DataWidth-1:EventCount]};
 
   assign irq            = irq_q;
   assign enable         = enable_q;
