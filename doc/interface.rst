@@ -1406,9 +1406,11 @@ every later one in the new bank, so each sample lands in exactly one bank. A
 sample whose SOF was more than 40 ns before that edge is therefore in the old
 bank, and one whose SOF came after it in the new bank.
 
-A clear zeroes the frozen bank in the background, one row per core cycle, at
-the 128 core edges after the setup edge of its write, and ends at the edge
-after those (129 core cycles in all). While it runs,
+A clear zeroes the frozen bank in the background, from the setup edge of its
+write. It writes one of its 128 rows in every core cycle in which no entry is
+written into the active bank, and ends one cycle after the last row. So it
+takes 129 core cycles while no entries arrive, and one cycle more for each
+entry binned or counted meanwhile. While it runs,
 ``CLEARING`` is set, reads of that bank return 0 and a swap is refused. At the
 end ``CLEARING`` falls, ``READY`` rises and ``CLEAR_DONE`` is set. A clear
 written while one is running is ignored. A write with both ``SWAP`` and

@@ -376,7 +376,12 @@ module elt_hist
   logic                  clear_last;
   logic                  swap_accept;
 
+  // The clear shares the write data path with the updates, so it writes a
+  // row only in a cycle without an update
+  logic                  clear_write;
+
   assign clear_last  = clear_count_q[ClearWidth-1];
+  assign clear_write = clearing_q && !clear_last && !update_valid_q;
   assign swap_accept = swap_cmd && !clear_cmd && !clearing_q && ready_q;
   assign active_next = swap_accept ? !active_q : active_q;
   assign swap_refused = swap_cmd && !swap_accept;
@@ -396,7 +401,7 @@ module elt_hist
           clearing_q <= 1'b0;
           init_q     <= 1'b0;
           ready_q    <= 1'b1;
-        end else begin
+        end else if (clear_write) begin
           clear_count_q <= clear_count_q + 1'b1;
         end
       end else if (clear_cmd) begin
@@ -422,12 +427,22 @@ module elt_hist
         SlotWidth'(host_addr_next.index - (HistIndexFirstCause - 1'b1)) : SlotWidth'(0)
   };
 
+  stat_row_t stat_write_row;
+  bin_row_t  bin_write_row;
+  stat_t     stat_write;
+  bin_pair_t bin_write;
+
+  assign stat_write_row = clear_write ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q;
+  assign bin_write_row  = clear_write ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q;
+  assign stat_write     = clear_write ? '0 : stat_new;
+  assign bin_write      = clear_write ? '0 : bin_new;
+
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic clear_here;
     logic update_here;
     logic read_here;
 
-    assign clear_here  = clearing_q && !clear_last && (init_q || active_q != b);
+    assign clear_here  = clear_write && (init_q || active_q != b);
     assign update_here = update_valid_q && update_bank_q == b;
     assign read_here   = active_next == b;
 
@@ -437,8 +452,8 @@ module elt_hist
     ) u_stats (
         .wr_clk (clk),
         .wr_en  ((clear_here && clear_count_q < ClearWidth'(StatRows)) || update_here),
-        .wr_addr(clear_here ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q),
-        .wr_data(clear_here ? '0 : stat_new),
+        .wr_addr(stat_write_row),
+        .wr_data(stat_write),
         .wr_mask('1),
         .rd_clk (clk),
         .rd_en  (read_here ? bin_valid_q : 1'b1),
@@ -452,8 +467,8 @@ module elt_hist
     ) u_bins (
         .wr_clk (clk),
         .wr_en  (clear_here || (update_here && update_binned_q)),
-        .wr_addr(clear_here ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q),
-        .wr_data(clear_here ? '0 : bin_new),
+        .wr_addr(bin_write_row),
+        .wr_data(bin_write),
         .wr_mask('1),
         .rd_clk (clk),
         .rd_en  (read_here ? bin_valid_q && binned : 1'b1),
