@@ -53,7 +53,9 @@ module tb_rx_stamp;
     .rst_n_out(track_rst_n)
   );
 
-  elt_rx_stamp u_dut (
+  elt_rx_stamp #(
+    .Cfg(BuildCfg)
+  ) u_dut (
     .port_clk    (clk),
     .port_rst_n  (event_rst_n),
     .stream_rst_n(stream_rst_n),
@@ -165,6 +167,7 @@ module tb_rx_stamp;
   bit            frame_will_event;
   int            frame_beats;
   int            single_beat_frames;
+  int            early_beats;
   bit            event_due;
   elt_rx_event_t event_expected;
   int            idle_cycles;
@@ -447,6 +450,19 @@ module tb_rx_stamp;
                 rx_client.tlast == rx_mac.tlast && rx_client.tuser == rx_mac.tuser,
             "rx_client beat differs from rx_mac");
       if (rx_mac.tlast && !in_frame) single_beat_frames++;
+      // With histograms the stamp is also shown from the second beat on
+      check(rx_client.stamp.sof_valid == (BuildCfg.HasHist && stamped),
+            $sformatf("early stamp valid %b on a beat that is %0s", rx_client.stamp.sof_valid,
+                      stamped ? "a stamped later beat" : "a first beat or unstamped"));
+      if (BuildCfg.HasHist && stamped && !rx_mac.tlast) begin
+        early_beats++;
+        check(rx_client.stamp.locked == stamp.locked && rx_client.stamp.epoch == stamp.epoch &&
+                  rx_client.stamp.sec == stamp.sec[SecWidth-1:0] &&
+                  rx_client.stamp.ns == stamp.ns[NsWidth-1:0] &&
+                  rx_client.stamp.subns == stamp.subns[SubNsWidth-1:0],
+              $sformatf("early stamp %p expected sec %0d ns %0d subns %0d", rx_client.stamp,
+                        stamp.sec, stamp.ns, stamp.subns));
+      end
       if (!rx_mac.tlast || !stamped) begin
         check(!rx_client.stamp.valid, "sideband valid on a beat that is not a stamped last beat");
       end else begin
@@ -459,7 +475,7 @@ module tb_rx_stamp;
                         stamp.sec, stamp.ns, stamp.subns));
       end
     end else if (segment > 0 || segment_cycle > 1) begin
-      check(!rx_client.stamp.valid, "sideband valid without a beat");
+      check(!rx_client.stamp.valid && !rx_client.stamp.sof_valid, "sideband valid without a beat");
     end
     if (!open) begin
       if (in_frame) cut_frames++;
@@ -722,6 +738,7 @@ module tb_rx_stamp;
     check(cut_frames > 0, "no frame cut by a reset");
     check(dropped_frames > 0 && headless_drops > 0, "no frame dropped for a missed first beat");
     check(single_beat_frames > 0, "no frame of a single beat");
+    check(!BuildCfg.HasHist || early_beats > 1000, $sformatf("only %0d early stamps checked", early_beats));
     check(unset_time_frames > 20 && unset_time_events > 5, $sformatf(
           "%0d frames and %0d events before local time was set", unset_time_frames,
           unset_time_events));
