@@ -727,6 +727,166 @@ time comes straight from the accumulator's adder, so only two compares and
 the output level use it, and the rise and fall times are moved on in the
 following cycle from registered values.
 
+Latency histograms
+------------------
+
+The extended build measures tick-to-trade latency per port and bins it in
+hardware, so the latency analysts get distributions without a record per
+order. The parts are small additions to the stamp units, one crossing per port
+and a histogram unit (``elt_hist``) in the core. None of it exists in the
+default and minimal builds: every piece sits under ``Cfg.HasHist``, and those
+builds synthesize to the same figures as before.
+
+.. code-block:: text
+
+   RX stamp --sideband, sof_valid from beat 2--> order engine
+                                                     |
+                                          tuser.trigger on the SOF beat
+                                                     v
+   TX stamp: SOF stamp - trigger --> sample --> crossing (4 entries, RF)
+                                                     |  port clock | core clock
+                                                     v
+   elt_hist: take one a cycle -> fetch (base) -> bin -> update bank A or B
+                                                            |
+                         APB window 0x600 <-- host reads of the frozen bank
+
+Samples in the ports
+~~~~~~~~~~~~~~~~~~~~
+
+The RX stamp unit already holds the SOF stamp for the last beat's sideband,
+so presenting it from the second beat on costs one gate (``sof_valid``). The
+TX stamp unit registers the trigger with the SOF (its ns, sub-ns and two
+seconds bits, and the epoch compare with local time done at once), then
+subtracts it from the registered SOF stamp in the next cycle. A third cycle
+adds a second where the seconds bits say the trigger came from the previous
+second, sorts the sample by cause and clamps it to 28 bits. The sample is
+written into the crossing at the second edge after the SOF. Its valid flags
+are reset with the event flags, which fall two edges after the port reset, so
+a SOF taken just before a port reset still gives its sample.
+The two adds are 35 and 36 bits, one per 2.56 ns cycle.
+
+Each port's crossing is a four-entry FIFO with Gray pointers whose entries sit
+in a 32 x 46 register file written in the port clock and read in the core
+clock. Both pointers are cleared by the core reset only, as for the event
+FIFOs. A sample that finds it full is counted in the port clock, and the count
+goes over later as an entry of its own, so no sample disappears without a
+trace. The core side takes one entry per cycle in turn from the crossings that
+have one, and four ports at line rate offer one every 2.42 cycles, so the
+crossings only fill while the core cannot drain them.
+
+Bins and statistics in register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has two register files. The bins of all four ports are 256 words of
+32 bits, kept two to a row in a 128 x 64 file, so a bin update writes its row
+with the neighbour bin unchanged. The statistics are one 152-bit row per port
+(BINNED, MIN, MAX and the 64-bit SUM) and one row per cause counter, 32 rows in
+a 32 x 152 file (three 64 x 64 macros side by side). A binned sample touches
+one bin row and its port's statistics row, and any other entry touches one
+counter row, so every entry reads and writes at most one row of each file.
+Keeping the statistics in the same bank as the bins is what makes a frozen
+bank consistent: until a counter saturates, its BINNED equals the sum of its
+bins.
+
+An entry goes through three core stages after the crossing's read:
+
+========  ==================================================================
+Stage     Work
+========  ==================================================================
+fetch     crossing data arrives, offset from the port's base (29-bit sub)
+bin       shift by k, pick the bin, read both rows of the active bank
+update    rows arrive, add, compare and saturate, write both rows back
+========  ==================================================================
+
+The register file returns data a cycle after the read and is undefined for a
+read of the row written at the same edge. Reading in the bin stage and
+writing at the end of the update stage means the next entry's read meets this
+entry's write at the same edge, so we keep the rows just written (216 bits)
+and forward them when the next entry has the same bank and row. Two entries
+apart, the write is a full edge before the read and the file has it. Four
+ports arriving together give the same row only at distance four, while one
+busy port gives it at distance one on its statistics row, and the unit bench
+drives both.
+
+The saturating adds take their saturation from the carry out of the low 28
+bits and an all-ones check of the high bits, both available early, so the
+update stage does not wait for a 64-bit carry before the saturation
+multiplexer.
+
+Banks, swap and clear
+~~~~~~~~~~~~~~~~~~~~~
+
+The active bank's read and write ports belong to the update pipeline. The
+frozen bank's read port belongs to the host and its write port to the clear,
+so neither waits for the other and the host has no wait states: the read
+address is the next value of ``HIST_ADDR``, so the row is on the file's
+output when the ``HIST_DATA`` read is decoded, and its setup phase moves the
+address on for the next read.
+
+A swap is decided in the setup phase of its write. The entry in the bin stage
+at that moment is already steered to the new bank, so the old bank's last
+update is written a cycle before the first edge at which the host can read
+it, and no forwarding is needed on the host side. The clear runs a counter
+over the 128 bin rows, writing the statistics rows with the first 32. It
+shares the write data path of both banks with the updates and writes a row
+only in a cycle without an update, so the banks need one zeroing multiplexer
+between them instead of one each, and a clear under full load takes about 220
+cycles instead of 129. We
+refuse a swap unless the frozen bank has been cleared since it was last
+active, not only while the clear runs, because a bank that becomes active
+must start from zero.
+
+The register files have no reset. After a core reset both banks are cleared
+at once, and entries taken meanwhile go to an 8-bit count in HIST_STATUS
+instead of a bank. Settings stay in flip-flops because they have reset values
+that the register model checks.
+
+Registers
+~~~~~~~~~
+
+The register block decodes the 64-byte window at 0x600 and takes the read
+value and the hit from ``elt_hist_regs`` inside the histogram unit, so the
+window keeps the block's timing and error rules with a small change to the
+block (two inputs and one branch of its read multiplexer). Its interrupt is registered in the slice and ORed into ``irq`` at
+the top.
+
+Area
+~~~~
+
+The unit and its crossings have a share of 2,500 cells outside the register
+files in the extended build. The unit row comes from ``make synth`` (the
+extended build's run). The parts come from a synthesis of ``elt_hist`` alone
+by the same script with every submodule kept apart, which is not a make
+target, and sum to 4,273 because every boundary costs cells.
+
+==================================================  =====  ==========  ======
+Part                                                Cells  Flip-flops  Macros
+==================================================  =====  ==========  ======
+``elt_hist``, extended build (``make synth``)       3,876         667      12
+update pipeline, banks and host read (parts)        2,434         349       8
+four crossings with synchronizers (parts)             930         168       4
+register slice (parts)                                907         150       0
+each ``elt_port``, extended build (``make synth``)  3,391         875       0
+each ``elt_port``, default build (``make synth``)   3,134         796       0
+==================================================  =====  ==========  ======
+
+The unit is over its share. Its storage is the copy of the rows just written
+that forwarding needs (216 flip-flops), the per-port base and shift (132), the
+pipeline registers between the stages (about 110), the crossings' pointers,
+synchronizers and loss counts (168) and the bank control. Most of the logic
+beside it is multiplexing that two banks with separate ports need: a bank
+multiplexer on the update side and another on the host side, and the
+forwarding multiplexer, each 216 bits wide. Writing the settings through the
+register block's byte-lane gated fields, sharing the write path with the
+clear and steering the swap so that the host side needs no forwarding took
+the unit from 4,490 to 3,876 cells in ``make synth``. We see no further
+large saving without giving up one sample per cycle or reads without wait
+states.
+
+The TX side adds about 250 cells and 79 flip-flops to each ``elt_port`` in the
+extended build (the registered trigger, the difference and the cause), which
+count against the port's share, not the unit's.
+
 Area and timing
 ---------------
 
