@@ -149,8 +149,18 @@ module elt_hist_crossing
   assert property (@(posedge port_clk) disable iff (!ptr_rst_n) write |-> !full)
   else $error("latency crossing written while full");
 
+  // From a random start the pointer reset is only known once a clock edge
+  // has seen it, so the step check waits for that
+  logic reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge port_clk) begin
+    if (!ptr_rst_n) reset_seen <= 1'b1;
+  end
+
   a_gray_one_bit :
-  assert property (@(posedge port_clk) disable iff (!ptr_rst_n) $countones(
+  assert property (@(posedge port_clk) disable iff (!ptr_rst_n || !reset_seen) $countones(
       wr_gray_q ^ $past(wr_gray_q)
   ) <= 1)
   else $error("latency crossing write pointer moved by more than one Gray step");

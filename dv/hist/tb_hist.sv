@@ -81,15 +81,21 @@ module tb_hist;
   endtask
 
   // APB. A transfer starts at a rising edge and leaves the bus at the edge
-  // ending its access phase, so transfers run back to back.
+  // ending its access phase, so transfers run back to back. The tasks write
+  // a shadow of the request, because of two nonblocking writes from one
+  // suspended process in a time step Verilator keeps the first.
+  elt_apb_req_t drive;
+
+  always @(drive) apb_req <= drive;
+
   task automatic apb_start(input bit write, input int unsigned addr, input logic [31:0] data);
-    apb_req.psel    <= 1'b1;
-    apb_req.penable <= 1'b0;
-    apb_req.pwrite  <= write;
-    apb_req.paddr   <= addr[ApbAddrWidth-1:0];
-    apb_req.pwdata  <= data;
-    apb_req.pstrb   <= write ? 4'hF : 4'h0;
-    apb_req.pprot   <= '0;
+    drive.psel    = 1'b1;
+    drive.penable = 1'b0;
+    drive.pwrite  = write;
+    drive.paddr   = addr[ApbAddrWidth-1:0];
+    drive.pwdata  = data;
+    drive.pstrb   = write ? 4'hF : 4'h0;
+    drive.pprot   = '0;
   endtask
 
   task automatic apb_transfer(input bit write, input int unsigned addr,
@@ -100,13 +106,13 @@ module tb_hist;
     rdata = read_value;
     hit   = read_hit;
     @(posedge clk);
-    apb_req.penable <= 1'b1;
+    drive.penable = 1'b1;
     while (1) begin
       @(posedge clk);
       if (apb_ready) break;
     end
-    apb_req.psel    <= 1'b0;
-    apb_req.penable <= 1'b0;
+    drive.psel    = 1'b0;
+    drive.penable = 1'b0;
     check(hit, $sformatf("access to 0x%03h not mapped", addr));
   endtask
 
@@ -199,7 +205,8 @@ module tb_hist;
           if (plan[p][0].gap != 0) begin
             plan[p][0].gap--;
           end else begin
-            plan_t next = plan[p].pop_front();
+            plan_t next;
+            next = plan[p].pop_front();
             sample[p].valid       <= 1'b1;
             sample[p].entry.code  <= next.code;
             sample[p].entry.value <= next.value[HistLatencyWidth-1:0];
@@ -271,10 +278,10 @@ module tb_hist;
     apb_start(1'b1, AddrCmd, 32'h1);
     @(posedge clk);
     swap_time = $realtime;
-    apb_req.penable <= 1'b1;
+    drive.penable = 1'b1;
     @(posedge clk);
-    apb_req.psel    <= 1'b0;
-    apb_req.penable <= 1'b0;
+    drive.psel    = 1'b0;
+    drive.penable = 1'b0;
     status(value);
     check((value & StatusRefused) == 0 && ((value & StatusActive) != 0) != active_bank,
           $sformatf("%s: swap not taken, HIST_STATUS 0x%08h", what, value));
@@ -556,7 +563,7 @@ module tb_hist;
     string name;
     passed  = 0;
     failed  = 0;
-    apb_req = '0;
+    drive   = '0;
     rst_n   = 1'b0;
     for (int p = 0; p < NumPorts; p++) taken[p] = 0;
     if (!$value$plusargs("test=%s", name)) name = "raw";
