@@ -1410,17 +1410,17 @@ A clear zeroes the frozen bank in the background, from the setup edge of its
 write. It writes one of its 128 rows in every core cycle in which no entry is
 written into the active bank, and ends one cycle after the last row. So it
 takes 129 core cycles while no entries arrive, and one cycle more for each
-entry binned or counted meanwhile. While it runs,
-``CLEARING`` is set, reads of that bank return 0 and a swap is refused. At the
-end ``CLEARING`` falls, ``READY`` rises and ``CLEAR_DONE`` is set. A clear
+entry binned or counted meanwhile. While it runs, ``CLEARING`` is set, reads
+of that bank return 0 and a swap is refused. At the end ``CLEARING`` falls,
+``READY`` rises and ``CLEAR_DONE`` is set. A clear
 written while one is running is ignored. A write with both ``SWAP`` and
 ``CLEAR`` set starts the clear and then refuses the swap.
 
 A ``HIST_DATA`` read returns the addressed word of the frozen bank in the
 same transfer (no wait states) and adds one to the address in its setup
 phase. From index 73, or any index above it, the address moves to index 0
-of the next port, and from port 3 to port 0, in the same bank. Indices 74 to 127 read 0. A read
-that addresses the active bank, or a bank being cleared, returns 0 and still
+of the next port, and from port 3 to port 0, in the same bank. Indices 74 to
+127 read 0. A read that addresses the active bank, or a bank being cleared, returns 0 and still
 moves the address on, because the active bank's read port belongs to the
 samples. Reading a bank only after a swap and before the clear of it gives a
 consistent set: every word is fixed, and the SUM words need no shadow.
@@ -1432,8 +1432,8 @@ The core reset clears the crossings, the losses not yet sent, the settings and
 the status, and it stops the forming of samples in every port as it stops
 events. The banks are register files with no reset, so after the core reset
 the unit clears both banks, one row of each per core cycle, and ends 129 core
-cycles after the reset, before it bins anything. Meanwhile ``INIT`` and ``CLEARING`` are set, reads
-return 0, a swap is refused, and every entry taken while ``HIST_CTRL.enable``
+cycles after the reset, before it bins anything. Meanwhile ``INIT`` and
+``CLEARING`` are set, reads return 0, a swap is refused, and every entry taken while ``HIST_CTRL.enable``
 is 1 is counted in ``HIST_STATUS.INIT_DROPPED`` (one per sample, the count of
 a loss entry), which saturates at 255. In practice it stays 0, because the
 core reset also clears ``PORT_CTRL.enable`` and ``HIST_CTRL.enable``. Then
