@@ -40,27 +40,52 @@ module elt_merger_release
   logic            [Sources-1:0][Sources-1:0] before_q;
   logic            [Sources-1:0]              eligible_q;
 
+  // Frontier key: the epoch, the parity of the second and the time within the second,
+  // which is all that key_before reads
+  typedef struct packed {
+    logic [EpochWidth-1:0] epoch;
+    logic                  sec_odd;
+    logic [FineWidth-1:0]  fine;
+  } frontier_key_t;
+
+  function automatic frontier_key_t narrow(elt_capture_t capture);
+    return '{epoch: capture.epoch, sec_odd: capture.sec[0], fine: {capture.ns, capture.subns}};
+  endfunction
+
+  function automatic logic narrow_before(frontier_key_t a, frontier_key_t b);
+    logic [EpochWidth-1:0] epoch_diff;
+    epoch_diff = a.epoch - b.epoch;
+    if (epoch_diff != '0) begin
+      return epoch_diff[EpochWidth-1];
+    end
+    if (a.sec_odd == b.sec_odd) begin
+      return a.fine < b.fine;
+    end
+    return a.fine > b.fine;
+  endfunction
+
   // Smallest frontier of the gating ports, from every pair of port frontiers in one
   // cycle. Six comparators for four ports cost about as much as the register level a
-  // two-level tree needs, and the release sees the frontiers a cycle earlier.
-  logic            [Sources-1:0]              leaf_valid;
-  logic            [Sources-1:0][Sources-1:0] leaf_first;
-  logic            [Sources-1:0]              lowest;
-  logic                                       min_next_valid;
-  elt_capture_t                               min_next;
+  // two-level tree needs. The frontiers are registered with the choice of the lowest and
+  // selected a cycle later, because the pre-merge forms them through its own comparator
+  // and the selection behind both missed the core clock. The pairs use the grouped
+  // compare for the same reason.
+  logic          [Sources-1:0]              leaf_valid;
+  logic          [Sources-1:0][Sources-1:0] leaf_first;
+  logic          [Sources-1:0]              lowest;
+  logic          [Sources-1:0]              lowest_q;
+  frontier_key_t [Sources-1:0]              leaf_q;
 
   always_comb begin
     leaf_first = '0;
     for (int i = 0; i < Sources; i++) begin
       leaf_valid[i] = gating[i] && frontier_valid[i];
       for (int j = i + 1; j < Sources; j++) begin
-        leaf_first[i][j] = !key_before(frontier[j], frontier[i]);
+        leaf_first[i][j] = !key_before_grouped(frontier[j], frontier[i]);
         leaf_first[j][i] = !leaf_first[i][j];
       end
     end
 
-    min_next_valid = leaf_valid != '0;
-    min_next = '0;
     for (int i = 0; i < Sources; i++) begin
       lowest[i] = leaf_valid[i];
       for (int j = 0; j < Sources; j++) begin
@@ -68,23 +93,34 @@ module elt_merger_release
           lowest[i] = 1'b0;
         end
       end
-      min_next = elt_capture_t'(min_next | ({CaptureWidth{lowest[i]}} & frontier[i]));
     end
   end
 
-  logic         min_valid;
-  elt_capture_t min_frontier;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      min_valid <= 1'b0;
+      lowest_q <= '0;
     end else begin
-      min_valid <= min_next_valid;
+      lowest_q <= lowest;
     end
   end
 
   always_ff @(posedge clk) begin
-    min_frontier <= min_next;
+    for (int i = 0; i < Sources; i++) begin
+      leaf_q[i] <= narrow(frontier[i]);
+    end
+  end
+
+  // The lowest is one-hot, and none is set when no port gates
+  logic          min_valid;
+  frontier_key_t min_frontier;
+
+  always_comb begin
+    min_valid    = lowest_q != '0;
+    min_frontier = '0;
+    for (int i = 0; i < Sources; i++) begin
+      min_frontier =
+          frontier_key_t'(min_frontier | ({$bits(frontier_key_t) {lowest_q[i]}} & leaf_q[i]));
+    end
   end
 
   // Comparisons from registers: successor against head and against other successors
@@ -109,13 +145,13 @@ module elt_merger_release
           succ_before_succ[i][j] = 1'b0;
         end
       end
-      head_eligible[i] = !min_valid || !key_before(min_frontier, head_q[i].key);
-      succ_eligible[i] = !min_valid || !key_before(min_frontier, succ[i].key);
+      head_eligible[i] = !min_valid || !narrow_before(min_frontier, narrow(head_q[i].key));
+      succ_eligible[i] = !min_valid || !narrow_before(min_frontier, narrow(succ[i].key));
     end
   end
 
   // A port that starts to gate holds release at once, until its frontier has passed
-  // through the minimum register into the eligibility bits
+  // through the frontier and eligibility registers
   localparam int unsigned HoldCycles = 2;
   localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
 
@@ -252,8 +288,8 @@ module elt_merger_release
 
 `ifndef SYNTHESIS
   // Release checks
-  logic         past_min_valid;
-  elt_capture_t past_min_frontier;
+  logic          past_min_valid;
+  frontier_key_t past_min_frontier;
 
   always_ff @(posedge clk) begin
     past_min_valid    <= min_valid;
@@ -290,8 +326,8 @@ module elt_merger_release
     end
 
     a_pop_not_above_frontier :
-    assert property (@(posedge clk) disable iff (!rst_n) pop[i] && past_min_valid |-> !key_before(
-        past_min_frontier, head_q[i].key
+    assert property (@(posedge clk) disable iff (!rst_n) pop[i] && past_min_valid |-> !narrow_before(
+        past_min_frontier, narrow(head_q[i].key)
     ));
   end
 `endif
