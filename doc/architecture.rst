@@ -525,13 +525,19 @@ lower of that port's two stream times). Each successor is compared in advance
 with the other three heads and with the other successors (twelve and six
 comparators), so the matrix is right after any mix of pops and fills in one
 cycle, and the release loop is a row AND and a multiplexer. A port's
-frontier is formed in the pre-merge from the streams' registers without a
-register of its own (192 flip-flops for four ports), and reaches the
-release check through a minimum register fed by all six pairs of port
-frontiers and the eligibility bits, so the check sees it two cycles late.
-That is safe because a frontier only grows while its port gates (an entry of
-a dead epoch is read without moving it, see below), and a port
-that starts to gate holds release for three cycles. A port's successor is left out of
+frontier is formed in the pre-merge from the streams' registers through the
+pre-merge's own comparator. The release compares all six pairs of port
+frontiers as they arrive and registers the choice of the lowest together with
+the frontiers themselves, keeping only the 39 bits that a comparison reads.
+In the next cycle it selects the lowest and compares it with the heads and
+successors into the eligibility bits, so the check sees a frontier two cycles
+late. Choosing and selecting in one cycle behind the pre-merge comparator
+missed the core clock by 40 ps, and registering the chosen frontier instead
+would have made the check a cycle later, which the lossless envelope has no
+room for. So we pay 156 flip-flops for the four frontiers. Seeing the
+frontier late is safe because a frontier only grows while its port gates (an
+entry of a dead epoch is read without moving it, see below), and a port that
+starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.
 With several busy ports this sustains one record per core cycle. One port
 alone gets less, because its own late frontier holds back its next head.
@@ -572,19 +578,36 @@ A record released while the port time core reports its port unlocked
 of a port whose clock-alive detector has seen a shortfall carry the flag at
 once, before the port's next marker.
 
-Released records go through an order check, a three-entry queue and the
-extension, which finds the 48-bit seconds nearest the PHC seconds of the
-record's epoch. The matrix is let go a cycle ahead by a registered credit,
-which counts the queue's read of the same cycle, so three entries carry one
-record per cycle and a gap record or a settling extension stops release
-within two cycles. The previous epoch's seconds are a 48-bit subtraction split
-over two cycles, and the queue waits while they settle after a step or a
-second rollover. Records are compacted to 8 bytes when the epoch is
-unchanged and the delta from the previous record fits in 24 bits of 1/16 ns.
-Losses of every kind are reported by one gap record, which carries the time
-of the last record written so that it never moves log time. Two-step
-captures leave after the extension and go to the port's completion FIFO in
-the register block.
+Released records go through an order check into a four-entry queue, and
+the queue entry is the only copy of a record until the packer takes it. Each
+entry is read twice. As the lookahead, the extension finds the 48-bit seconds
+nearest the PHC seconds of the record's epoch, and the compaction compares the
+result with the record written just before it (the queue head, if that is
+written in the same cycle, else the previous written record). Only the high
+seconds, the 24-bit delta and the compaction bit go into registers (63
+flip-flops). In the next cycle the write stage forms the 8 or 16-byte record
+from the head entry and those registers, and the packer takes it straight
+into its word image. An entry is thus held for two cycles, and the matrix is
+let go a cycle ahead by a registered credit that counts the entries freed in
+the same cycle and the next. Three entries carry one record per cycle, and
+the fourth keeps release going while a gap record holds the lookahead back
+for a cycle. With three entries every gap record cost two cycles of release,
+and under full load with one port losing events the other ports' event FIFOs
+overflowed at the edge of the lossless envelope. A settling extension stops
+release within two cycles. Across a second boundary the compaction adds the
+second in a carry-save step ahead of its subtraction, and the subtractions
+are split in three groups of 12 bits, each upper group formed for both
+borrows, so the lookahead's extension and compaction fit in one cycle.
+
+The previous epoch's seconds are a 48-bit subtraction split over two cycles,
+and the lookahead waits while they settle after a step or a second rollover.
+Records are compacted to 8 bytes when the epoch is unchanged and the delta
+from the previous record fits in 24 bits of 1/16 ns. Losses of every kind are
+reported by one gap record, which carries the time of the last record written
+so that it never moves log time. A gap goes before the lookahead when one is
+ready, and otherwise when the losses have waited 16 cycles (see Gap records
+in the specification). Two-step captures leave from the write stage and go to
+the port's completion FIFO in the register block.
 
 Log buffer and DMA
 ------------------

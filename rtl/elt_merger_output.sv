@@ -1,17 +1,19 @@
 // Record output: order check, extension, gap records and compaction
 //
-// Released records are checked against the last released key, queued, extended to 48-bit
-// seconds and written to the log buffer, 8 bytes where the delta from the previous written
-// record fits and 16 bytes otherwise. Losses from every source are summed into one pending
-// count, which is written as a gap record before the next record once the log has room. The
-// gap takes the time of the last record actually written, so it never moves log time.
+// Released records are checked against the last released key and queued, and the queue
+// entry is the record's only copy until the packer takes it. Every entry is read twice: as
+// the lookahead its seconds are extended and its compaction against the record written
+// before it is decided, and a cycle later it is formed into an 8 or 16-byte record from the
+// entry and those few registered results and handed to the packer. Losses are summed into
+// one pending count, written as a gap record before the next record at the time of the last
+// record written, so a gap never moves log time.
 module elt_merger_output
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
     parameter int unsigned Streams = 8,
     parameter int unsigned Sources = 4,
-    parameter int unsigned QueueDepth = 3,
+    parameter int unsigned QueueDepth = 4,
     parameter int unsigned GapFlushCycles = 16
 ) (
     input logic clk,
@@ -48,6 +50,7 @@ module elt_merger_output
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FlushWidth = $clog2(GapFlushCycles + 1);
   localparam int unsigned StreamSumWidth = EntryLossWidth + 1 + $clog2(Streams);
+  localparam int unsigned WideFine = FineWidth + 1;
 
   // Order check of the released record against the last released key
   logic            check_below;
@@ -107,12 +110,19 @@ module elt_merger_output
     last_key <= check_rec.key;
   end
 
-  // Record queue
+  // Record queue. An entry is taken by the lookahead and freed a cycle later, when the
+  // record it holds goes to the log.
   elt_merger_rec_t [     QueueDepth-1:0] queue_q;
-  logic            [QueueIndexWidth-1:0] queue_head_q;
   logic            [QueueIndexWidth-1:0] queue_tail_q;
+  logic            [QueueIndexWidth-1:0] queue_look_q;
+  logic            [QueueIndexWidth-1:0] queue_head_q;
   logic            [QueueCountWidth-1:0] queue_count_q;
-  logic                                  queue_pop;
+  logic                                  look_take;
+  logic                                  queue_free;
+
+  function automatic logic [QueueIndexWidth-1:0] queue_next(logic [QueueIndexWidth-1:0] index);
+    return (index == QueueIndexWidth'(QueueDepth - 1)) ? '0 : index + 1'b1;
+  endfunction
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_queue
     logic            entry_clk;
@@ -134,30 +144,35 @@ module elt_merger_output
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head_q  <= '0;
       queue_tail_q  <= '0;
+      queue_look_q  <= '0;
+      queue_head_q  <= '0;
       queue_count_q <= '0;
     end else begin
       if (check_push) begin
-        queue_tail_q <= (queue_tail_q == QueueIndexWidth'(QueueDepth - 1)) ? '0 :
-                        queue_tail_q + 1'b1;
+        queue_tail_q <= queue_next(queue_tail_q);
       end
-      if (queue_pop) begin
-        queue_head_q <= (queue_head_q == QueueIndexWidth'(QueueDepth - 1)) ? '0 :
-                        queue_head_q + 1'b1;
+      if (look_take) begin
+        queue_look_q <= queue_next(queue_look_q);
       end
-      queue_count_q <= queue_count_q + QueueCountWidth'(check_push) - QueueCountWidth'(queue_pop);
+      if (queue_free) begin
+        queue_head_q <= queue_next(queue_head_q);
+      end
+      queue_count_q <= queue_count_q + QueueCountWidth'(check_push) - QueueCountWidth'(queue_free);
     end
   end
 
   // Release credit. The matrix pop of this cycle is assumed, which keeps the late pop
-  // decision out of this path. The queue pop of this cycle is counted, so three entries
-  // carry one record per cycle.
+  // decision out of this path. The entries freed in this cycle and the next are counted.
+  // A record holds its entry for two cycles, so three entries carry one record per
+  // cycle, and the fourth keeps release going through a gap record, which holds the
+  // lookahead back for a cycle. With three, a gap cost two cycles of release, and at the
+  // edge of the lossless envelope that overflowed the event FIFOs.
   logic [QueueCountWidth:0] in_flight;
 
   assign in_flight = (QueueCountWidth + 1)'(queue_count_q) +
                      (QueueCountWidth + 1)'(pop_valid) + 1'b1 -
-                     (QueueCountWidth + 1)'(queue_pop);
+                     (QueueCountWidth + 1)'(queue_free) - (QueueCountWidth + 1)'(look_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,46 +224,47 @@ module elt_merger_output
     end
   end
 
-  logic                               ext_valid_q;
-  logic                               cpl_valid_q;
-  elt_merger_out_t                    ext_q;
-  logic                               ext_take;
-  logic                               ext_free;
-
-  elt_merger_rec_t                    queue_head;
-  logic                               queue_valid;
-  logic                               head_current;
-  logic                               head_previous;
-  logic                               head_stale;
+  // Lookahead entry. The entry in the write stage is not counted.
+  logic                               write_take_q;
+  logic                               look_present;
+  logic                               look_ready;
+  elt_merger_rec_t                    look;
+  logic                               look_current;
+  logic                               look_previous;
+  logic                               look_stale;
+  logic                               look_completion;
+  logic                               look_event;
   logic            [    SecWidth-1:0] ref_sec;
   logic            [ LowSecWidth-1:0] ref_low;
   logic            [ LowSecWidth-1:0] sec_step;
   logic                               sec_up;
   logic                               sec_down;
   logic            [HighSecWidth-1:0] sec_high;
-  elt_merger_out_t                    extended;
 
-  assign queue_head = queue_q[queue_head_q];
+  assign look = queue_q[queue_look_q];
+  assign look_present = queue_count_q > QueueCountWidth'(write_take_q);
   // A record of the next epoch, from a port that reached the step before the PHC, waits
   // for the PHC to apply it
-  assign queue_valid   = queue_count_q != '0 && !ref_changed && settle_q == '0 &&
-                         !(step_pending && queue_head.key.epoch == phc_epoch + 1'b1);
-  assign head_current = queue_head.key.epoch == phc_epoch;
-  assign head_previous = queue_head.key.epoch == phc_epoch - 1'b1;
-  assign head_stale = !head_current && !head_previous && !queue_head.at_last;
-  assign ref_sec = head_current ? phc_sec : prev_sec_q;
+  assign look_ready = look_present && !ref_changed && settle_q == '0 &&
+                      !(step_pending && look.key.epoch == phc_epoch + 1'b1);
+  assign look_current = look.key.epoch == phc_epoch;
+  assign look_previous = look.key.epoch == phc_epoch - 1'b1;
+  assign look_stale = !look_current && !look_previous && !look.at_last;
+  // Only TX events set two_step, so no stream check is needed.
+  assign look_completion = !look_stale && look.two_step && look.kind == KindTxSof;
+  assign look_event = look.kind == KindTxSof || look.kind == KindCommit ||
+                      look.kind == KindAbort || look.kind == KindRxPtp;
+  assign ref_sec = look_current ? phc_sec : prev_sec_q;
   assign ref_low = ref_sec[LowSecWidth-1:0];
-  assign sec_step = queue_head.key.sec - ref_low;
-  assign ext_free = !ext_valid_q || ext_take;
-  assign queue_pop = queue_valid && ext_free;
+  assign sec_step = look.key.sec - ref_low;
 
   // The low seconds are the capture's own. The high part moves by one when the nearest
   // value lies across a wrap of the low seconds.
-  assign sec_up = !sec_step[LowSecWidth-1] && queue_head.key.sec < ref_low;
-  assign sec_down = sec_step[LowSecWidth-1] && queue_head.key.sec > ref_low;
+  assign sec_up = !sec_step[LowSecWidth-1] && look.key.sec < ref_low;
+  assign sec_down = sec_step[LowSecWidth-1] && look.key.sec > ref_low;
 
   // Neighbour of each reference, registered while the queue settles after a change, so
-  // the head only selects and no carry chain follows the head. Captures lie within 512 s
+  // the lookahead only selects and no carry chain follows it. Captures lie within 512 s
   // of the reference, so the low seconds can wrap upwards only when the reference is in
   // the upper half of its 1,024 s and downwards only in the lower half, and one
   // neighbour per reference is enough.
@@ -293,109 +309,69 @@ module elt_merger_output
   end
 
   always_comb begin
-    if (queue_head.at_last) begin
+    if (look.at_last) begin
       sec_high = '0;
     end else if (sec_up || sec_down) begin
-      sec_high = head_current ? current_next_q : previous_next_q;
+      sec_high = look_current ? current_next_q : previous_next_q;
     end else begin
       sec_high = ref_sec[SecWidth-1:LowSecWidth];
     end
   end
 
+  // Write stage: the entry at the queue head with what the lookahead found for it
+  logic                               write_valid_q;
+  logic                               write_gap_q;
+  logic                               write_log_q;
+  logic                               write_completion_q;
+  logic                               write_compact_q;
+  logic            [  DeltaWidth-1:0] write_delta_q;
+  logic            [HighSecWidth-1:0] write_sec_high_q;
+  elt_merger_rec_t                    head;
+  elt_stamp_t                         head_stamp;
+
+  assign head = queue_q[queue_head_q];
+  assign queue_free = write_take_q;
+
   always_comb begin
-    extended             = '0;
-    extended.kind        = queue_head.kind;
-    extended.port        = queue_head.port;
-    extended.speculative = queue_head.speculative;
-    extended.unlocked    = queue_head.unlocked;
-    extended.stamp.epoch = queue_head.key.epoch;
-    extended.stamp.sec   = {sec_high, queue_head.key.sec};
-    extended.stamp.ns    = queue_head.key.ns;
-    extended.stamp.subns = queue_head.key.subns;
-    extended.payload     = queue_head.payload;
+    head_stamp.epoch = head.key.epoch;
+    head_stamp.sec   = {write_sec_high_q, head.key.sec};
+    head_stamp.ns    = head.key.ns;
+    head_stamp.subns = head.key.subns;
   end
 
-  logic ext_load;
-  logic stale_drop;
-  logic cpl_load;
+  assign ts_cpl.valid    = write_completion_q;
+  assign ts_cpl.port     = head.port;
+  assign ts_cpl.frame_id = head.payload;
+  assign ts_cpl.stamp    = head_stamp;
 
-  assign stale_drop = queue_pop && head_stale;
-  // Only TX events set two_step, so no stream check is needed.
-  assign cpl_load = queue_pop && !head_stale && queue_head.two_step && queue_head.kind == KindTxSof;
-  assign ext_load = queue_pop && !head_stale && !cpl_load;
-
-  // A two-step completion passes through the extension register for one cycle and
-  // leaves it empty for the log
-  logic ext_clk;
-
-  elt_clock_gate u_ext_gate (
-      .clk        (clk),
-      .enable     (ext_load || cpl_load),
-      .test_enable(1'b0),
-      .gated_clk  (ext_clk)
-  );
-
-  // The time plus one second, for compaction across a second rollover
-  logic [FineWidth:0] ext_next_q;
-
-  always_ff @(posedge ext_clk) begin
-    ext_q      <= extended;
-    ext_next_q <= {1'b0, queue_head.key.ns, queue_head.key.subns} + {1'b0, FinePerSec};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ext_valid_q <= 1'b0;
-      cpl_valid_q <= 1'b0;
-    end else begin
-      if (ext_load) begin
-        ext_valid_q <= 1'b1;
-      end else if (ext_take) begin
-        ext_valid_q <= 1'b0;
-      end
-      cpl_valid_q <= cpl_load;
-    end
-  end
-
-  assign ts_cpl.valid    = cpl_valid_q;
-  assign ts_cpl.port     = ext_q.port;
-  assign ts_cpl.frame_id = ext_q.payload;
-  assign ts_cpl.stamp    = ext_q.stamp;
-
-  // Output register: what is offered to the log buffer this cycle
-  logic               out_valid_q;
-  logic               out_gap_q;
-  logic               out_long_q;
-  logic       [127:0] out_data_q;
-  elt_stamp_t         out_stamp_q;
-
-  logic               written;
-  logic               record_lost;
-  elt_kind_e          out_kind;
+  logic written;
+  logic gap_taken;
+  logic record_lost;
 
   // Exclusion and inclusion records are not events, so one that finds the log full is
-  // dropped without a count. The kind is the low field of both record forms.
-  assign out_kind         = elt_kind_e'(out_data_q[$bits(elt_kind_e)-1:0]);
-  assign written          = out_valid_q && log_ready;
-  assign record_lost      = out_valid_q && !out_gap_q && !log_ready &&
-                            out_kind != KindExcl && out_kind != KindIncl;
-
-  assign log_rec.valid    = written;
-  assign log_rec.long_rec = out_long_q;
-  assign gap_written      = written && out_gap_q;
+  // dropped without a count
+  assign written     = write_log_q && log_ready;
+  assign gap_taken   = write_gap_q && log_ready;
+  assign record_lost = write_log_q && !log_ready && head.kind != KindExcl && head.kind != KindIncl;
+  assign gap_written = gap_taken;
 
   // Previous written record. After a core reset it reads as epoch 0, time 0.
   logic       prev_valid_q;
   elt_stamp_t prev_q;
-  logic       prev_valid;
-  elt_stamp_t prev;
+  logic       prev_clk;
 
-  always_comb begin
-    prev_valid = prev_valid_q;
-    prev       = prev_q;
-    if (written) begin
-      prev_valid = 1'b1;
-      prev       = out_stamp_q;
+  elt_clock_gate u_prev_gate (
+      .clk        (clk),
+      .enable     (written || !rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (prev_clk)
+  );
+
+  always_ff @(posedge prev_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_q <= '0;
+    end else begin
+      prev_q <= head_stamp;
     end
   end
 
@@ -404,9 +380,6 @@ module elt_merger_output
   logic [StreamSumWidth-1:0] stream_sum_q;
   logic [               1:0] local_lost;
   logic [              31:0] pending_q;
-  logic [              32:0] pending_add;
-  logic [              31:0] pending_next;
-  logic [              32:0] total_add;
 
   always_comb begin
     stream_sum = '0;
@@ -428,59 +401,84 @@ module elt_merger_output
       stale_lost_q <= 1'b0;
     end else begin
       check_lost_q <= pop_valid && check_drop && !pop_rec.two_step;
-      stale_lost_q <= stale_drop && !queue_head.two_step;
+      stale_lost_q <= look_take && look_stale && !look.two_step;
     end
   end
 
-  assign local_lost   = 2'(check_lost_q) + 2'(stale_lost_q) + 2'(record_lost);
+  assign local_lost = 2'(check_lost_q) + 2'(stale_lost_q) + 2'(record_lost);
 
-  // An offered gap record carries the pending count, which holds still while it is offered
-  // because it was registered in the cycle the gap was chosen. Taking it here keeps the
-  // count adders out of the offered record's register.
-  assign log_rec.data = out_gap_q ? {pending_q, out_data_q[95:0]} : out_data_q;
+  // Saturating count plus the new losses. The increment fits the low bits, so only they
+  // take a carry chain, and the high part is selected from its own increment.
+  function automatic logic [31:0] count_add(logic [31:0] count, logic [StreamSumWidth-1:0] sum,
+                                            logic [1:0] extra);
+    logic [StreamSumWidth:0] low;
+    logic [31-StreamSumWidth:0] high;
+    low  = {1'b0, count[StreamSumWidth-1:0]} + {1'b0, sum} + (StreamSumWidth + 1)'(extra);
+    high = count[31:StreamSumWidth];
+    if (!low[StreamSumWidth]) begin
+      return {high, low[StreamSumWidth-1:0]};
+    end
+    if (high == '1) begin
+      return '1;
+    end
+    return {high + 1'b1, low[StreamSumWidth-1:0]};
+  endfunction
 
-  always_comb begin
-    pending_add  = {1'b0, (written && out_gap_q) ? 32'd0 : pending_q} +
-                   33'(stream_sum_q) + 33'(local_lost);
-    pending_next = pending_add[32] ? '1 : pending_add[31:0];
-    total_add = {1'b0, lost_count} + 33'(stream_sum_q) + 33'(local_lost);
-  end
+  logic [StreamSumWidth:0] fresh_lost;
 
-  // Next item: a gap when losses are pending and the log has room, else the next record
-  logic       [FlushWidth-1:0] flush_q;
-  logic                        losses_known;
-  logic                        gap_due;
-  elt_stamp_t                  gap_time;
-  logic                        next_gap;
-  logic                        next_record;
+  assign fresh_lost = {1'b0, stream_sum_q} + (StreamSumWidth + 1)'(local_lost);
 
-  // A record offered while the log was full is lost, not released, so the gap does not
-  // take its time
-  assign gap_time = prev;
-  // Stale drops of this cycle are left out of the decision, to keep the queue pop out of it
+  // Next item: a gap when losses are pending and the log has room, else the lookahead
+  logic [FlushWidth-1:0] flush_q;
+  logic                  losses_known;
+  logic                  gap_due;
+
+  // Stale drops of this cycle are left out of the decision, to keep the queue out of it
   assign losses_known = pending_q != '0 || stream_sum_q != '0 || record_lost || check_lost_q ||
                         stale_lost_q;
-  assign gap_due        = losses_known && log_ready && !(out_valid_q && out_gap_q) &&
-                          (ext_valid_q || flush_q == GapFlushCycles[FlushWidth-1:0]);
-  assign next_gap = gap_due;
-  assign next_record = !gap_due && ext_valid_q;
-  assign ext_take = next_record;
+  assign gap_due = losses_known && log_ready && !(write_valid_q && write_gap_q) &&
+                   ((look_ready && !look_stale && !look_completion) ||
+                    flush_q == GapFlushCycles[FlushWidth-1:0]);
+  assign look_take = look_ready && !gap_due;
 
-  // Compaction against the previous written record. Both candidates are checked, the
-  // record offered now and the one before it, and log_ready only picks the result.
-  // The subtractions are split at bit 17, with the upper half formed for both borrows,
-  // and the next-second test uses no carry chain, so the whole check fits in a cycle.
-  localparam int unsigned SplitLow = 17;
-  localparam int unsigned WideFine = FineWidth + 1;
+  // Compaction of the lookahead against the record written before it: the head if it is
+  // written in this cycle, else the previous written record. Across a second boundary the
+  // second is added in a carry-save step ahead of the subtraction, so no second adder
+  // follows the entry.
+  localparam int unsigned SplitWidth0 = 12;
+  localparam int unsigned SplitWidth1 = 24;
 
+  // a - b in three groups, each upper group formed for both borrows
   function automatic logic [WideFine:0] fine_sub(logic [WideFine-1:0] a, logic [WideFine-1:0] b);
-    logic [         SplitLow:0] low;
-    logic [WideFine-SplitLow:0] high;
-    logic [WideFine-SplitLow:0] high_borrow;
-    low = {1'b0, a[SplitLow-1:0]} - {1'b0, b[SplitLow-1:0]};
-    high = {1'b0, a[WideFine-1:SplitLow]} - {1'b0, b[WideFine-1:SplitLow]};
-    high_borrow = {1'b0, a[WideFine-1:SplitLow]} + {1'b1, ~b[WideFine-1:SplitLow]};
-    return {low[SplitLow] ? high_borrow : high, low[SplitLow-1:0]};
+    logic [            SplitWidth0:0] low;
+    logic [SplitWidth1-SplitWidth0:0] mid;
+    logic [SplitWidth1-SplitWidth0:0] mid_borrow;
+    logic [   WideFine-SplitWidth1:0] high;
+    logic [   WideFine-SplitWidth1:0] high_borrow;
+    logic                             mid_out;
+    low = {1'b0, a[SplitWidth0-1:0]} - {1'b0, b[SplitWidth0-1:0]};
+    mid = {1'b0, a[SplitWidth1-1:SplitWidth0]} - {1'b0, b[SplitWidth1-1:SplitWidth0]};
+    mid_borrow = {1'b0, a[SplitWidth1-1:SplitWidth0]} + {1'b1, ~b[SplitWidth1-1:SplitWidth0]};
+    high = {1'b0, a[WideFine-1:SplitWidth1]} - {1'b0, b[WideFine-1:SplitWidth1]};
+    high_borrow = {1'b0, a[WideFine-1:SplitWidth1]} + {1'b1, ~b[WideFine-1:SplitWidth1]};
+    mid_out = low[SplitWidth0] ? mid_borrow[SplitWidth1-SplitWidth0] : mid[SplitWidth1-SplitWidth0];
+    return {
+      mid_out ? high_borrow : high,
+      low[SplitWidth0] ? mid_borrow[SplitWidth1-SplitWidth0-1:0] : mid[SplitWidth1-SplitWidth0-1:0],
+      low[SplitWidth0-1:0]
+    };
+  endfunction
+
+  // a + 1 s - b: the three terms are reduced to two, and a - ~c equals a + c + 1
+  function automatic logic [WideFine:0] fine_sub_next(logic [WideFine-1:0] a,
+                                                      logic [WideFine-1:0] b);
+    logic [WideFine-1:0] second;
+    logic [WideFine-1:0] sum;
+    logic [WideFine-1:0] carry;
+    second = WideFine'(FinePerSec);
+    sum    = a ^ ~b ^ second;
+    carry  = ((a & ~b) | (a & second) | (~b & second)) << 1;
+    return fine_sub(sum, ~carry);
   endfunction
 
   // a equals b + 1: a ^ b is a run of ones from bit 0, b has ones below the top of the run
@@ -504,139 +502,128 @@ module elt_merger_output
     return next;
   endfunction
 
-  function automatic logic [DeltaWidth:0] compact_delta(
-      elt_stamp_t stamp, logic [WideFine-1:0] stamp_next, elt_stamp_t base);
-    logic              same_sec;
-    logic              next_sec;
-    logic [WideFine:0] difference;
-    same_sec = stamp.sec == base.sec;
-    next_sec = sec_is_next(stamp.sec, base.sec);
-    if (next_sec) begin
-      difference = fine_sub(stamp_next, {1'b0, base.ns, base.subns});
-    end else begin
-      difference = fine_sub({1'b0, stamp.ns, stamp.subns}, {1'b0, base.ns, base.subns});
-    end
-    return {
-      stamp.epoch == base.epoch && (same_sec || next_sec) && difference[WideFine:DeltaWidth] == '0,
-      difference[DeltaWidth-1:0]
-    };
-  endfunction
+  logic                        base_valid;
+  elt_stamp_t                  base;
+  logic       [  SecWidth-1:0] look_sec;
+  logic       [    WideFine:0] same_difference;
+  logic       [    WideFine:0] next_difference;
+  logic                        same_sec;
+  logic                        next_sec;
+  logic                        look_compact;
+  logic       [DeltaWidth-1:0] look_delta;
 
-  logic                  event_record;
-  logic [  DeltaWidth:0] after_offered;
-  logic [  DeltaWidth:0] after_previous;
-  logic                  compact;
-  logic [DeltaWidth-1:0] delta;
+  // A gap in the write stage carries the previous record's time, so the base stays
+  assign base_valid = written || gap_taken || prev_valid_q;
+  assign base       = written ? head_stamp : prev_q;
+  assign look_sec   = {sec_high, look.key.sec};
 
   always_comb begin
-    event_record   = ext_q.kind == KindTxSof || ext_q.kind == KindCommit ||
-                     ext_q.kind == KindAbort || ext_q.kind == KindRxPtp;
-    after_offered = compact_delta(ext_q.stamp, ext_next_q, out_stamp_q);
-    after_previous = compact_delta(ext_q.stamp, ext_next_q, prev_q);
-    if (written) begin
-      compact = event_record && after_offered[DeltaWidth];
-      delta   = after_offered[DeltaWidth-1:0];
-    end else begin
-      compact = event_record && prev_valid_q && after_previous[DeltaWidth];
-      delta   = after_previous[DeltaWidth-1:0];
-    end
+    same_difference = fine_sub({1'b0, look.key.ns, look.key.subns}, {1'b0, base.ns, base.subns});
+    next_difference =
+        fine_sub_next({1'b0, look.key.ns, look.key.subns}, {1'b0, base.ns, base.subns});
+    same_sec = look_sec == base.sec;
+    next_sec = sec_is_next(look_sec, base.sec);
+    look_compact    = look_event && base_valid && look.key.epoch == base.epoch &&
+                      ((same_sec && same_difference[WideFine:DeltaWidth] == '0) ||
+                       (next_sec && next_difference[WideFine-1:DeltaWidth] == '0));
+    look_delta = next_sec ? next_difference[DeltaWidth-1:0] : same_difference[DeltaWidth-1:0];
   end
 
+  // Write stage registers, loaded only when the lookahead is taken
+  logic look_clk;
+
+  elt_clock_gate u_look_gate (
+      .clk        (clk),
+      .enable     (look_take),
+      .test_enable(1'b0),
+      .gated_clk  (look_clk)
+  );
+
+  always_ff @(posedge look_clk) begin
+    write_compact_q  <= look_compact;
+    write_delta_q    <= look_delta;
+    write_sec_high_q <= sec_high;
+  end
+
+  // Record forms
   elt_rec16_t long_form;
   elt_rec8_t  short_form;
 
   always_comb begin
     long_form  = '0;
     short_form = '0;
-    if (next_gap) begin
+    if (write_gap_q) begin
       long_form.kind     = KindGap;
       long_form.size     = 1'b1;
-      long_form.epoch    = gap_time.epoch;
-      long_form.subns    = gap_time.subns;
-      long_form.ns       = gap_time.ns;
-      long_form.sec_high = gap_time.sec[SecWidth-1:32];
-      long_form.sec_low  = gap_time.sec[31:0];
+      long_form.epoch    = prev_q.epoch;
+      long_form.subns    = prev_q.subns;
+      long_form.ns       = prev_q.ns;
+      long_form.sec_high = prev_q.sec[SecWidth-1:32];
+      long_form.sec_low  = prev_q.sec[31:0];
+      long_form.payload  = pending_q;
     end else begin
-      long_form.kind        = ext_q.kind;
+      long_form.kind        = head.kind;
       long_form.size        = 1'b1;
-      long_form.port        = ext_q.port;
-      long_form.speculative = ext_q.speculative;
-      long_form.unlocked    = ext_q.unlocked;
-      long_form.epoch       = ext_q.stamp.epoch;
-      long_form.subns       = ext_q.stamp.subns;
-      long_form.ns          = ext_q.stamp.ns;
-      long_form.sec_high    = ext_q.stamp.sec[SecWidth-1:32];
-      long_form.sec_low     = ext_q.stamp.sec[31:0];
-      long_form.payload     = ext_q.payload;
+      long_form.port        = head.port;
+      long_form.speculative = head.speculative;
+      long_form.unlocked    = head.unlocked;
+      long_form.epoch       = head_stamp.epoch;
+      long_form.subns       = head_stamp.subns;
+      long_form.ns          = head_stamp.ns;
+      long_form.sec_high    = head_stamp.sec[SecWidth-1:32];
+      long_form.sec_low     = head_stamp.sec[31:0];
+      long_form.payload     = head.payload;
     end
-    short_form.kind        = ext_q.kind;
+    short_form.kind        = head.kind;
     short_form.size        = 1'b0;
-    short_form.port        = ext_q.port;
-    short_form.speculative = ext_q.speculative;
-    short_form.unlocked    = ext_q.unlocked;
-    short_form.delta       = delta;
-    short_form.payload     = ext_q.payload;
+    short_form.port        = head.port;
+    short_form.speculative = head.speculative;
+    short_form.unlocked    = head.unlocked;
+    short_form.delta       = write_delta_q;
+    short_form.payload     = head.payload;
   end
 
-  // Offered record
-  logic out_clk;
+  logic compact_out;
 
-  elt_clock_gate u_out_gate (
-      .clk        (clk),
-      .enable     (next_gap || next_record),
-      .test_enable(1'b0),
-      .gated_clk  (out_clk)
-  );
+  assign compact_out      = !write_gap_q && write_compact_q;
+  assign log_rec.valid    = written || gap_taken;
+  assign log_rec.long_rec = !compact_out;
+  assign log_rec.data     = compact_out ? {64'd0, short_form} : long_form;
 
-  always_ff @(posedge out_clk) begin
-    if (next_gap) begin
-      out_long_q  <= 1'b1;
-      out_data_q  <= long_form;
-      out_stamp_q <= gap_time;
-    end else begin
-      out_long_q  <= !compact;
-      out_data_q  <= compact ? {64'd0, short_form} : long_form;
-      out_stamp_q <= ext_q.stamp;
-    end
-  end
-
-  logic prev_clk;
-
-  elt_clock_gate u_prev_gate (
-      .clk        (clk),
-      .enable     (written || !rst_n),
-      .test_enable(1'b0),
-      .gated_clk  (prev_clk)
-  );
-
-  always_ff @(posedge prev_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prev_q <= '0;
-    end else begin
-      prev_q <= out_stamp_q;
-    end
-  end
-
+  // Counts and control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      out_gap_q    <= 1'b0;
-      prev_valid_q <= 1'b0;
-      pending_q    <= '0;
-      stream_sum_q <= '0;
-      lost_count   <= '0;
-      flush_q      <= '0;
+      write_valid_q      <= 1'b0;
+      write_gap_q        <= 1'b0;
+      write_take_q       <= 1'b0;
+      write_log_q        <= 1'b0;
+      write_completion_q <= 1'b0;
+      prev_valid_q       <= 1'b0;
+      pending_q          <= '0;
+      stream_sum_q       <= '0;
+      lost_count         <= '0;
+      flush_q            <= '0;
     end else begin
-      out_valid_q <= next_gap || next_record;
-      out_gap_q   <= next_gap;
+      write_valid_q      <= gap_due || look_take;
+      write_gap_q        <= gap_due;
+      write_take_q       <= look_take;
+      write_log_q        <= look_take && !look_stale && !look_completion;
+      write_completion_q <= look_take && look_completion;
 
-      prev_valid_q <= prev_valid;
+      if (written || gap_taken) begin
+        prev_valid_q <= 1'b1;
+      end
 
       stream_sum_q <= stream_sum;
-      pending_q    <= pending_next;
-      lost_count   <= total_add[32] ? '1 : total_add[31:0];
+      // The offered gap carries pending_q, so the count it reports is cleared as it goes
+      if (gap_taken) begin
+        pending_q <= 32'(fresh_lost);
+      end else begin
+        pending_q <= count_add(pending_q, stream_sum_q, local_lost);
+      end
+      lost_count <= count_add(lost_count, stream_sum_q, local_lost);
 
-      if (pending_q == '0 || next_gap) begin
+      if (pending_q == '0 || gap_due) begin
         flush_q <= '0;
       end else if (flush_q != GapFlushCycles[FlushWidth-1:0]) begin
         flush_q <= flush_q + 1'b1;
@@ -644,20 +631,31 @@ module elt_merger_output
     end
   end
 
+  // The lookahead reads only the key and the kind, the write stage the rest
+  logic unused_fields;
+  assign unused_fields = ^{look.port, look.speculative, look.unlocked, look.payload, head.two_step,
+                           head.at_last, next_difference[WideFine]};
+
 `ifndef SYNTHESIS
   // Queue and handshake checks
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_push |-> queue_count_q < QueueCountWidth'(QueueDepth) || queue_pop);
+    check_push |-> queue_count_q < QueueCountWidth'(QueueDepth) || queue_free);
+
+  a_queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_free |-> queue_count_q != '0);
+
+  // The write stage holds the entry the lookahead took a cycle before
+  a_write_behind_look :
+  assert property (@(posedge clk) disable iff (!rst_n) write_take_q |-> queue_next(
+      queue_head_q
+  ) == queue_look_q);
 
   // The one neighbour kept per reference is on the side the capture wraps to
   a_neighbour_side :
   assert property (@(posedge clk) disable iff (!rst_n)
-    queue_pop && !queue_head.at_last && !head_stale |->
+    look_take && !look.at_last && !look_stale |->
       !(sec_up && !ref_low[LowSecWidth-1]) && !(sec_down && ref_low[LowSecWidth-1]));
-
-  a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count_q != '0);
 
   // Log order: released keys never go back
   a_release_order :
@@ -669,9 +667,6 @@ module elt_merger_output
   // Gap records carry a nonzero count and never come twice in a row
   a_gap_count :
   assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> pending_q != '0);
-
-  a_gap_at_last_written :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_written |-> out_stamp_q == prev_q);
 
   a_one_gap_per_burst :
   assert property (@(posedge clk) disable iff (!rst_n) gap_written |=> !gap_written);
