@@ -1080,6 +1080,19 @@ time of the last record written, so it never moves log time. Every captured
 event therefore appears in the log exactly once or is counted in exactly one
 gap record.
 
+A gap record goes out before the next record, so while records flow it
+follows its losses within a few cycles. When no record follows, the gap
+record is written once the losses have waited 16 core cycles. Counting from
+the first core cycle in which the merger's loss count (``lost_count``, read
+as LOST_COUNT) includes a loss that no gap record has reported yet, the gap
+record reporting it is handed to the log buffer (``log_rec.valid``) no more
+than 17 core cycles later, provided the log buffer has had room
+(``log_ready`` high) in every one of those cycles. For example, an event
+dropped at an excluded port while nothing else is released is counted in
+cycle n and reaches the log buffer in a gap record in cycle n + 17 at the
+latest. A full log buffer delays the gap record until it has room again, and
+losses counted meanwhile join the same gap record.
+
 Two-step captures never enter the log, so one that is dropped (at a full
 event FIFO, from a port that is not included, or below the last released
 record) is not counted in a gap record either. It simply does not reach the
@@ -1100,7 +1113,7 @@ ingress latency plus the release overhead. The overhead has two parts. The
 first is the age of the frontier that lets the event go. An idle RX stream
 writes a watermark every 2 port cycles (5.1 ns), in the cycle it is decided,
 the watermark takes two to three core cycles to cross, and the reader, the
-minimum register and the eligibility register add three core cycles, so the
+frontier register and the eligibility register add three core cycles, so the
 frontier is at most about 24 ns old.
 The second part is the wait for the release itself. The release serves one
 record per core cycle, the four ports bring 0.83 per cycle at full load, and

@@ -19,4 +19,5 @@ dv/merger/release_bind.sv
 dv/merger/premerge_props.sv
 dv/merger/premerge_bind.sv
 dv/merger/tb_merger_pkg.sv
+dv/merger/gap_delay_check.sv
 dv/merger/tb_merger.sv

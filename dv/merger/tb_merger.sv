@@ -168,6 +168,23 @@ module tb_merger;
   merger_scoreboard sb_full;
   merger_scoreboard sb_min;
 
+  // Trailing gap records: written within the bound of the interface specification
+  gap_delay_check u_full_gap_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .log_ready (log_ready),
+      .log_rec   (full_log),
+      .lost_count(full_lost)
+  );
+
+  gap_delay_check u_min_gap_delay (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .log_ready (log_ready),
+      .log_rec   (min_log),
+      .lost_count(min_lost)
+  );
+
   // PHC as seen by the core
   always @(posedge clk) begin
     longint      at_ps;
@@ -1078,6 +1095,17 @@ module tb_merger;
         cover_fill_pop, cover_two_fills, cover_tx_held, cover_queue_full);
     if (full_port_included != 4'hf || min_port_included != 4'hf) begin
       sb_full.fail("ports not included at the end");
+    end
+    $display("trailing gap records at the bound: %0d default, %0d minimal",
+             u_full_gap_delay.at_bound, u_min_gap_delay.at_bound);
+    if (u_full_gap_delay.late != 0 || u_min_gap_delay.late != 0) begin
+      sb_full.fail(
+          $sformatf(
+          "gap records late: %0d default, %0d minimal", u_full_gap_delay.late, u_min_gap_delay.late
+          ));
+    end
+    if (u_full_gap_delay.at_bound == 0 || u_min_gap_delay.at_bound == 0) begin
+      sb_full.fail("no trailing gap record written at the bound");
     end
 
     passes   = sb_full.passed + sb_min.passed;
