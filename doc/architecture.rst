@@ -583,21 +583,33 @@ the queue entry is the only copy of a record until the packer takes it. Each
 entry is read twice. As the lookahead, the extension finds the 48-bit seconds
 nearest the PHC seconds of the record's epoch, and the compaction compares the
 result with the record written just before it (the queue head, if that is
-written in the same cycle, else the previous written record). Only the high
-seconds, the 24-bit delta and the compaction bit go into registers (63
-flip-flops). In the next cycle the write stage forms the 8 or 16-byte record
-from the head entry and those registers, and the packer takes it straight
-into its word image. An entry is thus held for two cycles, and the matrix is
-let go a cycle ahead by a registered credit that counts the entries freed in
+written in the same cycle, else the previous written record). The high
+seconds, the 24-bit delta, the compaction bit and the 48-bit capture go into
+registers (111 flip-flops). In the next cycle the write stage forms the 8 or
+16-byte record from the head entry and those registers, and the packer takes
+it straight into its word image. The capture is the one part of the record
+that sits in two places for that cycle, because with the compaction base of
+the next lookahead taken through the head multiplexer the path kept only
+73 ps of slack, less than the 100 ps we keep on every path.
+
+An entry is thus held for two cycles, and the matrix is let go a cycle ahead by a registered credit that counts the entries freed in
 the same cycle and the next. Three entries carry one record per cycle, and
 the fourth keeps release going while a gap record holds the lookahead back
 for a cycle. With three entries every gap record cost two cycles of release,
 and under full load with one port losing events the other ports' event FIFOs
 overflowed at the edge of the lossless envelope. A settling extension stops
-release within two cycles. Across a second boundary the compaction adds the
-second in a carry-save step ahead of its subtraction, and the subtractions
-are split in three groups of 12 bits, each upper group formed for both
-borrows, so the lookahead's extension and compaction fit in one cycle.
+release within two cycles.
+
+The lookahead's extension and compaction share one cycle, so the compaction
+is built to be short. It is worked out against both possible bases, the head
+and the previous written record, and the log's room picks one at the end.
+Within a second the delta is the difference of the low 24 bits of the two
+times, and the bits above must be equal, or one apart when the low
+difference borrows. Across a second boundary the delta is the new time plus
+what is left of the base's second, which fits only for a base in the last
+2^24 sixteenths of a nanosecond of its second, so again only 24 bits are
+added. A plain 35-bit subtraction there was mapped as one carry chain of
+about 2 ns.
 
 The previous epoch's seconds are a 48-bit subtraction split over two cycles,
 and the lookahead waits while they settle after a step or a second rollover.

@@ -50,7 +50,6 @@ module elt_merger_output
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FlushWidth = $clog2(GapFlushCycles + 1);
   localparam int unsigned StreamSumWidth = EntryLossWidth + 1 + $clog2(Streams);
-  localparam int unsigned WideFine = FineWidth + 1;
 
   // Order check of the released record against the last released key
   logic            check_below;
@@ -318,7 +317,9 @@ module elt_merger_output
     end
   end
 
-  // Write stage: the entry at the queue head with what the lookahead found for it
+  // Write stage: the entry at the queue head with what the lookahead found for it. The
+  // capture is registered as well, so the compaction base of the next lookahead comes from
+  // registers. Through the head multiplexer that path kept too little slack.
   logic                               write_valid_q;
   logic                               write_gap_q;
   logic                               write_log_q;
@@ -326,6 +327,7 @@ module elt_merger_output
   logic                               write_compact_q;
   logic            [  DeltaWidth-1:0] write_delta_q;
   logic            [HighSecWidth-1:0] write_sec_high_q;
+  elt_capture_t                       write_key_q;
   elt_merger_rec_t                    head;
   elt_stamp_t                         head_stamp;
 
@@ -333,10 +335,10 @@ module elt_merger_output
   assign queue_free = write_take_q;
 
   always_comb begin
-    head_stamp.epoch = head.key.epoch;
-    head_stamp.sec   = {write_sec_high_q, head.key.sec};
-    head_stamp.ns    = head.key.ns;
-    head_stamp.subns = head.key.subns;
+    head_stamp.epoch = write_key_q.epoch;
+    head_stamp.sec   = {write_sec_high_q, write_key_q.sec};
+    head_stamp.ns    = write_key_q.ns;
+    head_stamp.subns = write_key_q.subns;
   end
 
   assign ts_cpl.valid    = write_completion_q;
@@ -442,44 +444,13 @@ module elt_merger_output
   assign look_take = look_ready && !gap_due;
 
   // Compaction of the lookahead against the record written before it: the head if it is
-  // written in this cycle, else the previous written record. Across a second boundary the
-  // second is added in a carry-save step ahead of the subtraction, so no second adder
-  // follows the entry.
-  localparam int unsigned SplitWidth0 = 12;
-  localparam int unsigned SplitWidth1 = 24;
-
-  // a - b in three groups, each upper group formed for both borrows
-  function automatic logic [WideFine:0] fine_sub(logic [WideFine-1:0] a, logic [WideFine-1:0] b);
-    logic [            SplitWidth0:0] low;
-    logic [SplitWidth1-SplitWidth0:0] mid;
-    logic [SplitWidth1-SplitWidth0:0] mid_borrow;
-    logic [   WideFine-SplitWidth1:0] high;
-    logic [   WideFine-SplitWidth1:0] high_borrow;
-    logic                             mid_out;
-    low = {1'b0, a[SplitWidth0-1:0]} - {1'b0, b[SplitWidth0-1:0]};
-    mid = {1'b0, a[SplitWidth1-1:SplitWidth0]} - {1'b0, b[SplitWidth1-1:SplitWidth0]};
-    mid_borrow = {1'b0, a[SplitWidth1-1:SplitWidth0]} + {1'b1, ~b[SplitWidth1-1:SplitWidth0]};
-    high = {1'b0, a[WideFine-1:SplitWidth1]} - {1'b0, b[WideFine-1:SplitWidth1]};
-    high_borrow = {1'b0, a[WideFine-1:SplitWidth1]} + {1'b1, ~b[WideFine-1:SplitWidth1]};
-    mid_out = low[SplitWidth0] ? mid_borrow[SplitWidth1-SplitWidth0] : mid[SplitWidth1-SplitWidth0];
-    return {
-      mid_out ? high_borrow : high,
-      low[SplitWidth0] ? mid_borrow[SplitWidth1-SplitWidth0-1:0] : mid[SplitWidth1-SplitWidth0-1:0],
-      low[SplitWidth0-1:0]
-    };
-  endfunction
-
-  // a + 1 s - b: the three terms are reduced to two, and a - ~c equals a + c + 1
-  function automatic logic [WideFine:0] fine_sub_next(logic [WideFine-1:0] a,
-                                                      logic [WideFine-1:0] b);
-    logic [WideFine-1:0] second;
-    logic [WideFine-1:0] sum;
-    logic [WideFine-1:0] carry;
-    second = WideFine'(FinePerSec);
-    sum    = a ^ ~b ^ second;
-    carry  = ((a & ~b) | (a & second) | (~b & second)) << 1;
-    return fine_sub(sum, ~carry);
-  endfunction
+  // written in this cycle, else the previous written record. Both are worked out and the
+  // log's room picks one, which keeps that late select off the subtractions. The delta is
+  // taken in its own 24 bits, and the bits above only have to be equal or one apart, so no
+  // carry runs through the whole time.
+  localparam int unsigned FineHighWidth = FineWidth - DeltaWidth;
+  localparam logic [DeltaWidth-1:0] SecondLow = FinePerSec[DeltaWidth-1:0];
+  localparam logic [FineHighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:DeltaWidth];
 
   // a equals b + 1: a ^ b is a run of ones from bit 0, b has ones below the top of the run
   // and a has the one at its top
@@ -502,31 +473,58 @@ module elt_merger_output
     return next;
   endfunction
 
-  logic                        base_valid;
-  elt_stamp_t                  base;
-  logic       [  SecWidth-1:0] look_sec;
-  logic       [    WideFine:0] same_difference;
-  logic       [    WideFine:0] next_difference;
-  logic                        same_sec;
-  logic                        next_sec;
-  logic                        look_compact;
-  logic       [DeltaWidth-1:0] look_delta;
+  // The delta to a time in the same second is a - b, and to one in the next second
+  // a + (1 s - b), where 1 s - b fits the delta only for a base in the last 2^24 of its
+  // second
+  function automatic logic [DeltaWidth:0] compact_against(
+      elt_capture_t key, logic [HighSecWidth-1:0] high_sec, elt_stamp_t base);
+    logic [ FineWidth-1:0] fine;
+    logic [ FineWidth-1:0] base_fine;
+    logic [  SecWidth-1:0] sec;
+    logic [  DeltaWidth:0] same_low;
+    logic [  DeltaWidth:0] next_low;
+    logic [DeltaWidth-1:0] base_left;
+    logic                  same_fits;
+    logic                  next_fits;
+    logic                  same_sec;
+    logic                  next_sec;
+    fine = {key.ns, key.subns};
+    base_fine = {base.ns, base.subns};
+    sec = {high_sec, key.sec};
+    same_sec = sec == base.sec;
+    next_sec = sec_is_next(sec, base.sec);
+    same_low = {1'b0, fine[DeltaWidth-1:0]} - {1'b0, base_fine[DeltaWidth-1:0]};
+    same_fits = same_low[DeltaWidth] ?
+        fine[FineWidth-1:DeltaWidth] == base_fine[FineWidth-1:DeltaWidth] + 1'b1 :
+        fine[FineWidth-1:DeltaWidth] == base_fine[FineWidth-1:DeltaWidth];
+    base_left = SecondLow - base_fine[DeltaWidth-1:0];
+    next_low = {1'b0, fine[DeltaWidth-1:0]} + {1'b0, base_left};
+    next_fits = fine[FineWidth-1:DeltaWidth] == '0 && !next_low[DeltaWidth] &&
+        (base_fine[FineWidth-1:DeltaWidth] == SecondHigh ||
+         (base_fine[FineWidth-1:DeltaWidth] == SecondHigh - 1'b1 &&
+          base_fine[DeltaWidth-1:0] > SecondLow));
+    return {
+      key.epoch == base.epoch && ((same_sec && same_fits) || (next_sec && next_fits)),
+      next_sec ? next_low[DeltaWidth-1:0] : same_low[DeltaWidth-1:0]
+    };
+  endfunction
 
-  // A gap in the write stage carries the previous record's time, so the base stays
-  assign base_valid = written || gap_taken || prev_valid_q;
-  assign base       = written ? head_stamp : prev_q;
-  assign look_sec   = {sec_high, look.key.sec};
+  logic [  DeltaWidth:0] after_head;
+  logic [  DeltaWidth:0] after_previous;
+  logic                  look_compact;
+  logic [DeltaWidth-1:0] look_delta;
 
+  // A gap in the write stage carries the previous record's time and makes it valid
   always_comb begin
-    same_difference = fine_sub({1'b0, look.key.ns, look.key.subns}, {1'b0, base.ns, base.subns});
-    next_difference =
-        fine_sub_next({1'b0, look.key.ns, look.key.subns}, {1'b0, base.ns, base.subns});
-    same_sec = look_sec == base.sec;
-    next_sec = sec_is_next(look_sec, base.sec);
-    look_compact    = look_event && base_valid && look.key.epoch == base.epoch &&
-                      ((same_sec && same_difference[WideFine:DeltaWidth] == '0) ||
-                       (next_sec && next_difference[WideFine-1:DeltaWidth] == '0));
-    look_delta = next_sec ? next_difference[DeltaWidth-1:0] : same_difference[DeltaWidth-1:0];
+    after_head     = compact_against(look.key, sec_high, head_stamp);
+    after_previous = compact_against(look.key, sec_high, prev_q);
+    if (written) begin
+      look_compact = look_event && after_head[DeltaWidth];
+      look_delta   = after_head[DeltaWidth-1:0];
+    end else begin
+      look_compact = look_event && (gap_taken || prev_valid_q) && after_previous[DeltaWidth];
+      look_delta   = after_previous[DeltaWidth-1:0];
+    end
   end
 
   // Write stage registers, loaded only when the lookahead is taken
@@ -543,6 +541,7 @@ module elt_merger_output
     write_compact_q  <= look_compact;
     write_delta_q    <= look_delta;
     write_sec_high_q <= sec_high;
+    write_key_q      <= look.key;
   end
 
   // Record forms
@@ -634,7 +633,7 @@ module elt_merger_output
   // The lookahead reads only the key and the kind, the write stage the rest
   logic unused_fields;
   assign unused_fields = ^{look.port, look.speculative, look.unlocked, look.payload, head.two_step,
-                           head.at_last, next_difference[WideFine]};
+                           head.at_last, head.key};
 
 `ifndef SYNTHESIS
   // Queue and handshake checks
