@@ -525,19 +525,19 @@ lower of that port's two stream times). Each successor is compared in advance
 with the other three heads and with the other successors (twelve and six
 comparators), so the matrix is right after any mix of pops and fills in one
 cycle, and the release loop is a row AND and a multiplexer. A port's
-frontier is formed in the pre-merge from the streams' registers through the
-pre-merge's own comparator. The release compares all six pairs of port
-frontiers as they arrive and registers the choice of the lowest together with
-the frontiers themselves, keeping only the 39 bits that a comparison reads.
-In the next cycle it selects the lowest and compares it with the heads and
-successors into the eligibility bits, so the check sees a frontier two cycles
-late. Choosing and selecting in one cycle behind the pre-merge comparator
-missed the core clock by 40 ps, and registering the chosen frontier instead
-would have made the check a cycle later, which the lossless envelope has no
-room for. So we pay 156 flip-flops for the four frontiers. Seeing the
-frontier late is safe because a frontier only grows while its port gates (an
-entry of a dead epoch is read without moving it, see below), and a port that
-starts to gate holds release for three cycles. A port's successor is left out of
+frontier is formed in the pre-merge from the streams' registers without a
+register of its own (192 flip-flops for four ports), and reaches the
+release check through a minimum register fed by all six pairs of port
+frontiers and the eligibility bits, so the check sees it two cycles late.
+The minimum register keeps only the 39 bits of the narrowed key. The six
+pairs are compared in four groups that ripple side by side, like the
+pre-merge's own comparator in front of them, because two plain compares in a
+row missed the core clock by 40 ps. Registering the four frontiers instead
+also closes timing, but costs 156 flip-flops, and registering the chosen
+minimum behind them puts the check a cycle later, which adds a core cycle to
+the release overhead. Seeing the frontier late is safe because a frontier only grows while its port gates (an entry of
+a dead epoch is read without moving it, see below), and a port
+that starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.
 With several busy ports this sustains one record per core cycle. One port
 alone gets less, because its own late frontier holds back its next head.

@@ -1113,7 +1113,7 @@ ingress latency plus the release overhead. The overhead has two parts. The
 first is the age of the frontier that lets the event go. An idle RX stream
 writes a watermark every 2 port cycles (5.1 ns), in the cycle it is decided,
 the watermark takes two to three core cycles to cross, and the reader, the
-frontier register and the eligibility register add three core cycles, so the
+minimum register and the eligibility register add three core cycles, so the
 frontier is at most about 24 ns old.
 The second part is the wait for the release itself. The release serves one
 record per core cycle, the four ports bring 0.83 per cycle at full load, and

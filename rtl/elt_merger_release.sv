@@ -66,15 +66,14 @@ module elt_merger_release
 
   // Smallest frontier of the gating ports, from every pair of port frontiers in one
   // cycle. Six comparators for four ports cost about as much as the register level a
-  // two-level tree needs. The frontiers are registered with the choice of the lowest and
-  // selected a cycle later, because the pre-merge forms them through its own comparator
-  // and the selection behind both missed the core clock. The pairs use the grouped
-  // compare for the same reason.
+  // two-level tree needs, and the release sees the frontiers a cycle earlier. The pairs use
+  // the grouped compare, because the pre-merge forms the frontiers through its own
+  // comparator and two plain compares in a row missed the core clock.
   logic          [Sources-1:0]              leaf_valid;
   logic          [Sources-1:0][Sources-1:0] leaf_first;
   logic          [Sources-1:0]              lowest;
-  logic          [Sources-1:0]              lowest_q;
-  frontier_key_t [Sources-1:0]              leaf_q;
+  logic                                     min_next_valid;
+  frontier_key_t                            min_next;
 
   always_comb begin
     leaf_first = '0;
@@ -86,6 +85,8 @@ module elt_merger_release
       end
     end
 
+    min_next_valid = leaf_valid != '0;
+    min_next = '0;
     for (int i = 0; i < Sources; i++) begin
       lowest[i] = leaf_valid[i];
       for (int j = 0; j < Sources; j++) begin
@@ -93,34 +94,25 @@ module elt_merger_release
           lowest[i] = 1'b0;
         end
       end
+      min_next =
+          frontier_key_t'(min_next | ({$bits(frontier_key_t) {lowest[i]}} & narrow(frontier[i])));
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lowest_q <= '0;
-    end else begin
-      lowest_q <= lowest;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < Sources; i++) begin
-      leaf_q[i] <= narrow(frontier[i]);
-    end
-  end
-
-  // The lowest is one-hot, and none is set when no port gates
   logic          min_valid;
   frontier_key_t min_frontier;
 
-  always_comb begin
-    min_valid    = lowest_q != '0;
-    min_frontier = '0;
-    for (int i = 0; i < Sources; i++) begin
-      min_frontier =
-          frontier_key_t'(min_frontier | ({$bits(frontier_key_t) {lowest_q[i]}} & leaf_q[i]));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_valid <= 1'b0;
+    end else begin
+      min_valid <= min_next_valid;
     end
+  end
+
+  // Only the narrowed key is kept
+  always_ff @(posedge clk) begin
+    min_frontier <= min_next;
   end
 
   // Comparisons from registers: successor against head and against other successors
