@@ -65,16 +65,6 @@ package elt_merger_pkg;
     logic [PayloadWidth-1:0] payload;
   } elt_merger_rec_t;
 
-  // Record after extension
-  typedef struct packed {
-    elt_kind_e               kind;
-    logic [1:0]              port;
-    logic                    speculative;
-    logic                    unlocked;
-    elt_stamp_t              stamp;
-    logic [PayloadWidth-1:0] payload;
-  } elt_merger_out_t;
-
   // Time in 1/16 ns within a second
   localparam int unsigned FineWidth = NsWidth + SubNsWidth;
   localparam logic [FineWidth-1:0] FinePerSec = {NsPerSec, {SubNsWidth{1'b0}}};

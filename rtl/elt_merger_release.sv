@@ -143,7 +143,7 @@ module elt_merger_release
   end
 
   // A port that starts to gate holds release at once, until its frontier has passed
-  // through the frontier and eligibility registers
+  // through the minimum register into the eligibility bits
   localparam int unsigned HoldCycles = 2;
   localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
 
