@@ -587,7 +587,13 @@ frontier is formed in the pre-merge from the streams' registers without a
 register of its own (192 flip-flops for four ports), and reaches the
 release check through a minimum register fed by all six pairs of port
 frontiers and the eligibility bits, so the check sees it two cycles late.
-That is safe because a frontier only grows while its port gates (an entry of
+The minimum register keeps only the 39 bits of the narrowed key. The six
+pairs are compared in four groups that ripple side by side, like the
+pre-merge's own comparator in front of them, because two plain compares in a
+row missed the core clock by 40 ps. Registering the four frontiers instead
+also closes timing, but costs 156 flip-flops, and registering the chosen
+minimum behind them puts the check a cycle later, which adds a core cycle to
+the release overhead. Seeing the frontier late is safe because a frontier only grows while its port gates (an entry of
 a dead epoch is read without moving it, see below), and a port
 that starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.
@@ -630,19 +636,48 @@ A record released while the port time core reports its port unlocked
 of a port whose clock-alive detector has seen a shortfall carry the flag at
 once, before the port's next marker.
 
-Released records go through an order check, a three-entry queue and the
-extension, which finds the 48-bit seconds nearest the PHC seconds of the
-record's epoch. The matrix is let go a cycle ahead by a registered credit,
-which counts the queue's read of the same cycle, so three entries carry one
-record per cycle and a gap record or a settling extension stops release
-within two cycles. The previous epoch's seconds are a 48-bit subtraction split
-over two cycles, and the queue waits while they settle after a step or a
-second rollover. Records are compacted to 8 bytes when the epoch is
-unchanged and the delta from the previous record fits in 24 bits of 1/16 ns.
-Losses of every kind are reported by one gap record, which carries the time
-of the last record written so that it never moves log time. Two-step
-captures leave after the extension and go to the port's completion FIFO in
-the register block.
+Released records go through an order check into a four-entry queue, and
+the queue entry is the only copy of a record until the packer takes it. Each
+entry is read twice. As the lookahead, the extension finds the 48-bit seconds
+nearest the PHC seconds of the record's epoch, and the compaction compares the
+result with the record written just before it (the queue head, if that is
+written in the same cycle, else the previous written record). The high
+seconds, the 24-bit delta, the compaction bit and the 48-bit capture go into
+registers (111 flip-flops). In the next cycle the write stage forms the 8 or
+16-byte record from the head entry and those registers, and the packer takes
+it straight into its word image. The capture is the one part of the record
+that sits in two places for that cycle, because with the compaction base of
+the next lookahead taken through the head multiplexer the path kept only
+73 ps of slack, less than the 100 ps we keep on every path.
+
+An entry is thus held for two cycles, and the matrix is let go a cycle ahead by a registered credit that counts the entries freed in
+the same cycle and the next. Three entries carry one record per cycle, and
+the fourth keeps release going while a gap record holds the lookahead back
+for a cycle. With three entries every gap record cost two cycles of release,
+and under full load with one port losing events the other ports' event FIFOs
+overflowed at the edge of the lossless envelope. A settling extension stops
+release within two cycles.
+
+The lookahead's extension and compaction share one cycle, so the compaction
+is built to be short. It is worked out against both possible bases, the head
+and the previous written record, and the log's room picks one at the end.
+Within a second the delta is the difference of the low 24 bits of the two
+times, and the bits above must be equal, or one apart when the low
+difference borrows. Across a second boundary the delta is the new time plus
+what is left of the base's second, which fits only for a base in the last
+2^24 sixteenths of a nanosecond of its second, so again only 24 bits are
+added. A plain 35-bit subtraction there was mapped as one carry chain of
+about 2 ns.
+
+The previous epoch's seconds are a 48-bit subtraction split over two cycles,
+and the lookahead waits while they settle after a step or a second rollover.
+Records are compacted to 8 bytes when the epoch is unchanged and the delta
+from the previous record fits in 24 bits of 1/16 ns. Losses of every kind are
+reported by one gap record, which carries the time of the last record written
+so that it never moves log time. A gap goes before the lookahead when one is
+ready, and otherwise when the losses have waited 16 cycles (see Gap records
+in the specification). Two-step captures leave from the write stage and go to
+the port's completion FIFO in the register block.
 
 Log buffer and DMA
 ------------------
