@@ -82,6 +82,9 @@ module elt_order_engine
     frame_user.two_step = (pick(0, 99) < (elt_tb_pkg::two_step_port_pct[Port] >= 0 ?
                                           elt_tb_pkg::two_step_port_pct[Port] :
                                           elt_tb_pkg::two_step_pct));
+    frame_user.trigger = '0;
+    if (elt_tb_pkg::hist != null && elt_tb_pkg::hist.on)
+      elt_tb_pkg::hist.choose(Port, frame_user.frame_id, frame_user.trigger);
     beat_index = 0;
     ptp_frame = elt_tb_pkg::ptp_tx_pct > 0 && pick(0, 99) < elt_tb_pkg::ptp_tx_pct;
     if (ptp_frame) new_ptp_frame();
@@ -133,6 +136,8 @@ module elt_order_engine
         seen.user = (beat_index == 0) ? tx_client.tuser : '0;
         elt_tb_pkg::tx_beat(Port, 1'b0, seen);
         if (beat_index == 0) frames_sent++;
+        if (beat_index == 0 && elt_tb_pkg::hist != null && elt_tb_pkg::hist.on)
+          elt_tb_pkg::hist.accepted(Port, tx_client.tuser, $realtime);
         if (beat_index == 0 && tx_client.tuser.speculative) begin
           pending_t entry;
           entry.frame_id = tx_client.tuser.frame_id;

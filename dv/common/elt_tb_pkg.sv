@@ -1259,5 +1259,6 @@ package elt_tb_pkg;
   endfunction
 
   `include "elt_ptp_model.sv"
+  `include "elt_hist_model.sv"
 
 endpackage
