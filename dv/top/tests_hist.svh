@@ -108,11 +108,12 @@
   endfunction
 
   // A swap that must be taken. Its setup edge lies within the write.
-  task automatic hist_swap(output realtime from, output realtime to);
+  task automatic hist_swap(output realtime from, output realtime to, input bit read_next = 0);
     bit [31:0] value;
     from = $realtime;
     write_reg(RegHistCmd, 1);
     to = $realtime;
+    if (read_next) read_reg(RegHistData, hist_first_word);
     hist_status(value);
     check((value & HistSwapDone) != 0 && (value & HistSwapRefused) == 0 &&
               ((value & HistActive) != 0) == !hist_active, $sformatf(
@@ -124,11 +125,13 @@
 
   // Close the interval, read the frozen bank, keep it for the check after
   // drain, and clear it for the next swap
-  task automatic hist_close_interval(string tag, bit clear = 1);
+  bit [31:0] hist_first_word;
+
+  task automatic hist_close_interval(string tag, bit clear = 1, bit read_next = 0);
     tb_hist_read_t entry;
     realtime       from;
     realtime       to;
-    hist_swap(from, to);
+    hist_swap(from, to, read_next);
     entry.tag = tag;
     entry.open_from = hist_open_from;
     entry.open_to = hist_open_to;
@@ -263,14 +266,27 @@
     report_figures("hist_line_rate");
   endtask
 
-  // A swap every few microseconds under full load
+  // A swap every few microseconds under full load. The transfer after each
+  // swap reads one port's BINNED, which must already count every sample the
+  // old bank takes.
   task automatic test_hist_swaps();
+    bit [31:0] value;
     hist_line_rate_setup();
     hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
     hist_traffic_on();
     for (int i = 0; i < 8; i++) begin
+      int p;
+      p = i % NumPorts;
       wait_ns(real'($urandom_range(3000, 500)));
-      hist_close_interval($sformatf("hist_swaps.%0d", i));
+      write_reg(RegHistAddr, (32'(hist_active) << 12) | (32'(p) << 7) | 32'(HistBinned));
+      hist_close_interval($sformatf("hist_swaps.%0d", i), 1, 1);
+      check(hist_reads[$].ports[p].count == hist_first_word, $sformatf(
+            "hist_swaps.%0d: port %0d BINNED read %0d in the transfer after the swap, %0d later",
+            i,
+            p,
+            hist_first_word,
+            hist_reads[$].ports[p].count
+            ));
     end
     drain();
     hist_finish("hist_swaps");
@@ -474,7 +490,7 @@
     set_port_clock(1, 100.0, 0.0);
     set_port_clock(3, -100.0, 0.0);
     hist_line_rate_setup();
-    hist_bring_up('{0, 0, 0, 0}, '{27, 27, 27, 27});
+    hist_bring_up('{0, 0, 0, 0}, '{27, 27, 27, 31});
     hist_traffic_on();
     wait_ns(30_000.0);
     drain();
@@ -610,10 +626,41 @@
       entry.close_to = $realtime;
       entry.restart = 0;
       wait_ns(1000.0);
-      hist_swap(from, to);
+
+      // irq follows SWAP_DONE and CLEAR_DONE once they are enabled. A STATUS
+      // enable whose bit stays clear keeps the bench's own irq check off.
+      write_reg(RegIntEn, 32'(1) << StatusDmaError);
+      write_reg(RegHistIntEn, HistSwapDone | HistClearDone);
+      cycles(2);
+      check(irq === 1'b0, "hist_host: irq high with no HIST_STATUS event");
+      from = $realtime;
+      write_reg(RegHistCmd, 1);
+      to = $realtime;
+      cycles(1);
+      check(irq === 1'b1, "hist_host: irq low after SWAP_DONE with its enable set");
+      hist_status(value);
+      check((value & HistSwapDone) != 0 && ((value & HistActive) != 0) == !hist_active,
+            $sformatf("HIST_STATUS %08h after a swap with the unit disabled", value));
+      write_reg(RegHistStatus, HistSwapDone);
+      cycles(2);
+      check(irq === 1'b0, "hist_host: irq high after SWAP_DONE was cleared");
+      hist_active = !hist_active;
+      hist_swaps_taken++;
       hist_read_bank(!hist_active, entry.ports);
       hist_reads.push_back(entry);
-      hist_clear_bank();
+      write_reg(RegHistCmd, 2);
+      cycles(100);
+      check(irq === 1'b0, "hist_host: irq high while the clear runs");
+      cycles(40);
+      check(irq === 1'b1, "hist_host: irq low after CLEAR_DONE with its enable set");
+      hist_status(value);
+      check((value & (HistClearDone | HistReady | HistClearing)) == (HistClearDone | HistReady),
+            $sformatf("HIST_STATUS %08h after a clear", value));
+      write_reg(RegHistStatus, HistClearDone);
+      cycles(2);
+      check(irq === 1'b0, "hist_host: irq high after CLEAR_DONE was cleared");
+      write_reg(RegHistIntEn, 0);
+      write_reg(RegIntEn, 0);
       wait_ns(1500.0);
       hist_open_from = $realtime;
       write_reg(RegHistCtrl, 1);
