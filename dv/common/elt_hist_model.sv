@@ -110,6 +110,8 @@
     int           width_log2;
     bit           targeted;
     longint       estimate;
+    bit           two_step;
+    bit           near_step;
   } tb_hist_sample_t;
 
   // One port's words of a bank
@@ -146,6 +148,7 @@
     int                 trigger_pct;
     bit           [3:0] source_mask;
     bit                 in_flight_only;
+    bit                 junk_untriggered;
     longint             target_low;
     longint             target_high;
     tb_hist_plan_t      plans           [MaxPorts] [$];
@@ -183,6 +186,7 @@
       trigger_pct = 0;
       source_mask = 4'hF;
       in_flight_only = 0;
+      junk_untriggered = 0;
       target_low = 0;
       target_high = -1;
       sideband_checked = 0;
@@ -351,7 +355,14 @@
       if (planned) begin
         plan = plans[port][0];
       end else begin
-        if (trigger_pct <= 0 || int'($urandom % 100) >= trigger_pct) return;
+        if (trigger_pct <= 0 || int'($urandom % 100) >= trigger_pct) begin
+          // Fields beside a clear valid bit must be ignored
+          if (junk_untriggered) begin
+            trigger = {$urandom, $urandom};
+            trigger.valid = 1'b0;
+          end
+          return;
+        end
         plan.target = target_high >= target_low;
         plan.value = plan.target ? pick_long(target_low, target_high) : 0;
         plan.epoch_add = 0;
@@ -406,6 +417,8 @@
             "port %0d frame %08h left with a trigger other than the one chosen", port, user.frame_id
             ));
       sample.t = t;
+      sample.two_step = user.two_step;
+      sample.near_step = phc.near_step(t);
       sample.early = sample.rx.serial == rx[sample.source].serial && rx[sample.source].in_flight;
       sample.time_valid = phc.ideal_at(t, ideal);
       sample.line_time = tb_add_nf(ideal, longint'(sb.egress_ns(port) * NfPerNsReal));
@@ -494,16 +507,21 @@
             ));
     endfunction
 
-    // Outcome of sample i of a port, -1 while its SOF is not in the log
+    // Outcome of sample i of a port, -1 while its SOF stamp is unknown. A
+    // two-step capture has no lock flag or epoch of its own, so the bench's
+    // view of the port stands in, away from steps.
     function int outcome_at(int port, int index, output longint latency);
       longint k;
       tb_hist_sample_t s;
       latency = 0;
       s = samples[port][index];
       k = ptp.frame_key(port, s.frame_id);
-      if (!ptp.sof_log_time.exists(k)) return -1;
-      return outcome_of(s, ptp.sof_log_time[k], ptp.sof_log_epoch[k] % 16,
-                        ptp.sof_log_unlocked[k], latency);
+      if (ptp.sof_log_time.exists(k))
+        return outcome_of(s, ptp.sof_log_time[k], ptp.sof_log_epoch[k] % 16,
+                          ptp.sof_log_unlocked[k], latency);
+      if (s.two_step && ptp.capture_time.exists(k) && !s.near_step && s.model_locked)
+        return outcome_of(s, ptp.capture_time[k], s.epoch % 16, 0, latency);
+      return -1;
     endfunction
 
     // The latency of a SOF outside the log, from the true line times, is
@@ -557,7 +575,8 @@
         // its port is unlocked, so a SOF taken just before a port reset
         // may still be binned
         alternative = -1;
-        if (outcome == OutcomeCause + CausePortUnlocked && s.model_locked)
+        if (outcome == OutcomeCause + CausePortUnlocked && s.model_locked &&
+            ptp.sof_log_time.exists(k))
           alternative = outcome_of(s, ptp.sof_log_time[k], ptp.sof_log_epoch[k] % 16, 0,
                                    alternative_latency);
         if (trace_stamps && count_figures)
@@ -566,7 +585,8 @@
                    s.trigger.locked, s.trigger.epoch, s.trigger.sec, s.trigger.ns, s.source);
         if (outcome >= 0 && s.capture == CaptureOn && alternative < 0) begin
           if (count_figures) begin
-            if (outcome < HistBins) check_accuracy(s, latency, ptp.sof_log_epoch[k]);
+            if (outcome < HistBins)
+              check_accuracy(s, latency, ptp.sof_log_epoch.exists(k) ? ptp.sof_log_epoch[k] : s.epoch);
             outcome_seen[outcome]++;
             if (s.early && outcome < HistBins) early_binned++;
           end

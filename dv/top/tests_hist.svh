@@ -252,11 +252,16 @@
   // window on each port
   task automatic test_hist_line_rate();
     hist_line_rate_setup();
+    two_step_pct = 3;
     hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
+    two_step_service = 1;
     hist_traffic_on();
     wait_ns(20_000.0);
     drain();
+    finish_two_step();
     hist_finish("hist_line_rate");
+    figure("hist_line_rate.two_step_samples", $sformatf("%0d", hist_two_step_samples()));
+    check(hist_two_step_samples() > 0, "hist_line_rate: no two-step frame gave a sample");
     begin
       tb_hist_bank_t words[MaxPorts];
       hist_read_bank(hist_active, words);
@@ -266,12 +271,24 @@
     report_figures("hist_line_rate");
   endtask
 
-  // A swap every few microseconds under full load. The transfer after each
+  function automatic int hist_two_step_samples();
+    int count;
+    count = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      foreach (hist.samples[p][i]) if (hist.samples[p][i].two_step) count++;
+    end
+    return count;
+  endfunction
+
+  // A swap every few microseconds under full load, one order in five without
+  // a trigger. The transfer after each
   // swap reads one port's BINNED, which must already count every sample the
   // old bank takes.
   task automatic test_hist_swaps();
     bit [31:0] value;
     hist_line_rate_setup();
+    hist.trigger_pct = 80;
+    hist.junk_untriggered = 1;
     hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
     hist_traffic_on();
     for (int i = 0; i < 8; i++) begin
@@ -549,9 +566,15 @@
     write_reg(RegHistAddr, (32'(!hist_active) << 12) | 32'd74);
     read_reg(RegHistData, value);
     check(value == 0, $sformatf("hist_host: index 74 reads %08h", value));
-    write_reg(RegHistAddr, (32'(!hist_active) << 12) | (32'd2 << 7) | 32'd127);
+    read_reg(RegHistAddr, value);
+    check(value == ((32'(!hist_active) << 12) | (32'd1 << 7)), $sformatf(
+          "HIST_ADDR %08h after a read of port 0 index 74", value));
+    write_reg(RegHistAddr, (32'(!hist_active) << 12) | (32'd3 << 7) | 32'd127);
     read_reg(RegHistData, value);
     check(value == 0, $sformatf("hist_host: index 127 reads %08h", value));
+    read_reg(RegHistAddr, value);
+    check(value == (32'(!hist_active) << 12), $sformatf(
+          "HIST_ADDR %08h after a read of port 3 index 127", value));
 
     // Clear: reads return 0 and a swap is refused until it ends, and a
     // second clear does not restart it
