@@ -10,22 +10,22 @@ module elt_hist
   import elt_pkg::*;
   import elt_hist_pkg::*;
 #(
-  parameter elt_cfg_t Cfg = ExtendedCfg,
-  parameter type apb_req_t = elt_apb_req_t
+    parameter elt_cfg_t Cfg = ExtendedCfg,
+    parameter type apb_req_t = elt_apb_req_t
 ) (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Samples (port clocks)
-  input  logic             [Cfg.NumPorts-1:0]  port_clk,
-  input  elt_hist_sample_t [Cfg.NumPorts-1:0]  sample,
+    // Samples (port clocks)
+    input logic             [Cfg.NumPorts-1:0] port_clk,
+    input elt_hist_sample_t [Cfg.NumPorts-1:0] hist_sample,
 
-  // Register window
-  input  apb_req_t                             apb_req,
-  input  logic                                 apb_ready,
-  output logic             [ApbDataWidth-1:0]  read_value,
-  output logic                                 read_hit,
-  output logic                                 irq
+    // Register window
+    input  apb_req_t                    apb_req,
+    input  logic                        apb_ready,
+    output logic     [ApbDataWidth-1:0] read_value,
+    output logic                        read_hit,
+    output logic                        irq
 );
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
@@ -58,57 +58,63 @@ module elt_hist
   typedef logic [BinPairWidth-1:0] bin_pair_t;
   typedef logic [HistCountWidth-1:0] count_t;
 
+  // Saturating add of a latency-wide amount. The carry out of the low part
+  // and an all-ones check of the high part give the saturation early, so it
+  // does not wait for the whole carry chain.
   function automatic count_t add_saturate(count_t value, logic [LatWidth-1:0] amount);
-    logic [HistCountWidth:0] total;
-    total = {1'b0, value} + (HistCountWidth + 1)'(amount);
-    return total[HistCountWidth] ? '1 : total[HistCountWidth-1:0];
+    logic [LatWidth:0] low;
+    low = {1'b0, value[LatWidth-1:0]} + {1'b0, amount};
+    if (low[LatWidth] && &value[HistCountWidth-1:LatWidth]) begin
+      return '1;
+    end
+    return {value[HistCountWidth-1:LatWidth] + low[LatWidth], low[LatWidth-1:0]};
   endfunction
 
   // Register slice
-  logic                                 enable;
-  logic [NumPorts-1:0][LatWidth-1:0]    base;
-  logic [NumPorts-1:0][HistShiftWidth-1:0] shift;
-  logic                                 swap_cmd;
-  logic                                 clear_cmd;
-  logic                                 active_q;
-  logic                                 clearing_q;
-  logic                                 ready_q;
-  logic                                 init_q;
-  logic [7:0]                           init_dropped_q;
-  logic                                 swap_refused;
-  logic                                 swap_done;
-  logic                                 clear_done;
-  elt_hist_addr_t                       host_addr;
-  elt_hist_addr_t                       host_addr_next;
-  logic [ApbDataWidth-1:0]              host_word;
+  logic                                                  enable;
+  logic           [    NumPorts-1:0][      LatWidth-1:0] base;
+  logic           [    NumPorts-1:0][HistShiftWidth-1:0] shift;
+  logic                                                  swap_cmd;
+  logic                                                  clear_cmd;
+  logic                                                  active_q;
+  logic                                                  clearing_q;
+  logic                                                  ready_q;
+  logic                                                  init_q;
+  logic           [             7:0]                     init_dropped_q;
+  logic                                                  swap_refused;
+  logic                                                  swap_done;
+  logic                                                  clear_done;
+  elt_hist_addr_t                                        host_addr;
+  elt_hist_addr_t                                        host_addr_next;
+  logic           [ApbDataWidth-1:0]                     host_word;
 
   elt_hist_regs #(
-    .Cfg      (Cfg),
-    .apb_req_t(apb_req_t)
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t)
   ) u_regs (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .apb_req       (apb_req),
-    .apb_ready     (apb_ready),
-    .read_value    (read_value),
-    .read_hit      (read_hit),
-    .irq           (irq),
-    .enable        (enable),
-    .base          (base),
-    .shift         (shift),
-    .swap_cmd      (swap_cmd),
-    .clear_cmd     (clear_cmd),
-    .active        (active_q),
-    .clearing      (clearing_q),
-    .ready         (ready_q),
-    .init          (init_q),
-    .init_dropped  (init_dropped_q),
-    .swap_refused  (swap_refused),
-    .swap_done     (swap_done),
-    .clear_done    (clear_done),
-    .host_addr     (host_addr),
-    .host_addr_next(host_addr_next),
-    .host_word     (host_word)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .apb_req       (apb_req),
+      .apb_ready     (apb_ready),
+      .read_value    (read_value),
+      .read_hit      (read_hit),
+      .irq           (irq),
+      .enable        (enable),
+      .base          (base),
+      .shift         (shift),
+      .swap_cmd      (swap_cmd),
+      .clear_cmd     (clear_cmd),
+      .active        (active_q),
+      .clearing      (clearing_q),
+      .ready         (ready_q),
+      .init          (init_q),
+      .init_dropped  (init_dropped_q),
+      .swap_refused  (swap_refused),
+      .swap_done     (swap_done),
+      .clear_done    (clear_done),
+      .host_addr     (host_addr),
+      .host_addr_next(host_addr_next),
+      .host_word     (host_word)
   );
 
   // Port crossings
@@ -120,20 +126,20 @@ module elt_hist
     logic ptr_rst_n;
 
     elt_sync_reset u_ptr_reset (
-      .clk      (port_clk[p]),
-      .rst_n_in (rst_n),
-      .rst_n_out(ptr_rst_n)
+        .clk      (port_clk[p]),
+        .rst_n_in (rst_n),
+        .rst_n_out(ptr_rst_n)
     );
 
     elt_hist_crossing u_crossing (
-      .port_clk (port_clk[p]),
-      .ptr_rst_n(ptr_rst_n),
-      .sample   (sample[p]),
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rd_en    (take[p]),
-      .not_empty(not_empty[p]),
-      .rd_data  (crossing_data[p])
+        .port_clk (port_clk[p]),
+        .ptr_rst_n(ptr_rst_n),
+        .sample   (hist_sample[p]),
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .rd_en    (take[p]),
+        .not_empty(not_empty[p]),
+        .rd_data  (crossing_data[p])
     );
   end
 
@@ -171,10 +177,10 @@ module elt_hist
   end
 
   // Fetch: the entry arrives, and its offset from the port's base is formed
-  logic                     fetch_valid_q;
-  logic [HistPortWidth-1:0] fetch_port_q;
-  elt_hist_entry_t          fetched;
-  logic [LatWidth:0]        offset;
+  logic                                fetch_valid_q;
+  logic            [HistPortWidth-1:0] fetch_port_q;
+  elt_hist_entry_t                     fetched;
+  logic            [       LatWidth:0] offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,12 +216,12 @@ module elt_hist
   end
 
   // Bin stage
-  logic                     bin_valid_q;
-  logic [HistPortWidth-1:0] bin_port_q;
-  elt_hist_code_e           bin_code_q;
-  logic [LatWidth-1:0]      bin_value_q;
-  logic [LatWidth-1:0]      bin_offset_q;
-  logic                     bin_below_q;
+  logic                               bin_valid_q;
+  logic           [HistPortWidth-1:0] bin_port_q;
+  elt_hist_code_e                     bin_code_q;
+  logic           [     LatWidth-1:0] bin_value_q;
+  logic           [     LatWidth-1:0] bin_offset_q;
+  logic                               bin_below_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,13 +239,13 @@ module elt_hist
     bin_below_q  <= offset[LatWidth];
   end
 
-  logic [    LatWidth-1:0] steps;
-  logic [HistBinWidth-1:0] bin;
-  logic                    binned;
-  stat_row_t               stat_row;
-  bin_row_t                bin_row;
+  logic      [    LatWidth-1:0] steps;
+  logic      [HistBinWidth-1:0] bin;
+  logic                         binned;
+  stat_row_t                    stat_row;
+  bin_row_t                     bin_row;
 
-  assign steps = bin_offset_q >> shift[bin_port_q];
+  assign steps  = bin_offset_q >> shift[bin_port_q];
   assign binned = bin_code_q == HistBinned;
 
   always_comb begin
@@ -257,15 +263,19 @@ module elt_hist
   assign stat_row = {bin_port_q, SlotWidth'(bin_code_q)};
   assign bin_row  = {bin_port_q, bin[HistBinWidth-1:1]};
 
+  // A swap steers the entry in the bin stage to the new bank already, so the
+  // old bank's last update is written a cycle before the host can read it
+  logic                     active_next;
+
   // Update stage: the rows read for the entry, or the rows just written
-  logic                 update_valid_q;
-  logic                 update_bank_q;
-  logic                 update_binned_q;
-  logic                 update_lost_q;
-  logic                 update_half_q;
-  stat_row_t            update_stat_row_q;
-  bin_row_t             update_bin_row_q;
-  logic [LatWidth-1:0]  update_value_q;
+  logic                     update_valid_q;
+  logic                     update_bank_q;
+  logic                     update_binned_q;
+  logic                     update_lost_q;
+  logic                     update_half_q;
+  stat_row_t                update_stat_row_q;
+  bin_row_t                 update_bin_row_q;
+  logic      [LatWidth-1:0] update_value_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -275,8 +285,27 @@ module elt_hist
     end
   end
 
+  // The entry in the update stage is the one whose rows are written at the
+  // edge this entry's rows are read, so the match is decided here and the
+  // update stage only selects
+  logic stat_forward_q;
+  logic bin_forward_q;
+  logic same_bank;
+
+  assign same_bank = update_valid_q && update_bank_q == active_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_forward_q <= 1'b0;
+      bin_forward_q  <= 1'b0;
+    end else begin
+      stat_forward_q <= same_bank && update_stat_row_q == stat_row;
+      bin_forward_q  <= same_bank && update_binned_q && update_bin_row_q == bin_row;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    update_bank_q     <= active_q;
+    update_bank_q     <= active_next;
     update_binned_q   <= binned;
     update_lost_q     <= bin_code_q == HistLost;
     update_half_q     <= bin[0];
@@ -287,41 +316,34 @@ module elt_hist
 
   stat_t     [Banks-1:0] stat_read;
   bin_pair_t [Banks-1:0] bin_read;
-  logic                  written_stat_valid_q;
-  logic                  written_bin_valid_q;
-  logic                  written_bank_q;
-  stat_row_t             written_stat_row_q;
-  bin_row_t              written_bin_row_q;
   stat_t                 written_stat_q;
   bin_pair_t             written_bin_q;
   stat_t                 stat_old;
   bin_pair_t             bin_old;
 
-  always_comb begin
-    stat_old = stat_read[update_bank_q];
-    if (written_stat_valid_q && written_bank_q == update_bank_q &&
-        written_stat_row_q == update_stat_row_q) begin
-      stat_old = written_stat_q;
-    end
-    bin_old = bin_read[update_bank_q];
-    if (written_bin_valid_q && written_bank_q == update_bank_q &&
-        written_bin_row_q == update_bin_row_q) begin
-      bin_old = written_bin_q;
-    end
-  end
+  assign stat_old = stat_forward_q ? written_stat_q : stat_read[update_bank_q];
+  assign bin_old  = bin_forward_q ? written_bin_q : bin_read[update_bank_q];
 
   // New rows
-  count_t                old_count;
-  logic [LatWidth-1:0]   old_min;
-  logic [LatWidth-1:0]   old_max;
-  logic [HistSumWidth:0] sum_total;
-  stat_t                 stat_new;
-  bin_pair_t             bin_new;
+  count_t                       old_count;
+  logic      [    LatWidth-1:0] old_min;
+  logic      [    LatWidth-1:0] old_max;
+  logic      [HistSumWidth-1:0] sum_total;
+  stat_t                        stat_new;
+  bin_pair_t                    bin_new;
 
   assign old_count = stat_old[CountLsb+:HistCountWidth];
   assign old_min   = stat_old[MinLsb+:LatWidth];
   assign old_max   = stat_old[MaxLsb+:LatWidth];
-  assign sum_total = {1'b0, stat_old[SumLsb+:HistSumWidth]} + (HistSumWidth + 1)'(update_value_q);
+  // The sum saturates the same way as the counters
+  logic [LatWidth:0] sum_low;
+  logic              sum_full;
+
+  assign sum_low = {1'b0, stat_old[SumLsb+:LatWidth]} + {1'b0, update_value_q};
+  assign sum_full = sum_low[LatWidth] && &stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth];
+  assign sum_total = {
+    stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth] + sum_low[LatWidth], sum_low[LatWidth-1:0]
+  };
 
   always_comb begin
     stat_new = stat_old;
@@ -334,7 +356,7 @@ module elt_hist
       if (old_count == '0 || update_value_q > old_max) begin
         stat_new[MaxLsb+:LatWidth] = update_value_q;
       end
-      stat_new[SumLsb+:HistSumWidth] = sum_total[HistSumWidth] ? '1 : sum_total[HistSumWidth-1:0];
+      stat_new[SumLsb+:HistSumWidth] = sum_full ? '1 : sum_total[HistSumWidth-1:0];
     end
   end
 
@@ -344,22 +366,9 @@ module elt_hist
         add_saturate(bin_old[update_half_q*HistCountWidth+:HistCountWidth], LatWidth'(1));
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written_stat_valid_q <= 1'b0;
-      written_bin_valid_q  <= 1'b0;
-    end else begin
-      written_stat_valid_q <= update_valid_q;
-      written_bin_valid_q  <= update_valid_q && update_binned_q;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    written_bank_q     <= update_bank_q;
-    written_stat_row_q <= update_stat_row_q;
-    written_bin_row_q  <= update_bin_row_q;
-    written_stat_q     <= stat_new;
-    written_bin_q      <= bin_new;
+    written_stat_q <= stat_new;
+    written_bin_q  <= bin_new;
   end
 
   // Bank control
@@ -369,6 +378,7 @@ module elt_hist
 
   assign clear_last  = clear_count_q[ClearWidth-1];
   assign swap_accept = swap_cmd && !clear_cmd && !clearing_q && ready_q;
+  assign active_next = swap_accept ? !active_q : active_q;
   assign swap_refused = swap_cmd && !swap_accept;
   assign swap_done    = swap_accept;
   assign clear_done   = clearing_q && clear_last && !init_q;
@@ -405,7 +415,7 @@ module elt_hist
   stat_row_t host_stat_row;
   bin_row_t  host_bin_row;
 
-  assign host_bin_row  = {host_addr_next.port, host_addr_next.index[HistBinWidth-1:1]};
+  assign host_bin_row = {host_addr_next.port, host_addr_next.index[HistBinWidth-1:1]};
   assign host_stat_row = {
     host_addr_next.port,
     host_addr_next.index >= HistIndexFirstCause ?
@@ -419,36 +429,36 @@ module elt_hist
 
     assign clear_here  = clearing_q && !clear_last && (init_q || active_q != b);
     assign update_here = update_valid_q && update_bank_q == b;
-    assign read_here   = active_q == b;
+    assign read_here   = active_next == b;
 
     elt_regfile #(
-      .Words(StatRows),
-      .Width(StatWidth)
+        .Words(StatRows),
+        .Width(StatWidth)
     ) u_stats (
-      .wr_clk (clk),
-      .wr_en  ((clear_here && clear_count_q < ClearWidth'(StatRows)) || update_here),
-      .wr_addr(clear_here ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q),
-      .wr_data(clear_here ? '0 : stat_new),
-      .wr_mask('1),
-      .rd_clk (clk),
-      .rd_en  (read_here ? bin_valid_q : 1'b1),
-      .rd_addr(read_here ? stat_row : host_stat_row),
-      .rd_data(stat_read[b])
+        .wr_clk (clk),
+        .wr_en  ((clear_here && clear_count_q < ClearWidth'(StatRows)) || update_here),
+        .wr_addr(clear_here ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q),
+        .wr_data(clear_here ? '0 : stat_new),
+        .wr_mask('1),
+        .rd_clk (clk),
+        .rd_en  (read_here ? bin_valid_q : 1'b1),
+        .rd_addr(read_here ? stat_row : host_stat_row),
+        .rd_data(stat_read[b])
     );
 
     elt_regfile #(
-      .Words(BinRows),
-      .Width(BinPairWidth)
+        .Words(BinRows),
+        .Width(BinPairWidth)
     ) u_bins (
-      .wr_clk (clk),
-      .wr_en  (clear_here || (update_here && update_binned_q)),
-      .wr_addr(clear_here ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q),
-      .wr_data(clear_here ? '0 : bin_new),
-      .wr_mask('1),
-      .rd_clk (clk),
-      .rd_en  (read_here ? bin_valid_q && binned : 1'b1),
-      .rd_addr(read_here ? bin_row : host_bin_row),
-      .rd_data(bin_read[b])
+        .wr_clk (clk),
+        .wr_en  (clear_here || (update_here && update_binned_q)),
+        .wr_addr(clear_here ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q),
+        .wr_data(clear_here ? '0 : bin_new),
+        .wr_mask('1),
+        .rd_clk (clk),
+        .rd_en  (read_here ? bin_valid_q && binned : 1'b1),
+        .rd_addr(read_here ? bin_row : host_bin_row),
+        .rd_data(bin_read[b])
     );
 
 `ifndef SYNTHESIS
@@ -458,33 +468,19 @@ module elt_hist
 `endif
   end
 
-  // Host word. The update of the cycle after a swap still writes the bank
-  // the host may now read, so that row is forwarded here as well.
-  logic      host_stat_forward_q;
-  logic      host_bin_forward_q;
-  stat_t     host_stat;
-  bin_pair_t host_bin;
-  logic [HistIndexWidth-1:0] index;
+  // Host word
+  stat_t                          host_stat;
+  bin_pair_t                      host_bin;
+  logic      [HistIndexWidth-1:0] index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_stat_forward_q <= 1'b0;
-      host_bin_forward_q  <= 1'b0;
-    end else begin
-      host_stat_forward_q <= update_valid_q && update_bank_q == host_addr_next.bank &&
-          update_stat_row_q == host_stat_row;
-      host_bin_forward_q <= update_valid_q && update_binned_q &&
-          update_bank_q == host_addr_next.bank && update_bin_row_q == host_bin_row;
-    end
-  end
-
-  assign host_stat = host_stat_forward_q ? written_stat_q : stat_read[host_addr.bank];
-  assign host_bin  = host_bin_forward_q ? written_bin_q : bin_read[host_addr.bank];
+  assign host_stat = stat_read[host_addr.bank];
+  assign host_bin  = bin_read[host_addr.bank];
   assign index     = host_addr.index;
 
-  // The rows were chosen from the next address, so its port is not read here
-  logic unused_port;
-  assign unused_port = ^host_addr.port;
+  // The rows were chosen from the next address, whose bank the word does not
+  // need, and the word is chosen from the current one, whose port is in the rows
+  logic unused_address;
+  assign unused_address = ^{host_addr.port, host_addr_next.bank};
 
   always_comb begin
     host_word = '0;
@@ -528,19 +524,28 @@ module elt_hist
   assert property (@(posedge clk) disable iff (!rst_n) ready_q |-> !clearing_q)
   else $error("frozen bank ready while a clear runs");
 
+  a_update_active :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid_q |-> update_bank_q == active_q)
+  else $error("update written to the frozen bank");
+
   a_update_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid_q |-> !$isunknown(stat_new[CountLsb+:HistCountWidth]))
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid_q |-> !$isunknown(
+      stat_new[CountLsb+:HistCountWidth]
+  ))
   else $error("histogram update read an unknown row");
 
   a_bin_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid_q && update_binned_q |-> !$isunknown(bin_new))
+    update_valid_q && update_binned_q |-> !$isunknown(
+      bin_new
+  ))
   else $error("histogram bin update read an unknown row");
 
   a_host_word_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_req.psel && !apb_req.penable && !apb_req.pwrite && read_hit |-> !$isunknown(read_value))
+    apb_req.psel && !apb_req.penable && !apb_req.pwrite && read_hit |-> !$isunknown(
+      read_value
+  ))
   else $error("histogram register read returned unknown data");
 `endif
 
