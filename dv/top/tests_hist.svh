@@ -2,7 +2,8 @@
 
   function automatic bit hist_test(string name);
     return name inside {"hist_line_rate", "hist_swaps", "hist_edges", "hist_early",
-                        "hist_causes", "hist_same_bin", "hist_host", "hist_resets"};
+                        "hist_causes", "hist_same_bin", "hist_host", "hist_resets",
+                        "hist_random"};
   endfunction
 
   initial begin
@@ -755,9 +756,53 @@
     report_figures("hist_resets");
   endtask
 
+  // Frames of random length with random gaps and backpressure, so that the
+  // ports and the RX frames drift against each other, and random settings
+  task automatic test_hist_random();
+    longint bin_base[MaxPorts];
+    int     shift[MaxPorts];
+    beats_min = 8;
+    beats_max = 24;
+    speculative_pct = 70;
+    two_step_pct = 3;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = 20;
+      gap_min[p] = 0;
+      gap_max[p] = 6;
+      bin_base[p] = longint'($urandom_range(2000, 1200));
+      shift[p] = $urandom_range(6, 0);
+    end
+    set_rx_ptp(0, 0, 0);
+    u_mem.set_stall(10);
+    u_mem.set_latency(200);
+    hist.trigger_pct = 90;
+    hist.junk_untriggered = 1;
+    hist_bring_up(bin_base, shift);
+    two_step_service = 1;
+    hist_traffic_on();
+    for (int i = 0; i < 3; i++) begin
+      wait_ns(real'($urandom_range(8000, 2000)));
+      hist_close_interval($sformatf("hist_random.%0d", i));
+    end
+    wait_ns(3000.0);
+    drain();
+    finish_two_step();
+    hist_finish("hist_random");
+    closing_checks(1, "hist_random");
+    report_figures("hist_random");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
+
+  initial begin
+    wait (test_started);
+    if (test_name == "hist_random") begin
+      test_hist_random();
+      test_finished = 1;
+    end
+  end
 
   initial begin
     wait (test_started);
