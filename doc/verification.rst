@@ -373,3 +373,24 @@ of a test. Only the pre-merge and the release matrix inside the merger have
 proofs. The merger's own ports carry 48-bit captures and eight streams even at the
 smallest ``Cfg``, which is too large for the proof tools, so its port
 properties run in simulation only.
+
+Latency histograms
+------------------
+
+The histogram tests of the top-level bench run in the extended build. The
+bench, its histogram model and what each test checks are described in
+``dv/top/README.rst`` under "Latency histogram tests". The review findings on
+the histograms are covered by these tests:
+
+=============================================  ===============================
+Finding                                        Test
+=============================================  ===============================
+banks never cleared after a core reset         ``hist_resets``
+trigger too late for an order sent before      ``hist_early``
+its trigger frame has ended
+four ports at line rate, samples arriving      ``hist_line_rate``,
+together                                       ``hist_same_bin``
+statistics banked with the bins, swap under    ``hist_swaps``
+load
+trigger seconds aliasing                       ``hist_causes``
+=============================================  ===============================
