@@ -79,6 +79,18 @@
     hist.on = 1;
   endtask
 
+  // Registers that hold their value, checked by the register model
+  task automatic hist_read_settings();
+    bit [31:0] value;
+    read_reg(RegHistCtrl, value);
+    read_reg(RegHistCmd, value);
+    read_reg(RegHistIntEn, value);
+    for (int p = 0; p < NumPorts; p++) begin
+      read_reg(RegHistBase0 + 8 * p, value);
+      read_reg(RegHistShift0 + 8 * p, value);
+    end
+  endtask
+
   task automatic hist_read_bank(int bank, output tb_hist_bank_t words[MaxPorts]);
     bit [31:0] value;
     write_reg(RegHistAddr, 32'(bank) << 12);
@@ -533,6 +545,7 @@
     longint        clear_cycle;
     hist_line_rate_setup();
     hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
+    hist_read_settings();
     hist_traffic_on();
     wait_ns(3000.0);
 
@@ -736,6 +749,7 @@
     hist_read_bank(1, words);
     check(bank_is_zero(words), "hist_resets: bank 1 does not read 0 during the reset clear");
     hist_wait_ready();
+    hist_read_settings();
     hist_read_bank(1, words);
     check(bank_is_zero(words), "hist_resets: bank 1 does not read 0 after the reset clear");
 
