@@ -543,6 +543,8 @@
     realtime       from;
     realtime       to;
     longint        clear_cycle;
+    realtime       clear_start;
+    int            entries;
     hist_line_rate_setup();
     hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
     hist_read_settings();
@@ -590,8 +592,9 @@
     check(value == (32'(!hist_active) << 12), $sformatf(
           "HIST_ADDR %08h after a read of port 3 index 127", value));
 
-    // Clear: reads return 0 and a swap is refused until it ends, and a
-    // second clear does not restart it
+    // Clear under load: reads return 0 and a swap is refused until it ends.
+    // It is held up one cycle by every entry binned meanwhile.
+    clear_start = $realtime;
     write_reg(RegHistCmd, 2);
     clear_cycle = core_cycle;
     hist_status(value);
@@ -606,15 +609,22 @@
               (value & HistClearing) != 0, $sformatf(
           "HIST_STATUS %08h after a swap during a clear", value));
     write_reg(RegHistStatus, HistSwapRefused);
-    cycles(40);
-    write_reg(RegHistCmd, 2);
     do begin
       hist_status(value);
-    end while ((value & HistClearing) != 0 && core_cycle < clear_cycle + 400);
-    figure("hist_host.clear_cycles_seen", $sformatf("%0d", core_cycle - clear_cycle));
-    check(core_cycle - clear_cycle <= 128 + 12, $sformatf(
-          "hist_host: the clear ran for %0d cycles, so the second clear restarted it",
-          core_cycle - clear_cycle
+    end while ((value & HistClearing) != 0 && core_cycle < clear_cycle + 1000);
+    entries = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      foreach (hist.samples[p][i]) begin
+        if (hist.samples[p][i].t >= clear_start - HistBankDelayNs) entries++;
+      end
+    end
+    figure("hist_host.loaded_clear_cycles_seen", $sformatf("%0d", core_cycle - clear_cycle));
+    figure("hist_host.loaded_clear_entries_at_most", $sformatf("%0d", entries));
+    check(core_cycle - clear_cycle >= 126 && core_cycle - clear_cycle <= 129 + entries + 8,
+          $sformatf(
+          "hist_host: a clear under load ended %0d cycles after its write, with at most %0d entries binned meanwhile",
+          core_cycle - clear_cycle,
+          entries
           ));
     check((value & (HistClearDone | HistReady)) == (HistClearDone | HistReady), $sformatf(
           "HIST_STATUS %08h after the clear", value));
@@ -685,11 +695,16 @@
       hist_swaps_taken++;
       hist_read_bank(!hist_active, entry.ports);
       hist_reads.push_back(entry);
+      // With no entries the clear takes 129 cycles, and a second clear
+      // written meanwhile does not restart it
       write_reg(RegHistCmd, 2);
-      cycles(100);
-      check(irq === 1'b0, "hist_host: irq high while the clear runs");
+      clear_cycle = core_cycle;
       cycles(40);
-      check(irq === 1'b1, "hist_host: irq low after CLEAR_DONE with its enable set");
+      write_reg(RegHistCmd, 2);
+      while (core_cycle < clear_cycle + 120) @(posedge clk);
+      check(irq === 1'b0, "hist_host: irq high while the clear runs");
+      while (core_cycle < clear_cycle + 136) @(posedge clk);
+      check(irq === 1'b1, "hist_host: irq low 136 cycles after a clear with no entries");
       hist_status(value);
       check((value & (HistClearDone | HistReady | HistClearing)) == (HistClearDone | HistReady),
             $sformatf("HIST_STATUS %08h after a clear", value));
