@@ -123,6 +123,7 @@
     longint maximum;
     longint sum;
     longint lost;
+    bit     no_bins;
   } tb_hist_bank_t;
 
   // Expected counts of one port: exact for settled samples, and the spread
@@ -649,12 +650,29 @@
       all_ok = 1;
       binned = 0;
       for (int b = 0; b < HistBins; b++) binned += seen.bin_counts[b];
+      if (seen.no_bins) binned = seen.count;
       total = seen.count;
       for (int c = 0; c < HistCauses; c++) total += seen.causes[c];
-      ok = seen.count == binned;
-      all_ok &= ok;
-      if (!quiet) check(ok, $sformatf(
-            "%s port %0d: BINNED %0d, the bins hold %0d", tag, port, seen.count, binned));
+      if (seen.no_bins) begin
+        longint low;
+        longint high;
+        low  = 0;
+        high = 0;
+        for (int b = 0; b < HistBins; b++) begin
+          low += e.low[b];
+          high += e.high[b];
+        end
+        ok = seen.count >= low && seen.count <= high;
+        all_ok &= ok;
+        if (!quiet) check(ok, $sformatf(
+              "%s port %0d: BINNED %0d, the model has %0d%s", tag, port, seen.count, low, spread(
+              low, high)));
+      end else begin
+        ok = seen.count == binned;
+        all_ok &= ok;
+        if (!quiet) check(ok, $sformatf(
+              "%s port %0d: BINNED %0d, the bins hold %0d", tag, port, seen.count, binned));
+      end
       ok = total >= e.total_low && total <= e.total_high;
       all_ok &= ok;
       if (!quiet) check(ok, $sformatf(
@@ -665,7 +683,7 @@
             e.total_low,
             spread(e.total_low, e.total_high)
             ));
-      for (int o = 0; o < Outcomes; o++) begin
+      for (int o = seen.no_bins ? HistBins : 0; o < Outcomes; o++) begin
         longint value;
         value = o < HistBins ? seen.bin_counts[o] : seen.causes[o-HistBins];
         ok = value >= e.low[o] && value <= e.high[o];

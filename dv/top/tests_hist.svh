@@ -3,7 +3,7 @@
   function automatic bit hist_test(string name);
     return name inside {"hist_line_rate", "hist_swaps", "hist_edges", "hist_early",
                         "hist_causes", "hist_same_bin", "hist_host", "hist_resets",
-                        "hist_random"};
+                        "hist_random", "hist_rapid"};
   endfunction
 
   initial begin
@@ -106,6 +106,27 @@
         else if (i == HistLost) words[p].lost = value;
         else words[p].causes[i-HistCauseFirst] = value;
       end
+      words[p].no_bins = 0;
+    end
+  endtask
+
+  // The words after the bins only, port by port
+  task automatic hist_read_counts(int bank, output tb_hist_bank_t words[MaxPorts]);
+    bit [31:0] value;
+    for (int p = 0; p < MaxPorts; p++) begin
+      write_reg(RegHistAddr, (32'(bank) << 12) | (32'(p) << 7) | 32'(HistBinned));
+      for (int i = HistBinned; i < HistWords; i++) begin
+        read_reg(RegHistData, value);
+        if (i == HistBinned) words[p].count = value;
+        else if (i == HistMin) words[p].minimum = value;
+        else if (i == HistMax) words[p].maximum = value;
+        else if (i == HistSumLo) words[p].sum = value;
+        else if (i == HistSumHi) words[p].sum |= longint'(value) << 32;
+        else if (i == HistLost) words[p].lost = value;
+        else words[p].causes[i-HistCauseFirst] = value;
+      end
+      foreach (words[p].bin_counts[b]) words[p].bin_counts[b] = 0;
+      words[p].no_bins = 1;
     end
   endtask
 
@@ -140,7 +161,8 @@
   // drain, and clear it for the next swap
   bit [31:0] hist_first_word;
 
-  task automatic hist_close_interval(string tag, bit clear = 1, bit read_next = 0);
+  task automatic hist_close_interval(string tag, bit clear = 1, bit read_next = 0,
+                                     bit counts_only = 0);
     tb_hist_read_t entry;
     realtime       from;
     realtime       to;
@@ -151,7 +173,8 @@
     entry.close_from = from;
     entry.close_to = to;
     entry.restart = 0;
-    hist_read_bank(!hist_active, entry.ports);
+    if (counts_only) hist_read_counts(!hist_active, entry.ports);
+    else hist_read_bank(!hist_active, entry.ports);
     hist_reads.push_back(entry);
     hist_open_from = from;
     hist_open_to = to;
@@ -785,6 +808,24 @@
     report_figures("hist_resets");
   endtask
 
+  // Swaps as fast as the host can clear, with only the counts after the bins
+  // read, so that many samples fall near a swap
+  task automatic test_hist_rapid();
+    hist_line_rate_setup();
+    hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
+    hist_traffic_on();
+    for (int i = 0; i < 40; i++) begin
+      hist_close_interval($sformatf("hist_rapid.%0d", i), 1, 0, 1);
+
+      // Let the host's ring reads in
+      wait_ns(150.0);
+    end
+    drain();
+    hist_finish("hist_rapid");
+    closing_checks(1, "hist_rapid");
+    report_figures("hist_rapid");
+  endtask
+
   // Frames of random length with random gaps and backpressure, so that the
   // ports and the RX frames drift against each other, and random settings
   task automatic test_hist_random();
@@ -824,6 +865,14 @@
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
+
+  initial begin
+    wait (test_started);
+    if (test_name == "hist_rapid") begin
+      test_hist_rapid();
+      test_finished = 1;
+    end
+  end
 
   initial begin
     wait (test_started);
