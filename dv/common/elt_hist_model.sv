@@ -464,6 +464,26 @@
       return latency > HistSaturation ? HistSaturation : latency;
     endfunction
 
+    // The signed difference before the clamp, for seconds 0, 1 and 3
+    function bit raw_at(int port, int index, output longint raw);
+      longint   k;
+      tb_time_t sof;
+      int       seconds;
+      elt_trigger_t trigger;
+      raw = 0;
+      trigger = samples[port][index].trigger;
+      k = ptp.frame_key(port, samples[port][index].frame_id);
+      if (!ptp.sof_log_time.exists(k)) return 0;
+      sof = ptp.sof_log_time[k];
+      seconds = int'((((sof.sec - longint'(trigger.sec)) % 4) + 4) % 4);
+      if (seconds == 2) return 0;
+      raw = 16 * ((sof.nf >>> 32) - longint'(trigger.ns)) +
+          (((sof.nf >>> 28) & 15) - longint'(trigger.subns));
+      if (seconds == 1) raw += SixteenthsPerSec;
+      if (seconds == 3) raw -= SixteenthsPerSec;
+      return 1;
+    endfunction
+
     function automatic int bin_of(longint latency, longint bin_base, int shift);
       longint offset;
       if (latency == HistSaturation) return HistBins - 1;

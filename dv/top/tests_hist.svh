@@ -374,7 +374,19 @@
 
   task automatic hist_edge_phase(string tag, longint bin_base, int shift, longint low,
                                  longint high, real run_ns);
-    for (int p = 0; p < NumPorts; p++) hist_settings(p, bin_base, shift);
+    longint bases[MaxPorts];
+    int     shifts[MaxPorts];
+    for (int p = 0; p < MaxPorts; p++) begin
+      bases[p]  = bin_base;
+      shifts[p] = shift;
+    end
+    hist_edge_phase_ports(tag, bases, shifts, low, high, run_ns);
+  endtask
+
+  task automatic hist_edge_phase_ports(string tag, longint bin_base[MaxPorts],
+                                       int shift[MaxPorts], longint low, longint high,
+                                       real run_ns);
+    for (int p = 0; p < NumPorts; p++) hist_settings(p, bin_base[p], shift[p]);
     hist.target_low  = low;
     hist.target_high = high;
     hist_traffic_on();
@@ -398,7 +410,35 @@
     // Around the clamp, with the last bins just below it
     top = HistSaturation;
     hist_edge_phase("hist_edges.clamp", top - 40, 0, top - 80, top + 80, 6_000.0);
+
+    // A latency of 0 is binned and one of -1 is late
+    hist_edge_phase("hist_edges.zero", 0, 0, -48, 110, 6_000.0);
+
+    // Extreme settings: the base at the clamp, the widest bins, a base at
+    // the last value below the clamp
+    hist_edge_phase_ports("hist_edges.extremes", '{top, 0, 1600, top - 1}, '{31, 31, 28, 0},
+                          top - 3000, top + 3000, 6_000.0);
     hist_check_reads();
+    begin
+      longint raw;
+      int     zero_hits;
+      int     minus_one_hits;
+      zero_hits = 0;
+      minus_one_hits = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int i = 0; i < hist.samples[p].size(); i++) begin
+          if (hist.samples[p][i].base != 0 || hist.samples[p][i].width_log2 != 0) continue;
+          if (!hist.raw_at(p, i, raw)) continue;
+          if (raw == 0) zero_hits++;
+          if (raw == -1) minus_one_hits++;
+        end
+      end
+      figure("hist_edges.zero_latencies", $sformatf("%0d", zero_hits));
+      figure("hist_edges.minus_one_latencies", $sformatf("%0d", minus_one_hits));
+      check(zero_hits > 0 && minus_one_hits > 0, $sformatf(
+            "hist_edges.zero: latencies 0 and -1 seen %0d and %0d times", zero_hits, minus_one_hits
+            ));
+    end
     hist_count_edges(1600, 0, "hist_edges.k0");
     hist_count_edges(1600, 3, "hist_edges.k3");
     hist_edge_hits.delete();
