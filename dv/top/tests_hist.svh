@@ -796,6 +796,7 @@
   task automatic test_hist_resets();
     bit            err;
     logic   [31:0] data;
+    bit     [31:0] value;
     tb_hist_bank_t words[MaxPorts];
     hist_line_rate_setup();
     hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
@@ -824,6 +825,11 @@
     u_apb.transfer(1'b0, ApbAddrWidth'(RegHistStatus), 32'h0, 4'h0, data, err, 1'b1);
     check(data == (HistInit | HistClearing) && !err, $sformatf(
           "HIST_STATUS %08h in the first cycle after the core reset", data));
+    write_reg(RegHistCmd, 1);
+    hist_status(value);
+    check(value == (HistInit | HistClearing | HistSwapRefused), $sformatf(
+          "HIST_STATUS %08h after a swap during the reset clear", value));
+    write_reg(RegHistStatus, HistSwapRefused);
     hist_read_bank(1, words);
     check(bank_is_zero(words), "hist_resets: bank 1 does not read 0 during the reset clear");
     hist_wait_ready();
