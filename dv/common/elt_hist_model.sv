@@ -796,8 +796,9 @@
 
     // A bank read after a swap holds the samples between two boundaries
     // (swaps, or the enable), each known to the length of its APB write plus
-    // the bank delay. The split is placed where the bank's count puts it, and
-    // the first placement that matches is kept, so that the next bank
+    // the bank delay. The split is placed where the bank's count puts it,
+    // stretched over samples taken near a PORT_CTRL write that may not exist,
+    // and the first placement that matches is kept, so that the next bank
     // continues from there.
     function void check_interval(string tag, int port, tb_hist_bank_t seen, realtime open_from,
                                  realtime open_to, realtime close_from, realtime close_to);
@@ -807,6 +808,7 @@
       int              last_low;
       int              last_high;
       int              chosen_first;
+      int              chosen_last;
       tb_hist_expect_t e;
       total = seen.count;
       for (int c = 0; c < HistCauses; c++) total += seen.causes[c];
@@ -820,19 +822,25 @@
       last_low = samples_before(port, close_from - HistBankDelayNs);
       last_high = samples_before(port, close_to + 0.001);
       chosen_first = -1;
+      chosen_last = -1;
       for (int first = first_low; first <= first_high && chosen_first < 0; first++) begin
-        int last;
-        last = first + int'(total);
-        if (last < last_low || last > last_high) continue;
-        expect_range(port, first, last, 0, e);
-        if (compare(tag, port, seen, e, 1)) chosen_first = first;
+        int absent;
+        absent = 0;
+        for (int last = first; last <= last_high && chosen_first < 0; last++) begin
+          if (last > first && samples[port][last-1].capture == CaptureEither) absent++;
+          if (last < last_low || last - first < total || last - first > total + absent) continue;
+          expect_range(port, first, last, 0, e);
+          if (compare(tag, port, seen, e, 1)) begin
+            chosen_first = first;
+            chosen_last  = last;
+          end
+        end
       end
       if (chosen_first < 0) begin
-        int last;
         chosen_first = first_low;
-        last = chosen_first + int'(total);
-        if (last < last_low) last = last_low;
-        if (last > last_high) last = last_high;
+        chosen_last  = chosen_first + int'(total);
+        if (chosen_last < last_low) chosen_last = last_low;
+        if (chosen_last > last_high) chosen_last = last_high;
         check(0, $sformatf(
               "%s port %0d: no split of the model's samples %0d..%0d to %0d..%0d matches the bank's %0d samples",
               tag,
@@ -843,14 +851,10 @@
               last_high,
               total
               ));
-        expect_range(port, chosen_first, last, 1, e);
-        void'(compare(tag, port, seen, e, 0));
-        next_first[port] = last;
-        return;
       end
-      expect_range(port, chosen_first, chosen_first + int'(total), 1, e);
+      expect_range(port, chosen_first, chosen_last, 1, e);
       void'(compare(tag, port, seen, e, 0));
-      next_first[port] = chosen_first + int'(total);
+      next_first[port] = chosen_last;
     endfunction
   endclass
 

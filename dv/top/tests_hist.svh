@@ -3,7 +3,7 @@
   function automatic bit hist_test(string name);
     return name inside {"hist_line_rate", "hist_swaps", "hist_edges", "hist_early",
                         "hist_causes", "hist_same_bin", "hist_host", "hist_resets",
-                        "hist_random", "hist_rapid"};
+                        "hist_random", "hist_rapid", "hist_port_enable"};
   endfunction
 
   initial begin
@@ -854,6 +854,34 @@
     report_figures("hist_resets");
   endtask
 
+  // Ports disabled and enabled under load, one of them with a new egress
+  // latency: a SOF taken while its port is disabled gives no sample, and the
+  // port is unlocked until it has been acquired and locked again
+  task automatic test_hist_port_enable();
+    hist_line_rate_setup();
+    hist_bring_up('{1536, 1600, 1400, 1700}, '{3, 2, 4, 1});
+    hist_traffic_on();
+    wait_ns(3000.0);
+    hist_close_interval("hist_port_enable.before");
+    write_reg(port_reg(1, PortCtrl), 0);
+    port_locked[1] = 0;
+    wait_ns(1500.0);
+    write_reg(port_reg(1, PortEgress), $rtoi(80.0 * 256.0));
+    write_reg(port_reg(1, PortCtrl), 1);
+    wait_ns(1000.0);
+    write_reg(port_reg(3, PortCtrl), 0);
+    port_locked[3] = 0;
+    wait_ns(200.0);
+    write_reg(port_reg(3, PortCtrl), 1);
+    wait_locked(4'b1010, 300.0);
+    wait_included(8'hFF, 40.0);
+    wait_ns(3000.0);
+    drain();
+    hist_finish("hist_port_enable");
+    closing_checks(0, "hist_port_enable");
+    report_figures("hist_port_enable");
+  endtask
+
   // Swaps as fast as the host can clear, with only the counts after the bins
   // read, so that many samples fall near a swap
   task automatic test_hist_rapid();
@@ -911,6 +939,14 @@
   // ---------------------------------------------------------------------------
   // Dispatch
   // ---------------------------------------------------------------------------
+
+  initial begin
+    wait (test_started);
+    if (test_name == "hist_port_enable") begin
+      test_hist_port_enable();
+      test_finished = 1;
+    end
+  end
 
   initial begin
     wait (test_started);
