@@ -659,115 +659,67 @@
       end
     endfunction
 
+    // One word against the model's range, reported unless quiet
+    function bit in_range(string tag, int port, string name, longint value, longint low,
+                        longint high, bit quiet);
+      bit ok;
+      ok = value >= low && value <= high;
+      if (!quiet) check(ok, $sformatf(
+            "%s port %0d: %s %0d, the model has %0d%s",
+            tag,
+            port,
+            name,
+            value,
+            low,
+            spread(
+                low, high
+            )
+            ));
+      return ok;
+    endfunction
+
     // One port's words of a bank against the expected spread. Quiet, it
     // only says whether they match.
     function bit compare(string tag, int port, tb_hist_bank_t seen, tb_hist_expect_t e,
                          bit quiet = 0);
       longint binned;
       longint total;
+      longint low;
+      longint high;
       bit     ok;
-      bit     all_ok;
-      all_ok = 1;
+      ok = 1;
       binned = 0;
       for (int b = 0; b < HistBins; b++) binned += seen.bin_counts[b];
       if (seen.no_bins) binned = seen.count;
       total = seen.count;
       for (int c = 0; c < HistCauses; c++) total += seen.causes[c];
-      if (seen.no_bins) begin
-        longint low;
-        longint high;
-        low  = 0;
-        high = 0;
-        for (int b = 0; b < HistBins; b++) begin
-          low += e.low[b];
-          high += e.high[b];
-        end
-        ok = seen.count >= low && seen.count <= high;
-        all_ok &= ok;
-        if (!quiet) check(ok, $sformatf(
-              "%s port %0d: BINNED %0d, the model has %0d%s", tag, port, seen.count, low, spread(
-              low, high)));
-      end else begin
-        ok = seen.count == binned;
-        all_ok &= ok;
-        if (!quiet) check(ok, $sformatf(
+      low  = 0;
+      high = 0;
+      for (int b = 0; b < HistBins; b++) begin
+        low += e.low[b];
+        high += e.high[b];
+      end
+      if (seen.no_bins) ok &= in_range(tag, port, "BINNED", seen.count, low, high, quiet);
+      else begin
+        ok &= seen.count == binned;
+        if (!quiet) check(seen.count == binned, $sformatf(
               "%s port %0d: BINNED %0d, the bins hold %0d", tag, port, seen.count, binned));
       end
-      ok = total >= e.total_low && total <= e.total_high;
-      all_ok &= ok;
-      if (!quiet) check(ok, $sformatf(
-            "%s port %0d: %0d samples counted, the model has %0d%s",
-            tag,
-            port,
-            total,
-            e.total_low,
-            spread(e.total_low, e.total_high)
-            ));
+      ok &= in_range(tag, port, "samples counted", total, e.total_low, e.total_high, quiet);
       for (int o = seen.no_bins ? HistBins : 0; o < Outcomes; o++) begin
-        longint value;
-        value = o < HistBins ? seen.bin_counts[o] : seen.causes[o-HistBins];
-        ok = value >= e.low[o] && value <= e.high[o];
-        all_ok &= ok;
-        if (!quiet) check(ok, $sformatf(
-              "%s port %0d: %s %0d, the model has %0d%s",
-              tag,
-              port,
-              outcome_name(
-                  o
-              ),
-              value,
-              e.low[o],
-              spread(
-                  e.low[o], e.high[o]
-              )
-              ));
+        ok &= in_range(tag, port, outcome_name(o), o < HistBins ? seen.bin_counts[o] :
+                     seen.causes[o-HistBins], e.low[o], e.high[o], quiet);
       end
-      ok = seen.sum >= e.sum_low && seen.sum <= e.sum_high;
-      all_ok &= ok;
-      if (!quiet) check(ok, $sformatf(
-            "%s port %0d: SUM %0d, the model has %0d%s",
-            tag,
-            port,
-            seen.sum,
-            e.sum_low,
-            spread(e.sum_low, e.sum_high)
-            ));
+      ok &= in_range(tag, port, "SUM", seen.sum, e.sum_low, e.sum_high, quiet);
       if (binned > 0) begin
-        ok = seen.minimum >= e.min_low && seen.minimum <= e.min_high;
-        all_ok &= ok;
-        if (!quiet) check(ok, $sformatf(
-              "%s port %0d: MIN %0d, the model has %0d%s",
-              tag,
-              port,
-              seen.minimum,
-              e.min_high,
-              spread(e.min_low, e.min_high)
-              ));
-        ok = seen.maximum >= e.max_low && seen.maximum <= e.max_high;
-        all_ok &= ok;
-        if (!quiet) check(ok, $sformatf(
-              "%s port %0d: MAX %0d, the model has %0d%s",
-              tag,
-              port,
-              seen.maximum,
-              e.max_low,
-              spread(e.max_low, e.max_high)
-              ));
+        ok &= in_range(tag, port, "MIN", seen.minimum, e.min_low, e.min_high, quiet);
+        ok &= in_range(tag, port, "MAX", seen.maximum, e.max_low, e.max_high, quiet);
       end else begin
-        ok = seen.minimum == 0 && seen.maximum == 0;
-        all_ok &= ok;
-        if (!quiet) check(ok, $sformatf(
-              "%s port %0d: MIN %0d and MAX %0d with nothing binned",
-              tag,
-              port,
-              seen.minimum,
-              seen.maximum
-              ));
+        ok &= in_range(tag, port, "MIN with nothing binned", seen.minimum, 0, 0, quiet);
+        ok &= in_range(tag, port, "MAX with nothing binned", seen.maximum, 0, 0, quiet);
       end
-      ok = seen.lost == 0;
-      all_ok &= ok;
-      if (!quiet) check(ok, $sformatf("%s port %0d: LOST %0d", tag, port, seen.lost));
-      return all_ok;
+      ok &= in_range(tag, port, "LOST", seen.lost, 0, 0, quiet);
+      return ok;
     endfunction
 
     function string spread(longint low, longint high);
