@@ -176,9 +176,10 @@ applied.
 
 The trim is a signed 17-bit count of 2^-24 ns, so it is limited to about
 0.0039 ns (1,526 ppm). That covers a port 100 ppm off with the PHC up to
-1,426 ppm from nominal, which is the limit the specification states. A
-servo clamp near its top plus a full slew can go past it, and we chose to
-state the limit rather than keep an 18th bit in every trim register. The whole part
+1,426 ppm from nominal, which is the limit the specification states. The
+register block bounds the frequency word, the slew and the addend base so
+that the PHC stays within 1,410 ppm, and we chose that over an 18th bit in
+every trim register. The whole part
 of the addend is therefore always 2 ns and only the 24-bit fraction is a
 real add. Each cycle the
 nanoseconds go up by 2 or 3, depending on the fraction's carry, and they can

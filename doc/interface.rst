@@ -412,14 +412,30 @@ PHC rate followed         \|PHC rate offset\| + 100 ppm up to 1,526 ppm
 
 The ports follow the PHC rate through a trim of at most 1,526 ppm, which must
 also cover their own oscillator (100 ppm). The register block therefore
-bounds what the servo and a slew can ask for, instead of the trim being
-widened. ``SERVO_CLAMP`` saturates at 900 ppm and ``SLEW_RATE`` at 500 ppm, so
-the servo's frequency word plus a slew at its ceiling stays within 1,400 ppm
-at any setting of the two registers, and the remaining 26 ppm cover the
-product of the two rates and the loop's own error. ``FREQ_ADJ`` is not
-bounded. A host word that, with a slew, takes the PHC rate offset beyond
-1,426 ppm is outside the trim's range, and the ports then lose lock and, once
-their error passes 100 ns, acquisition, and are stepped back in turn.
+bounds every register that sets the PHC rate, instead of the trim being
+widened:
+
+========================  ======================================================
+Register                  Bound on written values
+========================  ======================================================
+``FREQ_ADJ``              +/-900 ppm
+``SERVO_CLAMP``           900 ppm, which also bounds the servo's word
+``SLEW_RATE``             500 ppm
+addend base               10 ppm either side of nominal
+========================  ======================================================
+
+A write saturates the word it leaves, bytes kept under low strobes
+included. A ``FREQ_ADJ`` write of 0x7FFFFFFF reads back as 0x03840000 and one
+of 0x80000000 as 0xFC7C0000. The addend base saturates as one 40-bit value
+when ``ADDEND_INT`` is written.
+
+The ports feed forward the frequency word and the slew, but not the base, so
+their own loop carries the base's offset. At any setting of these registers
+the PHC runs at most about 1,410 ppm from its nominal rate, and a port whose
+oscillator is 100 ppm the other way needs a trim of about 1,511 ppm. The last
+15 ppm cover the loop's own error. Steps, time writes and servo steps move
+the phase, not the rate. No register setting can therefore take a port
+outside its trim.
 
 A port is not made acquired while a step is pending, and an acquisition that
 is under way when a step applies is restarted from the new PHC time and epoch.
@@ -1312,10 +1328,18 @@ Addr    Name             Access  Reset       Vol   Fields
 0x064   STEP_SEC_LO      RW      0           no    seconds 31:0 of a step
 0x068   STEP_SEC_HI      RW      0           no    15:0 seconds 47:32 (signed). The write
                                                    requests the step.
-0x070   ADDEND_FRAC      RW      0xC71C71C7  no    addend base fraction
+0x070   ADDEND_FRAC      RW      0xC71C71C7  no    addend base fraction, held until
+                                                   ADDEND_INT is written. Reads return
+                                                   the value written.
 0x074   ADDEND_INT       RW      0x2         no    7:0 addend base integer ns. The write
-                                                   applies the base with ADDEND_FRAC.
-0x078   FREQ_ADJ         RW      0           no    signed 2^-16 ppm. The write applies it.
+                                                   applies the base with ADDEND_FRAC,
+                                                   saturated to 0x02_C71A9FBF ..
+                                                   0x02_C71E43CF (nominal +/-10 ppm).
+                                                   Reads return the integer of the base
+                                                   in force.
+0x078   FREQ_ADJ         RW      0           no    signed 2^-16 ppm, written values
+                                                   saturate at +/-0x3840000 (900 ppm).
+                                                   The write applies it.
 0x07C   ADDEND_CUR_FRAC  RO      0xC71C71C7  yes   effective addend fraction
 0x080   ADDEND_CUR_INT   RO      0x2         yes   7:0 effective addend integer ns
 0x084   SLEW_OFFSET      RW      0           no    signed ns. The write starts a slew.

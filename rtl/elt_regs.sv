@@ -183,6 +183,10 @@ module elt_regs
   localparam logic [9:0] SlewRateMax = 10'd500;
   localparam int unsigned ServoClampMaxPpm = 900;
   localparam logic [ClampWidth-1:0] ServoClampMax = ClampWidth'(ServoClampMaxPpm << 16);
+  localparam logic signed [FreqWidth-1:0] FreqAdjMax = ServoClampMaxPpm << 16;
+  localparam logic [AddendWidth-1:0] AddendBaseSpan = AddendWidth'(119_304);
+  localparam logic [AddendWidth-1:0] AddendBaseMin = CoreAddendNominal - AddendBaseSpan;
+  localparam logic [AddendWidth-1:0] AddendBaseMax = CoreAddendNominal + AddendBaseSpan;
   localparam logic [4:0] RingLog2Min = 5'd12;
   localparam logic [4:0] RingLog2Max = 5'd30;
   localparam logic [31:0] TimeoutBoundReset = 32'd24;
@@ -228,6 +232,26 @@ module elt_regs
 
   function automatic logic [ClampWidth-1:0] saturate_clamp(input logic [ClampWidth-1:0] clamp);
     return (clamp > ServoClampMax) ? ServoClampMax : clamp;
+  endfunction
+
+  function automatic logic [FreqWidth-1:0] saturate_freq(input logic signed [FreqWidth-1:0] word);
+    if (word > FreqAdjMax) begin
+      return FreqAdjMax;
+    end
+    if (word < -FreqAdjMax) begin
+      return -FreqAdjMax;
+    end
+    return word;
+  endfunction
+
+  function automatic logic [AddendWidth-1:0] saturate_addend(input logic [AddendWidth-1:0] addend);
+    if (addend < AddendBaseMin) begin
+      return AddendBaseMin;
+    end
+    if (addend > AddendBaseMax) begin
+      return AddendBaseMax;
+    end
+    return addend;
   endfunction
 
   function automatic logic [4:0] clamp_ring_log2(input logic [4:0] log2);
@@ -405,6 +429,26 @@ module elt_regs
       ClampWidth'(merge_bytes(field_value[FieldServoClamp], wdata, byte_mask))
   ));
 
+  // FREQ_ADJ saturates at +/-900 ppm and the addend base at 10 ppm either
+  // side of nominal (119,304 LSB), for the same reason. The ports do not feed
+  // the base forward, so their own loop has to carry its offset.
+  logic [  StrbWidth-1:0] freq_adj_lanes;
+  logic [  DataWidth-1:0] freq_adj_data;
+  logic                   addend_load;
+  logic [  StrbWidth-1:0] addend_int_lanes;
+  logic [  DataWidth-1:0] addend_int_data;
+  logic [AddendWidth-1:0] addend_bounded;
+
+  assign freq_adj_lanes = {StrbWidth{write_valid && address == AddrFreqAdj}};
+  assign freq_adj_data = saturate_freq(merge_bytes(field_value[FieldFreqAdj], wdata, byte_mask));
+
+  assign addend_load = write_valid && address == AddrAddendInt;
+  assign addend_int_lanes = {StrbWidth{addend_load}};
+  assign addend_bounded = saturate_addend({
+    AddendIntWidth'(merge_bytes(field_value[FieldAddendInt], wdata, byte_mask)), addend_frac_q
+  });
+  assign addend_int_data = DataWidth'(addend_bounded[AddendWidth-1:FracWidth]);
+
   for (genvar f = 0; f < NumBaseFields; f++) begin : g_field
     elt_regs_field #(
       .Width    (Fields[f].width),
@@ -414,8 +458,12 @@ module elt_regs
       .clk(clk),
       .rst_n(rst_n),
       .write(f == FieldServoClamp ? servo_clamp_lanes :
+          f == FieldFreqAdj ? freq_adj_lanes :
+          f == FieldAddendInt ? addend_int_lanes :
           write_lanes & {StrbWidth{address == Fields[f].addr}}),
-      .data(f == FieldServoClamp ? servo_clamp_data : wdata),
+      .data(f == FieldServoClamp ? servo_clamp_data :
+          f == FieldFreqAdj ? freq_adj_data :
+          f == FieldAddendInt ? addend_int_data : wdata),
       .value(field_value[f])
     );
   end
@@ -450,10 +498,7 @@ module elt_regs
   //
   // Every gate in front of a reset register is also open while rst_n is low,
   // so the register resets even when rst_n never falls after power-up.
-  logic addend_load;
   logic addend_clk;
-
-  assign addend_load = write_valid && address == AddrAddendInt;
 
   elt_clock_gate u_addend_gate (
     .clk        (clk),
@@ -470,7 +515,7 @@ module elt_regs
     if (!rst_n) begin
       addend_base_frac_n_q <= ~AddendFracReset;
     end else begin
-      addend_base_frac_n_q <= ~addend_frac_q;
+      addend_base_frac_n_q <= ~addend_bounded[FracWidth-1:0];
     end
   end
 
@@ -1260,6 +1305,14 @@ module elt_regs
       ring_log2_q >= RingLog2Min && ring_log2_q <= RingLog2Max;
   endproperty
   assert property (p_fields_in_range);
+
+  // Rate words stay inside the port trim
+  property p_rate_words_bounded;
+    @(posedge clk) disable iff (!rst_n)
+      $signed(freq_adj_q) <= FreqAdjMax && $signed(freq_adj_q) >= -FreqAdjMax &&
+      addend_base_q >= AddendBaseMin && addend_base_q <= AddendBaseMax;
+  endproperty
+  assert property (p_rate_words_bounded);
 
   // An armed completion read has a head, and only an armed read pops
   property p_armed_has_head;

@@ -60,6 +60,10 @@
 #define ELT_ADDEND_INT_MASK             0x000000FFu
 #define ELT_ADDEND_FRAC_RESET           0xC71C71C7u
 #define ELT_ADDEND_INT_RESET            0x00000002u
+#define ELT_ADDEND_BASE_MIN             0x02C71A9FBFull
+#define ELT_ADDEND_BASE_MAX             0x02C71E43CFull
+#define ELT_FREQ_ADJ_MAX                0x03840000
+#define ELT_FREQ_ADJ_MIN                (-0x03840000)
 #define ELT_SLEW_RATE_MASK              0x000003FFu
 #define ELT_SLEW_RATE_MIN               1u
 #define ELT_SLEW_RATE_MAX               500u

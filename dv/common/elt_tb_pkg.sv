@@ -107,8 +107,29 @@ package elt_tb_pkg;
     SpecLatency,
     SpecW1sCtrl,
     SpecSlewRate,
-    SpecServoClamp
+    SpecServoClamp,
+    SpecFreqAdj,
+    SpecAddendInt
   } reg_special_e;
+
+  // Rate words the register block keeps: FREQ_ADJ within 900 ppm and the
+  // addend base within 10 ppm of nominal
+  localparam longint AddendNominal = 64'h02_C71C_71C7;
+  localparam int FreqAdjBound = 900 * 65536;
+
+  function automatic int bound_freq_adj(int word);
+    if (word > FreqAdjBound) return FreqAdjBound;
+    if (word < -FreqAdjBound) return -FreqAdjBound;
+    return word;
+  endfunction
+
+  function automatic longint bound_addend_base(longint base);
+    longint span;
+    span = longint'($floor(real'(AddendNominal) * 10.0e-6));
+    if (base > AddendNominal + span) return AddendNominal + span;
+    if (base < AddendNominal - span) return AddendNominal - span;
+    return base;
+  endfunction
 
   class elt_reg;
     string               name;
@@ -200,6 +221,7 @@ package elt_tb_pkg;
     int     writes;
     int     mismatches;
     int     status_reads;
+    longint addend_base = AddendNominal;
 
     function void add(string name, int unsigned addr, bit [31:0] reset_value, bit [31:0] rw_mask,
                       bit [31:0] volatile_mask = 0, bit skip_bash = 0,
@@ -238,8 +260,8 @@ package elt_tb_pkg;
       add("STEP_SEC_LO", RegStepSecLo, 0, '1);
       add("STEP_SEC_HI", RegStepSecHi, 0, 32'hFFFF, 0, 1);
       add("ADDEND_FRAC", RegAddendFrac, 32'hC71C_71C7, '1);
-      add("ADDEND_INT", RegAddendInt, 32'h2, 32'hFF, 0, 1);
-      add("FREQ_ADJ", RegFreqAdj, 0, '1, 0, 1);
+      add("ADDEND_INT", RegAddendInt, 32'h2, 32'hFF, 0, 1, SpecAddendInt);
+      add("FREQ_ADJ", RegFreqAdj, 0, '1, 0, 1, SpecFreqAdj);
       add("ADDEND_CUR_FRAC", RegAddendCurFrac, 32'hC71C_71C7, 0, '1);
       add("ADDEND_CUR_INT", RegAddendCurInt, 32'h2, 0, '1);
       add("SLEW_OFFSET", RegSlewOffset, 0, '1, 0, 1);
@@ -310,6 +332,7 @@ package elt_tb_pkg;
 
     function void reset_mirror();
       foreach (list[i]) list[i].mirror = list[i].reset_value;
+      addend_base = AddendNominal;
     endfunction
 
     // Value a write leaves in the register, by field policy
@@ -333,9 +356,19 @@ package elt_tb_pkg;
           if (value[9:0] > 500) value[9:0] = 500;
         end
         SpecServoClamp: if (value[25:0] > 26'd58_982_400) value[25:0] = 26'd58_982_400;
+        SpecFreqAdj: value = 32'(bound_freq_adj(int'(value)));
         default: ;
       endcase
       return value;
+    endfunction
+
+    // The base takes the staged fraction with the integer, bounded as one
+    // 40-bit word, so the integer reads back from the bounded base
+    function void predict_addend(bit [31:0] value);
+      longint requested;
+      requested = longint'({value[7:0], by_addr[RegAddendFrac].mirror});
+      addend_base = bound_addend_base(requested);
+      by_addr[RegAddendInt].mirror = 32'(addend_base >> 32);
     endfunction
 
     function void predict_write(int unsigned addr, bit [31:0] wdata, bit [3:0] strb);
@@ -344,6 +377,7 @@ package elt_tb_pkg;
       r = by_addr[addr];
       writes++;
       r.mirror = predict_value(r, wdata, strb);
+      if (r.special == SpecAddendInt) predict_addend(r.mirror);
     endfunction
 
     function void predict_read(int unsigned addr, bit [31:0] rdata);
@@ -536,9 +570,7 @@ package elt_tb_pkg;
           end
         end
         RegAddendInt: begin
-          bit [31:0] integer_ns;
-          integer_ns  = regs.mirror_of(RegAddendInt);
-          addend_base = {integer_ns[7:0], regs.mirror_of(RegAddendFrac)};
+          addend_base = regs.addend_base;
           addend_next = rate_addend(addend_base, freq_adj);
           addend_wait = 50;
         end

@@ -89,6 +89,18 @@ package elt_reg_model_pkg;
     endfunction
   endclass
 
+  // Rate bounds: +/-900 ppm in 2^-16 ppm, and the nominal 2.7778 ns addend
+  localparam int FreqAdjBound = 900 * 65536;
+  localparam bit [39:0] AddendNominal = 40'h02_C71C_71C7;
+
+  function automatic bit [39:0] bound_addend(bit [39:0] base);
+    bit [39:0] span;
+    span = 40'($floor(real'(AddendNominal) * 10.0e-6));
+    if (base > AddendNominal + span) return AddendNominal + span;
+    if (base < AddendNominal - span) return AddendNominal - span;
+    return base;
+  endfunction
+
   class elt_reg_model;
     elt_reg      regs             [$];
     elt_reg      by_addr[int];
@@ -96,6 +108,10 @@ package elt_reg_model_pkg;
     bit          has_one_step;
     bit          has_rx;
     int unsigned num_ports;
+
+    // Addend base in force. ADDEND_INT applies it with the staged fraction,
+    // bounded as one word to 10 ppm either side of nominal.
+    bit          [39:0] addend_base;
 
     // Counters for the summary line
     int unsigned reads_checked;
@@ -316,6 +332,7 @@ package elt_reg_model_pkg;
       foreach (regs[i]) begin
         regs[i].mirror = regs[i].reset_value();
       end
+      addend_base = AddendNominal;
     endfunction
 
     // Mapped and aligned, or null
@@ -352,6 +369,15 @@ package elt_reg_model_pkg;
         end else if (value[9:0] > 10'd500) begin
           value[9:0] = 10'd500;
         end
+      end else if (r.name == "FREQ_ADJ") begin
+        if ($signed(value) > FreqAdjBound) begin
+          value = FreqAdjBound;
+        end else if ($signed(value) < -FreqAdjBound) begin
+          value = -FreqAdjBound;
+        end
+      end else if (r.name == "ADDEND_INT") begin
+        addend_base = bound_addend({value[7:0], get("ADDEND_FRAC").mirror});
+        value = 32'(addend_base[39:32]);
       end else if (r.name == "SERVO_CLAMP") begin
         if (value[25:0] > 26'd58_982_400) begin
           value[25:0] = 26'd58_982_400;

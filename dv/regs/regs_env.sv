@@ -559,10 +559,8 @@ module regs_env
             12'h058: expect_set_load = 1'b1;
             12'h068: expect_step_load = 1'b1;
             12'h074: begin
-              logic [31:0] addend_int;
               expect_freq_load = 1'b1;
-              addend_int = model.get("ADDEND_INT").mirror;
-              addend_base_m = {addend_int[7:0], model.get("ADDEND_FRAC").mirror};
+              addend_base_m = model.addend_base;
             end
             12'h078: expect_freq_load = 1'b1;
             12'h084: expect_slew_load = 1'b1;
@@ -1011,18 +1009,68 @@ module regs_env
       wr(12'h058, 32'h0000_0506);
     join
 
-    // Addend base moves only with ADDEND_INT
+    // Addend base moves only with ADDEND_INT, and saturates at 10 ppm either
+    // side of nominal (0x02_C71A_9FBF to 0x02_C71E_43CF)
     wr(12'h070, 32'h1111_2222);
     wait_cycles(2);
     check(addend_base == CoreAddendNominal, "ADDEND_FRAC alone changed addend_base");
-    fork
-      begin
-        @(posedge freq_load);
-        check(addend_base == 40'h03_1111_2222, "addend_base at freq_load");
+    begin
+      logic [31:0] base_fracs[7] = '{
+          32'h1111_2222, 32'hC71E_43CF, 32'hC71E_43D0, 32'hC71A_9FBF, 32'hC71A_9FBE,
+          32'hFFFF_FFFF, 32'hC71C_0000
+      };
+      logic [31:0] base_ints[7] = '{
+          32'h0000_0003, 32'h0000_0002, 32'h0000_0002, 32'h0000_0002, 32'h0000_0002,
+          32'h0000_0000, 32'h0000_0100
+      };
+      logic [3:0] base_strobes[7] = '{4'b1111, 4'b1111, 4'b1111, 4'b0001, 4'b1111, 4'b1111, 4'b0010};
+      logic [39:0] base_expected[7] = '{
+          40'h02_C71E_43CF, 40'h02_C71E_43CF, 40'h02_C71E_43CF, 40'h02_C71A_9FBF,
+          40'h02_C71A_9FBF, 40'h02_C71A_9FBF, 40'h02_C71C_0000
+      };
+      foreach (base_fracs[i]) begin
+        wr(12'h070, base_fracs[i]);
+        fork
+          begin
+            @(posedge freq_load);
+            check(addend_base == base_expected[i], $sformatf(
+                  "ADDEND_INT 0x%08h strobes %04b over fraction 0x%08h: addend_base 0x%010h",
+                  base_ints[i], base_strobes[i], base_fracs[i], addend_base));
+          end
+          wr(12'h074, base_ints[i], base_strobes[i]);
+        join
+        rd(12'h074, data);
+        check(data == 32'h2, $sformatf("ADDEND_INT reads 0x%08h with the base bounded", data));
+        rd(12'h070, data);
+        check(data == base_fracs[i], $sformatf("ADDEND_FRAC reads 0x%08h, written 0x%08h", data,
+                                               base_fracs[i]));
       end
-      wr(12'h074, 32'h0000_0003);
-    join
-    wr(12'h078, 32'hFFFF_8000);
+    end
+
+    // FREQ_ADJ saturates at +/-900 ppm (0x0384_0000 and 0xFC7C_0000). Partial
+    // writes saturate the merged word.
+    begin
+      logic [31:0] adj_writes[12] = '{
+          32'h7FFF_FFFF, 32'h8000_0000, 32'h0384_0000, 32'h0384_0001, 32'hFC7C_0000, 32'hFC7B_FFFF,
+          32'h0000_00FF, 32'h0000_0000, 32'h0400_0000, 32'h00FF_0000, 32'h8000_0000, 32'hFFFF_8000
+      };
+      logic [3:0] adj_strobes[12] = '{
+          4'b1111, 4'b1111, 4'b1111, 4'b1111, 4'b1111, 4'b1111,
+          4'b0001, 4'b1000, 4'b1000, 4'b0100, 4'b1000, 4'b1111
+      };
+      logic [31:0] adj_reads[12] = '{
+          32'h0384_0000, 32'hFC7C_0000, 32'h0384_0000, 32'h0384_0000, 32'hFC7C_0000, 32'hFC7C_0000,
+          32'hFC7C_00FF, 32'h007C_00FF, 32'h0384_0000, 32'h0384_0000, 32'hFC7C_0000, 32'hFFFF_8000
+      };
+      foreach (adj_writes[i]) begin
+        wr(12'h078, adj_writes[i], adj_strobes[i]);
+        rd(12'h078, data);
+        check(data == adj_reads[i], $sformatf("FREQ_ADJ write 0x%08h strobes %04b read 0x%08h",
+                                              adj_writes[i], adj_strobes[i], data));
+        check(freq_adj == adj_reads[i], $sformatf("freq_adj 0x%08h after FREQ_ADJ write 0x%08h",
+                                                  freq_adj, adj_writes[i]));
+      end
+    end
 
     // Slew, with the rate clamped to 1 to 500
     wr(12'h088, 32'd0);
