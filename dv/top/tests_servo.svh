@@ -943,7 +943,7 @@
     difference = tb_diff_ns(seen, expected);
     if (magnitude(difference) > trim_worst_anchor_ns) trim_worst_anchor_ns = magnitude(difference);
     check(valid && magnitude(difference) < 0.5, $sformatf(
-          "PHC %.3f ns from the model after SERVO_FREQ became %0d", difference, int'(word)));
+          "PHC %.3f ns from the model after the frequency word became %0d", difference, int'(word)));
     phc.calibrate(tb_sub(seen, expected));
   endtask
 
@@ -984,10 +984,19 @@
           "%s: SERVO_FREQ %0d, expected the clamp's bound %0d", tag, int'(word),
           sign * ServoClampBound));
 
-    // Slew at its ceiling on top, under traffic. All ones in SLEW_RATE is
-    // kept as 500 ppm, and 20 ns at 500 ppm lasts 40 us.
-    traffic('1, 1);
-    wait_ns(5000.0);
+    slew_at_ceiling(tag, sign, 5000.0);
+    read_reg(RegServoFreq, word);
+    check(int'(word) == sign * ServoClampBound, $sformatf(
+          "%s: SERVO_FREQ %0d at the end", tag, int'(word)));
+    check_edge_end(tag);
+  endtask
+
+  // Slew at its ceiling on top, under traffic. All ones in SLEW_RATE is kept
+  // as 500 ppm, and 20 ns at 500 ppm lasts 40 us.
+  task automatic slew_at_ceiling(string tag, int sign, real settle_ns);
+    bit [31:0] value;
+    traffic('1, has_rx);
+    wait_ns(settle_ns);
     check_time_read();
     write_reg(RegSlewRate, 32'h3FF);
     write_reg(RegSlewOffset, 32'(sign * 20));
@@ -999,29 +1008,76 @@
     check(!value[5], $sformatf("%s: slew still active after 45 us", tag));
     wait_ns(5000.0);
     drain();
+  endtask
 
-    // Nothing unlocked on the way
+  // Nothing unlocked on the way
+  task automatic check_edge_end(string tag);
+    bit [31:0] value;
     read_reg(RegStatus, value);
     check(!value[StatusPortUnlocked], $sformatf("%s: a port lost lock (STATUS %08h)", tag, value));
     for (int p = 0; p < NumPorts; p++) begin
       read_reg(port_reg(p, PortStatus), value);
       check(value[1], $sformatf("%s: port %0d not locked at the end", tag, p));
     end
-    read_reg(RegServoFreq, word);
-    check(int'(word) == sign * ServoClampBound, $sformatf(
-          "%s: SERVO_FREQ %0d at the end", tag, int'(word)));
     check(sb.unlocked_records == 0, $sformatf(
           "%s: %0d records flagged unlocked", tag, sb.unlocked_records));
+    check(sb.accuracy_checked > 0 && magnitude(sb.worst_error_ns) <= 1.5, $sformatf(
+          "%s: %0d stamps checked, worst %.3f ns", tag, sb.accuracy_checked, sb.worst_error_ns));
     closing_checks(1, tag);
     report_figures(tag);
     figure($sformatf("%s.worst_model_anchor_ns", tag), $sformatf("%.3f", trim_worst_anchor_ns));
+  endtask
+
+  // Host word and addend base at their bounds and a slew at its ceiling in
+  // the same direction, with ports 100 ppm either side and two of them
+  // drifting. The base's 10 ppm is carried by the port loops alone.
+  localparam int FreqAdjBound = 58_982_400;
+  localparam bit [31:0] AddendBaseIntBound = 32'h2;
+
+  // A 900 ppm step in one write moves the port times by more than 1.5 ns for
+  // a few microseconds, and a slew at its ceiling started within about 20 us
+  // of it leaves the far port past 1.5 ns when it ends. The edge tests start
+  // traffic 25 us after the rate writes, and freq_step_slew at once.
+  localparam real FreqEdgeSettleNs = 25_000.0;
+
+  task automatic test_freq_edge(string tag, int sign, real settle_ns);
+    bit [31:0] word;
+    bit [31:0] value;
+    speculative_pct = 100;
+    for (int p = 0; p < NumPorts; p++) begin
+      set_port_clock(p, (p % 2 == 0) ? 100.0 : -100.0, (p < 2) ? 0.0 : ((p % 2 == 0) ? 0.3 : -0.3));
+      ready_low_pct[p] = 30;
+      gap_min[p] = 0;
+      gap_max[p] = 10;
+    end
+    bring_up(90.0, 50.0);
+    clear_status(32'(1) << StatusPortUnlocked);
+    trim_worst_anchor_ns = 0.0;
+
+    // Base past its bound, then the host word with every bit set
+    write_reg(RegAddendFrac, sign > 0 ? 32'hFFFF_FFFF : 32'h0000_0000);
+    write_reg(RegAddendInt, sign > 0 ? 32'hFF : 32'h0);
+    read_reg(RegAddendInt, value);
+    check(value == AddendBaseIntBound, $sformatf("%s: ADDEND_INT reads %0d", tag, value));
+    wait_ns(1000.0);
+    follow_servo_word(32'h0);
+    write_reg(RegFreqAdj, sign > 0 ? 32'h7FFF_FFFF : 32'h8000_0000);
+    read_reg(RegFreqAdj, word);
+    check(int'(word) == sign * FreqAdjBound, $sformatf("%s: FREQ_ADJ reads %0d", tag, int'(word)));
+    wait_ns(1000.0);
+    follow_servo_word(word);
+    wait_ns(settle_ns);
+
+    slew_at_ceiling(tag, sign, 5000.0);
+    check_edge_end(tag);
   endtask
 
   function automatic bit servo_test_known(string name);
     return name inside {"servo_lock", "servo_lock_phase", "servo_step", "servo_host",
                         "servo_holdover", "servo_return", "servo_glitch", "servo_period",
                         "ref_output", "servo_core_reset", "servo_minimal", "servo_fast",
-                        "trim_edge_up", "trim_edge_down"};
+                        "trim_edge_up", "trim_edge_down", "freq_edge_up", "freq_edge_down",
+                        "freq_step_slew"};
   endfunction
 
   initial begin
@@ -1041,6 +1097,9 @@
       "servo_fast": test_servo_fast();
       "trim_edge_up": test_trim_edge("trim_edge_up", 1);
       "trim_edge_down": test_trim_edge("trim_edge_down", -1);
+      "freq_edge_up": test_freq_edge("freq_edge_up", 1, FreqEdgeSettleNs);
+      "freq_edge_down": test_freq_edge("freq_edge_down", -1, FreqEdgeSettleNs);
+      "freq_step_slew": test_freq_edge("freq_step_slew", -1, 0.0);
       default: ;
     endcase
     if (servo_test_known(test_name)) test_finished = 1;
