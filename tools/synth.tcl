@@ -74,6 +74,7 @@ synthesize -effort medium
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_checks -path_count 20 -format end > $out_dir/endpoints.txt
+report_checks -slack_max 100 -path_count 2000 -format end > $out_dir/endpoints_under_100ps.txt
 report_checks > $out_dir/worst_path.txt
 write_netlist $out_dir/$top.v
 
