@@ -57,7 +57,6 @@ module elt_phc
 
   localparam int unsigned SlewRateWidth = 10;
   localparam int unsigned SlewOffsetWidth = 32;
-  localparam int unsigned SlewLeftWidth = SlewOffsetWidth + FracWidth;
   localparam int unsigned SlewExtraWidth = 31;
   localparam int unsigned SlewWidth = SlewExtraWidth + 1;
   localparam int unsigned AdjustWidth = 38;
@@ -119,12 +118,13 @@ module elt_phc
   logic                                   slew_run_q;
   logic                                   slew_last_q;
   logic                                   slew_negative_q;
-  logic        [       SlewLeftWidth-1:0] slew_left_q;
-  logic        [       SlewLeftWidth-1:0] slew_left_after;
+  logic        [     SlewOffsetWidth-1:0] slew_whole_q;
+  logic        [           FracWidth-1:0] slew_frac_q;
+  logic                                   slew_borrow_q;
+  logic                                   slew_whole_zero;
   logic                                   slew_last_next;
   logic        [     SlewOffsetWidth-1:0] slew_magnitude;
   logic        [             FracWidth:0] slew_frac_after;
-  logic        [     SlewOffsetWidth-1:0] slew_whole_less;
   logic        [      SlewExtraWidth-1:0] slew_amount;
 
   // Addend pipeline. The slew extra of a cycle is held in ones' complement
@@ -220,20 +220,16 @@ module elt_phc
     .busy       (rate_busy)
   );
 
-  // Slew consumption. The extra only reaches the fraction, so the whole ns
-  // take the fraction's borrow through a select between a ready decrement
-  // and no change. The last-cycle test runs one cycle ahead, because the
-  // remainder after this cycle's extra is at most one extra exactly when the
-  // remainder before it is at most two.
-  assign slew_frac_after = {1'b0, slew_left_q[FracWidth-1:0]} - (FracWidth + 1)'(slew_extra);
-  assign slew_whole_less = slew_left_q[SlewLeftWidth-1:FracWidth] - 1'b1;
-  assign slew_left_after = {
-    slew_frac_after[FracWidth] ? slew_whole_less : slew_left_q[SlewLeftWidth-1:FracWidth],
-    slew_frac_after[FracWidth-1:0]
-  };
-  assign slew_last_next  = (slew_left_q[SlewLeftWidth-1:FracWidth] == '0)
-                        && (slew_left_q[FracWidth-1:0] <= {slew_extra, 1'b0});
-  assign slew_amount = slew_last_q ? SlewExtraWidth'(slew_left_q) : slew_extra;
+  // Slew consumption. The extra only reaches the fraction. Its borrow is
+  // registered and taken from the whole ns a cycle later, so the remainder
+  // is whole - borrow : frac. Rippling the borrow through the whole ns in the
+  // same cycle missed the core clock. The last-cycle test runs one cycle
+  // ahead, because the remainder after this cycle's extra is at most one
+  // extra exactly when the remainder before it is at most two.
+  assign slew_frac_after = {1'b0, slew_frac_q} - (FracWidth + 1)'(slew_extra);
+  assign slew_whole_zero = slew_whole_q == SlewOffsetWidth'(slew_borrow_q);
+  assign slew_last_next  = slew_whole_zero && (slew_frac_q <= {slew_extra, 1'b0});
+  assign slew_amount = slew_last_q ? SlewExtraWidth'(slew_frac_q) : slew_extra;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,9 +278,17 @@ module elt_phc
 
   always_ff @(posedge slew_left_clk) begin
     if (slew_load) begin
-      slew_left_q <= {slew_magnitude, {FracWidth{1'b0}}};
+      slew_whole_q  <= slew_magnitude;
+      slew_frac_q   <= '0;
+      slew_borrow_q <= 1'b0;
+    end else if (slew_last_q) begin
+      slew_whole_q  <= '0;
+      slew_frac_q   <= '0;
+      slew_borrow_q <= 1'b0;
     end else begin
-      slew_left_q <= slew_last_q ? '0 : slew_left_after;
+      slew_whole_q  <= slew_whole_q - SlewOffsetWidth'(slew_borrow_q);
+      slew_frac_q   <= slew_frac_after[FracWidth-1:0];
+      slew_borrow_q <= slew_frac_after[FracWidth];
     end
   end
 
