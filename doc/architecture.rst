@@ -809,7 +809,9 @@ stall. A step needs no multiply and leaves within ten cycles.
 
 The reference unit keeps the last expected edge as PHC nanoseconds and moves
 it on by the period whenever the PHC passes the next one, so the nearest edge
-is known without a divide. After a step it counts up from the start of the
+is known without a divide. The next edge is kept in a register beside it
+(31 flip-flops), because the period's add in front of the compare with the
+PHC left that path with about 105 ps of slack. After a step it counts up from the start of the
 second, one period per cycle. The pulse width is counted at 2.75 ns a core
 cycle, 11 quarter nanoseconds against four times the minimum width, so that
 no multiply is needed. A missing pulse is only judged when the next expected

@@ -83,7 +83,8 @@ module elt_ref_io
   logic        [          NsWidth-1:0] period_q;
   logic        [        TimeWidth-1:0] period_step;
   logic        [          NsWidth-1:0] edge_prev_q;
-  logic        [        TimeWidth-1:0] edge_next;
+  logic        [        TimeWidth-1:0] edge_next_q;
+  logic        [        TimeWidth-1:0] edge_next_d;
   logic        [          NsWidth-1:0] edge_prev_d;
   logic                                edge_write;
   logic                                edge_clk;
@@ -194,11 +195,14 @@ module elt_ref_io
   assign refind      = epoch_change || start_q || (cfg.period != period_q)
                     || (cfg.ref_enable && !ref_enable_q);
   assign restart = refind || rollover;
-  assign edge_next = TimeWidth'(edge_prev_q) + period_step;
-  assign advance = !restart && (TimeWidth'(now_ns) >= edge_next);
+  assign advance = !restart && (TimeWidth'(now_ns) >= edge_next_q);
   assign edge_write = restart || advance;
 
-  assign edge_prev_d = restart ? '0 : edge_next[NsWidth-1:0];
+  // The next edge is kept beside the last one, so that the advance compare
+  // has no adder in front of it. A period change always restarts, so the
+  // kept sum never lags the period.
+  assign edge_prev_d = restart ? '0 : edge_next_q[NsWidth-1:0];
+  assign edge_next_d = restart ? period_step : TimeWidth'(edge_next_q[NsWidth-1:0]) + period_step;
 
   // No reset, because start_q restarts the search in the first cycle
   elt_clock_gate u_edge_gate (
@@ -210,6 +214,7 @@ module elt_ref_io
 
   always_ff @(posedge edge_clk) begin
     edge_prev_q <= edge_prev_d;
+    edge_next_q <= edge_next_d;
   end
 
   // Capture: the offset to the last edge, then to the nearest one
@@ -592,7 +597,7 @@ module elt_ref_io
 `ifndef SYNTHESIS
   // Expected edges never run behind the PHC once found
   assert property (@(posedge clk) disable iff (!rst_n)
-    !refinding_q && !edge_write |-> (TimeWidth'(now_ns) < edge_next));
+    !refinding_q && !edge_write |-> (TimeWidth'(now_ns) < edge_next_q));
 
   // A sample carries an offset within half a gap
   assert property (@(posedge clk) disable iff (!rst_n) sample_valid_q |-> (offset_q <= $signed(
