@@ -431,10 +431,27 @@ module elt_port_time_core
 
   // Wide enough for the feed-forward of any frequency word, before the clamp
   localparam int unsigned RawWidth = FeedWidth + 1;
+  localparam int unsigned TrimLow = PtTrimWidth - 1;
+  localparam int unsigned TrimHigh = RawWidth - TrimLow;
 
   logic signed [     IntWidth:0] trim_int;
   logic signed [     IntWidth:0] trim_prop;
-  logic signed [ RawWidth-1:0]   trim_raw;
+  logic        [   RawWidth-1:0] trim_feed;
+  logic        [   RawWidth-1:0] trim_int_not;
+  logic        [   RawWidth-1:0] trim_prop_not;
+  logic        [   RawWidth-1:0] trim_save;
+  logic        [   RawWidth-1:0] trim_carry;
+  logic        [      TrimLow:0] trim_low;
+  logic                          trim_low_zero;
+  logic        [   TrimHigh-1:0] trim_high0;
+  logic        [   TrimHigh-1:0] trim_high1;
+  logic                          trim_sign;
+  logic                          trim_over0;
+  logic                          trim_over1;
+  logic                          trim_under0;
+  logic                          trim_under1;
+  logic                          trim_over;
+  logic                          trim_under;
   logic        [FilterWidth-1:0] trim_filter_mag;
   logic        [PtTrimWidth-1:0] send_trim;
   logic                          send_trim_now;
@@ -445,14 +462,44 @@ module elt_port_time_core
   always_comb begin
     trim_int = (IntWidth + 1)'($signed(loop_integral_q) >>> IntFracBits);
     trim_prop = (IntWidth + 1)'(trim_error >>> PropShift);
-    trim_raw = RawWidth'(feed_forward) - RawWidth'(trim_int) - RawWidth'(trim_prop);
     trim_filter_mag = filtered[loop_port][FilterWidth-1] ? -filtered[loop_port] : filtered[loop_port];
-    if (trim_raw > RawWidth'(TrimLimit)) begin
+
+    // Raw trim feed_forward - trim_int - trim_prop in carry-save form. The
+    // negations' two +1 go in as the carry word's LSB and the low carry-in.
+    trim_feed = RawWidth'(feed_forward);
+    trim_int_not = ~RawWidth'(trim_int);
+    trim_prop_not = ~RawWidth'(trim_prop);
+    trim_save = trim_feed ^ trim_int_not ^ trim_prop_not;
+    trim_carry = {
+      (trim_feed[RawWidth-2:0] & trim_int_not[RawWidth-2:0])
+          | (trim_feed[RawWidth-2:0] & trim_prop_not[RawWidth-2:0])
+          | (trim_int_not[RawWidth-2:0] & trim_prop_not[RawWidth-2:0]),
+      1'b1
+    };
+
+    // The bits above the clamp's 16, and the clamp itself, are formed for
+    // both low carries, because a 27-bit ripple with the clamp behind it left
+    // the word into the port handshake with less than 100 ps of slack.
+    trim_low = (TrimLow + 1)'(trim_save[TrimLow-1:0]) + (TrimLow + 1)'(trim_carry[TrimLow-1:0])
+        + (TrimLow + 1)'(1);
+    trim_low_zero = trim_low[TrimLow-1:0] == '0;
+    trim_high0 = trim_save[RawWidth-1:TrimLow] + trim_carry[RawWidth-1:TrimLow];
+    trim_high1 = trim_save[RawWidth-1:TrimLow] + trim_carry[RawWidth-1:TrimLow] + TrimHigh'(1);
+
+    // Clamp to +/-(2^16 - 1)
+    trim_over0 = !trim_high0[TrimHigh-1] && (trim_high0[TrimHigh-2:0] != '0);
+    trim_over1 = !trim_high1[TrimHigh-1] && (trim_high1[TrimHigh-2:0] != '0);
+    trim_under0 = trim_high0[TrimHigh-1] && !((&trim_high0[TrimHigh-2:0]) && !trim_low_zero);
+    trim_under1 = trim_high1[TrimHigh-1] && !((&trim_high1[TrimHigh-2:0]) && !trim_low_zero);
+    trim_sign = trim_low[TrimLow] ? trim_high1[0] : trim_high0[0];
+    trim_over = trim_low[TrimLow] ? trim_over1 : trim_over0;
+    trim_under = trim_low[TrimLow] ? trim_under1 : trim_under0;
+    if (trim_over) begin
       send_trim = PtTrimWidth'(TrimLimit);
-    end else if (trim_raw < -RawWidth'(TrimLimit)) begin
+    end else if (trim_under) begin
       send_trim = -PtTrimWidth'(TrimLimit);
     end else begin
-      send_trim = PtTrimWidth'(trim_raw);
+      send_trim = {trim_sign, trim_low[TrimLow-1:0]};
     end
     send_trim_now = trim_valid & acquired[trim_port] &
         (sent_seq[trim_port] == echo_trim_seq[trim_port]) & ~send_active[trim_port] &
