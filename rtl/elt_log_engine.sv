@@ -69,6 +69,8 @@ module elt_log_engine
   localparam int unsigned QueuePtrWidth = QueueIndexWidth + 1;
   localparam int unsigned PageNumberWidth = AxiAddrWidth - PageBytesLog2;
   localparam int unsigned PageBeatBits = PageBytesLog2 - BeatBytesLog2;
+  localparam int unsigned OffsetPageWidth = PosWidth - 1 - PageBeatBits;
+  localparam int unsigned HighPageWidth = PageNumberWidth - OffsetPageWidth;
 
   // Pointers in qwords
   logic [PosWidth-1:0] issue_pos;
@@ -95,15 +97,27 @@ module elt_log_engine
   logic fail_writeback;
   logic [1:0] fail_resp;
 
-  // Beat-aligned host address of a stream position: the ring base page plus the offset
+  // Beat-aligned host address of a stream position: the ring base page plus the offset.
+  // The base's pages above the offset take the low add's carry through a mask of their
+  // own trailing ones, which is ready long before the carry, because a ripple increment
+  // behind the add left the AW and fail addresses under 100 ps of slack.
   function automatic logic [AxiAddrWidth-1:0] ring_address(
       input logic [PageNumberWidth-1:0] base_page, input logic [PosWidth-2:0] beat,
       input logic [PosWidth-2:0] beat_mask);
     logic [PosWidth-2:0] offset;
-    logic [PageNumberWidth-1:0] page;
+    logic [OffsetPageWidth:0] low_page;
+    logic [HighPageWidth-1:0] high_page;
+    logic [HighPageWidth-1:0] high_ones;
     offset = beat & beat_mask;
-    page   = base_page + PageNumberWidth'(offset[PosWidth-2:PageBeatBits]);
-    return {page, offset[PageBeatBits-1:0], BeatBytesLog2'(0)};
+    low_page = (OffsetPageWidth + 1)'(base_page[OffsetPageWidth-1:0])
+        + (OffsetPageWidth + 1)'(offset[PosWidth-2:PageBeatBits]);
+    high_page = base_page[PageNumberWidth-1:OffsetPageWidth];
+    high_ones[0] = 1'b1;
+    for (int i = 1; i < HighPageWidth; i++) begin
+      high_ones[i] = high_ones[i-1] & high_page[i-1];
+    end
+    high_page = high_page ^ (high_ones & {HighPageWidth{low_page[OffsetPageWidth]}});
+    return {high_page, low_page[OffsetPageWidth-1:0], offset[PageBeatBits-1:0], BeatBytesLog2'(0)};
   endfunction
 
   function automatic logic later_than(input logic [PosWidth-1:0] a, input logic [PosWidth-1:0] b);
