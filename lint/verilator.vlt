@@ -18,6 +18,9 @@ lint_off -rule UNUSEDPARAM -file "rtl/elt_pkg.sv"
 // connection, so that every port of the instance is listed.
 lint_off -rule PINCONNECTEMPTY
 
-// The merger still sets the writers' skid depth, which no longer sizes any
-// storage now that a writer holds at most one event.
-lint_off -rule UNUSEDPARAM -file "rtl/elt_merger_writer.sv" -match "*SkidDepth*"
+// The register file's simulation model makes its read data unknown from the
+// edges of both clocks, as the macros do, and keeps the time of the last read
+// and write in blocking variables. Synthesis never reads that branch.
+lint_off -rule MULTIDRIVEN -file "rtl/elt_regfile.sv"
+lint_off -rule BLKSEQ -file "rtl/elt_regfile.sv"
+lint_off -rule PROCASSINIT -file "rtl/elt_regfile.sv"

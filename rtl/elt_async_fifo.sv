@@ -1,37 +1,45 @@
-// Asynchronous FIFO with Gray pointers and clock-gated entry writes
+// Asynchronous FIFO of one or two streams in two-clock register files
 //
-// Both pointers are cleared only by the core reset, so that a reset of the
-// write side alone never makes the two sides disagree on the fill. The port
-// reset (wr_rst_n) only masks wr_en, and entries already written are still read.
-// Each entry has its own clock gate in place of an enable multiplexer.
+// Each stream has its own rows and its own pair of Gray pointers, both cleared by the
+// core reset only, so a reset of the write side alone never makes the two sides disagree.
+// One entry is written a cycle, for either stream, and one row is read a cycle: a
+// stream's head row comes back the cycle after the request, and the reader pops that head
+// while it is on the read data.
 module elt_async_fifo #(
     parameter type data_t = logic [31:0],
-    parameter int unsigned Depth = 16
+    parameter int unsigned Depth = 32,
+    parameter int unsigned Streams = 2,
+    localparam int unsigned LevelWidth = $clog2(Depth) + 1
 ) (
-    // Write side: pointers reset by ptr_rst_n only, writes held off by wr_rst_n
-    input logic wr_clk,
-    input logic wr_ptr_rst_n,
-    input logic wr_rst_n,
-    input logic wr_en,
-    input data_t wr_data,
-    output logic wr_full,
-    output logic wr_empty,
-    output logic [$clog2(Depth):0] wr_level,
+    // Write side: pointers reset by wr_ptr_rst_n only, writes held off by wr_rst_n
+    input  logic                                wr_clk,
+    input  logic                                wr_ptr_rst_n,
+    input  logic                                wr_rst_n,
+    input  logic                                wr_en,
+    input  logic                                wr_stream,
+    input  data_t                               wr_data,
+    output logic  [Streams-1:0]                 wr_full,
+    output logic  [Streams-1:0][LevelWidth-1:0] wr_level,
 
-    // Read side: the head entry
-    input  logic  rd_clk,
-    input  logic  rd_rst_n,
-    input  logic  rd_en,
-    output logic  rd_valid,
-    output data_t rd_data
+    // Read side
+    input  logic                rd_clk,
+    input  logic                rd_rst_n,
+    output logic  [Streams-1:0] rd_valid,
+    output logic  [Streams-1:0] rd_more,
+    input  logic  [Streams-1:0] rd_pop,
+    input  logic                rd_req,
+    input  logic                rd_req_stream,
+    output logic                rd_data_valid,
+    output logic                rd_data_stream,
+    output data_t               rd_data
 );
 
-  localparam int unsigned AddrWidth = $clog2(Depth);
-  localparam int unsigned PtrWidth = AddrWidth + 1;
+  localparam int unsigned RowWidth = $clog2(Depth);
+  localparam int unsigned PtrWidth = RowWidth + 1;
+  localparam int unsigned Width = $bits(data_t);
   localparam int unsigned Stages = 2;
 
   typedef logic [PtrWidth-1:0] ptr_t;
-  typedef logic [AddrWidth-1:0] addr_t;
 
   function automatic ptr_t bin_to_gray(ptr_t bin);
     return bin ^ (bin >> 1);
@@ -47,129 +55,188 @@ module elt_async_fifo #(
   endfunction
 
   // Pointers
-  ptr_t wr_bin_q;
-  ptr_t wr_gray_q;
-  ptr_t rd_bin_q;
-  ptr_t rd_gray_q;
-  ptr_t rd_gray_at_wr;
-  ptr_t wr_gray_at_rd;
+  ptr_t [Streams-1:0] rd_bin_q;
+  ptr_t [Streams-1:0] rd_gray_q;
+  ptr_t [Streams-1:0] rd_bin_next;
+  ptr_t [Streams-1:0] wr_bin_at_rd;
+  ptr_t [Streams-1:0] wr_bin_q;
+  ptr_t [Streams-1:0] wr_gray_q;
+  ptr_t [Streams-1:0] rd_gray_at_wr;
+  ptr_t [Streams-1:0] wr_gray_at_rd;
+  logic               write_fire;
+  logic               wr_index;
 
-  // Write pointer
-  ptr_t wr_bin_next;
-  ptr_t wr_gray_next;
-  logic write_fire;
+  assign wr_index   = Streams > 1 ? wr_stream : 1'b0;
+  assign write_fire = wr_en && wr_rst_n && !wr_full[wr_index];
 
-  assign write_fire   = wr_en && wr_rst_n && !wr_full;
-  assign wr_bin_next  = wr_bin_q + ptr_t'(write_fire);
-  assign wr_gray_next = bin_to_gray(wr_bin_next);
+  for (genvar s = 0; s < Streams; s++) begin : g_write_stream
+    ptr_t wr_bin_next;
+    ptr_t rd_bin_at_wr;
 
-  always_ff @(posedge wr_clk or negedge wr_ptr_rst_n) begin
-    if (!wr_ptr_rst_n) begin
-      wr_bin_q  <= '0;
-      wr_gray_q <= '0;
-      wr_full   <= 1'b0;
-      wr_empty  <= 1'b1;
-      wr_level  <= '0;
-    end else begin
-      wr_bin_q  <= wr_bin_next;
-      wr_gray_q <= wr_gray_next;
-      wr_full   <= wr_gray_next == (rd_gray_at_wr ^ {2'b11, {(PtrWidth - 2) {1'b0}}});
-      wr_empty  <= wr_gray_next == rd_gray_at_wr;
-      wr_level  <= wr_bin_next - gray_to_bin(rd_gray_at_wr);
+    assign wr_bin_next  = wr_bin_q[s] + ptr_t'(write_fire && wr_index == 1'(s));
+    assign rd_bin_at_wr = gray_to_bin(rd_gray_at_wr[s]);
+
+    // The Gray pointer follows the binary one a cycle late. It is published only once
+    // the row is in the register file, because a read of a row at the edge that writes
+    // it returns undefined data.
+    always_ff @(posedge wr_clk or negedge wr_ptr_rst_n) begin
+      if (!wr_ptr_rst_n) begin
+        wr_bin_q[s]  <= '0;
+        wr_gray_q[s] <= '0;
+        wr_full[s]   <= 1'b0;
+        wr_level[s]  <= '0;
+      end else begin
+        wr_bin_q[s]  <= wr_bin_next;
+        wr_gray_q[s] <= bin_to_gray(wr_bin_q[s]);
+        wr_full[s]   <= wr_bin_next == (rd_bin_at_wr ^ {1'b1, {RowWidth{1'b0}}});
+        wr_level[s]  <= wr_bin_next - rd_bin_at_wr;
+      end
     end
-  end
 
-  elt_sync_bit #(
-      .Width (PtrWidth),
-      .Stages(Stages)
-  ) u_rd_ptr_sync (
-      .clk  (wr_clk),
-      .rst_n(wr_ptr_rst_n),
-      .d    (rd_gray_q),
-      .q    (rd_gray_at_wr)
-  );
-
-  // Storage
-  data_t entries[Depth];
-
-  for (genvar i = 0; i < Depth; i++) begin : g_entry
-    logic  entry_clk;
-    data_t entry_q;
-
-    elt_clock_gate u_gate (
-        .clk        (wr_clk),
-        .enable     (write_fire && wr_bin_q[AddrWidth-1:0] == addr_t'(i)),
-        .test_enable(1'b0),
-        .gated_clk  (entry_clk)
+    elt_sync_bit #(
+        .Width (PtrWidth),
+        .Stages(Stages)
+    ) u_rd_ptr_sync (
+        .clk  (wr_clk),
+        .rst_n(wr_ptr_rst_n),
+        .d    (rd_gray_q[s]),
+        .q    (rd_gray_at_wr[s])
     );
-
-    always_ff @(posedge entry_clk) begin
-      entry_q <= wr_data;
-    end
-
-    assign entries[i] = entry_q;
   end
 
-  // Read pointer
-  ptr_t rd_bin_next;
-  logic read_fire;
+  // Read pointers
+  logic rd_index;
 
-  assign read_fire   = rd_en && rd_valid;
-  assign rd_bin_next = rd_bin_q + ptr_t'(read_fire);
+  assign rd_index = Streams > 1 ? rd_req_stream : 1'b0;
+
+  for (genvar s = 0; s < Streams; s++) begin : g_read_stream
+    ptr_t fill;
+
+    assign rd_bin_next[s]  = rd_bin_q[s] + ptr_t'(rd_pop[s]);
+    assign wr_bin_at_rd[s] = gray_to_bin(wr_gray_at_rd[s]);
+    assign fill            = wr_bin_at_rd[s] - rd_bin_q[s];
+    assign rd_valid[s]     = fill != '0;
+    assign rd_more[s]      = fill > ptr_t'(1);
+
+    always_ff @(posedge rd_clk or negedge rd_rst_n) begin
+      if (!rd_rst_n) begin
+        rd_bin_q[s]  <= '0;
+        rd_gray_q[s] <= '0;
+      end else begin
+        rd_bin_q[s]  <= rd_bin_next[s];
+        rd_gray_q[s] <= bin_to_gray(rd_bin_next[s]);
+      end
+    end
+
+    elt_sync_bit #(
+        .Width (PtrWidth),
+        .Stages(Stages)
+    ) u_wr_ptr_sync (
+        .clk  (rd_clk),
+        .rst_n(rd_rst_n),
+        .d    (wr_gray_q[s]),
+        .q    (wr_gray_at_rd[s])
+    );
+  end
+
+  // Head row request. The data is marked valid only when the requested row holds an
+  // entry that the read side has seen published.
+  logic rd_fire;
+
+  assign rd_fire = rd_req && wr_bin_at_rd[rd_index] != rd_bin_next[rd_index];
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
-      rd_bin_q  <= '0;
-      rd_gray_q <= '0;
+      rd_data_valid  <= 1'b0;
+      rd_data_stream <= 1'b0;
     end else begin
-      rd_bin_q  <= rd_bin_next;
-      rd_gray_q <= bin_to_gray(rd_bin_next);
+      rd_data_valid  <= rd_fire;
+      rd_data_stream <= rd_index;
     end
   end
 
-  // The head is valid straight from the synchronized pointer. Comparing the two Gray
-  // pointers takes a few gates, and registering the result would add a core cycle to
-  // every entry's crossing.
-  assign rd_valid = wr_gray_at_rd != rd_gray_q;
+  // Storage: register files of their own for each stream, written and read one stream
+  // a cycle. We split the row into columns of at most 46 bits, so that 32 rows take the
+  // narrow macro. The 87-bit entry then fits two of them with 5 bits to spare, where a
+  // wider row would take two 64-bit macros and leave a third of them unused.
+  localparam int unsigned ColumnWidth = 46;
+  localparam int unsigned Columns = (Width + ColumnWidth - 1) / ColumnWidth;
+  localparam int unsigned PaddedWidth = Columns * ColumnWidth;
 
-  elt_sync_bit #(
-      .Width (PtrWidth),
-      .Stages(Stages)
-  ) u_wr_ptr_sync (
-      .clk  (rd_clk),
-      .rst_n(rd_rst_n),
-      .d    (wr_gray_q),
-      .q    (wr_gray_at_rd)
-  );
+  logic [    Streams-1:0][PaddedWidth-1:0] stream_row;
+  logic [PaddedWidth-1:0]                  padded_data;
+  logic [PaddedWidth-1:0]                  rd_row;
 
-  assign rd_data = entries[rd_bin_q[AddrWidth-1:0]];
+  assign padded_data = PaddedWidth'(wr_data);
+
+  for (genvar s = 0; s < Streams; s++) begin : g_rows
+    for (genvar c = 0; c < Columns; c++) begin : g_column
+      elt_regfile #(
+          .Words(Depth),
+          .Width(ColumnWidth)
+      ) u_rows (
+          .wr_clk (wr_clk),
+          .wr_en  (write_fire && wr_index == 1'(s)),
+          .wr_addr(wr_bin_q[s][RowWidth-1:0]),
+          .wr_data(padded_data[c*ColumnWidth+:ColumnWidth]),
+          .wr_mask({ColumnWidth{1'b1}}),
+          .rd_clk (rd_clk),
+          .rd_en  (rd_fire && rd_index == 1'(s)),
+          .rd_addr(rd_bin_next[s][RowWidth-1:0]),
+          .rd_data(stream_row[s][c*ColumnWidth+:ColumnWidth])
+      );
+    end
+  end
+
+  assign rd_row  = stream_row[Streams>1?rd_data_stream : 1'b0];
+
+  assign rd_data = data_t'(rd_row[Width-1:0]);
+
+  if (PaddedWidth > Width) begin : g_padding
+    logic unused_padding;
+
+    assign unused_padding = ^rd_row[PaddedWidth-1:Width];
+  end
 
 `ifndef SYNTHESIS
-  if (Depth < 4 || (1 << AddrWidth) != Depth) begin : g_bad_depth
+  if (Depth < 4 || (1 << RowWidth) != Depth) begin : g_bad_depth
     $error("elt_async_fifo depth must be a power of two, at least 4");
   end
 
+  if (Streams < 1 || Streams > 2) begin : g_bad_streams
+    $error("elt_async_fifo holds one or two streams");
+  end
+
   a_write_when_full :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) wr_en && wr_rst_n |-> !wr_full)
+  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n)
+      wr_en && wr_rst_n |-> !wr_full[wr_index])
   else $error("write to a full FIFO");
 
-  a_pop_when_empty :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_en |-> rd_valid)
-  else $error("pop from an empty FIFO");
+  for (genvar s = 0; s < Streams; s++) begin : g_check
+    a_pop_when_empty :
+    assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_pop[s] |-> rd_valid[s])
+    else $error("pop from an empty FIFO");
 
-  // Each attempt spans two edges with the pointer out of reset throughout, so
-  // the first edge and a reset between two edges are never compared.
-  a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) 1'b1 |=> $countones(
-      wr_gray_q ^ $past(wr_gray_q)
-  ) <= 1)
-  else $error("write Gray pointer changed more than one bit");
+    a_pop_on_read_data :
+    assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+        rd_pop[s] |-> rd_data_valid && rd_data_stream == 1'(s))
+    else $error("pop of a head that is not on the read data");
 
-  a_rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) 1'b1 |=> $countones(
-      rd_gray_q ^ $past(rd_gray_q)
-  ) <= 1)
-  else $error("read Gray pointer changed more than one bit");
+    // Each attempt spans two edges with the pointer out of reset throughout, so
+    // the first edge and a reset between two edges are never compared.
+    a_wr_gray_one_bit :
+    assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n) 1'b1 |=> $countones(
+        wr_gray_q[s] ^ $past(wr_gray_q[s])
+    ) <= 1)
+    else $error("write Gray pointer changed more than one bit");
+
+    a_rd_gray_one_bit :
+    assert property (@(posedge rd_clk) disable iff (!rd_rst_n) 1'b1 |=> $countones(
+        rd_gray_q[s] ^ $past(rd_gray_q[s])
+    ) <= 1)
+    else $error("read Gray pointer changed more than one bit");
+
+  end
 `endif
 
 endmodule

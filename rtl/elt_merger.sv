@@ -1,8 +1,8 @@
 // Audit merger
 //
-// Every port has a TX stream and, with RX stamping, an RX stream, each crossing into the
-// core clock through its own event FIFO. The read side rebuilds each stream head, merges
-// the two streams of a port into one port source, and a precedence matrix over the four
+// Every port has a TX stream and, with RX stamping, an RX stream, which cross into the
+// core clock through one register file per port. The port's reader keeps both stream
+// heads and merges them into one port source, and a precedence matrix over the four
 // sources releases the smallest head once no gating port's frontier is below it, one
 // record per core cycle. Records are then extended, compacted and written to the log
 // buffer, with gap, exclusion and inclusion records where the ports call for them.
@@ -52,28 +52,16 @@ module elt_merger
 
   localparam int unsigned NumPorts = Cfg.NumPorts;
   localparam int unsigned Streams = Cfg.HasRx ? 2 * NumPorts : NumPorts;
-  localparam int unsigned TxLevelWidth = $clog2(Cfg.TxFifoDepth) + 1;
-  localparam int unsigned RxLevelWidth = $clog2(Cfg.RxFifoDepth) + 1;
+  localparam int unsigned PortStreams = Cfg.HasRx ? 2 : 1;
+  localparam int unsigned StreamDepth = StreamRows;
+  localparam int unsigned LevelWidth = $clog2(StreamDepth) + 1;
 
   // Core reset in each port clock
   logic            [  NumPorts-1:0]                   ptr_rst_n;
   logic            [  NumPorts-1:0]                   writer_rst_n;
-
-  // Read side of every stream
-  logic            [   Streams-1:0]                   fifo_valid;
-  logic            [   Streams-1:0]                   fifo_take;
-  logic            [   Streams-1:0]                   restart_waiting;
-  logic            [   Streams-1:0]                   head_valid;
-  logic            [   Streams-1:0]                   head_live;
-  elt_merger_rec_t [   Streams-1:0]                   head;
-  logic            [   Streams-1:0]                   head_take;
-  logic            [   Streams-1:0]                   stream_frontier_valid;
-  elt_capture_t    [   Streams-1:0]                   stream_frontier;
   logic            [   Streams-1:0][EntryLossWidth:0] stream_lost;
 
   // Port sources
-  logic            [  NumPorts-1:0]                   open;
-  logic            [  NumPorts-1:0]                   hold;
   logic            [  NumPorts-1:0]                   succ_offer;
   elt_merger_rec_t [  NumPorts-1:0]                   succ;
   logic            [  NumPorts-1:0]                   succ_take;
@@ -134,15 +122,16 @@ module elt_merger
         .rst_n_out(writer_rst_n[p])
     );
 
-    // TX stream
-    logic            [             1:0] tx_valid;
-    elt_capture_t    [             1:0] tx_stamp;
-    elt_tx_payload_t [             1:0] tx_payload;
-    logic                               tx_wr_en;
-    logic            [TxEntryWidth-1:0] tx_wr_data;
-    logic                               tx_wr_full;
-    logic            [TxLevelWidth-1:0] tx_wr_level;
-    logic            [TxEntryWidth-1:0] tx_rd_data;
+    // Port side
+    logic            [            1:0]                 tx_valid;
+    elt_capture_t    [            1:0]                 tx_stamp;
+    elt_tx_payload_t [            1:0]                 tx_payload;
+    elt_rx_payload_t                                   rx_payload;
+    logic                                              wr_en;
+    logic                                              wr_stream;
+    elt_entry_t                                        wr_data;
+    logic            [PortStreams-1:0]                 wr_full;
+    logic            [PortStreams-1:0][LevelWidth-1:0] wr_level;
 
     for (genvar lane = 0; lane < 2; lane++) begin : g_lane
       assign tx_valid[lane]               = tx_event[p][lane].valid;
@@ -154,191 +143,111 @@ module elt_merger
       assign tx_payload[lane].frame_id    = tx_event[p][lane].frame_id;
     end
 
+    assign rx_payload.locked      = rx_event[p].locked;
+    assign rx_payload.msg_type    = rx_event[p].ptp.msg_type;
+    assign rx_payload.domain      = rx_event[p].ptp.domain;
+    assign rx_payload.sequence_id = rx_event[p].ptp.sequence_id;
+
     elt_merger_writer #(
-        .Lanes            (2),
-        .EventPayloadWidth(TxPayloadWidth),
-        .FifoDepth        (Cfg.TxFifoDepth),
-        .HasTwoStep       (1'b1),
-        .TwoStepBit       (TxTwoStepBit)
-    ) u_tx_writer (
-        .clk          (port_clk[p]),
-        .rst_n        (ptr_rst_n[p]),
-        .port_reset   (!writer_rst_n[p]),
-        .event_valid  (tx_valid),
-        .event_stamp  (tx_stamp),
-        .event_payload(tx_payload),
-        .frontier     (tx_frontier[p]),
-        .wr_en        (tx_wr_en),
-        .wr_data      (tx_wr_data),
-        .wr_full      (tx_wr_full),
-        .wr_level     (tx_wr_level)
+        .HasRx    (Cfg.HasRx),
+        .FifoDepth(StreamDepth)
+    ) u_writer (
+        .clk        (port_clk[p]),
+        .rst_n      (ptr_rst_n[p]),
+        .port_reset (!writer_rst_n[p]),
+        .tx_valid   (tx_valid),
+        .tx_stamp   (tx_stamp),
+        .tx_payload (tx_payload),
+        .tx_frontier(tx_frontier[p]),
+        .rx_valid   (rx_event[p].valid),
+        .rx_stamp   (rx_event[p].stamp),
+        .rx_payload (rx_payload),
+        .rx_frontier(rx_frontier[p]),
+        .wr_en      (wr_en),
+        .wr_stream  (wr_stream),
+        .wr_data    (wr_data),
+        .wr_full    (wr_full),
+        .wr_level   (wr_level)
     );
+
+    // Event FIFO
+    logic       [PortStreams-1:0] rd_valid;
+    logic       [PortStreams-1:0] rd_more;
+    logic       [PortStreams-1:0] rd_pop;
+    logic                         rd_req;
+    logic                         rd_req_stream;
+    logic                         rd_data_valid;
+    logic                         rd_data_stream;
+    elt_entry_t                   rd_data;
 
     elt_async_fifo #(
-        .data_t(logic [TxEntryWidth-1:0]),
-        .Depth (Cfg.TxFifoDepth)
-    ) u_tx_fifo (
-        .wr_clk      (port_clk[p]),
-        .wr_ptr_rst_n(ptr_rst_n[p]),
-        .wr_rst_n    (writer_rst_n[p]),
-        .wr_en       (tx_wr_en),
-        .wr_data     (tx_wr_data),
-        .wr_full     (tx_wr_full),
-        .wr_empty    (),
-        .wr_level    (tx_wr_level),
-        .rd_clk      (clk),
-        .rd_rst_n    (rst_n),
-        .rd_en       (fifo_take[p]),
-        .rd_valid    (fifo_valid[p]),
-        .rd_data     (tx_rd_data)
+        .data_t (elt_entry_t),
+        .Depth  (StreamDepth),
+        .Streams(PortStreams)
+    ) u_fifo (
+        .wr_clk        (port_clk[p]),
+        .wr_ptr_rst_n  (ptr_rst_n[p]),
+        .wr_rst_n      (writer_rst_n[p]),
+        .wr_en         (wr_en),
+        .wr_stream     (wr_stream),
+        .wr_data       (wr_data),
+        .wr_full       (wr_full),
+        .wr_level      (wr_level),
+        .rd_clk        (clk),
+        .rd_rst_n      (rst_n),
+        .rd_valid      (rd_valid),
+        .rd_more       (rd_more),
+        .rd_pop        (rd_pop),
+        .rd_req        (rd_req),
+        .rd_req_stream (rd_req_stream),
+        .rd_data_valid (rd_data_valid),
+        .rd_data_stream(rd_data_stream),
+        .rd_data       (rd_data)
     );
+
+    // Read side and port source
+    logic [1:0][EntryLossWidth:0] port_lost;
 
     elt_merger_reader #(
-        .EventPayloadWidth(TxPayloadWidth),
-        .IsRx             (1'b0)
-    ) u_tx_reader (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .rd_valid       (fifo_valid[p]),
-        .rd_data        (tx_rd_data),
-        .rd_en          (fifo_take[p]),
-        .open           (open[p]),
-        .hold           (hold[p]),
-        .restart_waiting(restart_waiting[p]),
-        .cur_epoch      (epoch_q),
-        .step_pending   (step_pending_q),
-        .head_valid     (head_valid[p]),
-        .head_live      (head_live[p]),
-        .head           (head[p]),
-        .head_take      (head_take[p]),
-        .frontier_valid (stream_frontier_valid[p]),
-        .frontier       (stream_frontier[p]),
-        .lost_inc       (stream_lost[p])
-    );
-
-    // RX stream
-    if (Cfg.HasRx) begin : g_rx
-      localparam int unsigned S = NumPorts + p;
-
-      elt_rx_payload_t                    rx_payload;
-      logic                               rx_wr_en;
-      elt_rx_entry_t                      rx_wr_data;
-      logic                               rx_wr_full;
-      logic            [RxLevelWidth-1:0] rx_wr_level;
-      elt_rx_entry_t                      rx_rd_data;
-
-      assign rx_payload.locked      = rx_event[p].locked;
-      assign rx_payload.msg_type    = rx_event[p].ptp.msg_type;
-      assign rx_payload.domain      = rx_event[p].ptp.domain;
-      assign rx_payload.sequence_id = rx_event[p].ptp.sequence_id;
-
-      elt_merger_rx_writer #(
-          .FifoDepth(Cfg.RxFifoDepth)
-      ) u_rx_writer (
-          .clk          (port_clk[p]),
-          .rst_n        (ptr_rst_n[p]),
-          .port_reset   (!writer_rst_n[p]),
-          .event_valid  (rx_event[p].valid),
-          .event_stamp  (rx_event[p].stamp),
-          .event_payload(rx_payload),
-          .frontier     (rx_frontier[p]),
-          .wr_en        (rx_wr_en),
-          .wr_data      (rx_wr_data),
-          .wr_full      (rx_wr_full),
-          .wr_level     (rx_wr_level)
-      );
-
-      elt_async_fifo #(
-          .data_t(elt_rx_entry_t),
-          .Depth (Cfg.RxFifoDepth)
-      ) u_rx_fifo (
-          .wr_clk      (port_clk[p]),
-          .wr_ptr_rst_n(ptr_rst_n[p]),
-          .wr_rst_n    (writer_rst_n[p]),
-          .wr_en       (rx_wr_en),
-          .wr_data     (rx_wr_data),
-          .wr_full     (rx_wr_full),
-          .wr_empty    (),
-          .wr_level    (rx_wr_level),
-          .rd_clk      (clk),
-          .rd_rst_n    (rst_n),
-          .rd_en       (fifo_take[S]),
-          .rd_valid    (fifo_valid[S]),
-          .rd_data     (rx_rd_data)
-      );
-
-      elt_merger_rx_reader u_rx_reader (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .rd_valid       (fifo_valid[S]),
-          .rd_data        (rx_rd_data),
-          .rd_en          (fifo_take[S]),
-          .open           (open[p]),
-          .hold           (hold[p]),
-          .restart_waiting(restart_waiting[S]),
-          .cur_epoch      (epoch_q),
-          .step_pending   (step_pending_q),
-          .head_valid     (head_valid[S]),
-          .head_live      (head_live[S]),
-          .head           (head[S]),
-          .head_take      (head_take[S]),
-          .frontier_valid (stream_frontier_valid[S]),
-          .frontier       (stream_frontier[S]),
-          .lost_inc       (stream_lost[S])
-      );
-    end
-
-    // Port source
-    localparam int unsigned R = Cfg.HasRx ? NumPorts + p : p;
-
-    logic rx_take;
-
-    elt_merger_premerge #(
         .HasRx(Cfg.HasRx)
-    ) u_premerge (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .tx_fifo_valid     (fifo_valid[p]),
-        .tx_restart_waiting(restart_waiting[p]),
-        .tx_head_valid     (head_valid[p]),
-        .tx_head_live      (head_live[p]),
-        .tx_head           (head[p]),
-        .tx_frontier_valid (stream_frontier_valid[p]),
-        .tx_frontier       (stream_frontier[p]),
-        .tx_take           (head_take[p]),
-        .rx_fifo_valid     (fifo_valid[R]),
-        .rx_restart_waiting(restart_waiting[R]),
-        .rx_head_valid     (head_valid[R]),
-        .rx_head_live      (head_live[R]),
-        .rx_head           (head[R]),
-        .rx_frontier_valid (stream_frontier_valid[R]),
-        .rx_frontier       (stream_frontier[R]),
-        .rx_take           (rx_take),
-        .open              (open[p]),
-        .hold              (hold[p]),
-        .port_ok           (port_ok_q[p]),
-        .port_acquired     (acquired_q[p]),
-        .exclude_reason    (reason_q[p]),
-        .step_pending      (step_pending_q),
-        .last_valid        (last_valid),
-        .last_key          (last_key),
-        .succ_offer        (succ_offer[p]),
-        .succ              (succ[p]),
-        .succ_take         (succ_take[p]),
-        .head_valid        (source_head_valid[p]),
-        .head_pop          (source_pop[p]),
-        .frontier_valid    (frontier_valid[p]),
-        .frontier          (frontier[p]),
-        .gating            (gating[p]),
-        .succ_lost         (succ_lost[p])
+    ) u_reader (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .rd_valid      (rd_valid),
+        .rd_more       (rd_more),
+        .rd_pop        (rd_pop),
+        .rd_req        (rd_req),
+        .rd_req_stream (rd_req_stream),
+        .rd_data_valid (rd_data_valid),
+        .rd_data_stream(rd_data_stream),
+        .rd_data       (rd_data),
+        .cur_epoch     (epoch_q),
+        .step_pending  (step_pending_q),
+        .port_ok       (port_ok_q[p]),
+        .port_acquired (acquired_q[p]),
+        .exclude_reason(reason_q[p]),
+        .last_valid    (last_valid),
+        .last_key      (last_key),
+        .succ_offer    (succ_offer[p]),
+        .succ          (succ[p]),
+        .succ_take     (succ_take[p]),
+        .head_valid    (source_head_valid[p]),
+        .head_pop      (source_pop[p]),
+        .frontier_valid(frontier_valid[p]),
+        .frontier      (frontier[p]),
+        .gating        (gating[p]),
+        .succ_lost     (succ_lost[p]),
+        .stream_lost   (port_lost)
     );
 
-    if (Cfg.HasRx) begin : g_rx_take
-      assign head_take[R] = rx_take;
-    end else begin : g_no_rx_take
-      logic unused_rx_take;
+    assign stream_lost[p] = port_lost[StreamTx];
 
-      assign unused_rx_take = rx_take;
+    if (Cfg.HasRx) begin : g_rx_lost
+      assign stream_lost[NumPorts+p] = port_lost[StreamRx];
+    end else begin : g_no_rx_lost
+      logic unused_rx_lost;
+
+      assign unused_rx_lost = ^port_lost[StreamRx];
     end
   end
 

@@ -3,10 +3,10 @@ package elt_merger_pkg;
 
   import elt_pkg::*;
 
-  // Event FIFO entries: a 2-bit tag above a body. A restart is the first mark after a
-  // writer reset, so the read side can tell entries of a new port life from old ones.
+  // Event FIFO entries: a tag, the whole capture and the event payload. A restart is
+  // the first mark after a writer reset, so the read side can tell entries of a new
+  // port life from old ones. A loss entry keeps its count in the capture field.
   localparam int unsigned EntryTagWidth = 2;
-  localparam int unsigned EntryDeltaWidth = 11;
   localparam int unsigned EntryLossWidth = 16;
   localparam int unsigned CaptureWidth = $bits(elt_capture_t);
 
@@ -26,7 +26,7 @@ package elt_merger_pkg;
     logic [FrameIdWidth-1:0] frame_id;
   } elt_tx_payload_t;
 
-  // RX events travel whole, without the reserved bits of the PTP fields
+  // RX events travel without the reserved bits of the PTP fields
   typedef struct packed {
     logic        locked;
     logic [3:0]  msg_type;
@@ -35,22 +35,20 @@ package elt_merger_pkg;
   } elt_rx_payload_t;
 
   localparam int unsigned TxPayloadWidth = $bits(elt_tx_payload_t);
-  localparam int unsigned TxTwoStepBit = FrameIdWidth;
+  localparam int unsigned RxPayloadWidth = $bits(elt_rx_payload_t);
+  localparam int unsigned EntryPayloadWidth =
+      TxPayloadWidth > RxPayloadWidth ? TxPayloadWidth : RxPayloadWidth;
 
-  function automatic int unsigned entry_body_width(int unsigned payload_width);
-    int unsigned event_width = payload_width + EntryDeltaWidth;
-    return (event_width > CaptureWidth) ? event_width : CaptureWidth;
-  endfunction
-
-  localparam int unsigned TxEntryWidth = EntryTagWidth + entry_body_width(TxPayloadWidth);
-
-  // An RX entry has the tag, the payload and the full capture. A mark or restart uses
-  // the capture field and a loss entry its low 16 bits.
   typedef struct packed {
-    elt_entry_tag_e  tag;
-    elt_rx_payload_t payload;
-    elt_capture_t    capture;
-  } elt_rx_entry_t;
+    elt_entry_tag_e               tag;
+    elt_capture_t                 capture;
+    logic [EntryPayloadWidth-1:0] payload;
+  } elt_entry_t;
+
+  // Rows of each stream's FIFO. Stream 0 is TX and stream 1 is RX.
+  localparam int unsigned StreamRows = 32;
+  localparam int unsigned StreamTx = 0;
+  localparam int unsigned StreamRx = 1;
 
   // Record on the read side, before extension. An inclusion record is marked at_last
   // and takes the time of the last released record at the output.

@@ -39,6 +39,7 @@ module elt_merger_premerge
     // Stream control
     output logic open,
     output logic hold,
+    output logic tx_first,
 
     // Port state, registered
     input logic        port_ok,
@@ -87,7 +88,6 @@ module elt_merger_premerge
   elt_capture_t                   rx_next;
   logic                           tx_next_valid;
   logic                           rx_next_valid;
-  logic                           tx_first;
   logic                           tx_ready;
   logic                           rx_ready;
   logic                           restart_waiting;
@@ -114,6 +114,25 @@ module elt_merger_premerge
     assign restart_waiting = tx_restart_waiting;
   end
 
+  // A closing stream is drained once its FIFO holds nothing but a restart. While a stream
+  // has an empty head but entries in its FIFO, the other stream's head waits a few cycles,
+  // because a head row comes from the register file two cycles after the FIFO shows it and
+  // may be the lower entry. The wait is bounded, since watermarks keep arriving for as long
+  // as the port clock runs.
+  localparam int unsigned SettleWait = 3;
+
+  logic       tx_drained;
+  logic       rx_drained;
+  logic [1:0] tx_wait_q;
+  logic [1:0] rx_wait_q;
+  logic       tx_settled;
+  logic       rx_settled;
+
+  assign tx_drained = !tx_fifo_valid || tx_restart_waiting;
+  assign rx_drained = !rx_fifo_valid || rx_restart_waiting || !HasRx;
+  assign tx_settled = tx_drained || tx_wait_q == 2'(SettleWait);
+  assign rx_settled = rx_drained || rx_wait_q == 2'(SettleWait);
+
   // Stream choice. Ties go to TX.
   logic go_tx;
   logic go_rx;
@@ -125,8 +144,8 @@ module elt_merger_premerge
       go_tx = tx_ready && tx_first && rx_next_valid;
       go_rx = rx_ready && !tx_first && tx_next_valid;
     end else if (state_q == StateDraining && !excl_sent_q) begin
-      go_tx = tx_ready && (tx_first || !rx_head_valid);
-      go_rx = rx_ready && (!tx_first || !tx_head_valid);
+      go_tx = tx_ready && (tx_first || (!rx_head_valid && rx_settled));
+      go_rx = rx_ready && (!tx_first || (!tx_head_valid && tx_settled));
     end
   end
 
@@ -151,9 +170,7 @@ module elt_merger_premerge
 
   assign settled = settle_q == SettleCycles[SettleWidth-1:0];
   assign drained = !tx_head_valid && !rx_head_valid &&
-                   (drain_q == DrainCycles[DrainWidth-1:0] ||
-                    ((!tx_fifo_valid || tx_restart_waiting) &&
-                     (!rx_fifo_valid || rx_restart_waiting || !HasRx)));
+                   (drain_q == DrainCycles[DrainWidth-1:0] || (tx_drained && rx_drained));
 
   assign insert_incl = state_q == StateJoining && settled && port_ok && !restart_waiting &&
                        succ_free;
@@ -236,7 +253,21 @@ module elt_merger_premerge
       excl_sent_q <= 1'b0;
       reason_q    <= ReasonTimeout;
       fresh_q     <= 1'b1;
+      tx_wait_q   <= '0;
+      rx_wait_q   <= '0;
     end else begin
+      if (state_q != StateDraining || tx_head_valid || tx_drained) begin
+        tx_wait_q <= '0;
+      end else if (!tx_settled) begin
+        tx_wait_q <= tx_wait_q + 1'b1;
+      end
+
+      if (state_q != StateDraining || rx_head_valid || rx_drained) begin
+        rx_wait_q <= '0;
+      end else if (!rx_settled) begin
+        rx_wait_q <= rx_wait_q + 1'b1;
+      end
+
       case (state_q)
         StateExcluded: begin
           if (port_ok && fresh_q && !step_pending && tx_frontier_valid &&

@@ -1,309 +1,373 @@
-// Read side of one event stream
+// Read side of a port's TX and RX event streams, with their pre-merge
 //
-// Entries leave the event FIFO as soon as the stream has room: a mark or restart sets the
-// base, a loss entry is counted and an event is rebuilt from the base into the stream
-// head, which then becomes the base. The stream's next possible time (the head's key, or
-// the base when there is no head) is kept in a register of its own, so the pre-merge
-// compares it straight from a flip-flop. An event from a dead epoch, or any event while
-// the port is closed, is dropped and counted here, before it meets a comparator, and a dead
-// epoch never reaches the next time.
+// Both streams share the read port of the port's register file, so one entry reaches us
+// a cycle, the cycle after its row was requested. We keep a head and a next possible time
+// per stream and request each stream's next row ahead, choosing the stream whose head will
+// be empty, else the one the pre-merge will take first. Marks move the next time, loss
+// entries are counted, and events from a dead epoch or for a closed port are dropped here,
+// before they meet a comparator.
 module elt_merger_reader
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-    parameter int unsigned EventPayloadWidth = TxPayloadWidth,
-    parameter bit IsRx = 1'b0,
-    localparam int unsigned EntryWidth = EntryTagWidth + entry_body_width(EventPayloadWidth)
+    parameter bit HasRx = 1'b1,
+    localparam int unsigned Streams = HasRx ? 2 : 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Event FIFO
-    input  logic                  rd_valid,
-    input  logic [EntryWidth-1:0] rd_data,
-    output logic                  rd_en,
+    // FIFO read side
+    input  logic       [Streams-1:0] rd_valid,
+    input  logic       [Streams-1:0] rd_more,
+    output logic       [Streams-1:0] rd_pop,
+    output logic                     rd_req,
+    output logic                     rd_req_stream,
+    input  logic                     rd_data_valid,
+    input  logic                     rd_data_stream,
+    input  elt_entry_t               rd_data,
 
-    // Port control
-    input  logic open,
-    input  logic hold,
-    output logic restart_waiting,
+    // Epoch window and port state, registered
+    input logic        [EpochWidth-1:0] cur_epoch,
+    input logic                         step_pending,
+    input logic                         port_ok,
+    input logic                         port_acquired,
+    input elt_reason_e                  exclude_reason,
 
-    // Epoch window, registered
-    input logic [EpochWidth-1:0] cur_epoch,
-    input logic                  step_pending,
+    // Last released record
+    input logic         last_valid,
+    input elt_capture_t last_key,
 
-    // Head and frontier
-    output logic            head_valid,
-    output logic            head_live,
-    output elt_merger_rec_t head,
-    input  logic            head_take,
+    // Port source
+    output logic            succ_offer,
+    output elt_merger_rec_t succ,
+    input  logic            succ_take,
+    input  logic            head_valid,
+    input  logic            head_pop,
     output logic            frontier_valid,
     output elt_capture_t    frontier,
+    output logic            gating,
+    output logic            succ_lost,
 
-    output logic [EntryLossWidth:0] lost_inc
+    output logic [1:0][EntryLossWidth:0] stream_lost
 );
 
-  localparam int unsigned BodyWidth = EntryWidth - EntryTagWidth;
+  // Both streams are kept at two entries wide, and the RX one stays empty without RX
+  logic [1:0] fifo_valid;
+  logic [1:0] fifo_more;
+  logic [1:0] pop;
+  logic       stream;
 
-  // Entry decode
-  elt_entry_tag_e                         tag;
-  logic           [        BodyWidth-1:0] body;
-  logic           [  EntryDeltaWidth-1:0] delta;
-  logic           [EventPayloadWidth-1:0] payload;
-  elt_capture_t                           mark_capture;
-  logic           [   EntryLossWidth-1:0] loss_count;
+  assign fifo_valid[StreamTx] = rd_valid[StreamTx];
+  assign fifo_more[StreamTx]  = rd_more[StreamTx];
+  assign rd_pop[StreamTx]     = pop[StreamTx];
 
-  assign tag          = elt_entry_tag_e'(rd_data[EntryWidth-1-:EntryTagWidth]);
-  assign body         = rd_data[BodyWidth-1:0];
-  assign delta        = body[EntryDeltaWidth-1:0];
-  assign payload      = body[EntryDeltaWidth+:EventPayloadWidth];
-  assign mark_capture = body[CaptureWidth-1:0];
-  assign loss_count   = body[EntryLossWidth-1:0];
+  if (HasRx) begin : g_rx_fifo
+    assign fifo_valid[StreamRx] = rd_valid[StreamRx];
+    assign fifo_more[StreamRx]  = rd_more[StreamRx];
+    assign rd_pop[StreamRx]     = pop[StreamRx];
+    assign stream               = rd_data_stream;
+  end else begin : g_no_rx_fifo
+    logic unused_stream;
 
-  // Rebuild from the base, which is the newest entry taken. A second is a whole number of
-  // 2^13 steps of 1/16 ns, so it has no bits below the delta, and a valid base is below
-  // one second. The sum therefore reaches the next second exactly when the delta carries
-  // into an upper part that is one short of the second, and the time then keeps only its
-  // low bits. The upper part and its increment depend on the base alone, so the FIFO read
-  // is followed by the low add and the selects.
-  localparam int unsigned HighWidth = FineWidth - EntryDeltaWidth;
-  localparam logic [HighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:EntryDeltaWidth];
+    assign fifo_valid[StreamRx] = 1'b0;
+    assign fifo_more[StreamRx]  = 1'b0;
+    assign stream               = 1'b0;
+    assign unused_stream        = ^{rd_data_stream, pop[StreamRx]};
+  end
 
-  elt_capture_t                     base_q;
-  elt_capture_t                     next_q;
-  logic                             base_valid;
-  logic         [    FineWidth-1:0] base_fine;
-  logic         [    HighWidth-1:0] base_high;
-  logic         [    HighWidth-1:0] base_high_up;
-  logic         [  LowSecWidth-1:0] base_sec_up;
-  logic                             last_high;
-  logic         [EntryDeltaWidth:0] low_sum;
-  logic                             wrap;
-  elt_capture_t                     rebuilt;
+  // Stream state
+  logic            [1:0] head_valid_q;
+  logic            [1:0] base_valid_q;
+  logic            [1:0] restart_seen_q;
+  elt_capture_t    [1:0] next_q;
+  elt_tx_payload_t       tx_payload_q;
+  elt_rx_payload_t       rx_payload_q;
+  logic                  alternate_q;
 
-  assign base_fine    = {base_q.ns, base_q.subns};
-  assign base_high    = base_fine[FineWidth-1:EntryDeltaWidth];
-  assign base_high_up = base_high + 1'b1;
-  assign base_sec_up  = base_q.sec + 1'b1;
-  assign last_high    = base_high_up == SecondHigh;
+  // Pre-merge
+  logic                  open;
+  logic                  hold;
+  logic                  tx_first;
+  logic            [1:0] head_take;
+  logic            [1:0] head_live;
+  logic            [1:0] head_drop;
+  logic            [1:0] head_free;
+  logic            [1:0] restart_waiting;
+  elt_merger_rec_t [1:0] head;
 
-  assign low_sum      = {1'b0, base_fine[EntryDeltaWidth-1:0]} + {1'b0, delta};
-  assign wrap         = low_sum[EntryDeltaWidth] && last_high;
+  for (genvar s = 0; s < 2; s++) begin : g_head_state
+    assign head_live[s]       = epoch_live(next_q[s].epoch, cur_epoch, step_pending);
+    assign head_drop[s]       = head_valid_q[s] && (!head_live[s] || !open);
+    assign head_free[s]       = !head_valid_q[s] || head_take[s] || head_drop[s];
+    assign restart_waiting[s] = restart_seen_q[s] && open;
+  end
 
   always_comb begin
-    rebuilt = base_q;
-    if (wrap) begin
-      {rebuilt.ns, rebuilt.subns} = {{HighWidth{1'b0}}, low_sum[EntryDeltaWidth-1:0]};
-      rebuilt.sec = base_sec_up;
+    head[StreamTx]                = '0;
+    head[StreamTx].kind           = elt_kind_e'({1'b0, tx_payload_q.kind});
+    head[StreamTx].unlocked       = !tx_payload_q.locked;
+    head[StreamTx].speculative    = tx_payload_q.speculative;
+    head[StreamTx].two_step       = tx_payload_q.two_step;
+    head[StreamTx].key            = next_q[StreamTx];
+    head[StreamTx].payload        = tx_payload_q.frame_id;
+
+    head[StreamRx]                = '0;
+    head[StreamRx].kind           = KindRxPtp;
+    head[StreamRx].unlocked       = !rx_payload_q.locked;
+    head[StreamRx].key            = next_q[StreamRx];
+    head[StreamRx].payload[31:28] = rx_payload_q.msg_type;
+    head[StreamRx].payload[23:16] = rx_payload_q.domain;
+    head[StreamRx].payload[15:0]  = rx_payload_q.sequence_id;
+  end
+
+  // Entry on the read data
+  elt_capture_t    stream_next;
+  logic            entry_live;
+  logic            entry_behind;
+  logic            entry_two_step;
+  logic            entry_used;
+  logic            entry_free;
+  logic            entry_restart_open;
+  logic            take_event;
+  logic            drop_event;
+  logic            take_mark;
+  logic            take_loss;
+  logic            next_load;
+  elt_tx_payload_t entry_tx_payload;
+
+  assign entry_tx_payload = elt_tx_payload_t'(rd_data.payload[TxPayloadWidth-1:0]);
+  assign stream_next = next_q[stream];
+  assign entry_live = epoch_live(rd_data.capture.epoch, cur_epoch, step_pending);
+  assign entry_two_step = stream == 1'(StreamTx) && entry_tx_payload.two_step;
+  assign entry_used = rd_data_valid && !hold;
+  assign entry_free = head_free[stream];
+  assign entry_restart_open = rd_data.tag == TagRestart && open;
+
+  // A watermark below the next time is read but not used, so that a stream's next time
+  // never goes back. A restart is always used, because it arrives with the port closed
+  // and it is what makes the next time valid after a reset.
+  assign entry_behind = base_valid_q[stream] && rd_data.tag == TagMark && capture_before(
+      rd_data.capture, stream_next
+  );
+
+  assign take_event = entry_used && entry_free && rd_data.tag == TagEvent && open &&
+                      entry_live && base_valid_q[stream];
+  assign drop_event = entry_used && entry_free && rd_data.tag == TagEvent && !take_event;
+  assign take_mark = entry_used && entry_free && !entry_restart_open &&
+                     (rd_data.tag == TagMark || rd_data.tag == TagRestart);
+  assign take_loss = entry_used && rd_data.tag == TagLoss;
+
+  assign next_load = take_event ||
+                     (drop_event && entry_live && base_valid_q[stream]) ||
+                     (take_mark && (rd_data.tag == TagRestart || (entry_live && !entry_behind)));
+
+  for (genvar s = 0; s < 2; s++) begin : g_pop
+    assign pop[s] = stream == 1'(s) && (take_event || drop_event || take_mark || take_loss);
+  end
+
+  // Row requests. A stream whose head will be empty comes first, the two taking turns when
+  // both are, and otherwise the stream the pre-merge takes first gets its next row ready.
+  logic [1:0] useful;
+  logic [1:0] needy;
+  logic       pick_rx;
+
+  for (genvar s = 0; s < 2; s++) begin : g_request
+    logic filled;
+
+    assign filled    = take_event && stream == 1'(s);
+    assign useful[s] = (pop[s] ? fifo_more[s] : fifo_valid[s]) && !restart_waiting[s] && !hold;
+    assign needy[s]  = useful[s] && head_free[s] && !filled;
+  end
+
+  always_comb begin
+    if (needy[StreamTx] && needy[StreamRx]) begin
+      pick_rx = alternate_q;
+    end else if (needy[StreamTx] || needy[StreamRx]) begin
+      pick_rx = needy[StreamRx];
     end else begin
-      {rebuilt.ns, rebuilt.subns} = {
-        low_sum[EntryDeltaWidth] ? base_high_up : base_high, low_sum[EntryDeltaWidth-1:0]
-      };
+      pick_rx = useful[StreamRx] && (!tx_first || !useful[StreamTx]);
     end
   end
 
-  // The head stores its payload only. Its key is the next possible time, which equals the
-  // base from the take until the head leaves, unless marks behind it move the base on.
-  logic [EventPayloadWidth-1:0] head_payload_q;
-  logic                         entry_two_step;
+  assign rd_req        = useful[StreamTx] || useful[StreamRx];
+  assign rd_req_stream = pick_rx;
 
-  if (IsRx) begin : g_rx_record
-    elt_rx_payload_t rx_payload;
-
-    assign rx_payload     = elt_rx_payload_t'(head_payload_q);
-    assign entry_two_step = 1'b0;
-
-    always_comb begin
-      head          = '0;
-      head.kind     = KindRxPtp;
-      head.unlocked = !rx_payload.locked;
-      head.key      = next_q;
-      head.payload  = rx_payload.ptp;
-    end
-  end else begin : g_tx_record
-    elt_tx_payload_t tx_payload;
-
-    assign tx_payload     = elt_tx_payload_t'(head_payload_q);
-    assign entry_two_step = payload[TxTwoStepBit];
-
-    always_comb begin
-      head             = '0;
-      head.kind        = elt_kind_e'({1'b0, tx_payload.kind});
-      head.unlocked    = !tx_payload.locked;
-      head.speculative = tx_payload.speculative;
-      head.two_step    = tx_payload.two_step;
-      head.key         = next_q;
-      head.payload     = tx_payload.frame_id;
-    end
-  end
-
-  // Entry take
-  logic head_drop;
-  logic head_free;
-  logic take_entry;
-  logic take_mark;
-  logic take_event;
-  logic drop_event;
-  logic event_ready;
-  logic event_live;
-  logic base_live;
-  logic mark_live;
-
-  // A restart waits at the FIFO head until the port has closed its old life
-  assign restart_waiting = rd_valid && tag == TagRestart && open;
-
-  assign head_live = epoch_live(next_q.epoch, cur_epoch, step_pending);
-  assign head_drop = head_valid && (!head_live || !open);
-  assign head_free = !head_valid || head_take || head_drop;
-
-  // An event shares the epoch of its base, so its epoch is known before the rebuild. It is
-  // dropped, with no need for a free head, while the port is closed, when no mark has come
-  // before it, or when its epoch is dead.
-  assign base_live = epoch_live(base_q.epoch, cur_epoch, step_pending);
-  assign mark_live = epoch_live(mark_capture.epoch, cur_epoch, step_pending);
-  assign event_ready = rd_valid && !hold && tag == TagEvent;
-  assign event_live = open && base_valid && base_live;
-  assign drop_event = event_ready && !event_live;
-  assign take_event = event_ready && event_live && head_free;
-  assign take_mark = rd_valid && !hold && !restart_waiting && (tag == TagMark || tag == TagRestart);
-  assign take_entry = take_mark || take_event || drop_event ||
-                      (rd_valid && !hold && tag == TagLoss);
-  assign rd_en = take_entry;
-
+  // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_valid <= 1'b0;
-      head_valid <= 1'b0;
+      head_valid_q   <= '0;
+      base_valid_q   <= '0;
+      restart_seen_q <= '0;
+      alternate_q    <= 1'b0;
     end else begin
-      if (take_mark) begin
-        base_valid <= 1'b1;
+      if (needy[StreamTx] && needy[StreamRx]) begin
+        alternate_q <= !alternate_q;
       end
 
-      if (take_event) begin
-        head_valid <= 1'b1;
-      end else if (head_free) begin
-        head_valid <= 1'b0;
+      for (int s = 0; s < 2; s++) begin
+        if (take_event && stream == 1'(s)) begin
+          head_valid_q[s] <= 1'b1;
+        end else if (head_free[s]) begin
+          head_valid_q[s] <= 1'b0;
+        end
+
+        if (take_mark && next_load && stream == 1'(s)) begin
+          base_valid_q[s] <= 1'b1;
+        end
+
+        if (pop[s]) begin
+          restart_seen_q[s] <= 1'b0;
+        end else if (rd_data_valid && stream == 1'(s) && entry_restart_open) begin
+          restart_seen_q[s] <= 1'b1;
+        end
       end
     end
   end
 
-  // Base, next time and head payload behind clock gates, with no reset: the valid bits
-  // cover them. The next time follows the base whenever the stream has no head after
-  // this cycle, as long as the base is in a live epoch.
-  logic         base_load;
-  logic         next_load;
-  logic         next_live;
-  elt_capture_t base_d;
-  logic         base_clk;
-  logic         next_clk;
-  logic         head_clk;
+  // Next times and head payloads behind clock gates, with no reset: the valid bits
+  // cover them
+  for (genvar s = 0; s < 2; s++) begin : g_next
+    logic         next_clk;
+    elt_capture_t next_stream_q;
 
-  assign base_load = take_mark || take_event || (drop_event && base_valid);
-  assign base_d    = take_mark ? mark_capture : rebuilt;
+    elt_clock_gate u_next_gate (
+        .clk        (clk),
+        .enable     (next_load && stream == 1'(s)),
+        .test_enable(1'b0),
+        .gated_clk  (next_clk)
+    );
 
-  // The base still follows a dead epoch, so its later deltas are judged dead too, but the
-  // next time keeps the last live value. A restart is always loaded, because it arrives
-  // with the port closed and it is what makes the next time valid after a reset.
-  assign next_live = take_mark ? mark_live || tag == TagRestart : base_live;
-  assign next_load = head_free && (base_load || head_valid) && next_live;
+    always_ff @(posedge next_clk) begin
+      next_stream_q <= rd_data.capture;
+    end
 
-  elt_clock_gate u_base_gate (
-      .clk        (clk),
-      .enable     (base_load),
-      .test_enable(1'b0),
-      .gated_clk  (base_clk)
-  );
-
-  elt_clock_gate u_next_gate (
-      .clk        (clk),
-      .enable     (next_load),
-      .test_enable(1'b0),
-      .gated_clk  (next_clk)
-  );
-
-  elt_clock_gate u_head_gate (
-      .clk        (clk),
-      .enable     (take_event),
-      .test_enable(1'b0),
-      .gated_clk  (head_clk)
-  );
-
-  always_ff @(posedge base_clk) begin
-    base_q <= base_d;
+    assign next_q[s] = next_stream_q;
   end
 
-  always_ff @(posedge next_clk) begin
-    next_q <= base_load ? base_d : base_q;
+  logic tx_payload_clk;
+  logic rx_payload_clk;
+
+  elt_clock_gate u_tx_payload_gate (
+      .clk        (clk),
+      .enable     (take_event && stream == 1'(StreamTx)),
+      .test_enable(1'b0),
+      .gated_clk  (tx_payload_clk)
+  );
+
+  elt_clock_gate u_rx_payload_gate (
+      .clk        (clk),
+      .enable     (take_event && stream == 1'(StreamRx)),
+      .test_enable(1'b0),
+      .gated_clk  (rx_payload_clk)
+  );
+
+  always_ff @(posedge tx_payload_clk) begin
+    tx_payload_q <= entry_tx_payload;
   end
 
-  always_ff @(posedge head_clk) begin
-    head_payload_q <= payload;
+  always_ff @(posedge rx_payload_clk) begin
+    rx_payload_q <= elt_rx_payload_t'(rd_data.payload[RxPayloadWidth-1:0]);
   end
 
-  // The pre-merge reads the frontier only while the head is empty, where it equals the
-  // next time, so both outputs come from that one register
-  assign frontier_valid = base_valid;
-  assign frontier = next_q;
+  // Losses seen by each stream. A two-step capture is dropped without a count, because
+  // it was never going to the log and the gap records count log records only.
+  for (genvar s = 0; s < 2; s++) begin : g_lost
+    logic here;
 
-  // Losses seen by this stream. A two-step capture is dropped without a count, because it
-  // was never going to the log and the gap records count log records only.
-  assign lost_inc = (rd_valid && !hold && tag == TagLoss ? {1'b0, loss_count} : '0) +
-                    (EntryLossWidth + 1)'(head_drop && !head.two_step) +
-                    (EntryLossWidth + 1)'(drop_event && !entry_two_step);
+    assign here = stream == 1'(s);
+    assign stream_lost[s] =
+        (take_loss && here ? {1'b0, rd_data.capture[EntryLossWidth-1:0]} : '0) +
+        (EntryLossWidth + 1)'(head_drop[s] && !head[s].two_step) +
+        (EntryLossWidth + 1)'(drop_event && here && !entry_two_step);
+  end
+
+  // Port source
+  elt_merger_premerge #(
+      .HasRx(HasRx)
+  ) u_premerge (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tx_fifo_valid     (fifo_valid[StreamTx]),
+      .tx_restart_waiting(restart_waiting[StreamTx]),
+      .tx_head_valid     (head_valid_q[StreamTx]),
+      .tx_head_live      (head_live[StreamTx]),
+      .tx_head           (head[StreamTx]),
+      .tx_frontier_valid (base_valid_q[StreamTx]),
+      .tx_frontier       (next_q[StreamTx]),
+      .tx_take           (head_take[StreamTx]),
+      .rx_fifo_valid     (fifo_valid[StreamRx]),
+      .rx_restart_waiting(restart_waiting[StreamRx]),
+      .rx_head_valid     (head_valid_q[StreamRx]),
+      .rx_head_live      (head_live[StreamRx]),
+      .rx_head           (head[StreamRx]),
+      .rx_frontier_valid (base_valid_q[StreamRx]),
+      .rx_frontier       (next_q[StreamRx]),
+      .rx_take           (head_take[StreamRx]),
+      .open              (open),
+      .hold              (hold),
+      .tx_first          (tx_first),
+      .port_ok           (port_ok),
+      .port_acquired     (port_acquired),
+      .exclude_reason    (exclude_reason),
+      .step_pending      (step_pending),
+      .last_valid        (last_valid),
+      .last_key          (last_key),
+      .succ_offer        (succ_offer),
+      .succ              (succ),
+      .succ_take         (succ_take),
+      .head_valid        (head_valid),
+      .head_pop          (head_pop),
+      .frontier_valid    (frontier_valid),
+      .frontier          (frontier),
+      .gating            (gating),
+      .succ_lost         (succ_lost)
+  );
 
 `ifndef SYNTHESIS
-  if (FinePerSec[EntryDeltaWidth-1:0] != '0) begin : g_bad_delta
-    $error("elt_merger_reader needs a second with no bits below the delta");
-  end
-
   // Handshakes
-  a_take_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_valid);
+  a_pop_needs_data :
+  assert property (@(posedge clk) disable iff (!rst_n) |pop |-> rd_data_valid);
 
-  a_head_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) head_take |-> head_valid && head_live);
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
 
-  a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    head_valid && !head_free |=> head_valid && $stable(
-      head
-  ));
+  a_read_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> !$isunknown(rd_data.tag));
 
-  a_next_is_base :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    base_valid && !head_valid && base_live && $past(
-      base_live
-  ) |-> next_q == base_q);
+  for (genvar s = 0; s < 2; s++) begin : g_check
+    a_head_take_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_take[s] |-> head_valid_q[s] && head_live[s]);
 
-  // Stream invariants
-  a_restart_not_taken_open :
-  assert property (@(posedge clk) disable iff (!rst_n) restart_waiting |-> !rd_en);
+    a_head_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid_q[s] && !head_free[s] |=> head_valid_q[s] && $stable(
+        head[s]
+    ));
 
-  a_head_taken_live :
-  assert property (@(posedge clk) disable iff (!rst_n) take_event |=> epoch_live(
-      next_q.epoch, $past(cur_epoch), $past(step_pending)
-  ));
+    a_restart_kept_open :
+    assert property (@(posedge clk) disable iff (!rst_n) restart_waiting[s] |-> !pop[s]);
 
-  // Within an epoch the frontier of an open stream only moves forward, and it never moves
-  // into a dead epoch
-  a_frontier_not_back :
-  assert property (@(posedge clk) disable iff (!rst_n) open && frontier_valid && $past(
-      open && frontier_valid
-  ) && frontier.epoch == $past(
-      frontier.epoch
-  ) |-> !capture_before(
-      frontier, $past(frontier)
-  ));
+    // Within an epoch the next time of an open stream only moves forward, and it never
+    // moves into a dead epoch
+    a_next_not_back :
+    assert property (@(posedge clk) disable iff (!rst_n) open && base_valid_q[s] && $past(
+        open && base_valid_q[s]
+    ) && next_q[s].epoch == $past(
+        next_q[s].epoch
+    ) |-> !capture_before(
+        next_q[s], $past(next_q[s])
+    ));
 
-  a_frontier_live :
-  assert property (@(posedge clk) disable iff (!rst_n) open && frontier_valid && $past(
-      open && frontier_valid
-  ) && frontier != $past(
-      frontier
-  ) |-> epoch_live(
-      frontier.epoch, $past(cur_epoch), $past(step_pending)
-  ));
-
+    a_next_live :
+    assert property (@(posedge clk) disable iff (!rst_n) open && base_valid_q[s] && $past(
+        open && base_valid_q[s]
+    ) && next_q[s] != $past(
+        next_q[s]
+    ) |-> epoch_live(
+        next_q[s].epoch, $past(cur_epoch), $past(step_pending)
+    ));
+  end
 `endif
 
 endmodule

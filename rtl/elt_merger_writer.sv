@@ -1,396 +1,344 @@
-// Port-side writer of one event stream
+// Port-side writer of a port's TX and RX event streams
 //
-// We encode each event in the cycle it arrives, as a delta from the previous entry,
-// and write it to the FIFO from an output register in the next cycle. The TX writer
-// can hold one more event behind that register, and a mark still to be written waits
-// in the reference register, so a decision and a SOF of one cycle that need a mark
-// are both kept. An idle stream writes its frontier as a mark once its FIFO holds no
-// event, and events that find no room are counted and reported in a loss entry.
+// Both streams share one write port, which takes one entry a cycle, in the order held TX
+// event, new TX event, RX event, then loss entries and watermarks. The TX side keeps one
+// held event for a decision and a SOF of one cycle, and an RX event that finds the port
+// taken waits in a register of its own. Each entry carries its whole capture. An idle
+// stream writes its frontier as a watermark once its FIFO holds no event, and events that
+// find no room are counted into a loss entry.
 module elt_merger_writer
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-    parameter int unsigned Lanes = 2,
-    parameter int unsigned EventPayloadWidth = TxPayloadWidth,
-    parameter int unsigned SkidDepth = 3,
+    parameter bit HasRx = 1'b1,
+    parameter int unsigned FifoDepth = 32,
     parameter int unsigned IdleCycles = 2,
-    parameter int unsigned FifoDepth = 16,
     parameter int unsigned MarksQueued = 3,
-    parameter bit HasTwoStep = 1'b0,
-    parameter int unsigned TwoStepBit = 0,
-    localparam int unsigned LevelWidth = $clog2(FifoDepth) + 1,
-    localparam int unsigned EntryWidth = EntryTagWidth + entry_body_width(EventPayloadWidth)
+    localparam int unsigned Streams = HasRx ? 2 : 1,
+    localparam int unsigned LevelWidth = $clog2(FifoDepth) + 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic port_reset,
 
-    // Events, lane 0 first in time order
-    input logic         [Lanes-1:0]                        event_valid,
-    input elt_capture_t [Lanes-1:0]                        event_stamp,
-    input logic         [Lanes-1:0][EventPayloadWidth-1:0] event_payload,
-    input elt_capture_t                                    frontier,
+    // TX events, lane 0 first in time order
+    input logic            [1:0] tx_valid,
+    input elt_capture_t    [1:0] tx_stamp,
+    input elt_tx_payload_t [1:0] tx_payload,
+    input elt_capture_t          tx_frontier,
+
+    // RX event
+    input logic            rx_valid,
+    input elt_capture_t    rx_stamp,
+    input elt_rx_payload_t rx_payload,
+    input elt_capture_t    rx_frontier,
 
     // FIFO write side
-    output logic                  wr_en,
-    output logic [EntryWidth-1:0] wr_data,
-    input  logic                  wr_full,
-    input  logic [LevelWidth-1:0] wr_level
+    output logic                                     wr_en,
+    output logic                                     wr_stream,
+    output elt_entry_t                               wr_data,
+    input  logic       [Streams-1:0]                 wr_full,
+    input  logic       [Streams-1:0][LevelWidth-1:0] wr_level
 );
 
   localparam int unsigned IdleWidth = $clog2(IdleCycles);
-  localparam int unsigned HighWidth = FineWidth - EntryDeltaWidth;
-  localparam int unsigned DropWidth = $clog2(Lanes + 3);
+  localparam int unsigned DropWidth = 2;
+  localparam int unsigned RxWaitLimit = 2;
+  localparam int unsigned RxWaitWidth = 2;
   localparam logic [EntryLossWidth-1:0] LossMax = '1;
 
-  // An RX stream has at most one event per frame, so its events never meet in
-  // the writer and the RX writer keeps no held event
-  localparam bit HasHeld = Lanes > 1;
-
-  // A second in 1/16 ns, split where the delta ends
-  localparam logic [HighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:EntryDeltaWidth];
-  localparam logic [EntryDeltaWidth-1:0] SecondLow = FinePerSec[EntryDeltaWidth-1:0];
-
   typedef struct packed {
-    logic [EventPayloadWidth-1:0] payload;
-    logic [EntryDeltaWidth-1:0]   delta;
-  } event_entry_t;
+    elt_capture_t    stamp;
+    elt_tx_payload_t payload;
+  } tx_event_t;
 
-  // Arrivals
-  logic                              first_valid;
-  logic                              second_valid;
-  elt_capture_t                      stamp;
+  // Per-stream state
+  logic            [    Streams-1:0]                     restart_q;
+  logic            [    Streams-1:0][EntryLossWidth-1:0] loss_q;
+  logic            [    Streams-1:0][     IdleWidth-1:0] idle_q;
+  logic            [    Streams-1:0][    LevelWidth-1:0] tail_marks_q;
+  logic            [    Streams-1:0]                     room;
+  logic            [    Streams-1:0]                     loss_pending;
+  logic            [    Streams-1:0]                     marks_only;
+  logic            [    Streams-1:0]                     idle_done;
+  elt_capture_t    [    Streams-1:0]                     frontier;
 
-  // State
-  logic                              out_valid_q;
-  logic                              held_valid_q;
-  logic                              mark_front_q;
-  logic                              front_watermark_q;
-  logic                              mark_mid_q;
-  logic                              mark_restart_q;
-  logic                              ref_valid_q;
-  logic                              loss_pending_q;
-  logic         [EntryLossWidth-1:0] loss_q;
-  logic         [     IdleWidth-1:0] idle_q;
-  logic         [    LevelWidth-1:0] tail_marks_q;
-  event_entry_t                      out_q;
-  event_entry_t                      held_q;
-  elt_capture_t                      ref_q;
+  // TX hold and RX register
+  logic                                                  held_valid_q;
+  tx_event_t                                             held_q;
+  logic                                                  rx_valid_q;
+  logic            [RxWaitWidth-1:0]                     rx_wait_q;
+  elt_capture_t                                          rx_stamp_q;
+  elt_rx_payload_t                                       rx_payload_q;
 
-  // FIFO write: the front mark, then the output entry, then a mark for an event
-  // arriving now, then a loss entry
-  logic                              write_ok;
-  logic                              direct_mark;
-  logic                              select_front;
-  logic                              select_event;
-  logic                              select_direct;
-  logic                              select_loss;
-  logic                              write_any;
-  logic                              mark_written;
-  logic                              event_written;
-  logic                              direct_written;
-  logic                              loss_written;
+  assign frontier[StreamTx] = tx_frontier;
 
-  assign write_ok = !port_reset && !wr_full;
-  assign select_direct = direct_mark && !out_valid_q && (!mark_front_q || front_watermark_q);
-  assign select_front = mark_front_q && !select_direct;
-  assign select_event = !mark_front_q && out_valid_q;
-  assign select_loss = !mark_front_q && !out_valid_q && !direct_mark && loss_pending_q;
-  assign write_any = write_ok && (select_front || select_event || select_direct || select_loss);
-  assign mark_written = write_ok && select_front;
-  assign event_written = write_ok && select_event;
-  assign direct_written = write_ok && select_direct;
-  assign loss_written = write_ok && select_loss;
-  assign wr_en = write_any;
+  for (genvar s = 0; s < Streams; s++) begin : g_stream_state
+    assign room[s] = !port_reset && !wr_full[s];
+    assign loss_pending[s] = loss_q[s] != '0;
+    assign marks_only[s] = wr_level[s] <= tail_marks_q[s] && wr_level[s] < LevelWidth'(MarksQueued);
+    assign idle_done[s] = idle_q[s] == IdleWidth'(IdleCycles - 1);
+  end
 
+  // TX arrivals. The first lane's stamp serves both lanes, which the TX stamp unit
+  // guarantees by stamping a decision and a SOF of one cycle alike.
+  logic      first_valid;
+  logic      second_valid;
+  tx_event_t first_event;
+  tx_event_t second_event;
+
+  assign first_valid = tx_valid[0] || tx_valid[1];
+  assign second_valid = tx_valid[0] && tx_valid[1];
+  assign first_event = '{
+          stamp: tx_valid[0] ? tx_stamp[0] : tx_stamp[1],
+          payload: tx_valid[0] ? tx_payload[0] : tx_payload[1]
+      };
+  assign second_event = '{stamp: tx_stamp[0], payload: tx_payload[1]};
+
+  // Write port: the TX restart or the held TX event, else a new TX event, then the RX
+  // restart or RX event, then a loss entry and last a watermark
+  logic tx_slot;
+  logic write_tx_restart;
+  logic write_held;
+  logic write_first;
+  logic write_rx_restart;
+  logic write_rx;
+  logic write_rx_now;
+  logic write_tx_loss;
+  logic write_rx_loss;
+  logic write_tx_mark;
+  logic write_rx_mark;
+  logic tx_busy;
+  logic rx_busy;
+
+  // An RX event that has waited two cycles goes ahead of TX, which only a run of TX
+  // events beyond the line rate can cause. It keeps a long TX burst from holding it back
+  // until a port reset drops it.
+  logic tx_yield;
+
+  assign write_tx_restart = room[StreamTx] && !tx_yield && restart_q[StreamTx];
+  assign write_held = room[StreamTx] && !tx_yield && !restart_q[StreamTx] && held_valid_q;
+  assign write_first = room[StreamTx] && !tx_yield && !restart_q[StreamTx] && !held_valid_q &&
+                       first_valid;
+  assign tx_slot = write_tx_restart || write_held || write_first;
+
+  if (HasRx) begin : g_rx_write
+    assign write_rx_restart = !tx_slot && room[StreamRx] && restart_q[StreamRx];
+    assign tx_yield = rx_valid_q && rx_wait_q == RxWaitWidth'(RxWaitLimit) && room[StreamRx] &&
+                      !restart_q[StreamRx];
+    assign write_rx = !tx_slot && room[StreamRx] && !restart_q[StreamRx] && rx_valid_q;
+    assign write_rx_now = !tx_slot && room[StreamRx] && !restart_q[StreamRx] && !rx_valid_q &&
+                          rx_valid;
+    assign rx_busy = write_rx_restart || write_rx || write_rx_now;
+    assign write_rx_loss = !tx_slot && !rx_busy && !write_tx_loss && room[StreamRx] &&
+                           loss_pending[StreamRx];
+    assign write_rx_mark = !tx_slot && !rx_busy && !write_tx_loss && !write_rx_loss &&
+                           !write_tx_mark && room[StreamRx] && !restart_q[StreamRx] &&
+                           !rx_valid_q && !rx_valid && idle_done[StreamRx] &&
+                           marks_only[StreamRx] && !loss_pending[StreamRx];
+    assign frontier[StreamRx] = rx_frontier;
+  end else begin : g_no_rx_write
+    assign tx_yield = 1'b0;
+    assign write_rx_restart = 1'b0;
+    assign write_rx = 1'b0;
+    assign write_rx_now = 1'b0;
+    assign rx_busy = 1'b0;
+    assign write_rx_loss = 1'b0;
+    assign write_rx_mark = 1'b0;
+  end
+
+  assign write_tx_loss = !tx_slot && !rx_busy && room[StreamTx] && loss_pending[StreamTx];
+  assign write_tx_mark = !tx_slot && !rx_busy && !write_tx_loss && room[StreamTx] &&
+                         !restart_q[StreamTx] && !held_valid_q && !first_valid &&
+                         idle_done[StreamTx] && marks_only[StreamTx] &&
+                         !loss_pending[StreamTx];
+  assign tx_busy = tx_slot || write_tx_loss || write_tx_mark;
+
+  assign wr_en = tx_busy || rx_busy || write_rx_loss || write_rx_mark;
+  assign wr_stream = !tx_busy;
+
+  // Entry
   always_comb begin
     wr_data = '0;
-    if (select_front) begin
-      wr_data[EntryWidth-1-:EntryTagWidth] = mark_restart_q ? TagRestart : TagMark;
-      wr_data[CaptureWidth-1:0]            = ref_q;
-    end else if (select_event) begin
-      wr_data[EntryWidth-1-:EntryTagWidth]           = TagEvent;
-      wr_data[EntryDeltaWidth+EventPayloadWidth-1:0] = out_q;
-    end else if (select_direct) begin
-      wr_data[EntryWidth-1-:EntryTagWidth] = ref_valid_q ? TagMark : TagRestart;
-      wr_data[CaptureWidth-1:0]            = stamp;
+    if (write_tx_restart) begin
+      wr_data.tag     = TagRestart;
+      wr_data.capture = tx_frontier;
+    end else if (write_held) begin
+      wr_data.tag     = TagEvent;
+      wr_data.capture = held_q.stamp;
+      wr_data.payload = EntryPayloadWidth'(held_q.payload);
+    end else if (write_first) begin
+      wr_data.tag     = TagEvent;
+      wr_data.capture = first_event.stamp;
+      wr_data.payload = EntryPayloadWidth'(first_event.payload);
+    end else if (write_rx_restart) begin
+      wr_data.tag     = TagRestart;
+      wr_data.capture = frontier[Streams-1];
+    end else if (write_rx) begin
+      wr_data.tag     = TagEvent;
+      wr_data.capture = rx_stamp_q;
+      wr_data.payload = EntryPayloadWidth'(rx_payload_q);
+    end else if (write_rx_now) begin
+      wr_data.tag     = TagEvent;
+      wr_data.capture = rx_stamp;
+      wr_data.payload = EntryPayloadWidth'(rx_payload);
+    end else if (write_tx_loss) begin
+      wr_data.tag     = TagLoss;
+      wr_data.capture = elt_capture_t'(CaptureWidth'(loss_q[StreamTx]));
+    end else if (write_rx_loss) begin
+      wr_data.tag     = TagLoss;
+      wr_data.capture = elt_capture_t'(CaptureWidth'(loss_q[Streams-1]));
     end else begin
-      wr_data[EntryWidth-1-:EntryTagWidth] = TagLoss;
-      wr_data[EntryLossWidth-1:0]          = loss_q;
+      wr_data.tag     = TagMark;
+      wr_data.capture = write_tx_mark ? tx_frontier : frontier[Streams-1];
     end
   end
 
-  // What is left once this cycle's write is done
-  logic left_out_valid;
-  logic left_held_valid;
-  logic left_mark;
-  logic front_kept;
-  logic held_moves;
-
-  assign held_moves      = event_written && held_valid_q;
-  assign left_out_valid  = event_written ? held_valid_q : out_valid_q;
-  assign left_held_valid = held_valid_q && !event_written;
-  assign front_kept      = mark_front_q && !mark_written && !direct_written;
-  assign left_mark       = front_kept || mark_mid_q;
-
-  // Arrivals. The first lane's stamp serves every lane, which the TX stamp unit
-  // guarantees by stamping a decision and a SOF of one cycle alike. With no event
-  // the frontier takes its place, for a watermark.
-  logic [EventPayloadWidth-1:0] first_payload;
-  logic [EventPayloadWidth-1:0] second_payload;
-
-  if (Lanes == 1) begin : g_one_lane
-    assign first_valid    = event_valid[0];
-    assign second_valid   = 1'b0;
-    assign stamp          = event_valid[0] ? event_stamp[0] : frontier;
-    assign first_payload  = event_payload[0];
-    assign second_payload = '0;
-  end else begin : g_two_lanes
-    assign first_valid = event_valid[0] || event_valid[1];
-    assign second_valid = event_valid[0] && event_valid[1];
-    assign stamp = elt_capture_t'(({CaptureWidth{event_valid[0]}} & event_stamp[0]) |
-                                  ({CaptureWidth{!event_valid[0] && event_valid[1]}} & event_stamp[1]) |
-                                  ({CaptureWidth{!first_valid}} & frontier));
-    assign first_payload = event_valid[0] ? event_payload[0] : event_payload[1];
-    assign second_payload = event_payload[1];
-  end
-
-  // Delta from the reference, on the low 11 bits only. The upper bits need just
-  // equality checks, and the next-second case is the same difference plus the low
-  // part of one second.
-  logic [      FineWidth-1:0] stamp_fine;
-  logic [      FineWidth-1:0] ref_fine;
-  logic [EntryDeltaWidth+1:0] low_diff;
-  logic [EntryDeltaWidth+1:0] next_diff;
-  logic                       borrow;
-  logic                       same_sec;
-  logic                       next_sec;
-  logic                       same_fits;
-  logic                       next_fits;
-  logic [EntryDeltaWidth-1:0] delta;
-  logic                       need_mark;
-
-  assign stamp_fine = {stamp.ns, stamp.subns};
-  assign ref_fine   = {ref_q.ns, ref_q.subns};
-
-  always_comb begin
-    low_diff = {2'b00, stamp_fine[EntryDeltaWidth-1:0]} - {2'b00, ref_fine[EntryDeltaWidth-1:0]};
-    next_diff = low_diff + {2'b00, SecondLow};
-    borrow = low_diff[EntryDeltaWidth+1];
-    same_sec = stamp.sec == ref_q.sec;
-    next_sec = stamp.sec == ref_q.sec + 1'b1;
-
-    same_fits = same_sec && (borrow ?
-        stamp_fine[FineWidth-1:EntryDeltaWidth] == ref_fine[FineWidth-1:EntryDeltaWidth] + 1'b1 :
-        stamp_fine[FineWidth-1:EntryDeltaWidth] == ref_fine[FineWidth-1:EntryDeltaWidth]);
-
-    // Across the second the stamp must sit in its first 128 ns and the reference in
-    // the last 128 ns of the second before, so the upper part compares to constants
-    next_fits = next_sec && stamp_fine[FineWidth-1:EntryDeltaWidth] == '0 && (
-        (next_diff[EntryDeltaWidth+1:EntryDeltaWidth] == 2'b00 &&
-         ref_fine[FineWidth-1:EntryDeltaWidth] == SecondHigh) ||
-        (next_diff[EntryDeltaWidth+1:EntryDeltaWidth] == 2'b11 &&
-         ref_fine[FineWidth-1:EntryDeltaWidth] == SecondHigh - 1'b1));
-
-    delta = same_sec ? low_diff[EntryDeltaWidth-1:0] : next_diff[EntryDeltaWidth-1:0];
-    need_mark = !ref_valid_q || stamp.epoch != ref_q.epoch || !(same_fits || next_fits);
-  end
-
-  // A new epoch or a restart needs no delta logic to see, so when the writer is
-  // empty its mark goes to the FIFO in the cycle the event arrives. This keeps the
-  // FIFO slot of that cycle, which a decision and a SOF at a step need. Such a mark
-  // also replaces a watermark still waiting, because it carries a later time.
-  assign direct_mark = first_valid && (!ref_valid_q || stamp.epoch != ref_q.epoch);
-
-  // Room: the output register, the held event and one mark kept in the reference.
-  // A mark still waiting from an earlier cycle pins the reference, so nothing new
-  // is taken then.
-  logic take_first;
-  logic take_second;
-  logic first_to_held;
-
-  assign take_first = !port_reset && first_valid && !left_mark &&
-                      (HasHeld ? !left_held_valid : !left_out_valid);
-  assign take_second = take_first && second_valid && !left_out_valid;
-  assign first_to_held = HasHeld && left_out_valid;
-
-  event_entry_t first_entry;
-  event_entry_t second_entry;
-
-  assign first_entry  = '{payload: first_payload, delta: need_mark ? '0 : delta};
-  assign second_entry = '{payload: second_payload, delta: '0};
-
-  // Watermark once the stream has been idle and every entry it still sees in the FIFO
-  // is a mark. The reader takes marks without waiting, so we do not wait for the pointer
-  // round trip to show an empty FIFO, which would space the watermarks about 8 port
-  // cycles apart. At most MarksQueued marks are left unread.
-  logic idle_now;
-  logic frontier_ahead;
-  logic marks_only;
-  logic write_watermark;
-
-  assign idle_now = !first_valid && !out_valid_q && !held_valid_q && !mark_front_q && !mark_mid_q;
-  assign frontier_ahead = !ref_valid_q || capture_before(ref_q, frontier);
-  assign marks_only = wr_level <= tail_marks_q && wr_level < LevelWidth'(MarksQueued);
-  assign write_watermark = !port_reset && idle_now && !loss_pending_q && marks_only &&
-                           idle_q == IdleWidth'(IdleCycles - 1) && frontier_ahead;
-
-  // Event registers and reference, each behind its own clock gate
-  logic out_load;
+  // TX hold. A held event leaves when the port writes it, and then a new first event may
+  // take its place. A second event of a cycle needs the first written at once.
   logic held_load;
-  logic ref_load;
-  logic out_clk;
-  logic ref_clk;
+  logic take_first_to_held;
+  logic take_second;
+  logic held_next;
+  logic held_clk;
 
-  assign out_load  = held_moves || (take_first && !first_to_held);
-  assign held_load = (take_first && first_to_held) || take_second;
-  assign ref_load  = take_first || write_watermark;
+  assign take_first_to_held = !port_reset && first_valid && !restart_q[StreamTx] &&
+                              !write_first && (!held_valid_q || write_held);
+  assign take_second = !port_reset && second_valid && write_first;
+  assign held_load = take_first_to_held || take_second;
+  assign held_next = (held_valid_q && !write_held) || held_load;
 
-  elt_clock_gate u_out_gate (
+  elt_clock_gate u_held_gate (
       .clk        (clk),
-      .enable     (out_load),
+      .enable     (held_load),
       .test_enable(1'b0),
-      .gated_clk  (out_clk)
+      .gated_clk  (held_clk)
   );
 
-  elt_clock_gate u_ref_gate (
-      .clk        (clk),
-      .enable     (ref_load),
-      .test_enable(1'b0),
-      .gated_clk  (ref_clk)
-  );
-
-  always_ff @(posedge out_clk) begin
-    out_q <= held_moves ? held_q : first_entry;
+  always_ff @(posedge held_clk) begin
+    held_q <= take_second ? second_event : first_event;
   end
 
-  always_ff @(posedge ref_clk) begin
-    ref_q <= stamp;
-  end
+  // RX register: a new event replaces one written this cycle
+  logic rx_take;
+  logic rx_clk;
 
-  // Held event and the mark ahead of it
-  if (HasHeld) begin : g_held
-    logic held_clk;
+  if (HasRx) begin : g_rx_register
+    assign rx_take = !port_reset && rx_valid && !restart_q[StreamRx] && !write_rx_now &&
+                     (!rx_valid_q || write_rx);
 
-    elt_clock_gate u_held_gate (
+    elt_clock_gate u_rx_gate (
         .clk        (clk),
-        .enable     (held_load),
+        .enable     (rx_take),
         .test_enable(1'b0),
-        .gated_clk  (held_clk)
+        .gated_clk  (rx_clk)
     );
 
-    always_ff @(posedge held_clk) begin
-      held_q <= first_to_held ? first_entry : second_entry;
+    always_ff @(posedge rx_clk) begin
+      rx_stamp_q   <= rx_stamp;
+      rx_payload_q <= rx_payload;
     end
+  end else begin : g_no_rx_register
+    logic unused_rx;
+
+    assign rx_take      = 1'b0;
+    assign rx_clk       = 1'b0;
+    assign rx_stamp_q   = '0;
+    assign rx_payload_q = '0;
+    assign unused_rx    = ^{rx_valid, rx_stamp, rx_payload, rx_frontier, rx_clk};
+  end
+
+  // Drops. Two-step captures go without a count, because a gap record counts log
+  // records only. A port reset drops the held events into the count.
+  logic [Streams-1:0][DropWidth-1:0] dropped;
+
+  always_comb begin
+    dropped = '0;
+    dropped[StreamTx] = DropWidth'(first_valid && !write_first && !take_first_to_held &&
+                                   !first_event.payload.two_step) +
+                        DropWidth'(second_valid && !take_second && !tx_payload[1].two_step);
+    if (port_reset) begin
+      dropped[StreamTx] = dropped[StreamTx] + DropWidth'(held_valid_q && !held_q.payload.two_step);
+    end
+    if (HasRx) begin
+      dropped[Streams-1] = DropWidth'(rx_valid && !rx_take && !write_rx_now) +
+                           DropWidth'(port_reset && rx_valid_q);
+    end
+  end
+
+  // Per-stream control
+  logic [Streams-1:0] loss_written;
+  logic [Streams-1:0] event_written;
+  logic [Streams-1:0] mark_written;
+  logic [Streams-1:0] stream_busy;
+  logic [Streams-1:0] stream_active;
+
+  assign loss_written[StreamTx]  = write_tx_loss;
+  assign event_written[StreamTx] = write_held || write_first;
+  assign mark_written[StreamTx]  = write_tx_restart || write_tx_mark;
+  assign stream_busy[StreamTx]   = tx_busy;
+  assign stream_active[StreamTx] = first_valid || held_valid_q;
+
+  if (HasRx) begin : g_rx_control
+    assign loss_written[StreamRx]  = write_rx_loss;
+    assign event_written[StreamRx] = write_rx || write_rx_now;
+    assign mark_written[StreamRx]  = write_rx_restart || write_rx_mark;
+    assign stream_busy[StreamRx]   = rx_busy || write_rx_loss || write_rx_mark;
+    assign stream_active[StreamRx] = rx_valid || rx_valid_q;
+  end
+
+  for (genvar s = 0; s < Streams; s++) begin : g_stream
+    logic [EntryLossWidth:0] loss_sum;
+
+    assign loss_sum = {1'b0, loss_written[s] ? '0 : loss_q[s]} + (EntryLossWidth + 1)'(dropped[s]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        held_valid_q <= 1'b0;
-        mark_mid_q   <= 1'b0;
-      end else if (port_reset) begin
-        held_valid_q <= 1'b0;
-        mark_mid_q   <= 1'b0;
+        restart_q[s]    <= 1'b1;
+        loss_q[s]       <= '0;
+        idle_q[s]       <= '0;
+        tail_marks_q[s] <= '0;
       end else begin
-        held_valid_q <= left_held_valid || (take_first && first_to_held) || take_second;
-        mark_mid_q <= (mark_mid_q && !event_written) || (take_first && need_mark && first_to_held);
-      end
-    end
-  end else begin : g_no_held
-    logic unused_held;
+        loss_q[s] <= loss_sum[EntryLossWidth] ? LossMax : loss_sum[EntryLossWidth-1:0];
 
-    assign held_valid_q = 1'b0;
-    assign mark_mid_q   = 1'b0;
-    assign held_q       = '0;
-    assign unused_held  = ^{held_load, second_entry, first_to_held};
-  end
+        if (port_reset) begin
+          restart_q[s] <= 1'b1;
+        end else if (mark_written[s] && restart_q[s]) begin
+          restart_q[s] <= 1'b0;
+        end
 
-  // Two-step captures that find no room are dropped without a count, because a gap
-  // record counts log records only
-  logic first_counted;
-  logic second_counted;
-  logic out_counted;
-  logic held_counted;
+        // Marks written since the last event or loss entry
+        if (event_written[s] || loss_written[s]) begin
+          tail_marks_q[s] <= '0;
+        end else if (mark_written[s] && tail_marks_q[s] != '1) begin
+          tail_marks_q[s] <= tail_marks_q[s] + 1'b1;
+        end
 
-  if (HasTwoStep) begin : g_two_step
-    assign first_counted  = !first_payload[TwoStepBit];
-    assign second_counted = !second_payload[TwoStepBit];
-    assign out_counted    = !out_q.payload[TwoStepBit];
-    assign held_counted   = !held_q.payload[TwoStepBit];
-  end else begin : g_no_two_step
-    assign first_counted  = 1'b1;
-    assign second_counted = 1'b1;
-    assign out_counted    = 1'b1;
-    assign held_counted   = 1'b1;
-  end
-
-  // Losses, saturating. A port reset drops the held events into the count. We add the
-  // drops of a cycle in the next one, from a register, because the drop decision comes
-  // late and the add and the saturation behind it missed the port clock.
-  logic [     DropWidth-1:0] dropped;
-  logic [     DropWidth-1:0] dropped_q;
-  logic [  EntryLossWidth:0] loss_sum;
-  logic [EntryLossWidth-1:0] loss_next;
-
-  always_comb begin
-    dropped = DropWidth'(first_valid && !take_first && first_counted) +
-              DropWidth'(second_valid && !take_second && second_counted);
-    if (port_reset) begin
-      dropped = dropped + DropWidth'(out_valid_q && out_counted) +
-                DropWidth'(held_valid_q && held_counted);
-    end
-    loss_sum = {1'b0, loss_q} + (EntryLossWidth + 1)'(dropped_q);
-    if (loss_written) begin
-      loss_next = EntryLossWidth'(dropped_q);
-    end else begin
-      loss_next = loss_sum[EntryLossWidth] ? LossMax : loss_sum[EntryLossWidth-1:0];
-    end
-  end
-
-  // Control
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q       <= 1'b0;
-      mark_front_q      <= 1'b0;
-      front_watermark_q <= 1'b0;
-      mark_restart_q    <= 1'b0;
-      ref_valid_q       <= 1'b0;
-      loss_q            <= '0;
-      dropped_q         <= '0;
-      loss_pending_q    <= 1'b0;
-      idle_q            <= '0;
-      tail_marks_q      <= '0;
-    end else begin
-      dropped_q      <= dropped;
-      loss_q         <= loss_next;
-      loss_pending_q <= (loss_pending_q && !loss_written) || dropped_q != '0;
-
-      // Marks written since the last event or loss entry
-      if (event_written || loss_written) begin
-        tail_marks_q <= '0;
-      end else if ((mark_written || direct_written) && tail_marks_q != '1) begin
-        tail_marks_q <= tail_marks_q + 1'b1;
-      end
-
-      if (port_reset) begin
-        out_valid_q <= 1'b0;
-        mark_front_q <= 1'b0;
-        front_watermark_q <= 1'b0;
-        ref_valid_q <= 1'b0;
-      end else begin
-        out_valid_q <= left_out_valid || take_first;
-        mark_front_q <= front_kept || (mark_mid_q && event_written) || write_watermark ||
-                        (take_first && need_mark && !first_to_held && !direct_written);
-        front_watermark_q <= write_watermark || (front_kept && front_watermark_q);
-        if (ref_load) begin
-          mark_restart_q <= !ref_valid_q;
-          ref_valid_q    <= 1'b1;
+        if (stream_active[s] || stream_busy[s] || port_reset) begin
+          idle_q[s] <= '0;
+        end else if (!idle_done[s]) begin
+          idle_q[s] <= idle_q[s] + 1'b1;
         end
       end
+    end
+  end
 
-      if (!idle_now || write_any || port_reset) begin
-        idle_q <= '0;
-      end else if (idle_q != IdleWidth'(IdleCycles - 1)) begin
-        idle_q <= idle_q + 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= 1'b0;
+      rx_valid_q   <= 1'b0;
+      rx_wait_q    <= '0;
+    end else if (port_reset) begin
+      held_valid_q <= 1'b0;
+      rx_valid_q   <= 1'b0;
+      rx_wait_q    <= '0;
+    end else begin
+      held_valid_q <= held_next;
+      rx_valid_q   <= HasRx && ((rx_valid_q && !write_rx) || rx_take);
+      if (rx_take) begin
+        rx_wait_q <= '0;
+      end else if (rx_valid_q && rx_wait_q != RxWaitWidth'(RxWaitLimit)) begin
+        rx_wait_q <= rx_wait_q + 1'b1;
       end
     end
   end
@@ -410,56 +358,45 @@ module elt_merger_writer
 
   assign checked = rst_n && reset_seen;
 
-  if (Lanes < 1 || Lanes > 2) begin : g_bad_lanes
-    $error("elt_merger_writer takes one or two lanes");
-  end
-
   // Handshake
   a_no_write_when_full :
-  assert property (@(posedge clk) disable iff (!checked) wr_en |-> !wr_full);
+  assert property (@(posedge clk) disable iff (!checked)
+      wr_en |-> !wr_full[HasRx && wr_stream ? Streams - 1 : StreamTx]);
 
   a_no_write_in_port_reset :
   assert property (@(posedge clk) disable iff (!checked) port_reset |-> !wr_en);
 
   a_write_known :
-  assert property (@(posedge clk) disable iff (!checked) wr_en |-> !$isunknown(wr_data));
+  assert property (@(posedge clk) disable iff (!checked) wr_en |-> !$isunknown(wr_data.tag));
 
-  // Lanes of one cycle carry one stamp
-  if (Lanes == 2) begin : g_lane_check
-    a_lanes_one_stamp :
-    assert property (@(posedge clk) disable iff (!checked)
-        event_valid[0] && event_valid[1] |-> event_stamp[0] == event_stamp[1]);
-  end
-
-  // Ordering of marks and events
-  a_event_after_mark :
-  assert property (@(posedge clk) disable iff (!checked) event_written |-> ref_valid_q);
-
-  a_direct_mark_with_event :
-  assert property (@(posedge clk) disable iff (!checked) direct_written |-> take_first && need_mark);
-
-  a_one_mark :
-  assert property (@(posedge clk) disable iff (!checked) !(mark_front_q && mark_mid_q));
-
-  a_mid_mark_between_events :
-  assert property (@(posedge clk) disable iff (!checked) mark_mid_q |-> out_valid_q && held_valid_q);
-
-  a_held_behind_out :
-  assert property (@(posedge clk) disable iff (!checked) held_valid_q |-> out_valid_q);
-
-  a_reference_pinned :
-  assert property (@(posedge clk) disable iff (!checked) left_mark |-> !ref_load);
-
-  a_watermark_only_idle :
+  a_lanes_one_stamp :
   assert property (@(posedge clk) disable iff (!checked)
-      write_watermark |-> wr_level < LevelWidth'(MarksQueued) && !out_valid_q && !held_valid_q);
+      tx_valid[0] && tx_valid[1] |-> tx_stamp[0] == tx_stamp[1]);
 
-  a_loss_pending :
-  assert property (@(posedge clk) disable iff (!checked) loss_pending_q == (loss_q != '0));
+  // Write order
+  a_one_entry :
+  assert property (@(posedge clk) disable iff (!checked) $onehot0(
+      {
+        write_tx_restart,
+        write_held,
+        write_first,
+        write_rx_restart,
+        write_rx,
+        write_rx_now,
+        write_tx_loss,
+        write_rx_loss,
+        write_tx_mark,
+        write_rx_mark
+      }
+  ));
 
-  a_mark_then_written :
+  a_watermark_only_marks :
   assert property (@(posedge clk) disable iff (!checked)
-      mark_front_q && !wr_full && !port_reset |-> wr_en);
+      write_tx_mark |-> wr_level[StreamTx] < LevelWidth'(MarksQueued));
+
+  a_held_then_written :
+  assert property (@(posedge clk) disable iff (!checked)
+      held_valid_q && !wr_full[StreamTx] && !port_reset && !tx_yield |-> wr_en && !wr_stream);
 `endif
 
 endmodule

@@ -27,8 +27,6 @@ rtl/elt_rx_stamp.sv
 rtl/elt_port.sv
 rtl/elt_merger_writer.sv
 rtl/elt_merger_reader.sv
-rtl/elt_merger_rx_writer.sv
-rtl/elt_merger_rx_reader.sv
 rtl/elt_merger_premerge.sv
 rtl/elt_merger_release.sv
 rtl/elt_merger_output.sv

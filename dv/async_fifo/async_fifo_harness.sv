@@ -1,6 +1,7 @@
-// One FIFO under random traffic, swept over clock ratios and phases
+// One register-file FIFO under random traffic, swept over clock ratios and phases
 module async_fifo_harness #(
-  parameter int unsigned Depth = 16,
+  parameter int unsigned Depth = 32,
+  parameter int unsigned Streams = 2,
   parameter int unsigned ItemsPerPhase = 400
 ) (
   output bit done,
@@ -55,49 +56,63 @@ module async_fifo_harness #(
   end
 
   // DUT
-  logic  wr_ptr_rst_n;
-  logic  wr_rst_n;
-  logic  wr_en;
-  item_t wr_data;
-  logic  wr_full;
-  logic  wr_empty;
-  logic  [$clog2(Depth):0] wr_level;
-  logic  rd_rst_n;
-  logic  rd_en;
-  logic  rd_valid;
-  item_t rd_data;
+  localparam int unsigned LevelWidth = $clog2(Depth) + 1;
+
+  logic                                wr_ptr_rst_n;
+  logic                                wr_rst_n;
+  logic                                wr_en;
+  logic                                wr_stream;
+  item_t                               wr_data;
+  logic  [Streams-1:0]                 wr_full;
+  logic  [Streams-1:0][LevelWidth-1:0] wr_level;
+  logic                                rd_rst_n;
+  logic  [Streams-1:0]                 rd_valid;
+  logic  [Streams-1:0]                 rd_more;
+  logic  [Streams-1:0]                 rd_pop;
+  logic                                rd_req;
+  logic                                rd_req_stream;
+  logic                                rd_data_valid;
+  logic                                rd_data_stream;
+  item_t                               rd_data;
 
   elt_async_fifo #(
-    .data_t(item_t),
-    .Depth (Depth)
+    .data_t (item_t),
+    .Depth  (Depth),
+    .Streams(Streams)
   ) u_dut (
-    .wr_clk       (wr_clk),
-    .wr_ptr_rst_n (wr_ptr_rst_n),
-    .wr_rst_n     (wr_rst_n),
-    .wr_en        (wr_en),
-    .wr_data      (wr_data),
-    .wr_full      (wr_full),
-    .wr_empty     (wr_empty),
-    .wr_level     (wr_level),
-    .rd_clk       (rd_clk),
-    .rd_rst_n     (rd_rst_n),
-    .rd_en        (rd_en),
-    .rd_valid     (rd_valid),
-    .rd_data      (rd_data)
+    .wr_clk        (wr_clk),
+    .wr_ptr_rst_n  (wr_ptr_rst_n),
+    .wr_rst_n      (wr_rst_n),
+    .wr_en         (wr_en),
+    .wr_stream     (wr_stream),
+    .wr_data       (wr_data),
+    .wr_full       (wr_full),
+    .wr_level      (wr_level),
+    .rd_clk        (rd_clk),
+    .rd_rst_n      (rd_rst_n),
+    .rd_valid      (rd_valid),
+    .rd_more       (rd_more),
+    .rd_pop        (rd_pop),
+    .rd_req        (rd_req),
+    .rd_req_stream (rd_req_stream),
+    .rd_data_valid (rd_data_valid),
+    .rd_data_stream(rd_data_stream),
+    .rd_data       (rd_data)
   );
 
   // Stimulus state
   bit                 running;
   bit                 port_hold;
   bit                 want_write;
-  bit                 want_read;
+  bit                 want_pop;
   int unsigned        write_percent = 50;
   int unsigned        read_percent = 50;
   int unsigned        port_reset_left;
   logic        [15:0] next_seq;
-  item_t              scoreboard         [$];
+  item_t              scoreboard         [Streams][$];
   int unsigned        accepted;
   int unsigned        delivered;
+  int unsigned        stream_index;
 
   // Coverage counters
   int unsigned        full_cycles;
@@ -105,37 +120,45 @@ module async_fifo_harness #(
   int unsigned        poison_offers;
   int unsigned        port_resets;
   int unsigned        first_cycle_writes;
+  int unsigned        head_checks;
 
   // Never offer a write to a full FIFO while the port is out of reset
-  assign wr_en = want_write && (!wr_full || !wr_rst_n);
-  assign rd_en = want_read && rd_valid;
+  assign stream_index = Streams > 1 ? int'(wr_stream) : 0;
+  assign wr_en = want_write && (!wr_full[stream_index] || !wr_rst_n);
+
+  // The reader pops the head on the read data when it wants to
+  for (genvar s = 0; s < Streams; s++) begin : g_pop
+    assign rd_pop[s] = want_pop && rd_data_valid && (Streams == 1 || rd_data_stream == 1'(s));
+  end
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passes++;
     end else begin
       fails++;
-      $error("depth %0d: %s", Depth, what);
+      $error("depth %0d, %0d streams: %s", Depth, Streams, what);
     end
   endtask
 
   // Writer
   always @(posedge wr_clk) begin
     if (wr_ptr_rst_n === 1'b1) begin
-      if (wr_empty) begin
-        check(scoreboard.size() == 0, "wr_empty with entries unread");
-        empty_checks++;
+      for (int s = 0; s < Streams; s++) begin
+        if (wr_level[s] == 0) begin
+          check(scoreboard[s].size() == 0, "level zero with entries unread");
+          empty_checks++;
+        end
+        if (wr_full[s]) begin
+          full_cycles++;
+        end
+        // The level lags reads only, so it never shows fewer entries than are unread
+        check(wr_level[s] >= scoreboard[s].size() && wr_level[s] <= Depth, $sformatf(
+              "stream %0d level %0d with %0d entries unread", s, wr_level[s],
+              scoreboard[s].size()));
       end
-      if (wr_full) begin
-        full_cycles++;
-      end
-      // The level lags reads only, so it never shows fewer entries than are unread
-      check(wr_level >= scoreboard.size() && wr_level <= Depth, $sformatf(
-            "wr_level %0d with %0d entries unread", wr_level, scoreboard.size()));
-      check(wr_empty == (wr_level == 0), "wr_empty and wr_level disagree");
-      if (wr_en && wr_rst_n && !wr_full) begin
+      if (wr_en && wr_rst_n && !wr_full[stream_index]) begin
         check(wr_data.tag != PoisonTag, "poison offered while out of reset");
-        scoreboard.push_back(wr_data);
+        scoreboard[stream_index].push_back(wr_data);
         accepted++;
         next_seq = next_seq + 1'b1;
       end
@@ -145,6 +168,7 @@ module async_fifo_harness #(
       write_percent = 10 * $urandom_range(1, 10);
     end
 
+    wr_stream <= Streams > 1 ? 1'($urandom_range(1)) : 1'b0;
     if (port_hold) begin
       wr_rst_n   <= 1'b0;
       want_write <= 1'b0;
@@ -179,25 +203,31 @@ module async_fifo_harness #(
     end
   end
 
-  // Reader
+  // Reader: every head on the read data is the oldest unread entry of its stream
   always @(posedge rd_clk) begin
+    int s;
     if (rd_rst_n === 1'b1) begin
-      if (rd_valid) begin
-        check(scoreboard.size() > 0, "head shown with nothing written");
-        if (scoreboard.size() > 0) begin
-          check(rd_data == scoreboard[0], $sformatf("head %h expected %h", rd_data, scoreboard[0]));
+      if (rd_data_valid) begin
+        s = Streams > 1 ? int'(rd_data_stream) : 0;
+        check(scoreboard[s].size() > 0, "head shown with nothing written");
+        if (scoreboard[s].size() > 0) begin
+          check(rd_data == scoreboard[s][0], $sformatf("stream %0d head %h expected %h", s,
+                rd_data, scoreboard[s][0]));
+          head_checks++;
         end
-      end
-      if (rd_en && rd_valid && scoreboard.size() > 0) begin
-        void'(scoreboard.pop_front());
-        delivered++;
+        if (want_pop && scoreboard[s].size() > 0) begin
+          void'(scoreboard[s].pop_front());
+          delivered++;
+        end
       end
     end
 
     if ($urandom_range(63) == 0) begin
       read_percent = 10 * $urandom_range(1, 10);
     end
-    want_read <= !running || ($urandom_range(99) < read_percent);
+    want_pop      <= !running || ($urandom_range(99) < read_percent);
+    rd_req        <= !running || ($urandom_range(99) < read_percent + 10);
+    rd_req_stream <= Streams > 1 ? 1'($urandom_range(1)) : 1'b0;
   end
 
   // Phases
@@ -235,15 +265,17 @@ module async_fifo_harness #(
       running = 1'b0;
 
       // Drain
-      repeat (4 * Depth + 20) @(posedge rd_clk);
+      repeat (8 * Depth + 40) @(posedge rd_clk);
       repeat (8) @(posedge wr_clk);
-      check(scoreboard.size() == 0, $sformatf(
-            "phase %0d: %0d entries lost", phase, scoreboard.size()));
+      for (int s = 0; s < Streams; s++) begin
+        check(scoreboard[s].size() == 0, $sformatf(
+              "phase %0d: %0d entries lost", phase, scoreboard[s].size()));
+      end
       check(delivered == accepted, $sformatf(
             "phase %0d: %0d written, %0d read", phase, accepted, delivered));
-      check(!rd_valid, "valid after drain");
-      check(wr_empty, "wr_empty low after drain");
-      scoreboard.delete();
+      check(rd_valid == '0, "valid after drain");
+      check(wr_level == '0, "level not zero after drain");
+      for (int s = 0; s < Streams; s++) scoreboard[s].delete();
     end
 
     check(full_cycles > 0, "FIFO never full");
@@ -251,6 +283,7 @@ module async_fifo_harness #(
     check(poison_offers > 0, "no write offered in port reset");
     check(port_resets > 0, "no port reset");
     check(first_cycle_writes > 0, "no write in the first cycle after a port reset");
+    check(head_checks > 0, "no head checked");
     $display("depth %0d: %0d port resets, %0d poison offers, %0d full cycles", Depth, port_resets,
              poison_offers, full_cycles);
     done = 1'b1;

@@ -1,108 +1,136 @@
-// Port properties of the asynchronous FIFO: order, no loss, no duplicate
+// Port properties of the register-file FIFO: order, no loss, no duplicate
 //
-// A reference array indexed by the count of accepted writes holds every entry
-// that has not been read, so each read is compared with the entry written in
-// the same position. Under FORMAL the checks are immediate assertions, which
-// the proof flow takes, and otherwise concurrent assertions.
+// Each stream has a reference array indexed by its count of accepted writes, so the head
+// on the read data is compared with the entry written in the same position. The published
+// write pointer must show a write only from the edge after it, once its row is stored.
+// Under FORMAL the checks are immediate assertions, which the proof flow takes, and
+// otherwise concurrent assertions.
 module elt_async_fifo_props #(
     parameter type data_t = logic [31:0],
-    parameter int unsigned Depth = 16
+    parameter int unsigned Depth = 32,
+    parameter int unsigned Streams = 2,
+    localparam int unsigned PtrWidth = $clog2(Depth) + 1
 ) (
-    input logic wr_clk,
-    input logic wr_ptr_rst_n,
-    input logic wr_rst_n,
-    input logic wr_en,
-    input data_t wr_data,
-    input logic wr_full,
-    input logic wr_empty,
-    input logic [$clog2(Depth):0] wr_level,
-    input logic rd_clk,
-    input logic rd_rst_n,
-    input logic rd_en,
-    input logic rd_valid,
-    input data_t rd_data
+    input logic                               wr_clk,
+    input logic                               wr_ptr_rst_n,
+    input logic                               wr_rst_n,
+    input logic                               wr_en,
+    input logic                               wr_stream,
+    input data_t                              wr_data,
+    input logic [Streams-1:0]                 wr_full,
+    input logic [Streams-1:0][  PtrWidth-1:0] wr_level,
+    input logic [Streams-1:0][  PtrWidth-1:0] wr_published,
+    input logic                               rd_clk,
+    input logic                               rd_rst_n,
+    input logic [Streams-1:0]                 rd_valid,
+    input logic [Streams-1:0]                 rd_pop,
+    input logic                               rd_data_valid,
+    input logic                               rd_data_stream,
+    input data_t                              rd_data
 );
-  localparam int unsigned CountWidth = $clog2(Depth) + 2;
-  localparam int unsigned Slots = 2 ** (CountWidth - 1);
+  localparam int unsigned CountWidth = PtrWidth + 1;
+  localparam int unsigned Slots = 2 ** PtrWidth;
 
-  // Reference entries and counts, cleared with the pointers
-  data_t                  written     [Slots];
-  logic  [CountWidth-1:0] write_count;
-  logic  [CountWidth-1:0] read_count;
-  logic  [CountWidth-1:0] unread;
-  logic                   write_taken;
-  logic                   read_taken;
+  function automatic logic [PtrWidth-1:0] gray(logic [PtrWidth-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
 
-  assign write_taken = wr_en && wr_rst_n && !wr_full;
-  assign read_taken = rd_en && rd_valid;
-  assign unread = write_count - read_count;
+  logic [Streams-1:0][CountWidth-1:0] write_count;
+  logic [Streams-1:0][CountWidth-1:0] stored_count;
+  logic [Streams-1:0][CountWidth-1:0] read_count;
+  logic [Streams-1:0][CountWidth-1:0] unread;
+  logic [Streams-1:0]                 write_taken;
+  logic                               wr_index;
+  logic                               rd_index;
 
-  always_ff @(posedge wr_clk or negedge wr_ptr_rst_n) begin
-    if (!wr_ptr_rst_n) begin
-      write_count <= '0;
-    end else if (write_taken) begin
-      write_count <= write_count + 1'b1;
+  assign wr_index = Streams > 1 ? wr_stream : 1'b0;
+  assign rd_index = Streams > 1 ? rd_data_stream : 1'b0;
+
+  for (genvar s = 0; s < Streams; s++) begin : g_stream
+    data_t written[Slots];
+
+    assign write_taken[s] = wr_en && wr_rst_n && !wr_full[s] && wr_index == 1'(s);
+    assign unread[s] = write_count[s] - read_count[s];
+
+    // Writes accepted, and writes whose row an earlier edge has stored
+    always_ff @(posedge wr_clk or negedge wr_ptr_rst_n) begin
+      if (!wr_ptr_rst_n) begin
+        write_count[s]  <= '0;
+        stored_count[s] <= '0;
+      end else begin
+        write_count[s]  <= write_count[s] + CountWidth'(write_taken[s]);
+        stored_count[s] <= write_count[s];
+      end
     end
-  end
 
-  always_ff @(posedge wr_clk) begin
-    if (write_taken) begin
-      written[write_count[CountWidth-2:0]] <= wr_data;
+    always_ff @(posedge wr_clk) begin
+      if (write_taken[s]) begin
+        written[write_count[s][PtrWidth-1:0]] <= wr_data;
+      end
     end
-  end
 
-  always_ff @(posedge rd_clk or negedge wr_ptr_rst_n) begin
-    if (!wr_ptr_rst_n) begin
-      read_count <= '0;
-    end else if (rd_rst_n && read_taken) begin
-      read_count <= read_count + 1'b1;
+    always_ff @(posedge rd_clk or negedge wr_ptr_rst_n) begin
+      if (!wr_ptr_rst_n) begin
+        read_count[s] <= '0;
+      end else if (rd_rst_n && rd_pop[s]) begin
+        read_count[s] <= read_count[s] + 1'b1;
+      end
     end
-  end
 
-`ifndef FORMAL
-  // A random start state is only cleared by a reset, so nothing is checked
-  // before a clock edge has seen the pointer reset
-  bit reset_seen = 1'b0;
-  always @(posedge wr_clk or posedge rd_clk) if (!wr_ptr_rst_n) reset_seen <= 1'b1;
-`endif
+    data_t expected;
+
+    assign expected = written[read_count[s][PtrWidth-1:0]];
 
 `ifdef FORMAL
-  // Write side
-  always @(posedge wr_clk) begin
-    if (wr_ptr_rst_n) begin
-      assert (unread <= Depth);
-      assert (!write_taken || unread < Depth);
-      assert (wr_level <= Depth);
-      assert (wr_level >= unread);
-      assert (wr_empty == (wr_level == 0));
+    always @(posedge wr_clk) begin
+      if (wr_ptr_rst_n) begin
+        assert (unread[s] <= Depth);
+        assert (!write_taken[s] || unread[s] < Depth);
+        assert (wr_level[s] <= Depth);
+        assert (wr_level[s] >= unread[s]);
+        assert (wr_published[s] == gray(stored_count[s][PtrWidth-1:0]));
+      end
     end
-  end
 
-  // Read side
-  always @(posedge rd_clk) begin
-    if (wr_ptr_rst_n && rd_rst_n) begin
-      assert (!rd_valid || unread > 0);
-      assert (!rd_valid || rd_data == written[read_count[CountWidth-2:0]]);
+    always @(posedge rd_clk) begin
+      if (wr_ptr_rst_n && rd_rst_n) begin
+        assert (!rd_valid[s] || unread[s] > 0);
+        assert (!rd_pop[s] || unread[s] > 0);
+        assert (!(rd_data_valid && rd_index == 1'(s)) || unread[s] > 0);
+        assert (!(rd_data_valid && rd_index == 1'(s)) || rd_data == expected);
+      end
     end
-  end
 `else
-  // Write side
-  a_no_overflow :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) unread <= Depth);
-  a_no_write_when_full :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) write_taken |-> unread < Depth);
-  a_level_range :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) wr_level <= Depth);
-  a_level_covers_unread :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) wr_level >= unread);
-  a_empty_is_level_zero :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen) wr_empty == (wr_level == 0));
+    // A random start state is only cleared by a reset, so nothing is checked
+    // before a clock edge has seen the pointer reset
+    bit reset_seen = 1'b0;
+    always @(posedge wr_clk or posedge rd_clk) if (!wr_ptr_rst_n) reset_seen <= 1'b1;
 
-  // Read side
-  a_no_read_when_empty :
-  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen) rd_valid |-> unread > 0);
-  a_head_in_order :
-  assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen)
-                   rd_valid |-> rd_data == written[read_count[CountWidth-2:0]]);
+    a_no_overflow :
+    assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen)
+        unread[s] <= Depth);
+    a_no_write_when_full :
+    assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen)
+        write_taken[s] |-> unread[s] < Depth);
+    a_level_range :
+    assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen)
+        wr_level[s] <= Depth);
+    a_level_covers_unread :
+    assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen)
+        wr_level[s] >= unread[s]);
+    a_published_after_store :
+    assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n || !reset_seen)
+        wr_published[s] == gray(stored_count[s][PtrWidth-1:0]));
+
+    a_valid_when_unread :
+    assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen)
+        rd_valid[s] |-> unread[s] > 0);
+    a_pop_when_unread :
+    assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen)
+        rd_pop[s] |-> unread[s] > 0);
+    a_head_in_order :
+    assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen)
+        rd_data_valid && rd_index == 1'(s) |-> unread[s] > 0 && rd_data == expected);
 `endif
+  end
 endmodule

@@ -1,6 +1,7 @@
 rtl/elt_pkg.sv
 rtl/elt_sync_bit.sv
 rtl/elt_clock_gate.sv
+rtl/elt_regfile.sv
 rtl/elt_async_fifo.sv
 dv/async_fifo/async_fifo_props.sv
 dv/async_fifo/async_fifo_bind.sv

@@ -13,6 +13,7 @@ dv/common/elt_mac_tx_sink.sv
 dv/common/elt_mac_rx_source.sv
 dv/common/elt_axi_mem.sv
 dv/common/fakeram7_256x256.sv
+dv/common/fakeregfile_32x46.sv
 dv/top/tb_cover.sv
 dv/top/tb_top.sv
 dv/gate/elt_tsu_netlist_wrap.sv

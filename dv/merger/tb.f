@@ -3,11 +3,10 @@ rtl/elt_merger_pkg.sv
 rtl/elt_clock_gate.sv
 rtl/elt_sync_bit.sv
 rtl/elt_sync_reset.sv
+rtl/elt_regfile.sv
 rtl/elt_async_fifo.sv
 rtl/elt_merger_writer.sv
 rtl/elt_merger_reader.sv
-rtl/elt_merger_rx_writer.sv
-rtl/elt_merger_rx_reader.sv
 rtl/elt_merger_premerge.sv
 rtl/elt_merger_release.sv
 rtl/elt_merger_output.sv

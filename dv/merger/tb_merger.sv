@@ -229,6 +229,17 @@ module tb_merger;
     port_locked_seen <= port_locked;
   end
 
+  // Stream state of the default build, per port
+  logic [NumPorts-1:0] full_tx_queued;
+  logic [NumPorts-1:0] full_rx_queued;
+  logic [NumPorts-1:0] full_rx_head;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue
+    assign full_tx_queued[p] = u_full.g_port[p].rd_valid[0];
+    assign full_rx_queued[p] = u_full.g_port[p].rd_valid[1];
+    assign full_rx_head[p]   = u_full.g_port[p].u_reader.head_valid_q[1];
+  end
+
   // Release cases that the order checks need to have seen
   int unsigned cover_fill_pop = 0;
   int unsigned cover_two_fills = 0;
@@ -249,8 +260,9 @@ module tb_merger;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_cover
     always @(posedge clk) begin
-      if (rst_n && u_full.g_port[p].u_premerge.gating && u_full.g_port[p].u_premerge.tx_ready &&
-          !u_full.g_port[p].u_premerge.tx_first && !u_full.head_valid[NumPorts+p]) begin
+      if (rst_n && u_full.g_port[p].u_reader.u_premerge.gating && u_full.g_port[p].u_reader.u_premerge.tx_ready &&
+          !u_full.g_port[p].u_reader.u_premerge.tx_first &&
+          !u_full.g_port[p].u_reader.head_valid_q[1]) begin
         cover_tx_held++;
       end
     end
@@ -277,10 +289,10 @@ module tb_merger;
     logic         min_valid;
     elt_capture_t full_now;
     elt_capture_t min_now;
-    full_valid = u_full.g_port[0].u_premerge.gating && u_full.g_port[0].u_premerge.frontier_valid;
-    min_valid  = u_min.g_port[0].u_premerge.gating && u_min.g_port[0].u_premerge.frontier_valid;
-    full_now   = u_full.g_port[0].u_premerge.frontier;
-    min_now    = u_min.g_port[0].u_premerge.frontier;
+    full_valid = u_full.g_port[0].u_reader.u_premerge.gating && u_full.g_port[0].u_reader.u_premerge.frontier_valid;
+    min_valid  = u_min.g_port[0].u_reader.u_premerge.gating && u_min.g_port[0].u_reader.u_premerge.frontier_valid;
+    full_now   = u_full.g_port[0].u_reader.u_premerge.frontier;
+    min_now    = u_min.g_port[0].u_reader.u_premerge.frontier;
     if (watch_frontier) begin
       if (frontier_fault(
               full_valid, full_now, full_frontier_valid_q, full_frontier_q
@@ -540,13 +552,13 @@ module tb_merger;
   // RX streams to hold TX back.
   task automatic check_queued(int p);
     quiet_rx[p] = 1'b0;
-    if (!u_full.fifo_valid[p] || u_full.head_valid[NumPorts+p]) begin
+    if (!full_tx_queued[p] || full_rx_head[p]) begin
       sb_full.fail($sformatf(
                    "port %0d: TX queue %0d, RX queue %0d RX head %0d when it closed",
                    p,
-                   u_full.fifo_valid[p],
-                   u_full.fifo_valid[NumPorts+p],
-                   u_full.head_valid[NumPorts+p]
+                   full_tx_queued[p],
+                   full_rx_queued[p],
+                   full_rx_head[p]
                    ));
     end else begin
       sb_full.passed++;
@@ -572,13 +584,13 @@ module tb_merger;
       burst[p] = 1'b1;
       for (int i = 0; i < 400; i++) begin
         @(posedge port_clk[p]);
-        if (p == 1 && u_full.g_port[1].u_tx_writer.loss_q != '0 &&
-            u_min.g_port[1].u_tx_writer.loss_q != '0) begin
+        if (p == 1 && u_full.g_port[1].u_writer.loss_q[0] != '0 &&
+            u_min.g_port[1].u_writer.loss_q[0] != '0) begin
           break;
         end
       end
-      if (p != 1 || u_full.g_port[1].u_tx_writer.loss_q == '0 ||
-          u_min.g_port[1].u_tx_writer.loss_q == '0) begin
+      if (p != 1 || u_full.g_port[1].u_writer.loss_q[0] == '0 ||
+          u_min.g_port[1].u_writer.loss_q[0] == '0) begin
         sb_full.fail($sformatf("port %0d: no loss count held at the reset", p));
       end
     end else begin

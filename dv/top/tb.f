@@ -12,6 +12,7 @@ dv/common/elt_mac_tx_sink.sv
 dv/common/elt_mac_rx_source.sv
 dv/common/elt_axi_mem.sv
 dv/common/fakeram7_256x256.sv
+dv/common/fakeregfile_32x46.sv
 dv/common/ICGx1_ASAP7_75t_R.sv
 dv/top/tb_cover.sv
 dv/regs/regs_props.sv
