@@ -1,5 +1,6 @@
 -- Merger release, one rule firing per core cycle. Two ports, each with a TX
--- and an RX stream, and every FIFO holds one entry. Port 0 writes one event
+-- and an RX stream, and every FIFO holds one entry. The two FIFOs of a port
+-- share one read port that returns the row requested in the cycle before. Port 0 writes one event
 -- on each stream, port 1 one TX event, and its RX stream only moves its
 -- frontier. A port keeps one time. TX stamps one step ahead of it (the egress
 -- latency) and RX at it (the ingress latency, taken as zero). A stream keeps
@@ -30,6 +31,12 @@ const
   -- A successor below the last released record is dropped before it can
   -- become a head
   DropBelowLast: true;
+  -- The two streams of a port share one read port, whose data comes the
+  -- cycle after the request, and only the entry read is used
+  SharedReadPort: true;
+  -- With no stream needing a head, the read port fetches ahead for the
+  -- stream that the pre-merge takes first
+  FetchFirstStream: true;
 
 type
   port_t: 0..NumPorts-1;
@@ -58,11 +65,18 @@ type
     key: time_t;
   end;
 
+  fetch_t: record
+    valid: boolean;
+    stream: stream_t;
+  end;
+
 var
   -- Writers
   now: array [port_t] of time_t;
   written: array [port_t] of array [stream_t] of count_t;
   fifo: array [port_t] of array [stream_t] of entry_t;
+  fetched: array [port_t] of fetch_t;
+  turn: array [port_t] of boolean;
 
   -- Streams
   head: array [port_t] of array [stream_t] of slot_t;
@@ -102,6 +116,13 @@ end;
 function smaller(a: time_t; i: port_t; b: time_t; j: port_t): boolean;
 begin
   return a < b | (a = b & i < j);
+end;
+
+-- Port 1's RX stream carries watermarks only, so the model gives the shared
+-- read port to port 0 alone and lets port 1 read both its FIFOs at once
+function shared(p: port_t): boolean;
+begin
+  return SharedReadPort & p = 0;
 end;
 
 -- Next possible time of a stream
@@ -151,6 +172,9 @@ begin
       endif;
       undefine frontier[p][s].must;
     endfor;
+    fetched[p].valid := false;
+    undefine fetched[p].stream;
+    turn[p] := false;
     succ[p].valid := false;
     undefine succ[p].key;
     undefine succ[p].must;
@@ -201,6 +225,8 @@ ruleset a0: action_t; a1: action_t; acquire: boolean; start: time_t do
   var last_seen: time_t;
   var s0: stream_t;
   var seen_any: boolean;
+  var useful: array [stream_t] of boolean;
+  var needy: array [stream_t] of boolean;
   begin
     action[0] := a0;
     action[1] := a1;
@@ -321,10 +347,13 @@ ruleset a0: action_t; a1: action_t; acquire: boolean; start: time_t do
       endfor;
     endfor;
 
-    -- Streams: a mark moves the frontier, an event fills a free head
+    -- Streams: the entry on the read data is used, a mark moving the
+    -- frontier and an event filling a free head. With the shared read port
+    -- only the stream read in the last cycle has its entry on the read data.
     for p: port_t do
       for s: stream_t do
-        if fifo[p][s].valid then
+        if fifo[p][s].valid &
+           (!shared(p) | (fetched[p].valid & fetched[p].stream = s)) then
           if !fifo[p][s].is_event then
             frontier[p][s].valid := true;
             frontier[p][s].key := fifo[p][s].key;
@@ -344,6 +373,32 @@ ruleset a0: action_t; a1: action_t; acquire: boolean; start: time_t do
           endif;
         endif;
       endfor;
+    endfor;
+
+    -- Row requests for the next cycle: a stream whose head will be empty
+    -- first, the two taking turns, else the stream the pre-merge takes first.
+    -- Only entries already in a FIFO can be requested.
+    for p: port_t do
+      if shared(p) then
+        for s: stream_t do
+          useful[s] := fifo[p][s].valid;
+          needy[s] := useful[s] & !new_head[p][s].valid;
+        endfor;
+        fetched[p].valid := useful[0] | useful[1];
+        if needy[0] & needy[1] then
+          fetched[p].stream := (turn[p] ? 1 : 0);
+          turn[p] := !turn[p];
+        elsif needy[0] | needy[1] then
+          fetched[p].stream := (needy[1] ? 1 : 0);
+        elsif useful[1] & (!useful[0] | (FetchFirstStream & !tx_first(p))) then
+          fetched[p].stream := 1;
+        else
+          fetched[p].stream := 0;
+        endif;
+        if !fetched[p].valid then
+          undefine fetched[p].stream;
+        endif;
+      endif;
     endfor;
 
     -- Writers of acquired ports. An event is owed to the log when its port
