@@ -159,7 +159,7 @@ module elt_async_fifo #(
   // a cycle. We split the row into columns of at most 46 bits, so that 32 rows take the
   // narrow macro. The 87-bit entry then fits two of them with 5 bits to spare, where a
   // wider row would take two 64-bit macros and leave a third of them unused.
-  localparam int unsigned ColumnWidth = 46;
+  localparam int unsigned ColumnWidth = Width < 46 ? Width : 46;
   localparam int unsigned Columns = (Width + ColumnWidth - 1) / ColumnWidth;
   localparam int unsigned PaddedWidth = Columns * ColumnWidth;
 

@@ -128,6 +128,7 @@ module elt_merger
     elt_tx_payload_t [            1:0]                 tx_payload;
     elt_rx_payload_t                                   rx_payload;
     logic                                              wr_en;
+    logic                                              wr_flush;
     logic                                              wr_stream;
     elt_entry_t                                        wr_data;
     logic            [PortStreams-1:0]                 wr_full;
@@ -164,6 +165,7 @@ module elt_merger
         .rx_payload (rx_payload),
         .rx_frontier(rx_frontier[p]),
         .wr_en      (wr_en),
+        .wr_flush   (wr_flush),
         .wr_stream  (wr_stream),
         .wr_data    (wr_data),
         .wr_full    (wr_full),
@@ -187,7 +189,7 @@ module elt_merger
     ) u_fifo (
         .wr_clk        (port_clk[p]),
         .wr_ptr_rst_n  (ptr_rst_n[p]),
-        .wr_rst_n      (writer_rst_n[p]),
+        .wr_rst_n      (writer_rst_n[p] || wr_flush),
         .wr_en         (wr_en),
         .wr_stream     (wr_stream),
         .wr_data       (wr_data),

@@ -35,6 +35,7 @@ module elt_merger_writer
 
     // FIFO write side
     output logic                                     wr_en,
+    output logic                                     wr_flush,
     output logic                                     wr_stream,
     output elt_entry_t                               wr_data,
     input  logic       [Streams-1:0]                 wr_full,
@@ -116,17 +117,18 @@ module elt_merger_writer
   // until a port reset drops it.
   logic tx_yield;
 
-  assign write_tx_restart = room[StreamTx] && !tx_yield && restart_q[StreamTx];
-  assign write_held = room[StreamTx] && !tx_yield && !restart_q[StreamTx] && held_valid_q;
+  // The held TX event and the waiting RX event were taken before any port reset, so they
+  // are still written while the port is in reset, ahead of their stream's restart.
+  assign write_held = !wr_full[StreamTx] && !tx_yield && held_valid_q;
+  assign write_tx_restart = room[StreamTx] && !tx_yield && restart_q[StreamTx] && !held_valid_q;
   assign write_first = room[StreamTx] && !tx_yield && !restart_q[StreamTx] && !held_valid_q &&
                        first_valid;
   assign tx_slot = write_tx_restart || write_held || write_first;
 
   if (HasRx) begin : g_rx_write
-    assign write_rx_restart = !tx_slot && room[StreamRx] && restart_q[StreamRx];
-    assign tx_yield = rx_valid_q && rx_wait_q == RxWaitWidth'(RxWaitLimit) && room[StreamRx] &&
-                      !restart_q[StreamRx];
-    assign write_rx = !tx_slot && room[StreamRx] && !restart_q[StreamRx] && rx_valid_q;
+    assign write_rx_restart = !tx_slot && room[StreamRx] && restart_q[StreamRx] && !rx_valid_q;
+    assign tx_yield = rx_valid_q && rx_wait_q == RxWaitWidth'(RxWaitLimit) && !wr_full[StreamRx];
+    assign write_rx = !tx_slot && !wr_full[StreamRx] && rx_valid_q;
     assign write_rx_now = !tx_slot && room[StreamRx] && !restart_q[StreamRx] && !rx_valid_q &&
                           rx_valid;
     assign rx_busy = write_rx_restart || write_rx || write_rx_now;
@@ -155,6 +157,7 @@ module elt_merger_writer
   assign tx_busy = tx_slot || write_tx_loss || write_tx_mark;
 
   assign wr_en = tx_busy || rx_busy || write_rx_loss || write_rx_mark;
+  assign wr_flush = port_reset && wr_en;
   assign wr_stream = !tx_busy;
 
   // Entry
@@ -249,7 +252,7 @@ module elt_merger_writer
   end
 
   // Drops. Two-step captures go without a count, because a gap record counts log
-  // records only. A port reset drops the held events into the count.
+  // records only.
   logic [Streams-1:0][DropWidth-1:0] dropped;
 
   always_comb begin
@@ -257,12 +260,8 @@ module elt_merger_writer
     dropped[StreamTx] = DropWidth'(first_valid && !write_first && !take_first_to_held &&
                                    !first_event.payload.two_step) +
                         DropWidth'(second_valid && !take_second && !tx_payload[1].two_step);
-    if (port_reset) begin
-      dropped[StreamTx] = dropped[StreamTx] + DropWidth'(held_valid_q && !held_q.payload.two_step);
-    end
     if (HasRx) begin
-      dropped[Streams-1] = DropWidth'(rx_valid && !rx_take && !write_rx_now) +
-                           DropWidth'(port_reset && rx_valid_q);
+      dropped[Streams-1] = DropWidth'(rx_valid && !rx_take && !write_rx_now);
     end
   end
 
@@ -328,10 +327,6 @@ module elt_merger_writer
       held_valid_q <= 1'b0;
       rx_valid_q   <= 1'b0;
       rx_wait_q    <= '0;
-    end else if (port_reset) begin
-      held_valid_q <= 1'b0;
-      rx_valid_q   <= 1'b0;
-      rx_wait_q    <= '0;
     end else begin
       held_valid_q <= held_next;
       rx_valid_q   <= HasRx && ((rx_valid_q && !write_rx) || rx_take);
@@ -363,8 +358,9 @@ module elt_merger_writer
   assert property (@(posedge clk) disable iff (!checked)
       wr_en |-> !wr_full[HasRx && wr_stream ? Streams - 1 : StreamTx]);
 
-  a_no_write_in_port_reset :
-  assert property (@(posedge clk) disable iff (!checked) port_reset |-> !wr_en);
+  a_only_flush_in_port_reset :
+  assert property (@(posedge clk) disable iff (!checked)
+      port_reset && wr_en |-> write_held || write_rx);
 
   a_write_known :
   assert property (@(posedge clk) disable iff (!checked) wr_en |-> !$isunknown(wr_data.tag));
@@ -396,7 +392,7 @@ module elt_merger_writer
 
   a_held_then_written :
   assert property (@(posedge clk) disable iff (!checked)
-      held_valid_q && !wr_full[StreamTx] && !port_reset && !tx_yield |-> wr_en && !wr_stream);
+      held_valid_q && !wr_full[StreamTx] && !tx_yield |-> wr_en && !wr_stream);
 `endif
 
 endmodule

@@ -108,6 +108,7 @@ module merger_writer_harness
   int unsigned rx_wait_worst = 0;
   int unsigned rx_waiting = 0;
   bit          rx_in_writer = 1'b0;
+  bit          in_reset = 1'b0;
 
   function automatic bit same_payload(int s, logic [EntryPayloadWidth-1:0] a,
                                       logic [EntryPayloadWidth-1:0] b);
@@ -166,7 +167,12 @@ module merger_writer_harness
   task automatic record_offers();
     event_t item;
     if (rx_in_writer) rx_waiting++;
-    if (port_reset) restart_due = '{1'b1, 1'b1};
+    if (port_reset) begin
+      in_reset = 1'b1;
+    end else if (in_reset) begin
+      restart_due = '{1'b1, 1'b1};
+      in_reset = 1'b0;
+    end
     if (rst_n) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (tx_valid[lane]) begin
@@ -256,16 +262,12 @@ module merger_writer_harness
     end
   end
 
-  // A port reset drops what the writer holds, and each stream starts again with a restart
+  // The writer still writes what it holds during a port reset, drops and counts what is
+  // offered during it, and each stream starts again with a restart after it
   task automatic pulse_port_reset();
     @(posedge clk);
     port_reset <= 1'b1;
     repeat (4) @(posedge clk);
-    for (int s = 0; s < 2; s++) begin
-      foreach (offered[s][i]) if (!offered[s][i].two_step) passed_over[s]++;
-      offered[s].delete();
-    end
-    rx_in_writer = 1'b0;
     port_reset <= 1'b0;
   endtask
 
