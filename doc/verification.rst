@@ -200,12 +200,16 @@ immediate assertions beside the concurrent assertions the simulator runs.
 =========================  ========  =========================================
 Proof                      Depth     What it shows
 =========================  ========  =========================================
-``async_fifo_prove``       full      4-entry FIFO, 2-bit data: no entry taken
-                           (PDR)     while full, no head while empty, every
-                                     entry read once and in order, level
-                                     never below the unread
-                                     entries, and every synchronizer input
-                                     flips at most one bit per change
+``async_fifo_prove``       full      register-file FIFO of two streams of
+                           (PDR)     4 entries, 2-bit data, the register
+                                     file as a memory: no entry taken while
+                                     full, no head while empty, every entry
+                                     read once and in order in its stream,
+                                     level never below the unread entries,
+                                     a write pointer published only the
+                                     cycle after its row is written, and
+                                     every synchronizer input flips at most
+                                     one bit per change
 ``sync_handshake_prove``   full      each load taken by a free source gives
                            (PDR)     exactly one ``dst_update`` with its
                                      bundle, in order, and ``dst_data`` does

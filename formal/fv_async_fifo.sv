@@ -1,4 +1,4 @@
-// Proof harness of the asynchronous FIFO: two free clocks, free traffic
+// Proof harness of the register-file FIFO: two free clocks, two streams, free traffic
 module fv_async_fifo (
     input logic       wr_clk,
     input logic       rd_clk,
@@ -6,54 +6,76 @@ module fv_async_fifo (
     input logic       wr_rst_n,
     input logic       rd_rst_n,
     input logic       wr_en,
+    input logic       wr_stream,
     input logic [1:0] wr_data,
-    input logic       rd_en
+    input logic       pop_wanted,
+    input logic       rd_req,
+    input logic       rd_req_stream
 );
   localparam int unsigned Depth = 4;
+  localparam int unsigned Streams = 2;
+  localparam int unsigned LevelWidth = $clog2(Depth) + 1;
   typedef logic [1:0] data_t;
 
-  logic                    wr_full;
-  logic                    wr_empty;
-  logic  [$clog2(Depth):0] wr_level;
-  logic                    rd_valid;
-  data_t                   rd_data;
+  logic  [Streams-1:0]                 wr_full;
+  logic  [Streams-1:0][LevelWidth-1:0] wr_level;
+  logic  [Streams-1:0]                 rd_valid;
+  logic  [Streams-1:0]                 rd_more;
+  logic  [Streams-1:0]                 rd_pop;
+  logic                                rd_data_valid;
+  logic                                rd_data_stream;
+  data_t                               rd_data;
+
+  // The reader pops only the head on the read data, as the merger's reader does
+  assign rd_pop[0] = pop_wanted && rd_data_valid && !rd_data_stream;
+  assign rd_pop[1] = pop_wanted && rd_data_valid && rd_data_stream;
 
   elt_async_fifo #(
-      .data_t(data_t),
-      .Depth (Depth)
+      .data_t (data_t),
+      .Depth  (Depth),
+      .Streams(Streams)
   ) u_fifo (
-      .wr_clk       (wr_clk),
-      .wr_ptr_rst_n (wr_ptr_rst_n),
-      .wr_rst_n     (wr_rst_n),
-      .wr_en        (wr_en),
-      .wr_data      (wr_data),
-      .wr_full      (wr_full),
-      .wr_empty     (wr_empty),
-      .wr_level     (wr_level),
-      .rd_clk       (rd_clk),
-      .rd_rst_n     (rd_rst_n),
-      .rd_en        (rd_en),
-      .rd_valid     (rd_valid),
-      .rd_data      (rd_data)
+      .wr_clk        (wr_clk),
+      .wr_ptr_rst_n  (wr_ptr_rst_n),
+      .wr_rst_n      (wr_rst_n),
+      .wr_en         (wr_en),
+      .wr_stream     (wr_stream),
+      .wr_data       (wr_data),
+      .wr_full       (wr_full),
+      .wr_level      (wr_level),
+      .rd_clk        (rd_clk),
+      .rd_rst_n      (rd_rst_n),
+      .rd_valid      (rd_valid),
+      .rd_more       (rd_more),
+      .rd_pop        (rd_pop),
+      .rd_req        (rd_req),
+      .rd_req_stream (rd_req_stream),
+      .rd_data_valid (rd_data_valid),
+      .rd_data_stream(rd_data_stream),
+      .rd_data       (rd_data)
   );
 
   elt_async_fifo_props #(
-      .data_t(data_t),
-      .Depth (Depth)
+      .data_t (data_t),
+      .Depth  (Depth),
+      .Streams(Streams)
   ) u_props (
-      .wr_clk       (wr_clk),
-      .wr_ptr_rst_n (wr_ptr_rst_n),
-      .wr_rst_n     (wr_rst_n),
-      .wr_en        (wr_en),
-      .wr_data      (wr_data),
-      .wr_full      (wr_full),
-      .wr_empty     (wr_empty),
-      .wr_level     (wr_level),
-      .rd_clk       (rd_clk),
-      .rd_rst_n     (rd_rst_n),
-      .rd_en        (rd_en),
-      .rd_valid     (rd_valid),
-      .rd_data      (rd_data)
+      .wr_clk        (wr_clk),
+      .wr_ptr_rst_n  (wr_ptr_rst_n),
+      .wr_rst_n      (wr_rst_n),
+      .wr_en         (wr_en),
+      .wr_stream     (wr_stream),
+      .wr_data       (wr_data),
+      .wr_full       (wr_full),
+      .wr_level      (wr_level),
+      .wr_published  (u_fifo.wr_gray_q),
+      .rd_clk        (rd_clk),
+      .rd_rst_n      (rd_rst_n),
+      .rd_valid      (rd_valid),
+      .rd_pop        (rd_pop),
+      .rd_data_valid (rd_data_valid),
+      .rd_data_stream(rd_data_stream),
+      .rd_data       (rd_data)
   );
 
   // The core reset holds both sides at the start and is then released for
