@@ -5,7 +5,7 @@ We keep one PTP hardware clock (PHC) in the core clock and a small time
 counter beside each MAC, in that MAC's own clock. A phase loop holds each port
 counter to the PHC, so a frame is stamped in the cycle it meets the MAC and no
 time value ever crosses a clock boundary. Stamps and order-engine decisions
-become events. They cross into the core clock through asynchronous FIFOs, and
+become events. They cross into the core clock through register-file FIFOs, and
 the audit merger puts them in (epoch, time) order, compacts them and writes
 them into a 16 KB log buffer. A DMA engine copies the log into a ring in host
 memory.
@@ -464,59 +464,76 @@ TX wires carry the stream unchanged.
 Event streams and the merger
 ----------------------------
 
-Each port has a TX stream and, with RX stamping, an RX stream, each with its
-own asynchronous FIFO (16 and 4 entries). One latency is added to every event
-of a stream, so a stream is in time order, but TX and RX of one port are not
-in order with each other (a TX stamp is in the future, an RX stamp in the
-past).
+Each port has a TX stream and, with RX stamping, an RX stream. One latency
+is added to every event of a stream, so a stream is in time order, but TX and
+RX of one port are not in order with each other (a TX stamp is in the
+future, an RX stamp in the past).
 
-TX entries carry their time as a delta from the stream's previous entry,
-with a full base entry after reset, on an epoch change or when the delta does
-not fit. The delta has 11 bits (up to 128 ns), which makes an event entry as
-wide as a base entry (48 bits of body) and saves 256 flip-flops over four
-TX FIFOs against a 15-bit delta. The events of a busy stream come within a
-frame or two of each other, and an idle stream writes watermarks, so a base
-entry ahead of an event is needed only when the event comes more than 128 ns
-after the previous entry while the FIFO still holds events. At that rate the
-FIFO has room for it. An RX stream has at most one event per frame, so its entries carry
-the whole capture. The RX writer then needs no reference, no delta logic and
-no output register, and writes each RX event in the cycle it arrives. The
-wider RX entries cost 116 flip-flops a port in the FIFO, about what the
-writer saves, and the RX stream of a port drops from about 1,740 to about
-1,300 cells. When a stream has been idle for 2 MAC cycles and its writer sees no
-event in the FIFO, the writer adds a watermark with the stream's frontier,
-the lowest time it can still produce. Watermarks never go behind waiting
-events, because such a watermark cannot be used early, and at full load it
-would only take space from events. Marks alone are fine, since the reader
-takes them at once, so we count the marks written since the last event and
-compare that with the FIFO level the writer sees. Waiting for an empty FIFO
-instead spaced the watermarks by the pointer round trip, about 8 port
-cycles, where now they come every 3. An event that finds the FIFO full is
-dropped and counted, and the count follows as a loss entry.
+A port's two streams cross into the core clock through register files, with
+one writer in the port clock and one reader in the core clock. An entry
+keeps the whole capture, 87 bits with its tag and payload, so there are no
+base entries, no delta coding and no rebuild on the read side. We give each
+stream 32 rows in a register file of its own, each built from two 32x46
+macros side by side. One register file of 64 rows for both streams would
+take two 64x64 macros and leave a third of their bits unused, and four
+32x46 macros are 330 um2 against 459 um2. Each stream keeps its own pair of
+Gray pointers, reset by the core reset only as before. The write pointer is
+published a port cycle after its row is written, so the read side never
+reads a row at the edge that writes it. At 32 entries a stream holds about
+twice what the envelope's edge needs (see the specification's lossless
+envelope), where the 16 entries of flip-flops before had none to spare.
 
-We release in two steps, because a precedence network over eight streams
-costs about a hundred wide comparators. Each stream keeps the payload of its
-head, its base (the newest entry taken, from which a TX event's time is
-rebuilt) and its next possible time, which is the head's key while there is
-a head and the base otherwise. The next entry waits in the FIFO. The next time
-is a register of its own, so the pre-merge compares stream times straight
-from flip-flops, and the head's key is not stored twice. An RX watermark
-below the base is read but not used, so the RX frontier never goes back even
-if a watermark does. The RX stamp unit holds its last valid frontier while a
-reset clears local time, so this is a second line of defence. The RX head is still a register and
-not the FIFO's own head entry. Marks behind a waiting RX event could then not
-be read, the RX writer would see no read and write no watermark while the
-event waits, and the RX frontier would fall some 30 ns behind after every RX
-event, which at full load overflowed the TX FIFOs. A per-port pre-merge moves the smaller of the TX and RX heads into the
+The writer has one write port for both streams, taking one entry a cycle,
+while the TX stamp unit can give two events in a cycle (a decision in the
+next frame's SOF cycle) and an RX event can come in the same cycle. So the
+TX side holds one event, and the order of writes is the held TX event, a new
+TX event, then the RX event, which waits in a register of the writer when
+the port is taken. An RX event written directly when the port is free waits
+at most two cycles at the line rate. An RX event still waiting in its third
+cycle goes ahead of TX. That never happens within the line rate, but
+without it a run of TX events in every cycle kept an RX event in the writer
+for as long as it lasted. The held TX event and the waiting RX event are
+still written during a port reset, ahead of the restart, because they were
+taken before it. An RX event that arrived just before a reset, in a cycle
+with a TX write, was otherwise lost, where the old RX writer had written it
+at once. When a stream has been idle for 2 MAC cycles
+and its writer sees no event in its FIFO, the writer adds a watermark with
+the stream's frontier, the lowest time it can still produce. Watermarks
+never go behind waiting events, because such a watermark cannot be used
+early, and at full load it would only take space from events. Marks alone
+are fine, since the reader takes them at once, so we count the marks written
+since the last event and compare that with the FIFO level the writer sees.
+An event that finds the FIFO full is dropped and counted, and the count
+follows as a loss entry.
+
+The reader has one read port for both streams, which returns a row the
+cycle after its address, and keeps the TX and RX heads, their next possible
+times and the pre-merge between them. Each cycle it uses the entry on the
+read data and asks for the next row of the stream whose head will be empty,
+both taking turns, or else of the stream the pre-merge takes first. So a
+stream whose head leaves every cycle is refilled every cycle, and the next
+entry waits in the register file, not in a copy. The next possible time is
+the head's key while there is a head and the last used mark or event
+otherwise, in one register, so the pre-merge compares stream times straight
+from flip-flops. A mark below it is read but not used, so a stream's time
+never goes back even if a watermark does. Because only one entry arrives a
+cycle, the reader needs one decoder, one epoch check and one such compare
+for both streams.
+
+A per-port pre-merge moves the smaller of the TX and RX heads into the
 port's successor slot once it is not above the other stream's next possible
 time, which is that stream's head, or its frontier when it has no head. So a
 TX SOF stamped 100 ns ahead waits until the RX watermark has passed it.
 Without RX stamping the TX stream feeds the successor slot alone. The
-pre-merge's choice decides in the same cycle whether the TX stream reads its
-FIFO, so its comparator splits the 34-bit fine time into four groups of 9
-bits that ripple side by side, and the highest unequal group decides. A plain
-compare was mapped as one ripple chain of about 1 ns, and with it the FIFO's
-read pointer missed the core clock.
+pre-merge's choice steers the row request in the same cycle, so its
+comparator splits the 34-bit fine time into four groups of 9 bits that
+ripple side by side, and the highest unequal group decides. A plain compare
+was mapped as one ripple chain of about 1 ns. While a port drains after its
+exclusion, a stream with an empty head but entries in its FIFO holds the
+other stream's head for up to three cycles, the time a visible entry takes
+to reach its head. Without that wait a TX event went ahead of an older RX
+event that was still on its way from the register file, and the RX event
+was then dropped below the last released record.
 
 The four port sources then meet in a registered precedence matrix, one bit
 per pair of port heads. The smallest head is the one whose row is all set,
@@ -540,21 +557,17 @@ Comparisons use a narrowed key: the epoch modulo 16, the parity of the
 second and the time within the second (35 bits in all). That is exact while
 the two records are less than a second apart within an epoch. Anything below
 the last released record is dropped in the successor slot, and events of a
-dead epoch are dropped as they leave the event FIFO, so what reaches the
+dead epoch are dropped when the reader uses them, so what reaches the
 matrix always lies just above the last released record. The frame ID and flags ride along
 but take part in no comparison.
 
-The readers judge an event's epoch before it becomes a head. A TX event
-carries no epoch of its own and takes the base's, so we compare the base's
-epoch with the live window from registers and drop the event in the cycle it
-leaves the FIFO. The RX reader compares the capture's own epoch. A dead mark
-still loads the TX base, so the events behind it are recognized as dead, but
-neither reader loads it into the next-time register, which is the stream's
+The reader judges an event's epoch before it becomes a head, from the
+capture on the read data, and drops a dead event when it uses it. A dead
+mark is read without loading the next-time register, which is the stream's
 frontier. A dead head that was loaded first and dropped a cycle later would
 leave its time in the frontier until the next entry. Two epochs back that
 only holds release, but eight or more back it compares as later modulo 16
-and can let release pass events still in the FIFO. Judging the epoch at the
-read costs no flip-flop and frees the head a cycle sooner.
+and can let release pass events still in the FIFO.
 
 The port owns inclusion, because every cause of exclusion (clock-alive
 timeout, port reset, loss of acquisition, disable) belongs to the port. Closing a port
@@ -795,11 +808,11 @@ avoid. The TX event register cannot go, as the paragraph on TX stamping
 explains. The settings word cannot be split over two loads either, because
 the specification gives the settings' latency as that of one load.
 
-The event FIFOs are about half of the merger's share, and they cannot shrink
-below their depth times their entry width, so everything around them is
-lean: one copy of a record per stage, keys no wider than the values that can
-meet, and wide storage written through the clock-gate wrapper instead of
-enable multiplexers. The event writers and FIFOs belong to the merger, so
+The event entries live in register files, so the merger's flip-flops are
+its pointers, stream heads, successors and the release and output stages.
+Everything around them is lean: one copy of a record per stage, keys no
+wider than the values that can meet, and wide registers written through the
+clock-gate wrapper instead of enable multiplexers. The event writers and FIFOs belong to the merger, so
 ``make synth`` also prints each port's figure with its own writers and FIFOs
 beside the ``elt_port`` row, and the merger's parts from a synthesis of the
 merger alone with the parts kept apart. Those boundaries cost cells, so the
@@ -808,5 +821,5 @@ unit rows come from the whole-design run.
 Both clocks must close at the slow corner in synthesis before layout, by
 pipelining in the RTL. The paths pipelined from the start are the PHC and
 port accumulators, the merger's release loop, the extension and delta
-computation, the event writers into the FIFO entries, the DMA's 4 KB and
+computation, the DMA's 4 KB and
 ring-end split and the register read multiplexer.

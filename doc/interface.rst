@@ -504,11 +504,13 @@ While a stopped or pausing port is still included, release waits for it,
 and it resumes 4 core cycles after the timeout. With egress plus the largest
 ingress latency L (see the lossless envelope), a clock that stops costs the
 running ports no event while L + (min(B + 3, 56) + 4) x 2.78 ns is at most
-160 ns, and one that pauses, in bursts or otherwise, while
-L + (min(B, 56) + 10) x 2.78 ns is. With the reset value of 24 that is L up
-to 74 ns for a stop and 65 ns for pauses. With the floor of 16 it is 96 ns
-and 87 ns (60 ns egress and 27 ns ingress, say). Past that, their losses are
-counted in gap records like any other.
+360 ns, and one that pauses, in bursts or otherwise, while
+L + (min(B, 56) + 10) x 2.78 ns is. The 360 ns is what a 32-entry TX FIFO
+with the three read-side records covers at the full event rate, less the
+release overhead. With the reset value of 24 that is L up to 274 ns for a
+stop and 265 ns for pauses, past the largest L the latency fields can give
+(256 ns). With the largest B it is 193 ns and 184 ns. Past that, their
+losses are counted in gap records like any other.
 
 A port that is timed out while a step is outstanding at it (sent or being
 sent, and not yet applied) is restarted: 6 to 7 windows after the timeout
@@ -880,92 +882,106 @@ Event FIFO entries
 ~~~~~~~~~~~~~~~~~~
 
 The entries are not visible at the ports, but their format sets the FIFO
-depths and the loss behaviour. A TX entry is 50 bits and an RX entry 79
-bits, each with a 2-bit tag on top. TX entries carry their time as a delta
-from the stream's previous entry. An RX stream has at most one event per
-frame, so RX entries carry the whole capture and need no base entries.
+depths and the loss behaviour. Every entry is 87 bits: a 2-bit tag, the
+whole 48-bit capture and a 37-bit payload. Each stream's FIFO has 32 entries
+in register files of its own, and each stream has its own Gray-coded read
+and write pointers, which only the core reset clears.
 
 ===  ========  ===============================================================
-Tag  Entry     TX body
+Tag  Entry     Body
 ===  ========  ===============================================================
-0    event     payload in bits 47:11 (kind, locked, speculative, two-step,
-               frame ID), and the time in bits 10:0 as a delta in 1/16 ns
-               from the stream's previous entry (up to 127.9375 ns)
-1    mark      the full 48-bit capture (epoch, 10-bit seconds, ns, sub-ns),
-               written as a watermark and as the base for later deltas
-2    loss      number of events dropped at the writer, 16 bits, saturating
-3    restart   a mark that is the first entry after a writer reset
-===  ========  ===============================================================
-
-===  ========  ===============================================================
-Tag  Entry     RX body
-===  ========  ===============================================================
-0    event     payload in bits 76:48 (locked, messageType, domainNumber,
-               sequenceId) and the full 48-bit capture in bits 47:0
-1    mark      the frontier in bits 47:0, written as a watermark
-2    loss      number of events dropped at the writer in bits 15:0,
-               saturating
-3    restart   a mark that is the first entry after a writer reset
+0    event     the capture (epoch, 10-bit seconds, ns, sub-ns) in bits 84:37
+               and the payload in bits 36:0: kind, locked, speculative,
+               two-step and frame ID for TX, or locked, messageType,
+               domainNumber and sequenceId for RX, in the low bits
+1    mark      the stream's frontier as the capture, written as a watermark
+2    loss      number of events dropped at the writer in the low 16 bits of
+               the capture, saturating
+3    restart   a mark that is the first entry of a stream after a writer
+               reset
 ===  ========  ===============================================================
 
-TX streams
-^^^^^^^^^^
+A write pointer moves to the read side only in the port cycle after its
+entry is written, so the read side never reads a row in the cycle that
+writes it.
 
-In a TX stream a mark is written first after a reset, on an epoch change,
-whenever a delta does not fit, and as a watermark. The event that needed it
-follows with a delta of 0.
+Writer
+^^^^^^
 
-The TX writer encodes each event in the cycle it arrives and writes at most
-one entry per port cycle, from an output register. Behind that register it
-can hold one more event, and a mark that is still to be written waits in
-the writer's reference register. A decision and a SOF offered in one cycle
-carry the same stamp, and both are kept even when the decision needs a mark.
-When the writer is empty and an event arrives in a new epoch or after a
-restart, its mark is written to the FIFO in that same cycle, which leaves
-room for an event in each of the following cycles.
+The port's two streams share one write port, which takes one entry per port
+cycle. The writer serves them in this order:
 
-An event is dropped and counted when, after that cycle's write, the writer
-still holds a mark from an earlier cycle, or an event behind the output
-register. The second event of a cycle is also dropped when the output
-register is still taken. No event is lost while the FIFO has room and a
-stream's events arrive in cycles at least 3 port cycles apart, with one or
-two events in each. Nor is one lost when a decision and a SOF open a new
-epoch at an empty writer and an event follows in every cycle after them.
+1. the TX restart, or the held TX event;
+2. a new TX event;
+3. the RX restart, the RX event waiting in the writer, or a new RX event;
+4. a TX loss entry, then an RX loss entry;
+5. a TX watermark, then an RX watermark.
 
-The writer decides on a watermark once 2 port cycles have passed with no
-event and no write, nothing waits in the writer, no loss count is pending,
-and its frontier is past the last written time. The FIFO must also hold
-nothing but marks written since the last event or loss entry, and at most
-two of them, as the writer sees it. The writer sees the FIFO level through
-the synchronized read pointer, so reads reach it about 8 port cycles late.
-Because the reader takes a mark as soon as it arrives, an idle stream still
-writes a watermark every 3 port cycles, and at most three marks are unread.
-The watermark carries the frontier of the second idle cycle and is written
-in the next cycle, ahead of any event that arrives then. If that event opens
-a new epoch or follows a restart, its own mark is written instead of the
-watermark. A loss entry is written in a cycle when no mark or event waits.
-Events still waiting at a port reset are added to the loss count.
+A decision and a SOF offered in one cycle carry the same stamp. The writer
+writes the decision at once and holds the SOF for the next cycle. An RX event
+that finds the write port taken waits in the writer. For example, a decision
+in the SOF cycle of the next frame with an RX event in the same cycle is
+written as the decision in that cycle, the SOF one cycle later and the RX
+event one cycle after that. An RX event still waiting in the third cycle
+after the one it arrived in goes ahead of TX. Within the line rate this
+never happens, because the writer then has room for every event, but it
+keeps TX events that come in every cycle from holding an RX event back.
 
-RX streams
-^^^^^^^^^^
+A TX event is dropped and counted when the held TX event is still there
+after the cycle's write, and the second event of a cycle also when the first
+could not be written in that cycle. A new RX event is dropped and counted
+when the RX event waiting in the writer is not written in that cycle. An
+event is also dropped and counted when its stream's FIFO is full as the
+writer sees it, and when the port is in reset. The held TX event and the
+waiting RX event were taken before the reset, so they are still written
+while the port is in reset, ahead of their stream's restart. Two-step
+captures are dropped without a count. No event is lost while the FIFO has
+room and a stream's events arrive at the line rate (a SOF and a decision
+per frame of 10.5 port cycles, and an RX event per frame at most).
 
-The RX writer keeps no event. It writes an RX event to the FIFO in the cycle
-the event arrives, and drops and counts it when the FIFO is full as the
-writer sees it or the port is in reset. The first entry after a reset is the
-restart mark, written as soon as the FIFO has room. An RX event in that
-cycle gives the restart its time and is counted as lost, as the reader would
-count it, since the port is closed until the restart is read. A loss entry
-is written in a cycle with no event.
+The first entry of each stream after a reset is its restart, with the
+stream's frontier, written as soon as its FIFO has room. Events of the
+stream that arrive before it is written are counted as lost, as the reader
+would count them, since the port is closed until the restart is read.
 
-An RX watermark is written in the second of two cycles with no event and no
-write, under the TX stream's loss and FIFO conditions, and carries the
-frontier of that cycle. The RX writer does not compare the frontier with the
-last written time, so an idle RX stream writes a watermark every 2 port
-cycles while the FIFO, as it sees it, holds fewer than three marks. RX events come at least a
-frame (10.5 port cycles) apart, longer than the writer's view of the read
-pointer lags, so the marks ahead of one RX event have left the FIFO before
-the next arrives. Two RX events closer than that can find the FIFO full of
-marks, and the second is then counted as lost.
+A stream writes a watermark after 2 port cycles with no event and no write
+of its own, when nothing of it waits in the writer, no loss count is
+pending, and its FIFO, as the writer sees it, holds nothing but marks
+written since the last event or loss entry, and at most two of them. The
+writer sees the FIFO level through the synchronized read pointer, so reads
+reach it about 8 port cycles late. The reader takes a mark as soon as it
+reads it, so an idle stream writes a watermark every 2 to 3 port cycles and
+at most three marks are unread. The writer does not compare the frontier
+with the last written time. A mark below the stream's next possible time is
+read but not used (see Reader).
+
+Reader
+^^^^^^
+
+The port's two streams also share one read port, which returns a row in the
+core cycle after its request, and one reader keeps both stream heads and the
+pre-merge. Each core cycle the reader uses the entry on the read data, if
+any: a mark or restart moves the stream's next possible time, a loss entry
+is counted, and an event moves into the stream's head once the head is free.
+It then requests the next row of the stream whose head will be empty (the
+two streams take turns when both are), or else of the stream that the
+pre-merge takes next. A stream whose head is taken in every cycle is
+therefore refilled in every cycle. The release model of ``make model``
+checks order, exactly-once delivery and deadlock with this shared read port
+and either request rule. A stream's watermark takes effect when the reader
+reads it, a cycle or more after it is in the FIFO.
+
+A mark whose time is below the stream's next possible time is read but not
+used, so that a stream's next possible time never goes back while its port
+is open. A restart waits in its FIFO while the port is open, and once the
+port is closed it is used whatever its time, because it is what makes the
+stream's time valid after a reset.
+
+While a port drains after its exclusion, a stream whose head is empty but
+whose FIFO holds entries keeps the other stream's head waiting for up to
+3 core cycles, the time the reader takes to bring a visible entry into the
+head. After that the other stream goes on, because marks keep arriving for
+as long as the port clock runs.
 
 Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1039,10 +1055,9 @@ stream entry of a dead epoch is handled as follows:
 =====================  ======================================================
 Entry                  Outcome
 =====================  ======================================================
-event                  dropped as it leaves the event FIFO, in the same cycle
-                       and whether or not the stream head is free, and
-                       counted in a gap record (a two-step capture is not
-                       counted)
+event                  dropped when the reader uses it, once the stream head
+                       is free, and counted in a gap record (a two-step
+                       capture is not counted)
 mark                   read, but not used as a watermark
 restart                used as usual, because the port is closed while it is
                        read
@@ -1051,8 +1066,7 @@ restart                used as usual, because the port is closed while it is
 A stream's watermark therefore never takes a dead epoch. It keeps its last
 value from a live epoch until a live mark or event arrives, so an entry of
 a dead epoch neither holds release back nor lets it pass a record that is
-still queued. A TX event takes its epoch from the mark before it, so every
-event behind a dead mark is dead too. A head that was live when it was read
+still queued. Every entry carries its own epoch. A head that was live when it was read
 and whose epoch dies while it waits (a second step completes) is dropped and
 counted in the same way, and the watermark keeps the head's time or moves to
 the stream's newest live entry.
@@ -1098,32 +1112,34 @@ No event is lost while all of the following hold:
 A TX event waits in its FIFO for the egress latency plus the largest
 ingress latency plus the release overhead. The overhead has two parts. The
 first is the age of the frontier that lets the event go. An idle RX stream
-writes a watermark every 2 port cycles (5.1 ns), in the cycle it is decided,
-the watermark takes two to three core cycles to cross, and the reader, the
-minimum register and the eligibility register add three core cycles, so the
-frontier is at most about 24 ns old.
-The second part is the wait for the release itself. The release serves one
-record per core cycle, the four ports bring 0.83 per cycle at full load, and
-a record queues behind the records of the other ports that the same
-frontier lets go. With four ports of minimum-size frames, every frame
-decided, the overhead is about 40 ns on average and up to about 85 ns.
+writes a watermark every 2 port cycles (5.1 ns), in the cycle it is decided.
+Its write pointer moves to the read side a port cycle later and takes two to
+three core cycles to cross, and the row read, the reader, the minimum
+register and the eligibility register add four core cycles, so the frontier
+is at most about 30 ns old. The second part is the wait for the release
+itself. The release serves one record per core cycle, the four ports bring
+0.83 per cycle at full load, and a record queues behind the records of the
+other ports that the same frontier lets go. With four ports of minimum-size
+frames, every frame decided, the overhead is about 45 ns on average and up
+to about 90 ns.
 
 At the edge of the envelope a TX event therefore waits up to
-160 + 85 = 245 ns. A port of minimum-size frames (84 bytes on the line,
+160 + 90 = 250 ns. A port of minimum-size frames (84 bytes on the line,
 26.88 ns) gives a SOF and one decision per frame. The calculation assumes
-that a port's decisions keep the frame spacing over any 245 ns, one per
+that a port's decisions keep the frame spacing over any 250 ns, one per
 26.88 ns on average, even though each decision follows its SOF after a delay
-that varies from frame to frame. Then 2 x 245 / 26.88 = 18.2 entries arrive
+that varies from frame to frame. Then 2 x 250 / 26.88 = 18.6 entries arrive
 while the oldest waits. Three of them are held on the read side (the stream
 head, the port's successor slot and its head in the release matrix), and
-the 16-entry TX FIFO holds the rest. Note that the writer sees reads about
-20 ns late, so at the edge of the envelope the FIFO has no spare entry, and
-a window that holds more decisions than frames can still fill it. Such a
-loss is counted in a gap record like any other.
+the 32-entry TX FIFO holds the rest, 15.6 entries. The writer sees reads
+about 20 ns late, which takes 1.5 more entries, so at the edge of the
+envelope the TX FIFO still has about 15 entries spare. That spare also covers
+a window that holds more decisions than frames, and a port whose clock stops
+(see Clock-alive detection).
 
-RX PTP events at one frame in four give 245 / (4 x 26.88) = 2.3 entries. A
+RX PTP events at one frame in four give 250 / (4 x 26.88) = 2.3 entries. A
 watermark is never written while an RX event is unread, so they share the
-4-entry RX FIFO only with the marks written before the first of them. Four
+32-entry RX FIFO only with the marks written before the first of them. Four
 ports at that load give 0.93 records per core cycle, below the release rate
 of one per cycle.
 
