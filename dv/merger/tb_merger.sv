@@ -339,8 +339,14 @@ module tb_merger;
            !global_may_lose && !garbage[p] && !stale_epoch[p];
   endfunction
 
+  // A decision, a SOF and an RX event in one cycle, and the keys of the three
+  logic   [NumPorts-1:0] triple = '0;
+  longint                triple_keys[NumPorts][3];
+  bit     [NumPorts-1:0] triple_fired = '0;
+
   // Port stimulus
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    bit                 triple_done = 1'b0;
     int unsigned        frame_count = 0;
     int unsigned        rx_count = 0;
     int unsigned        cycle = 0;
@@ -447,7 +453,9 @@ module tb_merger;
       bit                   rx;
       bit                   two_step;
       logic          [31:0] frame_id;
+      bit                   now_triple;
 
+      now_triple = 1'b0;
       tx_next  = '0;
       rx_next  = '0;
       sof      = 1'b0;
@@ -487,9 +495,21 @@ module tb_merger;
         end
       end
 
+      if (event_rst_n[p] && triple[p] && !triple_done && pending.size() != 0 && !quiet_rx[p]) begin
+        decision = 1'b1;
+        sof = 1'b1;
+        rx = 1'b1;
+        triple_done = 1'b1;
+        triple_fired[p] = 1'b1;
+        now_triple = 1'b1;
+      end
+      if (!triple[p]) triple_done = 1'b0;
+
       if (decision) begin
+        int unsigned kind = ($urandom % 2) ? KindCommit : KindAbort;
         frame_id   = pending.pop_front();
-        tx_next[0] = make_tx(($urandom % 2) ? KindCommit : KindAbort, frame_id, tx_time, 1'b0);
+        tx_next[0] = make_tx(kind, frame_id, tx_time, 1'b0);
+        if (now_triple) triple_keys[p][0] = event_key(p, 1'b0, kind, frame_id);
       end
       if (sof) begin
         frame_id = {2'(p), 30'(frame_count)};
@@ -497,9 +517,11 @@ module tb_merger;
         frame_count++;
         tx_next[1] = make_tx(KindTxSof, frame_id, tx_time, two_step);
         pending.push_back(frame_id);
+        if (now_triple) triple_keys[p][1] = event_key(p, 1'b0, KindTxSof, frame_id);
       end
       if (rx && !quiet_rx[p]) begin
         rx_next = make_rx(rx_time);
+        if (now_triple) triple_keys[p][2] = event_key(p, 1'b1, KindRxPtp, rx_next.ptp);
       end
 
       if (!single[p]) single_done = 1'b0;
@@ -729,6 +751,20 @@ module tb_merger;
       sb_full.fail($sformatf(
                    "streams not included: %b %b", full_stream_included, min_stream_included));
     end
+
+    // At full load, a decision in the SOF cycle of the next frame with an RX event in the
+    // same cycle on port 0. All three are logged, the RX event first because it is the
+    // earliest, then the decision and the SOF, which share a stamp and keep their order.
+    @(posedge port_clk[0]);
+    triple[0] <= 1'b1;
+    wait (triple_fired[0]);
+    @(posedge port_clk[0]);
+    triple[0] <= 1'b0;
+    wait_ns(3000);
+    sb_full.check_in_order('{triple_keys[0][2], triple_keys[0][0], triple_keys[0][1]},
+                           "decision, SOF and RX in one cycle");
+    sb_min.check_in_order('{triple_keys[0][0], triple_keys[0][1]},
+                          "decision and SOF in one cycle");
 
     // Port 1 loses lock for 2 us at full load: its records released meanwhile are unlocked
     @(posedge clk);

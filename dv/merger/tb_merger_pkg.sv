@@ -23,6 +23,7 @@ package tb_merger_pkg;
     bit          two_step;
     bit          must_log;
     int unsigned seen;
+    int unsigned order;
     longint      created_ps;
   } expected_t;
 
@@ -263,6 +264,21 @@ package tb_merger_pkg;
       endcase
     endfunction
 
+    // Logged once each, in this order
+    function void check_in_order(longint keys[$], string what);
+      foreach (keys[i]) begin
+        if (!expected.exists(keys[i]) || expected[keys[i]].seen != 1) begin
+          fail($sformatf("%s: event %0d of %0d not logged once", what, i, keys.size()));
+          return;
+        end
+        if (i > 0 && expected[keys[i]].order <= expected[keys[i-1]].order) begin
+          fail($sformatf("%s: event %0d logged before event %0d", what, i, i - 1));
+          return;
+        end
+      end
+      passed++;
+    endfunction
+
     // Exclusion or inclusion records of a port with reason 3
     function int unsigned markers(bit inclusion, int unsigned port);
       string tag = $sformatf("p%0d r3", port);
@@ -304,6 +320,7 @@ package tb_merger_pkg;
         fail($sformatf("duplicate: kind %0d port %0d payload %0h", kind, port, payload));
       end
       expected[key].seen++;
+      expected[key].order = logged + completions;
       if (expected[key].two_step != is_completion) begin
         fail($sformatf("two-step event in the wrong place: payload %0h", payload));
       end
