@@ -51,7 +51,7 @@ module elt_merger_reader
     output logic [1:0][EntryLossWidth:0] stream_lost
 );
 
-  // Both streams are kept at two entries wide, and the RX one stays empty without RX
+  // Stream arrays are two wide in every build, and the RX entry stays empty without RX
   logic [1:0] fifo_valid;
   logic [1:0] fifo_more;
   logic [1:0] pop;
@@ -144,8 +144,8 @@ module elt_merger_reader
   assign entry_restart_open = rd_data.tag == TagRestart && open;
 
   // A watermark below the next time is read but not used, so that a stream's next time
-  // never goes back. A restart is always used, because it arrives with the port closed
-  // and it is what makes the next time valid after a reset.
+  // never goes back. A restart waits while the port is open and is then used whatever its
+  // time, because it is what makes the next time valid after a reset.
   assign entry_behind = base_valid_q[stream] && rd_data.tag == TagMark && capture_before(
       rd_data.capture, stream_next
   );

@@ -96,8 +96,8 @@ module elt_merger_writer
       };
   assign second_event = '{stamp: tx_stamp[0], payload: tx_payload[1]};
 
-  // Write port: the TX restart or the held TX event, else a new TX event, then the RX
-  // restart or RX event, then a loss entry and last a watermark
+  // Write port: the held TX event or the TX restart, else a new TX event, then the RX
+  // event or the RX restart, then a loss entry and last a watermark
   logic tx_slot;
   logic write_tx_restart;
   logic write_held;
@@ -112,9 +112,9 @@ module elt_merger_writer
   logic tx_busy;
   logic rx_busy;
 
-  // An RX event that has waited two cycles goes ahead of TX, which only a run of TX
-  // events beyond the line rate can cause. It keeps a long TX burst from holding it back
-  // until a port reset drops it.
+  // An RX event that has waited two cycles goes ahead of TX. Only TX events beyond the
+  // line rate keep the port that long, and without this they could hold it back for as
+  // long as they last.
   logic tx_yield;
 
   // The held TX event and the waiting RX event were taken before any port reset, so they
