@@ -506,7 +506,7 @@ module tb_merger;
       if (!triple[p]) triple_done = 1'b0;
 
       if (decision) begin
-        int unsigned kind = ($urandom % 2) ? KindCommit : KindAbort;
+        elt_kind_e kind = ($urandom % 2) ? KindCommit : KindAbort;
         frame_id   = pending.pop_front();
         tx_next[0] = make_tx(kind, frame_id, tx_time, 1'b0);
         if (now_triple) triple_keys[p][0] = event_key(p, 1'b0, kind, frame_id);
