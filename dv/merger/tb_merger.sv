@@ -246,6 +246,17 @@ module tb_merger;
     port_locked_seen <= port_locked;
   end
 
+  // Stream state of the default build, per port
+  logic [NumPorts-1:0] full_tx_queued;
+  logic [NumPorts-1:0] full_rx_queued;
+  logic [NumPorts-1:0] full_rx_head;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_queue
+    assign full_tx_queued[p] = u_full.g_port[p].rd_valid[0];
+    assign full_rx_queued[p] = u_full.g_port[p].rd_valid[1];
+    assign full_rx_head[p]   = u_full.g_port[p].u_reader.head_valid_q[1];
+  end
+
   // Release cases that the order checks need to have seen
   int unsigned cover_fill_pop = 0;
   int unsigned cover_two_fills = 0;
@@ -266,8 +277,9 @@ module tb_merger;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_cover
     always @(posedge clk) begin
-      if (rst_n && u_full.g_port[p].u_premerge.gating && u_full.g_port[p].u_premerge.tx_ready &&
-          !u_full.g_port[p].u_premerge.tx_first && !u_full.head_valid[NumPorts+p]) begin
+      if (rst_n && u_full.g_port[p].u_reader.u_premerge.gating && u_full.g_port[p].u_reader.u_premerge.tx_ready &&
+          !u_full.g_port[p].u_reader.u_premerge.tx_first &&
+          !u_full.g_port[p].u_reader.head_valid_q[1]) begin
         cover_tx_held++;
       end
     end
@@ -294,10 +306,10 @@ module tb_merger;
     logic         min_valid;
     elt_capture_t full_now;
     elt_capture_t min_now;
-    full_valid = u_full.g_port[0].u_premerge.gating && u_full.g_port[0].u_premerge.frontier_valid;
-    min_valid  = u_min.g_port[0].u_premerge.gating && u_min.g_port[0].u_premerge.frontier_valid;
-    full_now   = u_full.g_port[0].u_premerge.frontier;
-    min_now    = u_min.g_port[0].u_premerge.frontier;
+    full_valid = u_full.g_port[0].u_reader.u_premerge.gating && u_full.g_port[0].u_reader.u_premerge.frontier_valid;
+    min_valid  = u_min.g_port[0].u_reader.u_premerge.gating && u_min.g_port[0].u_reader.u_premerge.frontier_valid;
+    full_now   = u_full.g_port[0].u_reader.u_premerge.frontier;
+    min_now    = u_min.g_port[0].u_reader.u_premerge.frontier;
     if (watch_frontier) begin
       if (frontier_fault(
               full_valid, full_now, full_frontier_valid_q, full_frontier_q
@@ -344,8 +356,14 @@ module tb_merger;
            !global_may_lose && !garbage[p] && !stale_epoch[p];
   endfunction
 
+  // A decision, a SOF and an RX event in one cycle, and the keys of the three
+  logic   [NumPorts-1:0] triple = '0;
+  longint                triple_keys[NumPorts][3];
+  bit     [NumPorts-1:0] triple_fired = '0;
+
   // Port stimulus
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    bit                 triple_done = 1'b0;
     int unsigned        frame_count = 0;
     int unsigned        rx_count = 0;
     int unsigned        cycle = 0;
@@ -452,7 +470,9 @@ module tb_merger;
       bit                   rx;
       bit                   two_step;
       logic          [31:0] frame_id;
+      bit                   now_triple;
 
+      now_triple = 1'b0;
       tx_next  = '0;
       rx_next  = '0;
       sof      = 1'b0;
@@ -492,9 +512,21 @@ module tb_merger;
         end
       end
 
+      if (event_rst_n[p] && triple[p] && !triple_done && pending.size() != 0 && !quiet_rx[p]) begin
+        decision = 1'b1;
+        sof = 1'b1;
+        rx = 1'b1;
+        triple_done = 1'b1;
+        triple_fired[p] = 1'b1;
+        now_triple = 1'b1;
+      end
+      if (!triple[p]) triple_done = 1'b0;
+
       if (decision) begin
+        elt_kind_e kind = ($urandom % 2) ? KindCommit : KindAbort;
         frame_id   = pending.pop_front();
-        tx_next[0] = make_tx(($urandom % 2) ? KindCommit : KindAbort, frame_id, tx_time, 1'b0);
+        tx_next[0] = make_tx(kind, frame_id, tx_time, 1'b0);
+        if (now_triple) triple_keys[p][0] = event_key(p, 1'b0, kind, frame_id);
       end
       if (sof) begin
         frame_id = {2'(p), 30'(frame_count)};
@@ -502,9 +534,11 @@ module tb_merger;
         frame_count++;
         tx_next[1] = make_tx(KindTxSof, frame_id, tx_time, two_step);
         pending.push_back(frame_id);
+        if (now_triple) triple_keys[p][1] = event_key(p, 1'b0, KindTxSof, frame_id);
       end
       if (rx && !quiet_rx[p]) begin
         rx_next = make_rx(rx_time);
+        if (now_triple) triple_keys[p][2] = event_key(p, 1'b1, KindRxPtp, rx_next.ptp);
       end
 
       if (!single[p]) single_done = 1'b0;
@@ -557,13 +591,13 @@ module tb_merger;
   // RX streams to hold TX back.
   task automatic check_queued(int p);
     quiet_rx[p] = 1'b0;
-    if (!u_full.fifo_valid[p] || u_full.head_valid[NumPorts+p]) begin
+    if (!full_tx_queued[p] || full_rx_head[p]) begin
       sb_full.fail($sformatf(
                    "port %0d: TX queue %0d, RX queue %0d RX head %0d when it closed",
                    p,
-                   u_full.fifo_valid[p],
-                   u_full.fifo_valid[NumPorts+p],
-                   u_full.head_valid[NumPorts+p]
+                   full_tx_queued[p],
+                   full_rx_queued[p],
+                   full_rx_head[p]
                    ));
     end else begin
       sb_full.passed++;
@@ -589,13 +623,13 @@ module tb_merger;
       burst[p] = 1'b1;
       for (int i = 0; i < 400; i++) begin
         @(posedge port_clk[p]);
-        if (p == 1 && u_full.g_port[1].u_tx_writer.loss_q != '0 &&
-            u_min.g_port[1].u_tx_writer.loss_q != '0) begin
+        if (p == 1 && u_full.g_port[1].u_writer.loss_q[0] != '0 &&
+            u_min.g_port[1].u_writer.loss_q[0] != '0) begin
           break;
         end
       end
-      if (p != 1 || u_full.g_port[1].u_tx_writer.loss_q == '0 ||
-          u_min.g_port[1].u_tx_writer.loss_q == '0) begin
+      if (p != 1 || u_full.g_port[1].u_writer.loss_q[0] == '0 ||
+          u_min.g_port[1].u_writer.loss_q[0] == '0) begin
         sb_full.fail($sformatf("port %0d: no loss count held at the reset", p));
       end
     end else begin
@@ -734,6 +768,20 @@ module tb_merger;
       sb_full.fail($sformatf(
                    "streams not included: %b %b", full_stream_included, min_stream_included));
     end
+
+    // At full load, a decision in the SOF cycle of the next frame with an RX event in the
+    // same cycle on port 0. All three are logged, the RX event first because it is the
+    // earliest, then the decision and the SOF, which share a stamp and keep their order.
+    @(posedge port_clk[0]);
+    triple[0] <= 1'b1;
+    wait (triple_fired[0]);
+    @(posedge port_clk[0]);
+    triple[0] <= 1'b0;
+    wait_ns(3000);
+    sb_full.check_in_order('{triple_keys[0][2], triple_keys[0][0], triple_keys[0][1]},
+                           "decision, SOF and RX in one cycle");
+    sb_min.check_in_order('{triple_keys[0][0], triple_keys[0][1]},
+                          "decision and SOF in one cycle");
 
     // Port 1 loses lock for 2 us at full load: its records released meanwhile are unlocked
     @(posedge clk);
