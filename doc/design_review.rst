@@ -16,6 +16,9 @@ tests, from the difference between the events missing from the log and the
 count in the gap records, row 40 by a pre-merge property bound into the
 merger unit test, row 41 by a release assertion in the top-level tests, and
 row 42 from a port that was never acquired again after repeated port resets.
+After release 1.0 entry storage moved into register files and the latency
+histograms were added in an extended build. A reading of that plan found
+rows 43 to 51, and rows 52 to 54 came from the trim range's limits.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names
 a test that does not pass yet is listed in the README's known issues.
@@ -377,9 +380,12 @@ a test that does not pass yet is listed in the README's known issues.
        such a value can compare as later and release records ahead of an RX
        event still to come.
      - medium
-     - The RX stamp unit keeps the frontier of the last cycle with valid
-       local time and shows it while the time is not valid. An assertion
-       checks that the watermark of a locked port goes back only on a step.
+     - Local time is cleared on the event writer's own reset edge, so
+       neither stamp unit shows cleared time as a frontier while its writer
+       runs. (The first fix held the last valid frontier in the RX stamp
+       unit, 49 flip-flops a port, and was replaced by this one.) An
+       assertion checks that the watermark of a locked port goes back only
+       on a step.
      - RX stamp unit test ``time_cleared``, top test ``step_reacq``
    * - 42
      - A port reset that arrives while a port-only step is being planned for
@@ -395,3 +401,124 @@ a test that does not pass yet is listed in the README's known issues.
      - port time unit test (a port reset that reaches the core in the
        plan's commit cycle), top tests ``rx_reset_edges`` and
        ``rx_reset_edges_205``
+   * - 43
+     - Port time state moved into a register file has no reset. After
+       power-up or a core reset alone the first marker is compared with a
+       stale mirror (say 317 s), the port-only step moves the port 317 s
+       from the PHC, and the port locks there with every stamp wrong.
+       Settings in a register file would lose their reset values.
+     - high
+     - Each port keeps a state-valid flip-flop, cleared by the core reset
+       and by its own reset. A first marker reads no row, starts from zero
+       and writes the whole base row and a cleared loop row. Settings stay
+       in flip-flops.
+     - top test ``core_reset_state`` (rows overwritten at random, zero
+       integrator at every first loop stage, stamps within 1.5 ns), port
+       time unit test (rows overwritten at port and core resets), register
+       model reset-value check
+   * - 44
+     - A completion read samples the head row in the cycle the merger
+       writes it. The read data is undefined, but the level already counts
+       the entry, so the read arms, word 0 is garbage and the later words
+       show the real entry.
+     - high
+     - The level counts an entry only from the cycle after its row is
+       written, so such a read finds the FIFO empty and does not arm. The
+       popping read of the last word reads no row, so a push into a full
+       FIFO can take the freed row in that cycle.
+     - regs unit test (a push in every cycle of four-word reads from empty,
+       half-full and full FIFOs, every capture read once and whole), top
+       tests ``ts_read_race`` and ``ts_read_race_macro``
+   * - 45
+     - The register-file moves do not reach the limit. Recomputed on the
+       parts table, the merger without its FIFO storage is still about
+       19,700 cells and the registers about 5,000, and the design lands
+       near 47,000.
+     - high
+     - One reader per port for both streams with the pre-merge in it, and a
+       record held once on the way to the log. The limit stands and the
+       miss is listed with its best figure.
+     - ``make synth`` (cells, flip-flops and total area with macros against
+       release 1.0)
+   * - 46
+     - Histogram banks are never cleared at reset. After power-up the active
+       bank holds undefined counts and samples are added on top.
+     - high
+     - Both banks are cleared after a core reset (129 core cycles). Samples
+       taken meanwhile are counted as not binned, swaps are refused and
+       reads return zero until the clear ends.
+     - histogram unit test ``reset``, top test ``hist_resets`` (both banks
+       read zero after a core reset under load)
+   * - 47
+     - The RX stamp arrives with the last beat, too late for an order sent
+       before its trigger frame has ended, so the fastest orders are
+       missing from the histogram.
+     - high
+     - In the extended build the RX sideband carries the SOF stamp with
+       ``sof_valid`` from the frame's second beat on.
+     - RX stamp unit tests ``extended`` and ``extended_reset``, top test
+       ``hist_early``
+   * - 48
+     - One register-file write port a cycle meets two TX events (a decision
+       in the next SOF's cycle) and an RX event at once.
+     - medium
+     - A one-entry TX hold, with writes in the order held TX, new TX, RX.
+       An RX event is written at once when the port is free and otherwise
+       waits in the writer, going ahead of TX in its third cycle. Held and
+       waiting events are still written during a port reset.
+     - merger unit tests (a decision in the SOF cycle with an RX event in
+       the same cycle at full load, all three logged once and in order),
+       event writer unit test ``decision_sof_rx`` (write order)
+   * - 49
+     - Four ports at line rate give a histogram sample every 2.42 core
+       cycles, not every six, and the four can arrive together.
+     - medium
+     - One sample per core cycle taken in turn, four samples held per port
+       crossing, and the rows just written forwarded to the next update.
+     - histogram unit test ``raw`` (read-after-write distances 1 to 4 on
+       one row), top tests ``hist_line_rate`` and ``hist_same_bin``
+   * - 50
+     - The histogram statistics in flip-flops are about 1,250 bits, near the
+       unit's whole share, and unbanked they cannot match a frozen bank's
+       bins.
+     - medium
+     - The statistics are rows of the banked register files, updated in the
+       same read, add and write as the bins.
+     - histogram unit tests ``swap_load`` and ``saturate``, top test
+       ``hist_swaps`` (each frozen bank's count and sum equal to its bins
+       and to the model)
+   * - 51
+     - A trigger without seconds aliases. One 0.5 to 1 s old reads as later
+       than its SOF, and one just over 1 s old as a tiny latency.
+     - low
+     - The trigger carries the two low bits of the seconds, and the
+       difference is taken modulo four seconds.
+     - TX latency unit tests, top test ``hist_causes``
+   * - 52
+     - The servo clamp and a slew at its ceiling could take the PHC rate
+       offset past the port trim's 1,526 ppm, so a register setting could
+       unlock every port.
+     - high
+     - ``SERVO_CLAMP`` saturates at 900 ppm and ``SLEW_RATE`` at 500 ppm.
+     - regs unit test, top tests ``trim_edge_up`` and ``trim_edge_down``
+   * - 53
+     - ``FREQ_ADJ`` and the addend base were not bounded. ``FREQ_ADJ`` at
+       0x7FFFFFFF or ``ADDEND_INT`` at 3 takes the PHC rate far past the
+       trim, and the base's offset is not fed forward to the ports.
+     - high
+     - ``FREQ_ADJ`` saturates at 900 ppm either way, and the addend base at
+       nominal plus or minus 10 ppm, so the PHC stays within about
+       1,410 ppm of nominal at any register setting.
+     - regs unit test (writes at and past both bounds), top tests
+       ``freq_edge_up``, ``freq_edge_down`` and ``freq_edge_minimal``
+   * - 54
+     - A 900 ppm ``FREQ_ADJ`` step in one write moves stamps past 1.5 ns
+       (1.8 ns) for a few microseconds, and a slew at its ceiling started
+       within about 20 us of it leaves a port 100 ppm on the far side
+       unlocked at the slew's end.
+     - medium
+     - None in this release. The ports feed the new rate forward only at
+       their next marker, so a large rate step in one write shows as a
+       transient error. Applying a new word through a bounded ramp in the
+       rate unit would remove it.
+     - top test ``freq_step_slew`` (a listed known failure)
