@@ -299,8 +299,8 @@ module elt_hist
       stat_forward_q <= 1'b0;
       bin_forward_q  <= 1'b0;
     end else begin
-      stat_forward_q <= same_bank && update_stat_row_q == stat_row;
-      bin_forward_q  <= same_bank && update_binned_q && update_bin_row_q == bin_row;
+      stat_forward_q <= bin_valid_q && same_bank && update_stat_row_q == stat_row;
+      bin_forward_q  <= bin_valid_q && same_bank && update_binned_q && update_bin_row_q == bin_row;
     end
   end
 
@@ -321,8 +321,22 @@ module elt_hist
   stat_t                 stat_old;
   bin_pair_t             bin_old;
 
-  assign stat_old = stat_forward_q ? written_stat_q : stat_read[update_bank_q];
-  assign bin_old  = bin_forward_q ? written_bin_q : bin_read[update_bank_q];
+  // Without an entry the old rows and the amounts are zero, so the new rows
+  // are zero and the clear writes them as they are
+  logic      [Banks-1:0] stat_from_bank;
+  logic      [Banks-1:0] bin_from_bank;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_from_bank
+    assign stat_from_bank[b] = update_valid_q && !stat_forward_q && update_bank_q == b;
+    assign bin_from_bank[b]  = update_valid_q && !bin_forward_q && update_bank_q == b;
+  end
+
+  assign stat_old = ({StatWidth{stat_forward_q}} & written_stat_q) |
+      ({StatWidth{stat_from_bank[1]}} & stat_read[1]) |
+      ({StatWidth{stat_from_bank[0]}} & stat_read[0]);
+  assign bin_old = ({BinPairWidth{bin_forward_q}} & written_bin_q) |
+      ({BinPairWidth{bin_from_bank[1]}} & bin_read[1]) |
+      ({BinPairWidth{bin_from_bank[0]}} & bin_read[0]);
 
   // New rows
   count_t                       old_count;
@@ -335,35 +349,48 @@ module elt_hist
   assign old_count = stat_old[CountLsb+:HistCountWidth];
   assign old_min   = stat_old[MinLsb+:LatWidth];
   assign old_max   = stat_old[MaxLsb+:LatWidth];
-  // The sum saturates the same way as the counters
-  logic [LatWidth:0] sum_low;
-  logic              sum_full;
+  // The sum saturates the same way as the counters. Its high part and that
+  // part plus one are both formed from the row read, and the carry of the
+  // low part picks one.
+  localparam int unsigned SumHighWidth = HistSumWidth - LatWidth;
+
+  logic [      LatWidth:0] sum_low;
+  logic [SumHighWidth-1:0] sum_high;
+  logic [SumHighWidth-1:0] sum_high_up;
 
   assign sum_low = {1'b0, stat_old[SumLsb+:LatWidth]} + {1'b0, update_value_q};
-  assign sum_full = sum_low[LatWidth] && &stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth];
-  assign sum_total = {
-    stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth] + sum_low[LatWidth], sum_low[LatWidth-1:0]
-  };
+  assign sum_high = stat_old[SumLsb+LatWidth+:SumHighWidth];
+  assign sum_high_up = sum_high + 1'b1;
+
+  always_comb begin
+    sum_total = {sum_high, sum_low[LatWidth-1:0]};
+    if (sum_low[LatWidth]) begin
+      sum_total = &sum_high ? '1 : {sum_high_up, sum_low[LatWidth-1:0]};
+    end
+  end
 
   always_comb begin
     stat_new = stat_old;
-    stat_new[CountLsb+:HistCountWidth] =
-        add_saturate(old_count, update_lost_q ? update_value_q : LatWidth'(1));
-    if (update_binned_q) begin
+    stat_new[CountLsb+:HistCountWidth] = add_saturate(
+        old_count, update_valid_q && update_lost_q ? update_value_q : LatWidth'(update_valid_q));
+    if (update_valid_q && update_binned_q) begin
       if (old_count == '0 || update_value_q < old_min) begin
         stat_new[MinLsb+:LatWidth] = update_value_q;
       end
       if (old_count == '0 || update_value_q > old_max) begin
         stat_new[MaxLsb+:LatWidth] = update_value_q;
       end
-      stat_new[SumLsb+:HistSumWidth] = sum_full ? '1 : sum_total[HistSumWidth-1:0];
+      stat_new[SumLsb+:HistSumWidth] = sum_total;
     end
   end
 
-  always_comb begin
-    bin_new = bin_old;
-    bin_new[update_half_q*HistCountWidth+:HistCountWidth] =
-        add_saturate(bin_old[update_half_q*HistCountWidth+:HistCountWidth], LatWidth'(1));
+  for (genvar half = 0; half < 2; half++) begin : g_bin_half
+    logic step;
+
+    assign step = update_valid_q && update_half_q == half;
+    assign bin_new[half*HistCountWidth+:HistCountWidth] = add_saturate(
+        bin_old[half*HistCountWidth+:HistCountWidth], LatWidth'(step)
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -429,13 +456,9 @@ module elt_hist
 
   stat_row_t stat_write_row;
   bin_row_t  bin_write_row;
-  stat_t     stat_write;
-  bin_pair_t bin_write;
 
   assign stat_write_row = clear_write ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q;
   assign bin_write_row  = clear_write ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q;
-  assign stat_write     = clear_write ? '0 : stat_new;
-  assign bin_write      = clear_write ? '0 : bin_new;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic clear_here;
@@ -453,7 +476,7 @@ module elt_hist
         .wr_clk (clk),
         .wr_en  ((clear_here && clear_count_q < ClearWidth'(StatRows)) || update_here),
         .wr_addr(stat_write_row),
-        .wr_data(stat_write),
+        .wr_data(stat_new),
         .wr_mask('1),
         .rd_clk (clk),
         .rd_en  (read_here ? bin_valid_q : 1'b1),
@@ -468,7 +491,7 @@ module elt_hist
         .wr_clk (clk),
         .wr_en  (clear_here || (update_here && update_binned_q)),
         .wr_addr(bin_write_row),
-        .wr_data(bin_write),
+        .wr_data(bin_new),
         .wr_mask('1),
         .rd_clk (clk),
         .rd_en  (read_here ? bin_valid_q && binned : 1'b1),

@@ -291,12 +291,14 @@ module tb_hist;
     for (int p = 0; p < NumPorts; p++) begin
       logic [31:0] expected[Words];
       int unsigned total = words[p][64] + words[p][69] + words[p][70] + words[p][71] + words[p][72];
+      longint      lost = words[p][73];
       int unsigned last = taken[p];
-      while (last < sent[p].size() && total != 0) begin
-        if (sent[p][last].code != HistLost) total--;
+      while (last < sent[p].size() && (total != 0 || lost > 0)) begin
+        if (sent[p][last].code == HistLost) lost -= sent[p][last].value;
+        else total--;
         last++;
       end
-      check(total == 0, $sformatf("%s: port %0d bank holds more entries than were sent", what, p));
+      check(total == 0 && lost == 0, $sformatf("%s: port %0d bank does not split the entries sent", what, p));
       expect_words(p, taken[p], last, expected);
       for (int i = 0; i < Words; i++) begin
         check(words[p][i] === expected[i], $sformatf("%s: port %0d word %0d is 0x%08h, expected 0x%08h",
@@ -559,6 +561,43 @@ module tb_hist;
     status(value);
   endtask
 
+  // Bursts of entries of one port, taken in consecutive core cycles, so each
+  // reads the rows the one before it writes. Each burst runs up or down in
+  // value and is binned, counted by one cause or sent as loss entries, and
+  // swaps fall at random among the bursts.
+  task automatic test_back_to_back();
+    setup(1);
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int burst = 0; burst < 80; burst++) begin
+        int unsigned    start = base[p] + $urandom_range(0, 64 << shift[p]);
+        int unsigned    step = $urandom_range(0, 2 << shift[p]);
+        bit             down = 1'($urandom_range(0, 1));
+        int unsigned    pick = $urandom_range(0, 99);
+        elt_hist_code_e code = HistBinned;
+        if (pick < 15) code = elt_hist_code_e'($urandom_range(1, 4));
+        else if (pick < 25) code = HistLost;
+        for (int i = 0; i < 4; i++) begin
+          plan_t e;
+          e.gap   = (i == 0) ? $urandom_range(24, 80) : 0;
+          e.code  = code;
+          e.value = start + (down ? 3 - i : i) * step;
+          if (code == HistLost) e.value = $urandom_range(1, 65535);
+          plan[p].push_back(e);
+        end
+      end
+    end
+    for (int round = 0; round < 30; round++) begin
+      repeat ($urandom_range(20, 200)) @(posedge clk);
+      swap_and_check($sformatf("back to back %0d", round));
+      clear_frozen();
+    end
+    wait_idle();
+    swap_and_check("back to back after load");
+    for (int p = 0; p < NumPorts; p++) begin
+      check(taken[p] == sent[p].size(), $sformatf("port %0d: %0d of %0d entries found", p, taken[p], sent[p].size()));
+    end
+  endtask
+
   initial begin
     string name;
     passed  = 0;
@@ -578,6 +617,7 @@ module tb_hist;
       "reset": test_reset();
       "loss": test_loss();
       "saturate": test_saturate();
+      "back_to_back": test_back_to_back();
       default: check(0, {"unknown test ", name});
     endcase
     repeat (10) @(posedge clk);
