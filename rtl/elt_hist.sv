@@ -506,14 +506,24 @@ module elt_hist
 `endif
   end
 
-  // Host word
-  stat_t                          host_stat;
-  bin_pair_t                      host_bin;
-  logic      [HistIndexWidth-1:0] index;
+  // Host word. Every word of both banks has a select of its own, built from
+  // registered state, so the bank, the word and the zero for an unreadable
+  // bank are one AND-OR after the read.
+  localparam int unsigned HostWords = 7;
+  localparam int unsigned WordBinLow = 0;
+  localparam int unsigned WordBinHigh = 1;
+  localparam int unsigned WordCount = 2;
+  localparam int unsigned WordMin = 3;
+  localparam int unsigned WordMax = 4;
+  localparam int unsigned WordSumLow = 5;
+  localparam int unsigned WordSumHigh = 6;
 
-  assign host_stat = stat_read[host_addr.bank];
-  assign host_bin  = bin_read[host_addr.bank];
-  assign index     = host_addr.index;
+  logic [HistIndexWidth-1:0]                                  index;
+  logic [     HostWords-1:0]                                  word_select;
+  logic [         Banks-1:0][HostWords-1:0]                   host_select;
+  logic [         Banks-1:0][HostWords-1:0][ApbDataWidth-1:0] bank_words;
+
+  assign index = host_addr.index;
 
   // The rows were chosen from the next address, whose bank the word does not
   // need, and the word is chosen from the current one, whose port is in the rows
@@ -521,23 +531,48 @@ module elt_hist
   assign unused_address = ^{host_addr.port, host_addr_next.bank};
 
   always_comb begin
-    host_word = '0;
+    word_select = '0;
     if (index < HistIndexBinned) begin
-      host_word = host_bin[index[0]*HistCountWidth+:HistCountWidth];
+      word_select[WordBinLow]  = !index[0];
+      word_select[WordBinHigh] = index[0];
     end else if (index >= HistIndexFirstCause && index <= HistIndexLast) begin
-      host_word = host_stat[CountLsb+:HistCountWidth];
+      word_select[WordCount] = 1'b1;
     end else begin
       case (index - HistIndexBinned)
-        7'd0: host_word = host_stat[CountLsb+:HistCountWidth];
-        7'd1: host_word = ApbDataWidth'(host_stat[MinLsb+:LatWidth]);
-        7'd2: host_word = ApbDataWidth'(host_stat[MaxLsb+:LatWidth]);
-        7'd3: host_word = host_stat[SumLsb+:32];
-        7'd4: host_word = host_stat[SumLsb+32+:32];
-        default: host_word = '0;
+        7'd0: word_select[WordCount] = 1'b1;
+        7'd1: word_select[WordMin] = 1'b1;
+        7'd2: word_select[WordMax] = 1'b1;
+        7'd3: word_select[WordSumLow] = 1'b1;
+        7'd4: word_select[WordSumHigh] = 1'b1;
+        default: word_select = '0;
       endcase
     end
+  end
+
+  always_comb begin
+    host_select = '0;
+    host_select[host_addr.bank] = word_select;
     if (host_addr.bank == active_q || clearing_q) begin
-      host_word = '0;
+      host_select = '0;
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_words
+    assign bank_words[b][WordBinLow]  = bin_read[b][0+:HistCountWidth];
+    assign bank_words[b][WordBinHigh] = bin_read[b][HistCountWidth+:HistCountWidth];
+    assign bank_words[b][WordCount]   = stat_read[b][CountLsb+:HistCountWidth];
+    assign bank_words[b][WordMin]     = ApbDataWidth'(stat_read[b][MinLsb+:LatWidth]);
+    assign bank_words[b][WordMax]     = ApbDataWidth'(stat_read[b][MaxLsb+:LatWidth]);
+    assign bank_words[b][WordSumLow]  = stat_read[b][SumLsb+:32];
+    assign bank_words[b][WordSumHigh] = stat_read[b][SumLsb+32+:32];
+  end
+
+  always_comb begin
+    host_word = '0;
+    for (int b = 0; b < Banks; b++) begin
+      for (int w = 0; w < HostWords; w++) begin
+        host_word = host_word | ({ApbDataWidth{host_select[b][w]}} & bank_words[b][w]);
+      end
     end
   end
 

@@ -367,22 +367,29 @@ module tb_hist;
     end
   endtask
 
+  // Swaps and clears at random points while the plans run, then a last swap
+  // once they are done, after which every entry sent must have been found
+  task automatic swap_rounds(input string what, input int rounds, input int shortest,
+                             input int longest);
+    for (int round = 0; round < rounds; round++) begin
+      repeat ($urandom_range(shortest, longest)) @(posedge clk);
+      swap_and_check($sformatf("%s %0d", what, round));
+      clear_frozen();
+    end
+    wait_idle();
+    swap_and_check({what, " after load"});
+    for (int p = 0; p < NumPorts; p++) begin
+      check(taken[p] == sent[p].size(), $sformatf("port %0d: %0d of %0d entries found", p, taken[p], sent[p].size()));
+    end
+  endtask
+
   // Swaps and clears at random points of steady traffic from every port
   task automatic test_swap_load();
     setup(1);
     for (int p = 0; p < NumPorts; p++) begin
       for (int i = 0; i < 400; i++) plan[p].push_back(random_entry(p, $urandom_range(5, 14)));
     end
-    for (int round = 0; round < 8; round++) begin
-      repeat ($urandom_range(50, 400)) @(posedge clk);
-      swap_and_check($sformatf("swap under load %0d", round));
-      clear_frozen();
-    end
-    wait_idle();
-    swap_and_check("swap after load");
-    for (int p = 0; p < NumPorts; p++) begin
-      check(taken[p] == sent[p].size(), $sformatf("port %0d: %0d of %0d entries found", p, taken[p], sent[p].size()));
-    end
+    swap_rounds("swap under load", 8, 50, 400);
   endtask
 
   // A swap during a clear, or before one, is refused and changes nothing,
@@ -586,16 +593,7 @@ module tb_hist;
         end
       end
     end
-    for (int round = 0; round < 30; round++) begin
-      repeat ($urandom_range(20, 200)) @(posedge clk);
-      swap_and_check($sformatf("back to back %0d", round));
-      clear_frozen();
-    end
-    wait_idle();
-    swap_and_check("back to back after load");
-    for (int p = 0; p < NumPorts; p++) begin
-      check(taken[p] == sent[p].size(), $sformatf("port %0d: %0d of %0d entries found", p, taken[p], sent[p].size()));
-    end
+    swap_rounds("back to back", 30, 20, 200);
   endtask
 
   initial begin
