@@ -839,7 +839,8 @@ Each bank has two register files. The bins of all four ports are 256 words of
 32 bits, kept two to a row in a 128 x 64 file, so a bin update writes its row
 with the neighbour bin unchanged. The statistics are one 152-bit row per port
 (BINNED, MIN, MAX and the 64-bit SUM) and one row per cause counter, 32 rows in
-a 32 x 152 file (three 64 x 64 macros side by side). A binned sample touches
+a 32 x 152 file (four 32 x 46 macros side by side, the shape the RAM wrapper
+finds smallest). A binned sample touches
 one bin row and its port's statistics row, and any other entry touches one
 counter row, so every entry reads and writes at most one row of each file.
 Keeping the statistics in the same bank as the bins is what makes a frozen
@@ -864,12 +865,31 @@ and forward them when the next entry has the same bank and row. Two entries
 apart, the write is a full edge before the read and the file has it. Four
 ports arriving together give the same row only at distance four, while one
 busy port gives it at distance one on its statistics row, and the unit bench
-drives both.
+drives both (``hist.raw``, and bursts of one port under swaps in
+``hist.back_to_back``).
+
+We also tried dropping the 216 flip-flops by letting the next entry join the
+write instead, so that the update stage adds both entries to the row it
+writes. The swap defeats it. A swap taken at an edge sends the entry in the
+bin stage to the new bank, so whether that entry may join is known only from
+the APB setup phase, late in the cycle, and the adders of the update stage
+then missed the core clock by about 230 ps in synthesis. Keeping a joined
+entry in the old bank does not work either, because an entry can join on its
+statistics row but not on its bin row, and its bin row would then be written
+into the old bank at the edge at which the host may already read it. So the
+rows just written stay in flip-flops.
+
+In a cycle without an entry the update stage selects none of its three
+sources (the rows just written, bank 0, bank 1) and adds nothing, so its new
+rows are zero. The clear writes those rows, and no zeroing multiplexer sits in
+front of the banks.
 
 The saturating adds take their saturation from the carry out of the low 28
 bits and an all-ones check of the high bits, both available early, so the
 update stage does not wait for a 64-bit carry before the saturation
-multiplexer.
+multiplexer. The sum forms its high 36 bits and those bits plus one from the
+row read, and the carry out of the low part picks one, so the two carry chains
+run side by side.
 
 Banks, swap and clear
 ~~~~~~~~~~~~~~~~~~~~~
@@ -879,17 +899,20 @@ frozen bank's read port belongs to the host and its write port to the clear,
 so neither waits for the other and the host has no wait states: the read
 address is the next value of ``HIST_ADDR``, so the row is on the file's
 output when the ``HIST_DATA`` read is decoded, and its setup phase moves the
-address on for the next read.
+address on for the next read. Each of the seven words a row pair can give
+(two bins, BINNED or a cause count, MIN, MAX and the two halves of SUM) has a
+select per bank, built from registered state, so picking the bank, picking
+the word and returning zero for the active bank or a bank being cleared is
+one AND-OR after the read.
 
 A swap is decided in the setup phase of its write. The entry in the bin stage
 at that moment is already steered to the new bank, so the old bank's last
 update is written a cycle before the first edge at which the host can read
 it, and no forwarding is needed on the host side. The clear runs a counter
 over the 128 bin rows, writing the statistics rows with the first 32. It
-shares the write data path of both banks with the updates and writes a row
-only in a cycle without an update, so the banks need one zeroing multiplexer
-between them instead of one each, and a clear under full load takes about 220
-cycles instead of 129. We
+shares the write data of both banks with the updates and writes a row only in
+a cycle without an update, so a clear under full load takes about 220 cycles
+instead of 129. We
 refuse a swap unless the frozen bank has been cleared since it was last
 active, not only while the clear runs, because a bank that becomes active
 must start from zero.
@@ -913,35 +936,39 @@ Area
 
 The unit and its crossings have a share of 2,500 cells outside the register
 files in the extended build. The unit row comes from ``make synth`` (the
-extended build's run). The parts come from a synthesis of ``elt_hist`` alone
+extended build's run). The parts come from a synthesis of the extended build
 by the same script with every submodule kept apart, which is not a make
-target, and sum to 4,273 because every boundary costs cells.
+target, and sum to 4,184 because every boundary costs cells. The port rows
+give the largest of the four ports.
 
 ==================================================  =====  ==========  ======
 Part                                                Cells  Flip-flops  Macros
 ==================================================  =====  ==========  ======
-``elt_hist``, extended build (``make synth``)       3,876         667      12
-update pipeline, banks and host read (parts)        2,434         349       8
-four crossings with synchronizers (parts)             930         168       4
-register slice (parts)                                907         150       0
-each ``elt_port``, extended build (``make synth``)  3,391         875       0
-each ``elt_port``, default build (``make synth``)   3,134         796       0
+``elt_hist``, extended build (``make synth``)       3,663         667      14
+update pipeline, banks and host read (parts)        2,266         349      10
+four crossings with synchronizers (parts)             993         168       4
+register slice (parts)                                925         150       0
+each ``elt_port``, extended build (``make synth``)  3,230         828       0
+each ``elt_port``, default build (``make synth``)   2,961         749       0
 ==================================================  =====  ==========  ======
 
-The unit is over its share. Its storage is the copy of the rows just written
-that forwarding needs (216 flip-flops), the per-port base and shift (132), the
-pipeline registers between the stages (about 110), the crossings' pointers,
-synchronizers and loss counts (168) and the bank control. Most of the logic
-beside it is multiplexing that two banks with separate ports need: a bank
-multiplexer on the update side and another on the host side, and the
-forwarding multiplexer, each 216 bits wide. Writing the settings through the
-register block's byte-lane gated fields, sharing the write path with the
-clear and steering the swap so that the host side needs no forwarding took
-the unit from 4,490 to 3,876 cells in ``make synth``. We see no further
-large saving without giving up one sample per cycle or reads without wait
-states.
+The unit is over its share by about 1,160 cells. Its macros are four 32 x 46
+and one 128 x 64 per bank and one 32 x 46 per crossing, 1,539 um2 by their
+Liberty areas, beside 533 um2 of cells. Its storage is the copy of the rows
+just written that forwarding needs (216 flip-flops), the per-port base and
+shift (132), the pipeline registers between the stages (about 110), the
+crossings' pointers, synchronizers and loss counts (168) and the bank
+control. Most of the logic beside it is multiplexing that two banks with
+separate ports need, on the update side (with the forwarding) and on the host
+side, each 216 bits wide. Forming zero rows in the update stage for the
+clear, picking the sum's high part by the low carry and selecting the host
+word in one AND-OR took the unit from 3,879 to 3,663 cells with the same
+flip-flops and macros. In the same synthesis with every endpoint listed (not a
+make target) its worst path keeps 160 ps of slack at the core clock. We see no further large saving without giving up one sample per cycle
+or reads without wait states, and the forwarding copy stays for the reason
+given above.
 
-The TX side adds about 250 cells and 79 flip-flops to each ``elt_port`` in the
+The TX side adds about 270 cells and 79 flip-flops to each ``elt_port`` in the
 extended build (the registered trigger, the difference and the cause), which
 count against the port's share, not the unit's.
 
