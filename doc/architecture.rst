@@ -828,7 +828,9 @@ in a 32 x 46 register file written in the port clock and read in the core
 clock. Both pointers are cleared by the core reset only, as for the event
 FIFOs. A sample that finds it full is counted in the port clock, and the count
 goes over later as an entry of its own, so no sample disappears without a
-trace. The core side takes one entry per cycle in turn from the crossings that
+trace. The 16-bit loss count is clocked through a clock gate that opens only
+when it counts or is sent, which saved about 25 cells a crossing against its
+hold multiplexer. Gating the 3-bit pointers the same way saved nothing. The core side takes one entry per cycle in turn from the crossings that
 have one, and four ports at line rate offer one every 2.42 cycles, so the
 crossings only fill while the core cannot drain them.
 

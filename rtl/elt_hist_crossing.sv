@@ -65,19 +65,31 @@ module elt_hist_crossing
     if (!ptr_rst_n) begin
       wr_bin_q  <= '0;
       wr_gray_q <= '0;
-      loss_q    <= '0;
+    end else if (write) begin
+      wr_bin_q  <= wr_bin_q + 1'b1;
+      wr_gray_q <= bin_to_gray(wr_bin_q + 1'b1);
+    end
+  end
+
+  // Loss count, clocked only when it counts a loss or is sent. The gate is
+  // held open in reset, as in the register fields.
+  logic loss_enable;
+  logic loss_clk;
+
+  assign loss_enable = sample.valid ? full && loss_q != '1 : write;
+
+  elt_clock_gate u_loss_gate (
+      .clk        (port_clk),
+      .enable     (loss_enable | ~ptr_rst_n),
+      .test_enable(1'b0),
+      .gated_clk  (loss_clk)
+  );
+
+  always_ff @(posedge loss_clk or negedge ptr_rst_n) begin
+    if (!ptr_rst_n) begin
+      loss_q <= '0;
     end else begin
-      if (write) begin
-        wr_bin_q  <= wr_bin_q + 1'b1;
-        wr_gray_q <= bin_to_gray(wr_bin_q + 1'b1);
-      end
-      if (sample.valid && full) begin
-        if (loss_q != '1) begin
-          loss_q <= loss_q + 1'b1;
-        end
-      end else if (write && !sample.valid) begin
-        loss_q <= '0;
-      end
+      loss_q <= sample.valid ? loss_q + 1'b1 : LossWidth'(0);
     end
   end
 
