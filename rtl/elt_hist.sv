@@ -288,19 +288,30 @@ module elt_hist
   // The entry in the update stage is the one whose rows are written at the
   // edge this entry's rows are read, so the match is decided here and the
   // update stage only selects
-  logic stat_forward_q;
-  logic bin_forward_q;
-  logic same_bank;
+  logic             stat_forward_q;
+  logic             bin_forward_q;
+  logic             same_bank;
+  logic             stat_forward;
+  logic             bin_forward;
+  logic [Banks-1:0] stat_from_bank_q;
+  logic [Banks-1:0] bin_from_bank_q;
 
   assign same_bank = update_valid_q && update_bank_q == active_next;
+  assign stat_forward = bin_valid_q && same_bank && update_stat_row_q == stat_row;
+  assign bin_forward = bin_valid_q && same_bank && update_binned_q && update_bin_row_q == bin_row;
 
+  // The bank selects drive every bit of the rows, so they are registered too
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_forward_q <= 1'b0;
-      bin_forward_q  <= 1'b0;
+      stat_forward_q   <= 1'b0;
+      bin_forward_q    <= 1'b0;
+      stat_from_bank_q <= '0;
+      bin_from_bank_q  <= '0;
     end else begin
-      stat_forward_q <= bin_valid_q && same_bank && update_stat_row_q == stat_row;
-      bin_forward_q  <= bin_valid_q && same_bank && update_binned_q && update_bin_row_q == bin_row;
+      stat_forward_q   <= stat_forward;
+      bin_forward_q    <= bin_forward;
+      stat_from_bank_q <= {2{bin_valid_q && !stat_forward}} & {active_next, !active_next};
+      bin_from_bank_q  <= {2{bin_valid_q && !bin_forward}} & {active_next, !active_next};
     end
   end
 
@@ -323,20 +334,12 @@ module elt_hist
 
   // Without an entry the old rows and the amounts are zero, so the new rows
   // are zero and the clear writes them as they are
-  logic      [Banks-1:0] stat_from_bank;
-  logic      [Banks-1:0] bin_from_bank;
-
-  for (genvar b = 0; b < Banks; b++) begin : g_from_bank
-    assign stat_from_bank[b] = update_valid_q && !stat_forward_q && update_bank_q == b;
-    assign bin_from_bank[b]  = update_valid_q && !bin_forward_q && update_bank_q == b;
-  end
-
   assign stat_old = ({StatWidth{stat_forward_q}} & written_stat_q) |
-      ({StatWidth{stat_from_bank[1]}} & stat_read[1]) |
-      ({StatWidth{stat_from_bank[0]}} & stat_read[0]);
+      ({StatWidth{stat_from_bank_q[1]}} & stat_read[1]) |
+      ({StatWidth{stat_from_bank_q[0]}} & stat_read[0]);
   assign bin_old = ({BinPairWidth{bin_forward_q}} & written_bin_q) |
-      ({BinPairWidth{bin_from_bank[1]}} & bin_read[1]) |
-      ({BinPairWidth{bin_from_bank[0]}} & bin_read[0]);
+      ({BinPairWidth{bin_from_bank_q[1]}} & bin_read[1]) |
+      ({BinPairWidth{bin_from_bank_q[0]}} & bin_read[0]);
 
   // New rows
   count_t                       old_count;
