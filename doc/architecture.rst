@@ -882,8 +882,8 @@ into the old bank at the edge at which the host may already read it. So the
 rows just written stay in flip-flops.
 
 In a cycle without an entry the update stage selects none of its three
-sources (the rows just written, bank 0, bank 1) and adds nothing, so its new
-rows are zero. The clear writes those rows, and no zeroing multiplexer sits in
+sources (the rows just written, bank 0, bank 1, each with a select flip-flop
+set in the bin stage) and adds nothing, so its new rows are zero. The clear writes those rows, and no zeroing multiplexer sits in
 front of the banks.
 
 The saturating adds take their saturation from the carry out of the low 28
@@ -940,41 +940,40 @@ The unit and its crossings have a share of 2,500 cells outside the register
 files in the extended build. The unit row comes from ``make synth`` (the
 extended build's run). The parts come from a synthesis of the extended build
 by the same script with every submodule kept apart, which is not a make
-target, and sum to 4,181 because every boundary costs cells. The port rows
+target, and sum to 4,319 because every boundary costs cells. The port rows
 give the largest of the four ports.
 
 ==================================================  =====  ==========  ======
 Part                                                Cells  Flip-flops  Macros
 ==================================================  =====  ==========  ======
-``elt_hist``, extended build (``make synth``)       3,552         667      14
-update pipeline, banks and host read (parts)        2,267         349      10
-four crossings with synchronizers (parts)             982         168       4
-register slice (parts)                                932         150       0
-each ``elt_port``, extended build (``make synth``)  3,234         828       0
+``elt_hist``, extended build (``make synth``)       3,672         671      14
+update pipeline, banks and host read (parts)        2,395         353      10
+four crossings with synchronizers (parts)             988         168       4
+register slice (parts)                                936         150       0
+each ``elt_port``, extended build (``make synth``)  3,235         828       0
 each ``elt_port``, default build (``make synth``)   2,961         749       0
 ==================================================  =====  ==========  ======
 
-The unit is over its share by about 1,050 cells. Its macros are four 32 x 46
+The unit is over its share by about 1,170 cells. Its macros are four 32 x 46
 and one 128 x 64 per bank and one 32 x 46 per crossing, 1,539 um2 by their
-Liberty areas, beside 523 um2 of cells. Its storage is the copy of the rows
+Liberty areas, beside 532 um2 of cells. Its storage is the copy of the rows
 just written that forwarding needs (216 flip-flops), the per-port base and
-shift (132), the pipeline registers between the stages (about 110), the
+shift (132), the pipeline registers between the stages (about 115), the
 crossings' pointers, synchronizers and loss counts (168) and the bank control.
 Most of the logic beside it is multiplexing that two banks with separate ports
 need, on the update side (with the forwarding) and on the host side, each 216
 bits wide. Forming zero rows in the update stage for the clear, picking the
 sum's high part by the low carry, selecting the host word in one AND-OR and
 gating the clock of the crossings' loss counts took the unit from 3,879 to
-3,552 cells with the same flip-flops and macros. The parts run puts only about
-10 cells of the last step in the crossings, so part of that fall is the run-
-to-run variation of synthesis. In the same synthesis with every endpoint
-listed (not a make target) its worst path keeps 175 ps of slack at the core
-clock. The synthesis estimate of the layout, which adds wires and the clock
-tree, leaves the same update path only 30 ps (81 ps before these changes),
-under the 100 ps margin, so it is the first path to pipeline if the layout
-confirms it. We see no further large saving without giving up one sample per
-cycle or reads without wait states, and the forwarding copy stays for the
-reason given above.
+3,672 cells, with four more flip-flops and the same macros. The four are
+registered bank selects for the update stage. Without them the unit came to
+3,552 cells, but the synthesis estimate of the layout, which adds wires and
+the clock tree, left the update path only 30 ps, under the 100 ps margin. With
+them that estimate keeps at least 120 ps everywhere in the design, and in the
+same synthesis with every endpoint listed (not a make target) the unit's worst
+path has 343 ps of slack at the core clock. We see no further large saving
+without giving up one sample per cycle or reads without wait states, and the
+forwarding copy stays for the reason given above.
 
 The TX side adds about 270 cells and 79 flip-flops to each ``elt_port`` in the
 extended build (the registered trigger, the difference and the cause), which
