@@ -288,19 +288,30 @@ module elt_hist
   // The entry in the update stage is the one whose rows are written at the
   // edge this entry's rows are read, so the match is decided here and the
   // update stage only selects
-  logic stat_forward_q;
-  logic bin_forward_q;
-  logic same_bank;
+  logic             stat_forward_q;
+  logic             bin_forward_q;
+  logic             same_bank;
+  logic             stat_forward;
+  logic             bin_forward;
+  logic [Banks-1:0] stat_from_bank_q;
+  logic [Banks-1:0] bin_from_bank_q;
 
   assign same_bank = update_valid_q && update_bank_q == active_next;
+  assign stat_forward = bin_valid_q && same_bank && update_stat_row_q == stat_row;
+  assign bin_forward = bin_valid_q && same_bank && update_binned_q && update_bin_row_q == bin_row;
 
+  // The bank selects drive every bit of the rows, so they are registered too
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_forward_q <= 1'b0;
-      bin_forward_q  <= 1'b0;
+      stat_forward_q   <= 1'b0;
+      bin_forward_q    <= 1'b0;
+      stat_from_bank_q <= '0;
+      bin_from_bank_q  <= '0;
     end else begin
-      stat_forward_q <= same_bank && update_stat_row_q == stat_row;
-      bin_forward_q  <= same_bank && update_binned_q && update_bin_row_q == bin_row;
+      stat_forward_q   <= stat_forward;
+      bin_forward_q    <= bin_forward;
+      stat_from_bank_q <= {2{bin_valid_q && !stat_forward}} & {active_next, !active_next};
+      bin_from_bank_q  <= {2{bin_valid_q && !bin_forward}} & {active_next, !active_next};
     end
   end
 
@@ -321,8 +332,14 @@ module elt_hist
   stat_t                 stat_old;
   bin_pair_t             bin_old;
 
-  assign stat_old = stat_forward_q ? written_stat_q : stat_read[update_bank_q];
-  assign bin_old  = bin_forward_q ? written_bin_q : bin_read[update_bank_q];
+  // Without an entry the old rows and the amounts are zero, so the new rows
+  // are zero and the clear writes them as they are
+  assign stat_old = ({StatWidth{stat_forward_q}} & written_stat_q) |
+      ({StatWidth{stat_from_bank_q[1]}} & stat_read[1]) |
+      ({StatWidth{stat_from_bank_q[0]}} & stat_read[0]);
+  assign bin_old = ({BinPairWidth{bin_forward_q}} & written_bin_q) |
+      ({BinPairWidth{bin_from_bank_q[1]}} & bin_read[1]) |
+      ({BinPairWidth{bin_from_bank_q[0]}} & bin_read[0]);
 
   // New rows
   count_t                       old_count;
@@ -335,35 +352,48 @@ module elt_hist
   assign old_count = stat_old[CountLsb+:HistCountWidth];
   assign old_min   = stat_old[MinLsb+:LatWidth];
   assign old_max   = stat_old[MaxLsb+:LatWidth];
-  // The sum saturates the same way as the counters
-  logic [LatWidth:0] sum_low;
-  logic              sum_full;
+  // The sum saturates the same way as the counters. Its high part and that
+  // part plus one are both formed from the row read, and the carry of the
+  // low part picks one.
+  localparam int unsigned SumHighWidth = HistSumWidth - LatWidth;
+
+  logic [      LatWidth:0] sum_low;
+  logic [SumHighWidth-1:0] sum_high;
+  logic [SumHighWidth-1:0] sum_high_up;
 
   assign sum_low = {1'b0, stat_old[SumLsb+:LatWidth]} + {1'b0, update_value_q};
-  assign sum_full = sum_low[LatWidth] && &stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth];
-  assign sum_total = {
-    stat_old[SumLsb+LatWidth+:HistSumWidth-LatWidth] + sum_low[LatWidth], sum_low[LatWidth-1:0]
-  };
+  assign sum_high = stat_old[SumLsb+LatWidth+:SumHighWidth];
+  assign sum_high_up = sum_high + 1'b1;
+
+  always_comb begin
+    sum_total = {sum_high, sum_low[LatWidth-1:0]};
+    if (sum_low[LatWidth]) begin
+      sum_total = &sum_high ? '1 : {sum_high_up, sum_low[LatWidth-1:0]};
+    end
+  end
 
   always_comb begin
     stat_new = stat_old;
-    stat_new[CountLsb+:HistCountWidth] =
-        add_saturate(old_count, update_lost_q ? update_value_q : LatWidth'(1));
-    if (update_binned_q) begin
+    stat_new[CountLsb+:HistCountWidth] = add_saturate(
+        old_count, update_valid_q && update_lost_q ? update_value_q : LatWidth'(update_valid_q));
+    if (update_valid_q && update_binned_q) begin
       if (old_count == '0 || update_value_q < old_min) begin
         stat_new[MinLsb+:LatWidth] = update_value_q;
       end
       if (old_count == '0 || update_value_q > old_max) begin
         stat_new[MaxLsb+:LatWidth] = update_value_q;
       end
-      stat_new[SumLsb+:HistSumWidth] = sum_full ? '1 : sum_total[HistSumWidth-1:0];
+      stat_new[SumLsb+:HistSumWidth] = sum_total;
     end
   end
 
-  always_comb begin
-    bin_new = bin_old;
-    bin_new[update_half_q*HistCountWidth+:HistCountWidth] =
-        add_saturate(bin_old[update_half_q*HistCountWidth+:HistCountWidth], LatWidth'(1));
+  for (genvar half = 0; half < 2; half++) begin : g_bin_half
+    logic step;
+
+    assign step = update_valid_q && update_half_q == half;
+    assign bin_new[half*HistCountWidth+:HistCountWidth] = add_saturate(
+        bin_old[half*HistCountWidth+:HistCountWidth], LatWidth'(step)
+    );
   end
 
   always_ff @(posedge clk) begin
@@ -429,13 +459,9 @@ module elt_hist
 
   stat_row_t stat_write_row;
   bin_row_t  bin_write_row;
-  stat_t     stat_write;
-  bin_pair_t bin_write;
 
   assign stat_write_row = clear_write ? clear_count_q[StatRowWidth-1:0] : update_stat_row_q;
   assign bin_write_row  = clear_write ? clear_count_q[BinRowWidth-1:0] : update_bin_row_q;
-  assign stat_write     = clear_write ? '0 : stat_new;
-  assign bin_write      = clear_write ? '0 : bin_new;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     logic clear_here;
@@ -453,7 +479,7 @@ module elt_hist
         .wr_clk (clk),
         .wr_en  ((clear_here && clear_count_q < ClearWidth'(StatRows)) || update_here),
         .wr_addr(stat_write_row),
-        .wr_data(stat_write),
+        .wr_data(stat_new),
         .wr_mask('1),
         .rd_clk (clk),
         .rd_en  (read_here ? bin_valid_q : 1'b1),
@@ -468,7 +494,7 @@ module elt_hist
         .wr_clk (clk),
         .wr_en  (clear_here || (update_here && update_binned_q)),
         .wr_addr(bin_write_row),
-        .wr_data(bin_write),
+        .wr_data(bin_new),
         .wr_mask('1),
         .rd_clk (clk),
         .rd_en  (read_here ? bin_valid_q && binned : 1'b1),
@@ -483,14 +509,24 @@ module elt_hist
 `endif
   end
 
-  // Host word
-  stat_t                          host_stat;
-  bin_pair_t                      host_bin;
-  logic      [HistIndexWidth-1:0] index;
+  // Host word. Every word of both banks has a select of its own, built from
+  // registered state, so the bank, the word and the zero for an unreadable
+  // bank are one AND-OR after the read.
+  localparam int unsigned HostWords = 7;
+  localparam int unsigned WordBinLow = 0;
+  localparam int unsigned WordBinHigh = 1;
+  localparam int unsigned WordCount = 2;
+  localparam int unsigned WordMin = 3;
+  localparam int unsigned WordMax = 4;
+  localparam int unsigned WordSumLow = 5;
+  localparam int unsigned WordSumHigh = 6;
 
-  assign host_stat = stat_read[host_addr.bank];
-  assign host_bin  = bin_read[host_addr.bank];
-  assign index     = host_addr.index;
+  logic [HistIndexWidth-1:0]                                  index;
+  logic [     HostWords-1:0]                                  word_select;
+  logic [         Banks-1:0][HostWords-1:0]                   host_select;
+  logic [         Banks-1:0][HostWords-1:0][ApbDataWidth-1:0] bank_words;
+
+  assign index = host_addr.index;
 
   // The rows were chosen from the next address, whose bank the word does not
   // need, and the word is chosen from the current one, whose port is in the rows
@@ -498,23 +534,48 @@ module elt_hist
   assign unused_address = ^{host_addr.port, host_addr_next.bank};
 
   always_comb begin
-    host_word = '0;
+    word_select = '0;
     if (index < HistIndexBinned) begin
-      host_word = host_bin[index[0]*HistCountWidth+:HistCountWidth];
+      word_select[WordBinLow]  = !index[0];
+      word_select[WordBinHigh] = index[0];
     end else if (index >= HistIndexFirstCause && index <= HistIndexLast) begin
-      host_word = host_stat[CountLsb+:HistCountWidth];
+      word_select[WordCount] = 1'b1;
     end else begin
       case (index - HistIndexBinned)
-        7'd0: host_word = host_stat[CountLsb+:HistCountWidth];
-        7'd1: host_word = ApbDataWidth'(host_stat[MinLsb+:LatWidth]);
-        7'd2: host_word = ApbDataWidth'(host_stat[MaxLsb+:LatWidth]);
-        7'd3: host_word = host_stat[SumLsb+:32];
-        7'd4: host_word = host_stat[SumLsb+32+:32];
-        default: host_word = '0;
+        7'd0: word_select[WordCount] = 1'b1;
+        7'd1: word_select[WordMin] = 1'b1;
+        7'd2: word_select[WordMax] = 1'b1;
+        7'd3: word_select[WordSumLow] = 1'b1;
+        7'd4: word_select[WordSumHigh] = 1'b1;
+        default: word_select = '0;
       endcase
     end
+  end
+
+  always_comb begin
+    host_select = '0;
+    host_select[host_addr.bank] = word_select;
     if (host_addr.bank == active_q || clearing_q) begin
-      host_word = '0;
+      host_select = '0;
+    end
+  end
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_words
+    assign bank_words[b][WordBinLow]  = bin_read[b][0+:HistCountWidth];
+    assign bank_words[b][WordBinHigh] = bin_read[b][HistCountWidth+:HistCountWidth];
+    assign bank_words[b][WordCount]   = stat_read[b][CountLsb+:HistCountWidth];
+    assign bank_words[b][WordMin]     = ApbDataWidth'(stat_read[b][MinLsb+:LatWidth]);
+    assign bank_words[b][WordMax]     = ApbDataWidth'(stat_read[b][MaxLsb+:LatWidth]);
+    assign bank_words[b][WordSumLow]  = stat_read[b][SumLsb+:32];
+    assign bank_words[b][WordSumHigh] = stat_read[b][SumLsb+32+:32];
+  end
+
+  always_comb begin
+    host_word = '0;
+    for (int b = 0; b < Banks; b++) begin
+      for (int w = 0; w < HostWords; w++) begin
+        host_word = host_word | ({ApbDataWidth{host_select[b][w]}} & bank_words[b][w]);
+      end
     end
   end
 
