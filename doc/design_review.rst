@@ -475,8 +475,10 @@ a test that does not pass yet is listed in the README's known issues.
      - medium
      - One sample per core cycle taken in turn, four samples held per port
        crossing, and the rows just written forwarded to the next update.
-     - histogram unit test ``raw`` (read-after-write distances 1 to 4 on
-       one row), top tests ``hist_line_rate`` and ``hist_same_bin``
+     - histogram unit tests ``raw`` (read-after-write distances 1 to 4 on
+       one row) and ``back_to_back`` (one port's samples in consecutive
+       cycles under swaps), top tests ``hist_line_rate`` and
+       ``hist_same_bin``
    * - 50
      - The histogram statistics in flip-flops are about 1,250 bits, near the
        unit's whole share, and unbanked they cannot match a frozen bank's
