@@ -46,19 +46,22 @@ if {$keep eq "parts"} {
 } else {
   set units {
     elt_regs elt_phc elt_ref_io elt_servo elt_port_time_core elt_port
-    elt_merger elt_log_dma
+    elt_merger elt_log_dma elt_hist
   }
 }
 read_rtl -top $top {*}$define_options {*}$sources
-# Units that a build leaves out are not in its design
-if {[lsearch $define_options ELT_MINIMAL] >= 0} {
-  set units [lsearch -all -inline -not -exact $units elt_servo]
-}
+
+# A unit is kept where its source is listed. Not every build has every unit
+# (the minimal build has no servo, only the extended build has the histogram
+# unit), and a listed module need not be used at all. A module name that is
+# not in the design stops the run, while a pattern that fits none only warns,
+# so each name is given as a pattern with its last letter a "?". No two
+# module names differ only in their last letter.
 set kept {}
 foreach unit $units {
   foreach source $sources {
     if {[file rootname [file tail $source]] eq $unit} {
-      lappend kept $unit
+      lappend kept "[string range $unit 0 end-1]?"
     }
   }
 }
@@ -79,7 +82,7 @@ proc is_flop {cell} {
   return [regexp {^(DFF|ASYNC_DFF|SDF)} $cell]
 }
 proc is_macro {cell} {
-  return [regexp {^fakeram} $cell]
+  return [regexp {^fake(ram|regfile)} $cell]
 }
 set usage [open $out_dir/cells.txt r]
 set module ""
@@ -87,7 +90,7 @@ set counts [dict create]
 foreach line [split [read $usage] "\n"] {
   if {[regexp {^=== (.+) ===$} $line -> name]} {
     set module [expr {$name eq "design hierarchy" ? "" : $name}]
-    dict set counts $module {cells 0 flops 0 macros 0 area 0.0}
+    dict set counts $module {cells 0 flops 0 macros 0 area 0.0 macro_area 0.0}
     continue
   }
   if {[regexp {^\s+(\d+)\s+([0-9.]+)\s+(\S+)$} $line -> count area cell]} {
@@ -97,6 +100,7 @@ foreach line [split [read $usage] "\n"] {
     set entry [dict get $counts $module]
     if {[is_macro $cell]} {
       dict incr entry macros $count
+      dict set entry macro_area [expr {[dict get $entry macro_area] + $area}]
     } else {
       dict incr entry cells $count
       dict set entry area [expr {[dict get $entry area] + $area}]
@@ -145,16 +149,24 @@ proc subtree {module} {
   set flops [dict get $entry flops]
   set macros [dict get $entry macros]
   set area [dict get $entry area]
+  set macro_area [dict get $entry macro_area]
   if {[dict exists $children $module]} {
     foreach child [dict get $children $module] {
-      lassign [subtree [lindex $child 1]] c f m a
+      lassign [subtree [lindex $child 1]] c f m a ma
       incr cells $c
       incr flops $f
       incr macros $m
       set area [expr {$area + $a}]
+      set macro_area [expr {$macro_area + $ma}]
     }
   }
-  return [list $cells $flops $macros $area]
+  return [list $cells $flops $macros $area $macro_area]
+}
+
+proc table_row {path module depth figures} {
+  lassign $figures cells flops macros area macro_area
+  return [join [list $path $module $depth $cells $flops $macros [format %.1f $area] \
+    [format %.1f $macro_area]] "\t"]
 }
 
 # One row per instance, depth first, with its path
@@ -166,21 +178,23 @@ proc walk {module path depth table} {
   foreach child [lsort -index 0 [dict get $children $module]] {
     lassign $child name type
     set child_path [expr {$path eq "" ? $name : "$path/$name"}]
-    lassign [subtree $type] cells flops macros area
-    puts $table [join [list $child_path $type $depth $cells $flops $macros [format %.1f $area]] "\t"]
+    puts $table [table_row $child_path $type $depth [subtree $type]]
     walk $type $child_path [expr {$depth + 1}] $table
   }
 }
 
+proc own_figures {module} {
+  global counts
+  set entry [dict get $counts $module]
+  return [list [dict get $entry cells] [dict get $entry flops] [dict get $entry macros] \
+    [dict get $entry area] [dict get $entry macro_area]]
+}
+
 set table [open $out_dir/units.tsv w]
-puts $table "instance\tmodule\tdepth\tcells\tflip-flops\tmacros\tarea"
-set top_entry [dict get $counts $top]
-puts $table [join [list (top) $top 0 [dict get $top_entry cells] [dict get $top_entry flops] \
-  [dict get $top_entry macros] [format %.1f [dict get $top_entry area]]] "\t"]
+puts $table "instance\tmodule\tdepth\tcells\tflip-flops\tmacros\tcell area\tmacro area"
+puts $table [table_row (top) $top 0 [own_figures $top]]
 walk $top "" 1 $table
-set total [dict get $counts ""]
-puts $table [join [list (total) - 0 [dict get $total cells] [dict get $total flops] \
-  [dict get $total macros] [format %.1f [dict get $total area]]] "\t"]
+puts $table [table_row (total) - 0 [own_figures ""]]
 close $table
 
 set timing [open $out_dir/timing.tsv w]
