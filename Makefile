@@ -277,14 +277,15 @@ gate_reset_top := tb_gate_reset
 gate: $(GATE_TESTS:%=$(GATE_DIR)/%.result)
 	@scripts/test_summary.sh $(GATE_DIR) /dev/null $(GATE_TESTS)
 
-# The netlist's top is renamed, and a wrapper with the RTL's parameters
-# takes its place in the testbench.
+# The netlist's top is given the RTL's configuration parameter, which it
+# does not use, so that the testbenches instantiate it as they do the RTL.
 $(GATE_NETLIST): $(BUILD)/synth/default/report.txt
 	@mkdir -p $(@D)
-	sed 's/^module elt_tsu(/module elt_tsu_netlist(/' $(BUILD)/synth/default/elt_tsu.v > $@
+	sed 's/^module elt_tsu(/module elt_tsu #(parameter elt_pkg::elt_cfg_t Cfg = elt_pkg::BuildCfg) (/' \
+	  $(BUILD)/synth/default/elt_tsu.v > $@
 
 $(GATE_DIR)/gate.%.result: $(GATE_NETLIST) FORCE
-	@scripts/run_test.sh gate.$* $(GATE_DIR) $(TEST_TIMEOUT) $(gate_$*_list) elt_tsu -- \
+	@scripts/run_test.sh gate.$* $(GATE_DIR) $(TEST_TIMEOUT) $(gate_$*_list) $(gate_$*_top) -- \
 	  $(call gate_sim_cmd,$(gate_$*_list),$(GATE_NETLIST) $(GATE_CELLS),$(gate_$*_top),1,$(gate_$*_args))
 
 # Mutants: the table is drawn once, later draws only add rows

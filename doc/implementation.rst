@@ -147,10 +147,12 @@ timing constraints. A proof that ends undecided fails.
 Gate level
 ----------
 
-``make gate`` renames the top module of the default build's netlist from
-``make synth`` and puts a wrapper with the RTL's parameters in its place, so
-the top-level testbench runs unchanged. Cells come from the platform's
-functional models without timing. Every register starts unknown.
+``make gate`` gives the top module of the default build's netlist from
+``make synth`` the RTL's configuration parameter, which the netlist does not
+use, so the top-level testbench runs unchanged. A small module bound into the
+netlist's top stops the run if the bench asks for another build. Cells come
+from the platform's functional models without timing. Every register starts
+unknown.
 
 =====================  ==========================================================
 Run                    What it checks

@@ -15,4 +15,4 @@ dv/common/elt_axi_mem.sv
 dv/common/fakeram7_256x256.sv
 dv/top/tb_cover.sv
 dv/top/tb_top.sv
-dv/gate/elt_tsu_netlist_wrap.sv
+dv/gate/elt_tsu_build_check.sv
