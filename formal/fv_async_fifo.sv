@@ -10,50 +10,27 @@ module fv_async_fifo (
     input logic       rd_en
 );
   localparam int unsigned Depth = 4;
-  typedef logic [1:0] data_t;
 
-  logic                    wr_full;
-  logic                    wr_empty;
-  logic  [$clog2(Depth):0] wr_level;
-  logic                    rd_valid;
-  data_t                   rd_data;
+  logic                   wr_full;
+  logic                   wr_empty;
+  logic [$clog2(Depth):0] wr_level;
+  logic                   rd_valid;
+  logic [            1:0] rd_data;
 
   elt_async_fifo #(
-      .data_t(data_t),
+      .data_t(logic [1:0]),
       .Depth (Depth)
   ) u_fifo (
-      .wr_clk       (wr_clk),
-      .wr_ptr_rst_n (wr_ptr_rst_n),
-      .wr_rst_n     (wr_rst_n),
-      .wr_en        (wr_en),
-      .wr_data      (wr_data),
-      .wr_full      (wr_full),
-      .wr_empty     (wr_empty),
-      .wr_level     (wr_level),
-      .rd_clk       (rd_clk),
-      .rd_rst_n     (rd_rst_n),
-      .rd_en        (rd_en),
-      .rd_valid     (rd_valid),
-      .rd_data      (rd_data)
+      .*
   );
 
+  // The bind file's type parameter names the unit's own parameter, which the
+  // proof's reader does not take in a bind, so the checks are placed here.
   elt_async_fifo_props #(
-      .data_t(data_t),
+      .data_t(logic [1:0]),
       .Depth (Depth)
   ) u_props (
-      .wr_clk       (wr_clk),
-      .wr_ptr_rst_n (wr_ptr_rst_n),
-      .wr_rst_n     (wr_rst_n),
-      .wr_en        (wr_en),
-      .wr_data      (wr_data),
-      .wr_full      (wr_full),
-      .wr_empty     (wr_empty),
-      .wr_level     (wr_level),
-      .rd_clk       (rd_clk),
-      .rd_rst_n     (rd_rst_n),
-      .rd_en        (rd_en),
-      .rd_valid     (rd_valid),
-      .rd_data      (rd_data)
+      .*
   );
 
   // The core reset holds both sides at the start and is then released for

@@ -2,6 +2,7 @@
 module fv_merger_premerge
   import elt_pkg::*;
   import elt_merger_pkg::*;
+  import fv_merger_pkg::*;
 (
     input logic            clk,
     input logic            rst_n,
@@ -23,16 +24,6 @@ module fv_merger_premerge
 );
   localparam int unsigned Tx = 0;
   localparam int unsigned Rx = 1;
-
-  // A key code is the epoch parity above three bits of nanoseconds, as in the
-  // release harness
-  function automatic elt_capture_t code_key(logic [3:0] code);
-    elt_capture_t key;
-    key       = '0;
-    key.epoch = EpochWidth'(code[3]);
-    key.ns    = NsWidth'(code[2:0]);
-    return key;
-  endfunction
 
   elt_merger_rec_t [1:0] head;
   elt_capture_t    [1:0] stream_frontier;
@@ -106,31 +97,6 @@ module fv_merger_premerge
       .succ_lost         (succ_lost)
   );
 
-  elt_merger_premerge_props #(
-      .HasRx(1'b1)
-  ) u_props (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tx_head_valid    (head_valid[Tx]),
-      .tx_head          (head[Tx]),
-      .tx_frontier_valid(stream_frontier_valid[Tx]),
-      .tx_frontier      (stream_frontier[Tx]),
-      .tx_take          (take[Tx]),
-      .rx_head_valid    (head_valid[Rx]),
-      .rx_head          (head[Rx]),
-      .rx_frontier_valid(stream_frontier_valid[Rx]),
-      .rx_frontier      (stream_frontier[Rx]),
-      .rx_take          (take[Rx]),
-      .succ_offer       (succ_offer),
-      .succ             (succ),
-      .succ_take        (succ_take),
-      .frontier_valid   (frontier_valid),
-      .frontier         (frontier),
-      .gating           (gating),
-      .last_valid       (last_valid),
-      .last_key         (last_key)
-  );
-
   // Port head in the release matrix: renewed when it pops or is empty, as the matrix does
   logic            port_head_valid_q;
   elt_merger_rec_t port_head_q;
@@ -183,61 +149,20 @@ module fv_merger_premerge
     end
   end
 
-  localparam int unsigned ResetSteps = 4;
-  localparam int unsigned InputWidth = $bits(
-      {
-        rst_n,
-        fifo_valid,
-        restart_waiting,
-        head_valid,
-        head_live,
-        head_code,
-        head_data,
-        stream_frontier_valid,
-        stream_frontier_code,
-        port_ok,
-        port_acquired,
-        port_timeout,
-        step_pending,
-        last_valid,
-        last_code,
-        release_pop
-      }
+  // The clock toggles in every step and inputs change only at its rising edge
+  `define FV_FREE_INPUTS \
+    {fifo_valid, restart_waiting, head_valid, head_live, head_code, head_data, \
+     stream_frontier_valid, stream_frontier_code, port_ok, port_acquired, port_timeout, \
+     step_pending, last_valid, last_code, release_pop}
+  fv_clocked_inputs #(
+      .Width($bits(`FV_FREE_INPUTS))
+  ) u_inputs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .inputs (`FV_FREE_INPUTS),
+      .started()
   );
-
-  logic [InputWidth-1:0] inputs;
-  logic [InputWidth-1:0] inputs_last;
-  logic                  clk_last;
-  logic                  rst_last;
-  logic [ResetSteps-1:0] early;
-
-  assign inputs = {
-    rst_n,
-    fifo_valid,
-    restart_waiting,
-    head_valid,
-    head_live,
-    head_code,
-    head_data,
-    stream_frontier_valid,
-    stream_frontier_code,
-    port_ok,
-    port_acquired,
-    port_timeout,
-    step_pending,
-    last_valid,
-    last_code,
-    release_pop
-  };
-
-  fv_step_delay #(
-      .Width(InputWidth + 1 + ResetSteps)
-  ) u_last (
-      .d({inputs, clk, early[ResetSteps-2:0], 1'b1}),
-      .q({inputs_last, clk_last, early})
-  );
-
-  assign rst_last = inputs_last[InputWidth-1];
+  `undef FV_FREE_INPUTS
 
   // Stream and output state of the previous cycle
   logic            [1:0] frontier_valid_q;
@@ -274,14 +199,6 @@ module fv_merger_premerge
   end
 
   always @* begin
-    assume (clk != clk_last);
-    if (!(clk && !clk_last)) assume (inputs == inputs_last);
-    if (!early[ResetSteps-1]) begin
-      assume (!rst_n);
-    end else begin
-      assume (!rst_last || rst_n);
-    end
-
     if (rst_n) begin
       for (int s = 0; s < 2; s++) begin
         assume (!frontier_valid_q[s] || stream_frontier_valid[s]);

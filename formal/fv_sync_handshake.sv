@@ -7,40 +7,20 @@ module fv_sync_handshake (
     input logic       src_load,
     input logic [2:0] src_data
 );
-  typedef logic [2:0] data_t;
-
-  logic  src_busy;
-  data_t dst_data;
-  logic  dst_update;
+  logic       src_busy;
+  logic [2:0] dst_data;
+  logic       dst_update;
 
   elt_sync_handshake #(
-      .data_t    (data_t),
+      .data_t    (logic [2:0]),
       .ResetValue(3'd5)
   ) u_handshake (
-      .src_clk   (src_clk),
-      .src_rst_n (src_rst_n),
-      .src_load  (src_load),
-      .src_data  (src_data),
-      .src_busy  (src_busy),
-      .dst_clk   (dst_clk),
-      .dst_rst_n (dst_rst_n),
-      .dst_data  (dst_data),
-      .dst_update(dst_update)
+      .*
   );
 
-  elt_sync_handshake_props #(
-      .data_t(data_t)
-  ) u_props (
-      .src_clk   (src_clk),
-      .src_rst_n (src_rst_n),
-      .src_load  (src_load),
-      .src_data  (src_data),
-      .src_busy  (src_busy),
-      .dst_clk   (dst_clk),
-      .dst_rst_n (dst_rst_n),
-      .dst_data  (dst_data),
-      .dst_update(dst_update)
-  );
+  // The bind file's type parameter names the unit's own parameter, which the
+  // proof's reader does not take in a bind, so the checks are placed here.
+  elt_sync_handshake_props #(.data_t(logic [2:0])) u_props (.*);
 
   // Both resets hold at the start and are released for good, each on an edge
   // of its own clock

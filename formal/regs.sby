@@ -11,9 +11,9 @@ abc bmc3
 
 [script]
 read_verilog -formal fv_step_delay.v
-read_slang -D FORMAL --top fv_regs --blackboxed-module fv_step_delay fv_step_delay_stub.sv elt_pkg.sv elt_clock_gate.sv elt_regs_field.sv elt_regs_ts_fifo.sv elt_regs_port.sv elt_regs.sv regs_props.sv regs_bind.sv fv_regs.sv
-hierarchy -top fv_regs
-prep -top fv_regs
+read_slang -D FORMAL --top elt_regs --blackboxed-module fv_step_delay fv_step_delay_stub.sv elt_pkg.sv elt_clock_gate.sv elt_regs_field.sv elt_regs_ts_fifo.sv elt_regs_port.sv elt_regs.sv regs_props.sv regs_bind.sv fv_clocked_inputs.sv fv_regs.sv
+hierarchy -top elt_regs
+prep -top elt_regs
 
 [files]
 fv_step_delay.v
@@ -26,4 +26,5 @@ fv_step_delay_stub.sv
 ../rtl/elt_regs.sv
 ../dv/regs/regs_props.sv
 ../dv/regs/regs_bind.sv
+fv_clocked_inputs.sv
 fv_regs.sv
