@@ -590,6 +590,106 @@
     servo_report("servo_fast");
   endtask
 
+  // Every state and move at the shortest period, where a pulse is only 10 us
+  // of simulation. Host changes are made just after the pulse monitor has
+  // checked a pulse, so that the model sees every sample the servo takes.
+  task automatic servo_quiet_point();
+    wait_pulses(1);
+    servo_watch = 0;
+  endtask
+
+  task automatic servo_expect_state(elt_servo_state_e state, string what);
+    bit [31:0] value;
+    read_reg(RegServoState, value);
+    check(value[1:0] == state && servo_model.state == state, $sformatf(
+          "%s: SERVO_STATE %0d, model %s, expected %s", what, value[1:0],
+          servo_model.state.name(), state.name()));
+  endtask
+
+  task automatic servo_disable(string what);
+    bit [31:0] word;
+    write_reg(RegServoCtrl, 0);
+    servo_model.configure(servo_cfg_from_regs());
+    servo_expect_state(ServoFreeRun, what);
+    read_reg(RegServoFreq, word);
+    check(word == regs.mirror_of(RegFreqAdj), $sformatf(
+          "%s: SERVO_FREQ %08h, FREQ_ADJ %08h", what, word, regs.mirror_of(RegFreqAdj)));
+  endtask
+
+  task automatic servo_relock(string what);
+    servo_program(1, 0, FastKp, FastKi);
+    servo_watch = 1;
+    wait_servo_locked(200);
+    check(servo_lock_pulse > 0, $sformatf("%s: no lock within 200 pulses", what));
+  endtask
+
+  task automatic servo_lose_reference(string what);
+    bit [31:0] value;
+    realtime   lost_at;
+    servo_quiet_point();
+    u_ref.enable = 0;
+    lost_at = $realtime;
+    do begin
+      wait_ns(2000.0);
+      read_reg(RegServoState, value);
+    end while (value[1:0] == ServoLocked && $realtime < lost_at + 10.0 * servo_period_ns);
+    check(value[1:0] == ServoHoldover, $sformatf("%s: SERVO_STATE %0d after the reference was lost",
+                                                 what, value[1:0]));
+    servo_model.reference_lost(1);
+    read_reg(RegServoFreq, value);
+    servo_check_word(what, value);
+  endtask
+
+  task automatic test_servo_moves();
+    int steps_before;
+    servo_accuracy_checks = 0;
+    servo_bring_up(50.0, 60.0, 10_000.0);
+    ref_program(10_000.0);
+
+    // Acquire, disabled before lock
+    servo_program(1, 0, FastKp, FastKi);
+    servo_watch = 1;
+    wait_pulses(2);
+    servo_quiet_point();
+    servo_expect_state(ServoAcquire, "two pulses after enable");
+    servo_disable("disabled in acquire");
+
+    // Locked, disabled
+    servo_relock("first lock");
+    servo_quiet_point();
+    servo_disable("disabled while locked");
+
+    // Locked, then the reference phase moves past the step threshold. The
+    // source has placed its next edge already, so the move shows a pulse later.
+    servo_relock("lock after disable");
+    servo_quiet_point();
+    steps_before = servo_model.steps;
+    u_ref.offset_ns += 80.0;
+    servo_watch = 1;
+    wait_pulses(3);
+    check(servo_model.steps == steps_before + 1, $sformatf(
+          "%0d servo steps after an 80 ns move of the reference, expected one",
+          servo_model.steps - steps_before));
+    servo_lock_pulse = -1;
+    wait_servo_locked(servo_pulses + 200);
+    check(servo_lock_pulse > 0, "no lock after the reference moved");
+
+    // Reference lost while locked, then back
+    servo_lose_reference("holdover");
+    servo_last_seen_state = ServoHoldover;
+    servo_lock_pulse = -1;
+    servo_watch = 1;
+    u_ref.enable = 1;
+    wait_servo_locked(servo_pulses + 200);
+    check(servo_lock_pulse > 0, "no lock after the reference returned");
+
+    // Lost again, disabled in holdover
+    servo_lose_reference("second holdover");
+    servo_disable("disabled in holdover");
+    servo_report("servo_moves");
+    figure("servo_moves.state_changes", $sformatf("%0d", servo_model.state_changes));
+  endtask
+
   // Glitches and missing pulses while locked, then a run that reaches the limit
   task automatic test_servo_glitch();
     bit [31:0] value;
@@ -922,7 +1022,8 @@
   function automatic bit servo_test_known(string name);
     return name inside {"servo_lock", "servo_lock_phase", "servo_step", "servo_host",
                         "servo_holdover", "servo_return", "servo_glitch", "servo_period",
-                        "ref_output", "servo_core_reset", "servo_minimal", "servo_fast"};
+                        "ref_output", "servo_core_reset", "servo_minimal", "servo_fast",
+                        "servo_moves"};
   endfunction
 
   initial begin
@@ -940,6 +1041,7 @@
       "servo_core_reset": test_servo_core_reset();
       "servo_minimal": test_servo_minimal();
       "servo_fast": test_servo_fast();
+      "servo_moves": test_servo_moves();
       default: ;
     endcase
     if (servo_test_known(test_name)) test_finished = 1;
