@@ -19,9 +19,18 @@ state, and merges the coverage of all runs. The top-level model is compiled
 without optimization, because an optimized one takes over half an hour to
 compile, and the unit benches are compiled with optimization. At that speed
 a top-level test runs several times slower than in the simulator, and the
-servo tests that simulate milliseconds take ten minutes or more, so only the
-two short servo tests are in the list. It then
-prints:
+servo tests at the 100 us reference period, which simulate milliseconds,
+take ten minutes or more. They stay out of the list. The servo's states and
+transitions are reached instead by ``top.servo_moves``, which runs the servo
+at a 10 us reference period, the shortest the reference input takes, with
+the gains scaled for it. It locks, is disabled in acquire, in locked and in
+holdover, steps when the reference phase moves by 80 ns while locked, and
+goes to holdover and back when the reference stops and returns, all in
+about 0.56 ms of simulated time. The pulse monitor checks every state and
+frequency word against the servo model on the way. In the coverage model it
+took 105 s of CPU time (``make build/cover/top.servo_moves.result``), which
+spread over the eight jobs of the coverage run adds well under a minute, and
+17 s in the simulator. ``make coverage`` then prints:
 
 - line and branch coverage of the files under ``rtl/``, each against 90%;
 - every cover point of ``dv/top/cover_points.txt``, hit or missed.
@@ -196,6 +205,15 @@ reset over several clock edges at the start. Inputs change only at an edge
 of their own clock. The proofs read the design with ``read_slang`` and take
 immediate assertions, so each property module has a ``FORMAL`` branch of
 immediate assertions beside the concurrent assertions the simulator runs.
+
+The single-clock harnesses share ``fv_clocked_inputs``, which holds the
+reset for the first four steps and keeps every free input stable between
+rising clock edges. The merger proofs take their property modules from the
+same bind files as the merger bench. The register block is proved as the
+top itself, with its free inputs as its own ports, and the APB rules and
+the input assumptions bound into it. The FIFO and handshake harnesses place
+their property modules by hand, because ``read_slang`` refuses a bind whose
+type parameter names the bound unit's own type parameter.
 
 =========================  ========  =========================================
 Proof                      Depth     What it shows
