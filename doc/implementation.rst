@@ -2,13 +2,14 @@ Eltanin-TSU implementation
 ==========================
 
 We take the block to ASAP7 in three steps. Synthesis (``make synth``) maps
-both shipped builds to the RVT cells at the slow corner and counts cells and
-flip-flops per unit. Layout (``make pnr``) places and routes the default
-build unit by unit under the stock OpenROAD-flow-scripts, checks every unit
-at the slow and fast corners and proves each routed netlist equal to its
-RTL. Gate-level simulation (``make gate``, also run by ``make pnr``) runs the
-synthesized netlist of the whole block in the top-level testbench. The tools
-behind each step are listed in ``tools/README.rst``.
+the default, minimal and extended builds to the RVT cells at the slow corner
+and counts cells, flip-flops, macros and area per unit. Layout (``make pnr``)
+places and routes the default build unit by unit under the stock
+OpenROAD-flow-scripts, checks every unit at the slow and fast corners and
+proves each routed netlist equal to its RTL. Gate-level simulation (``make
+gate``, also run by ``make pnr``) runs the synthesized netlist of the whole
+block in the top-level testbench. The tools behind each step are listed in
+``tools/README.rst``.
 
 Synthesis
 ---------
@@ -16,12 +17,37 @@ Synthesis
 Each build is synthesized with its units kept apart, so every unit reports
 its own cells and flip-flops. These runs give the figures that the
 specification's limits apply to: 35,000 standard cells for the default
-build without the SRAM macros, and 1,800 flip-flops for each ``elt_port``
+build without the macros, and 1,800 flip-flops for each ``elt_port``
 instance in every build. ``make synth`` fails when a limit is missed, when a
 report or one of its sections is missing, and on any line of a report that
 it cannot parse.
 
-The default build is synthesized a third time with every module kept apart
+The macros are the log buffer's two fakeram7_256x256 and the register files
+(fakeregfile 32x46, 64x64 and 128x64) behind the RAM wrappers. They are not
+cells. For every unit the summary gives the cells, the flip-flops, the cell
+area, the number of macros, their area from the Liberty files, and the total
+area of cells and macros. Moving storage from flip-flops into register files
+must lower the total area, not only the cell count, so the default build's
+total is printed beside that of release 1.0, which ``make synth`` gave on the
+release commit (71e4121):
+
+=============  ======  ==========  ================  =================  ================
+Default build  Cells   Flip-flops  Cell area (um2)   Macro area (um2)   Total area (um2)
+=============  ======  ==========  ================  =================  ================
+release 1.0    61,850  17,988      10,180            5,504 (2 macros)   15,684
+=============  ======  ==========  ================  =================  ================
+
+The area that the synthesis tool prints at the end of a run already holds the
+macros. The release's 15,684 um2 is therefore cells and macros together, and
+its cells alone are 10,180 um2.
+
+Units that a build does not have are simply missing from its table. The
+minimal build has no servo, and only the extended build has the histogram
+unit (``elt_hist``), which is kept apart like the other units once it is in
+the file list. A last table puts the cells and flip-flops of every unit in
+the three builds side by side.
+
+The default build is synthesized a fourth time with every module kept apart
 except the packages and the clock gate. That run costs some cells, because
 nothing is optimized across the kept boundaries, so its figures are used
 only to show where the cells of a unit are. The summary lists each
@@ -29,11 +55,13 @@ instance with everything below it, and adds up the instances that repeat
 per port (``g_port[*]``).
 
 The cell share and flip-flop budget of each part are kept in
-``syn/budgets.tsv``. The summary compares each part of both builds with
-them and marks a part that is over. A part over its budget does not fail the
-run, because the budgets divide the limit among the units and only the limit
-is the specification's. The servo and the reference I/O share one
-flip-flop budget.
+``syn/budgets.tsv``, with the builds each part applies to. The summary
+compares each part of every build with them and marks a part that is over.
+A part over its budget does not fail the run, because the budgets divide the
+limit among the units and only the limit is the specification's. The servo
+and the reference I/O share one flip-flop budget. In the extended build the
+histogram unit and its crossing have a share of 2,500 cells, and the total
+share grows by the same amount.
 
 Beside the port limit, the summary gives each port's flip-flops together with
 its own event writers and FIFOs in the merger, taken from the parts run.
