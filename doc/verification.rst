@@ -28,9 +28,9 @@ holdover, steps when the reference phase moves by 80 ns while locked, and
 goes to holdover and back when the reference stops and returns, all in
 about 0.56 ms of simulated time. The pulse monitor checks every state and
 frequency word against the servo model on the way. In the coverage model it
-took 105 s of CPU time (``make build/cover/top.servo_moves.result``), which
-spread over the eight jobs of the coverage run adds well under a minute, and
-17 s in the simulator. ``make coverage`` then prints:
+took 105 s of CPU time (``make build/cover/top.servo_moves.result``) and in
+the simulator 17 s. Because it runs beside the other tests on eight jobs, we
+expect it to add well under a minute to the coverage run. ``make coverage`` then prints:
 
 - line and branch coverage of the files under ``rtl/``, each against 90%;
 - every cover point of ``dv/top/cover_points.txt``, hit or missed.
