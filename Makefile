@@ -94,18 +94,19 @@ COVER_POINTS := $(DV)/top/cover_points.txt
 test_unit = $(notdir $(patsubst %/,%,$(dir $(test_$(1)_list))))
 vmodel = $(2)/obj/$(call test_unit,$(1)).$(test_$(1)_build)
 
-# Model build: unit and build from the folder name, options by run kind
-# VTEST_UNOPTIMIZED=1 builds the make vtest models like the coverage models,
-# without optimization and without coverage
+# Model build: unit and build from the folder name, options by run kind.
+# The top-level models are built without optimization, because an optimized
+# one takes over half an hour to compile (over an hour on a shared machine),
+# while the unit benches compile quickly either way and run several times
+# faster optimized. VTEST_UNOPTIMIZED=1 builds every make vtest model
+# without optimization.
 VTEST_UNOPTIMIZED :=
 VERILATOR_UNOPTIMIZED := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 vmodel_options_vtest := $(if $(VTEST_UNOPTIMIZED),$(VERILATOR_UNOPTIMIZED))
-# Coverage models are built with more compile jobs. The top-level model is
-# built without optimization, because an optimized one takes over half an hour
-# to compile, while the unit benches compile quickly either way and run
-# several times faster optimized.
+# Coverage models are built with more compile jobs
 vmodel_options_cover := $(VERILATOR_COVER) -j 8
 $(BUILD)/cover/obj/top.%/built: vmodel_speed := $(VERILATOR_UNOPTIMIZED)
+$(BUILD)/vtest/obj/top.%/built: vmodel_speed := $(VERILATOR_UNOPTIMIZED)
 define vmodel_rule
 $(BUILD)/$(1)/obj/%/built: FORCE
 	@mkdir -p $$(@D) && rm -f $$@

@@ -83,15 +83,19 @@ Runs in Verilator
 -----------------
 
 ``make vtest`` runs every test of ``make test`` in Verilator, on the same
-seeds and plusargs and from a random start state, with models compiled with
-optimization. With ``VTEST_UNOPTIMIZED=1`` its models are built like the
-coverage models, without optimization and without coverage, which is the
-practical way to run a few top-level tests in Verilator::
+seeds and plusargs and from a random start state. The unit benches are
+compiled with optimization and the top-level benches without, like the
+coverage models but without coverage. An optimized top-level model took over
+an hour to compile on the shared machine and had not finished when we
+stopped it, while the unoptimized one takes about five minutes of CPU time.
+With ``VTEST_UNOPTIMIZED=1`` the unit models are built without optimization
+as well. A single test runs with its own result file, for example::
 
-   make -j3 VTEST_UNOPTIMIZED=1 build/vtest/top.accuracy.result
+   make -j3 build/vtest/top.accuracy.result
 
-The unoptimized top-level model took four minutes of CPU time to build. Its
-results go to ``build/vtest``.
+The model is rebuilt on every call, so a second test in the same model is
+run with ``-o build/vtest/obj/top.default/built``. Results go to
+``build/vtest``.
 
 Every unit test and every top-level test of ``dv/top/cover_tests.txt`` runs in
 Verilator under ``make coverage``. ``port_time.default``, ``port_time.alive``,
