@@ -114,48 +114,6 @@ could report lock while the loop was still settling. The test now scales the
 threshold with the period, and seeds 1 to 30 in Verilator and 101 to 106 in
 the simulator hold under 2 ns.
 
-The top-level tests outside the coverage list were run once each in Verilator
-from the unoptimized model. The machine was shared and heavily loaded for most
-of these runs, so the wall-clock times below are up to six times the CPU
-times, and the CPU time is the better guide to what a test would add to
-``make coverage``.
-
-=========================  ======  ========  =======  ==========================================================
-Test                       Result  Wall (s)  CPU (s)  Note
-=========================  ======  ========  =======  ==========================================================
-``accuracy``               pass         651      106  added to the coverage list
-``resets``                 pass        1208      242
-``servo_lock``             pass         802      554
-``servo_lock_phase``       pass         782      545
-``servo_step``             pass         421      291
-``timeout_2000``           pass         314       74  added to the coverage list
-``step_reacq``             pass         610      153  added to the coverage list
-``onestep_minimal``        pass          47       46  added to the coverage list
-``onestep_disable``        pass         223       58  added to the coverage list
-``audit_rx``               fail         631           10 events lost, as in the simulator
-``ptp_resets``             pass        1279      195  added to the coverage list
-``stop_restart``           pass         565       63  added to the coverage list
-``pause_short``            pass         739      138  added to the coverage list
-``pause_short_shift``      pass         119      118  added to the coverage list
-``stop_step``              pass         151       71  added to the coverage list
-``sync_core_reset``        pass         813      665
-``sync_port_reset``        pass         107      105  added to the coverage list
-``rx_reset_edges``         fail         329           port 3 not acquired again (since fixed, passes in 61 s)
-``ts_rate_over``           pass         124       53  added to the coverage list
-``stop_lossless_minimal``  pass          50       50  added to the coverage list
-``clock_bursty_minimal``   pass          71       70  added to the coverage list
-``ts_rate_ok_minimal``     pass         281       47  added to the coverage list
-``ts_read_race_minimal``   pass         216       53  added to the coverage list
-``comp_rewrite_minimal``   pass         152       92  added to the coverage list
-=========================  ======  ========  =======  ==========================================================
-
-The tests marked in the last column now run under ``make coverage`` as well.
-Together they took 1492 s of CPU time (25 minutes), which on eight jobs adds
-about 3 to 4 minutes to the coverage run, the upper figure allowing for the
-cost of counting coverage. ``top.resets`` (four minutes of CPU time),
-``top.sync_core_reset`` and the servo tests (five to eleven minutes) were left
-out, and so were the tests that fail.
-
 ``top.rx_reset_edges`` failed in Verilator because port 3 was not acquired
 again within 300 us after its 14 resets, and the simulator failed it the same
 way on seed 205. A port reset that met the commit of a port-only step plan
@@ -163,11 +121,113 @@ for that port left the step planner busy for good. With the planner fixed,
 the test passes in Verilator on its own seed and in the simulator on seeds 48
 and 205 (``top.rx_reset_edges_205``).
 
-Not run in Verilator: ``servo_host``, ``servo_holdover``, ``servo_return``,
-``servo_glitch``, ``servo_period``, ``ref_output`` and ``servo_core_reset``.
-These tests simulate milliseconds and take five to ten minutes of CPU time
-each in the unoptimized model, and the shared machine had no time left for
-them. They pass in the simulator.
+Results on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were taken on the RTL and benches of commit 7327409, to which
+later commits of this round added only the servo test ``top.servo_moves``
+and changes outside ``rtl/``. The register files were not yet used by any
+unit. The machine was shared, with a load between 10 and 45 on eight cores,
+so wall-clock times are up to four times the CPU times.
+
+The 36 unit tests ran in the optimized models of ``make vtest``. All pass
+but ``rx_stamp.time_cleared``, which fails at 226.7 us with a held RX
+frontier near zero, as the known issue in the README describes.
+
+The top-level tests ran in unoptimized models. Most ran in those of ``make
+vtest`` (``vtest`` below). A few were started by hand, with their seeds and
+plusargs, in the top-level coverage model of the default build while that
+model was the only one built (``coverage`` below). The two models are built
+from the same sources with the same options, but for coverage counting.
+
+==========================  ========  ======  ========  =========
+Test                        Build     Result  Wall (s)  Model
+==========================  ========  ======  ========  =========
+``main``                    default   pass          78  vtest
+``main_minimal``            minimal   pass         111  vtest
+``main_macro``              macro     pass          73  vtest
+``audit``                   default   pass         159  vtest
+``accuracy``                default   pass         135  vtest
+``rollover``                default   pass          58  vtest
+``neg_step``                default   pass          70  vtest
+``clock_stop``              default   pass         124  vtest
+``resets``                  default   pass         275  vtest
+``axi_error``               default   pass          89  vtest
+``regs``                    default   pass          87  vtest
+``regs_minimal``            minimal   pass         116  vtest
+``overload``                default   pass          51  vtest
+``ring_full``               default   pass          82  vtest
+``servo_step``              default   pass         772  coverage
+``servo_holdover``          default   pass        1568  coverage
+``servo_return``            default   pass        1141  coverage
+``servo_fast``              default   pass         102  vtest
+``servo_moves``             default   pass         549  coverage
+``servo_minimal``           minimal   pass           7  vtest
+``timeout_300``             default   pass         104  vtest
+``timeout_2000``            default   pass         116  vtest
+``envelope_edge``           default   pass          92  vtest
+``past_edge``               default   pass          74  vtest
+``join_leave``              default   pass          99  vtest
+``step_reacq``              default   pass         229  vtest
+``stop_queued``             default   pass         173  vtest
+``core_reset_incl``         default   pass         141  vtest
+``neg_step_full``           default   pass          84  vtest
+``onestep``                 default   pass          85  vtest
+``onestep_minimal``         minimal   pass          54  vtest
+``onestep_stall``           default   pass          74  vtest
+``onestep_rollover``        default   pass          75  vtest
+``onestep_disable``         default   pass          60  vtest
+``rx_stamps``               default   pass         126  vtest
+``rx_short``                default   pass          94  vtest
+``audit_rx``                default   fail         262  vtest
+``rx_flood``                default   pass         144  vtest
+``ptp_resets``              default   pass         308  vtest
+``ptp_core_reset``          default   pass         163  vtest
+``stop_lossless``           default   pass         101  vtest
+``stop_restart``            default   pass          72  vtest
+``pause_short``             default   pass         151  vtest
+``pause_short_shift``       default   pass         149  vtest
+``clock_bursty``            default   pass          94  vtest
+``stop_step``               default   pass          66  vtest
+``sync_core_reset``         default   fail        1200  vtest
+``sync_port_reset``         default   pass         122  vtest
+``rx_reset_edges``          default   pass          82  vtest
+``rx_reset_edges_205``      default   pass         318  coverage
+``ts_rate_ok``              default   pass         102  vtest
+``ts_rate_over``            default   pass         104  vtest
+``ts_read_race``            default   pass         143  vtest
+``comp_rewrite``            default   pass         226  vtest
+``enable_stopped``          default   pass         392  coverage
+``enable_latency``          default   pass         101  vtest
+``stop_lossless_minimal``   minimal   pass          81  vtest
+``clock_bursty_minimal``    minimal   pass          90  vtest
+``ts_rate_ok_minimal``      minimal   pass          83  vtest
+``ts_read_race_minimal``    minimal   pass          50  vtest
+``comp_rewrite_minimal``    minimal   pass         101  vtest
+``enable_stopped_minimal``  minimal   pass          79  vtest
+``wb_error``                default   pass         138  vtest
+``wb_error_minimal``        minimal   pass          46  vtest
+``abort_epoch``             default   pass         156  vtest
+``abort_epoch_minimal``     minimal   pass          36  vtest
+``reset_random``            default   pass         774  coverage
+``reset_random_minimal``    minimal   pass         226  vtest
+==========================  ========  ======  ========  =========
+
+``top.audit_rx`` fails as in the simulator (4 events lost here) and is a
+known failure. ``top.sync_core_reset`` was stopped by the 20-minute test
+limit on the loaded machine. It took 813 s (665 s of CPU time) in the
+previous round and passes in the simulator, so it must be run again on a
+quiet machine before its result counts. ``top.reset_random`` passed in 774 s
+(408 s of CPU time) and ``top.reset_random_minimal`` in 226 s, both inside
+the 20-minute test limit. The servo tests at the 100 us reference take seven
+to seventeen minutes of CPU time each in the unoptimized model
+(``top.servo_step`` 425 s, ``top.servo_return`` 701 s and
+``top.servo_holdover`` 1,040 s).
+
+Not run in Verilator in this round: ``servo_lock``, ``servo_lock_phase``,
+``servo_host``, ``servo_glitch``, ``servo_period``, ``ref_output`` and
+``servo_core_reset``. They were stopped or still queued when the results
+were taken, and pass in the simulator.
 
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
