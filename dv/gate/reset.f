@@ -6,5 +6,5 @@ dv/common/elt_regfile_macro_model.sv
 dv/common/fakeregfile_32x46.sv
 dv/common/fakeregfile_64x64.sv
 dv/common/fakeregfile_128x64.sv
-dv/gate/elt_tsu_netlist_wrap.sv
+dv/gate/elt_tsu_build_check.sv
 dv/gate/tb_gate_reset.sv

@@ -19,4 +19,4 @@ dv/common/fakeregfile_64x64.sv
 dv/common/fakeregfile_128x64.sv
 dv/top/tb_cover.sv
 dv/top/tb_top.sv
-dv/gate/elt_tsu_netlist_wrap.sv
+dv/gate/elt_tsu_build_check.sv
