@@ -35,9 +35,12 @@ tool_versions = $(SIM) --version; $(SYN) --version; $(PNR) -version; \
 
 # Layout synthesis of one unit: file list, top, defines, SDC, netlist, stages
 # folder for the equivalence check, libraries (the macros' last), cells not
-# to use. Registers keep their polarity so that the check pairs them.
+# to use, modules kept apart (patterns). Registers keep their polarity so
+# that the check pairs them. Kept modules are built where they stand and
+# keep the ports of the text.
 pnr_synth_cmd = $(SYN) --top $(2) $(3) -f $(1) --sdc $(4) -o $(5) \
   --stages $(6) $(addprefix --lib ,$(7)) $(addprefix --dont-use ,$(8)) \
+  $(foreach part,$(9),--keep '$(part)') $(if $(9),--in-place) \
   --same-polarity --threads $(PNR_CORES)
 
 # Stock flow under the router: flow target, config, unit, netlist, work
@@ -58,3 +61,10 @@ eq_job_cmd = $(TOOLS_DIR)/eq_job.sh
 # Gate-level simulation from unknown values: file list, netlist and cell
 # models, top, seed, plusargs. The cell models' timing is left out.
 gate_sim_cmd = $(SIM) sim -f $(1) $(2) --top $(3) --seed $(4) -nospecify $(5)
+
+# Equivalence part by part: the elaborated text with every module kept
+# (file list, top, defines, text, libraries), then tools/eq_parts.sh in the
+# check's folder (folder, top, clocks, libraries, jobs at a time)
+eq_text_cmd = $(SYN) elab --top $(2) $(3) -f $(1) --keep-hier --as-synthesis \
+  $(addprefix --lib ,$(5)) -o $(4)
+eq_parts_cmd = (cd $(1) && $(abspath $(TOOLS_DIR))/eq_parts.sh $(2) "$(3)" "$(4)" $(5))
