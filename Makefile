@@ -232,6 +232,24 @@ pnr_clocks_elt_port := clk port_clk
 pnr_clocks_elt_merger := clk $(foreach p,$(shell seq 0 $$(($(PNR_PORTS) - 1))),port_clk[$(p)])
 pnr_clocks = $(or $(pnr_clocks_$(1)),clk)
 
+# A unit too large to prove whole is checked part by part. pnr_parts_UNIT
+# names the modules (patterns) that its synthesis keeps. The routed netlist
+# is proved equal to the synthesized one, then each kept module and the
+# unit's own logic to their RTL, for example
+#   make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo*'
+pnr_parts = $(pnr_parts_$(1))
+
+# Equivalence of a routed unit with its RTL, whole or part by part
+pnr_eq_whole = $(call eq_ref_cmd,$(RTL_LIST),$(1),$(PNR_DEFINES),$(PNR_DIR)/$(1)/eq/in/ref.v,$(ASAP7_LIBS)) \
+  > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 && \
+  $(eq_job_cmd) $(1) "$(call pnr_clocks,$(1))" "$(ASAP7_LIBS)" in/st \
+    $(PNR_DIR)/$(1)/eq/in/ref.v.found > $(PNR_DIR)/$(1)/eq/job.yaml && \
+  $(call eq_cmd,$(PNR_DIR)/$(1)/eq)
+pnr_eq_parts = $(call eq_text_cmd,$(RTL_LIST),$(1),$(PNR_DEFINES),$(PNR_DIR)/$(1)/eq/in/text.v,$(ASAP7_LIBS)) \
+  > $(PNR_DIR)/$(1)/eq/text.log 2>&1 && \
+  cp $(PNR_DIR)/$(1)/synth.v $(PNR_DIR)/$(1)/eq/in/synth.v && \
+  $(call eq_parts_cmd,$(PNR_DIR)/$(1)/eq,$(1),$(call pnr_clocks,$(1)),$(ASAP7_LIBS),$(PNR_CORES))
+
 .NOTPARALLEL: pnr
 pnr: $(PNR_UNITS:%=pnr-%) gate
 	@scripts/pnr_summary.sh $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
@@ -242,7 +260,7 @@ pnr-%: FORCE
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq/in
 	@echo "layout of $*, logs in $(PNR_DIR)/$*"
 	@echo "$$(git rev-parse --short HEAD) $$(git status --porcelain rtl | wc -l)" > $(PNR_DIR)/$*/rtl_commit.txt
-	@$(call pnr_synth_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(SDC),$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/eq/in/st,$(ASAP7_LIBS),$(DONT_USE)) \
+	@$(call pnr_synth_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(SDC),$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/eq/in/st,$(ASAP7_LIBS),$(DONT_USE),$(call pnr_parts,$*)) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1; echo "synthesis $$?" >> $(PNR_DIR)/$*/steps.txt
 	@$(call pnr_flow_cmd,,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/flow) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1; echo "layout $$?" >> $(PNR_DIR)/$*/steps.txt
@@ -252,10 +270,7 @@ pnr-%: FORCE
 	  cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_paths.txt $(PNR_DIR)/$*/ 2>/dev/null; \
 	  cp $(PNR_DIR)/$*/flow/logs/asap7/$*/base/5_2_route.json $(PNR_DIR)/$*/route.json 2>/dev/null; \
 	  cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v 2>/dev/null; true
-	@$(call eq_ref_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(PNR_DIR)/$*/eq/in/ref.v,$(ASAP7_LIBS)) \
-	  > $(PNR_DIR)/$*/eq/ref.log 2>&1 && \
-	  $(eq_job_cmd) $* "$(call pnr_clocks,$*)" "$(ASAP7_LIBS)" > $(PNR_DIR)/$*/eq/job.yaml && \
-	  $(call eq_cmd,$(PNR_DIR)/$*/eq) > $(PNR_DIR)/$*/eq/run.log 2>&1; \
+	@$(call pnr_eq_$(if $(call pnr_parts,$*),parts,whole),$*) > $(PNR_DIR)/$*/eq/run.log 2>&1; \
 	  echo "equivalence $$?" >> $(PNR_DIR)/$*/steps.txt
 	@cat $(PNR_DIR)/$*/steps.txt
 

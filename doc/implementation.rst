@@ -89,13 +89,25 @@ Settings
 ~~~~~~~~
 
 The platform is the stock ASAP7 RVT library. The configuration reads the
-fast and slow corners (``CORNERS = WC BC``), adds the LEF and Liberty views
-of fakeram7_256x256 for the log buffer with a 2 um halo, and lets the flow
-use the integrated clock gate, which the platform lists as don't-use,
-because the clock gate wrapper maps to it. The platform sets its don't-use
-list after the design's configuration is read, so the list is overridden.
-The core is sized for 40% utilization with a placement density of 0.6, and
-hold is repaired with a 20 ps margin.
+fast and slow corners (``CORNERS = WC BC``) and adds the LEF and Liberty
+views of the macros: fakeram7_256x256 for the log buffer and the three
+register files (fakeregfile_32x46, fakeregfile_64x64 and
+fakeregfile_128x64). The Liberty views are read at both corners. The flow's
+macro placer puts the macros of a unit before the standard cells, each with
+a 2 um halo. The configuration also lets the flow use the integrated clock
+gate, which the platform lists as don't-use, because the clock gate wrapper
+maps to it. The platform sets its don't-use list after the design's
+configuration is read, so the list is overridden. The core is sized for 40%
+utilization with a placement density of 0.6, and hold is repaired with a
+20 ps margin.
+
+A register file has a clock pin for each port (``wclk`` for writes and
+``rclk`` for reads). The clock tree reaches both from the unit's clock
+ports, so a register file written in a port clock and read in the core clock
+is timed against each clock at its own pins, and no constraint names a macro
+pin. The Liberty views have no arc from one clock pin to the other. The
+crossing through the array is guarded by the FIFO's Gray pointers, as it is
+for a FIFO in flip-flops.
 
 Constraints
 ~~~~~~~~~~~
@@ -140,9 +152,31 @@ Equivalence
 The routed netlist of each unit (fill and tap cells left out) is proved
 equal to a reference written from the RTL by the synthesis tool, with the
 synthesis stages as hints. Registers may be merged or duplicated, so they
-are compared as free registers from a common reset state. Units with port
-clocks list every clock and leave glitches on clocks and resets to the
-timing constraints. A proof that ends undecided fails.
+are compared as free registers from a common reset state. Macros are black
+boxes in the reference and are compared at their pins, with their Liberty
+views given to the check. Units with port clocks list every clock and leave
+glitches on clocks and resets to the timing constraints. A proof that ends
+undecided fails.
+
+Where the RTL has an x, the netlist may hold any value. The merger needs
+this. Its output queue has three entries, and the RTL reads an x at index 3,
+which no reachable state selects. In release 1.0 the check asked the
+netlist to agree with every value of that x, which no netlist can do once
+the x reaches an output, and the check ended undecided. The reference lists
+every such x in its findings, and only a unit with findings of this kind is
+checked this way.
+
+A unit too large to prove whole can be checked part by part. Its submodules
+are listed in ``pnr_parts_UNIT`` in the Makefile (``pnr_parts_elt_merger``
+for example), and synthesis then keeps them as modules with the ports of
+their RTL. The check proves the routed netlist equal to the synthesized
+netlist, which differs only by the layout's buffers and sizing. It then
+proves each module of the synthesized netlist equal to its own RTL, with the
+kept modules below it as black boxes on both sides. The unit's own logic is
+the top module of that set, so nothing is left out. The RTL of each module
+is the synthesis tool's elaboration with every module kept, so a module
+that is instantiated with different parameters is checked against each of
+its elaborations.
 
 Gate level
 ----------
