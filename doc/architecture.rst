@@ -53,8 +53,8 @@ flags of the TX and RX stamp units take the same reset as the writer. The
 streams close at once, but a SOF, decision or RX event taken in the last cycle
 before a port reset is still offered to the writer in the next cycle, while
 the writer still runs, and is logged or counted as lost. Resets that come from
-the same source share their synchronizer. The port's alive bit runs on the
-writer's reset, and the TX stream gate is the RX gate delayed by one
+the same source share their synchronizer. The port's alive bit and its time
+counter run on the writer's reset, and the TX stream gate is the RX gate delayed by one
 flip-flop, which gives the three-cycle release it had with a synchronizer of
 its own.
 
@@ -232,20 +232,71 @@ half takes a trim into its pending register and a step slice into its bank
 in the cycle the word's request is taken. The four core halves share one
 arithmetic datapath, which serves a marker in a few cycles.
 
-The core half keeps 1,250 flip-flops against its budget of 600. Most of them
-are per-port state that the loop cannot do without. The mirror must be exact
-to the trim's step of 2^-16 ns at every marker, or the measured error would
-drift. A trim that has been sent takes effect only at the port's next marker,
-so the trim in force and the trim sent are both kept until the port echoes
-the new one. The step buffer holds the five step words that every port is
-sent, because a port may take each word in a different cycle.
+The state that a port needs only while its marker is served lives in a
+register file (``u_state``, one fakeregfile 32x46 behind the register file
+wrapper), and the shared datapath reads and writes it one row at a time. The
+mirror must be exact to the trim's step of 2^-16 ns at every marker, or the
+measured error would drift, so it is kept whole. Each port has three rows of
+46 bits:
+
+==========  ==================================================  ====
+Row         Fields                                              Bits
+==========  ==================================================  ====
+mirror      nanoseconds and fraction (2^-16 ns)                 46
+base        seconds, trim slot 0, trim slot 1                   44
+loop        integrator                                          24
+==========  ==================================================  ====
+
+A trim that has been sent takes effect only at the port's next marker, so
+both the trim in force and the trim sent are needed. We keep them as two
+slots: a new trim goes into the slot that the port's last echo does not
+name, and the mirror advance takes the slot that it names, so nothing is
+copied when the port adopts a trim. A service reads the mirror row for the
+mirror step, the base row a cycle later for the trim and the seconds, the
+mirror row again at the error for the step planner, and the loop row at the
+error for the loop stage. It writes the mirror row when the mirror is
+stored, and the seconds a cycle later from a 10-bit register that also feeds
+the planner. The loop stage writes the loop row and keeps the new integral
+in a 24-bit register, because the trim stage needs it in the next cycle. The
+trim stage writes one trim slot through the write mask.
+
+A register file has no reset, so each port keeps a state-valid flip-flop,
+cleared by the core reset and by the port's reset, which a restart of the
+port's time logic also raises. The first marker after a reset does not read
+its rows. It starts from zero, writes the whole base row and clears the
+loop row at its span step, so nothing from an earlier life of the port is
+read again. A marker without the first-marker flag from a port without valid
+state is dropped, because its mirror cannot be rebuilt, and the port's time
+logic is restarted. That happens only when a port or core reset falls and
+rises while the port's clock is stopped, which the counter does not see.
+
+The register file returns undefined data for a read of the row written at
+the same edge, and the sequence never does that. Within a service each row
+is read and written on different steps. Every write of a service is done by
+its trim stage, two cycles after the error, and the next service can start
+at the loop stage but reads only the mirror row by then, which the trim
+stage never writes. This holds even for two markers of one port back to
+back, which never come closer than about 236 cycles anyway. Assertions
+check one write a cycle and no read of a row at the edge that writes it.
+
+Flip-flops keep what other units see every cycle or what changes between
+markers: the filtered error (``PORT_PHASE_ERR``), lock and acquisition,
+outstanding steps and the step plan, the mirror's epoch and echo bits, the
+marker queue and the clock-alive detector. Synthesized alone by the
+synthesis step of ``make pnr-elt_port_time_core``, the core half has 822
+flip-flops and 4,798 cells beside the macro (82.4 um2), against 1,250
+flip-flops and 5,637 cells before, and its area with the macro is 771.4 um2
+against 878.9 um2. It is still over its share of 2,200 cells and 600
+flip-flops. The step buffer
+holds the five step words that every port is sent, because a port may take
+each word in a different cycle.
 
 =====================================================  ==========
 Storage (four ports)                                   Flip-flops
 =====================================================  ==========
-mirror (seconds, ns and fraction, epoch, echoes)              248
-loop filter and integrator                                    192
-trim in force and trim sent                                   136
+mirror epoch and echoes                                        24
+loop filter                                                    96
+row write-back (seconds, integral, write flags)                36
 lock, acquisition, step, link and restart state               126
 marker sequencer (capture, accumulator, feed-forward)         190
 step buffer and plan operands                                 168
@@ -338,6 +389,16 @@ overwritten, so the core half forgets the old step and restarts that port's
 time logic the same way. A port-only step never meets this, because its
 copy is only replaced once its port has echoed it or been reset.
 
+The counter is cleared on the event writer's own reset edge, not when a
+port or core reset falls, and leaves reset at the edge the writer does. The
+writer's reset is asserted synchronously, two edges after the reset falls,
+so in those two edges the stamp units still see valid local time, and a
+frontier of cleared time never reaches a running writer. The rest of the
+port half (handshakes, trim, step and flags) is reset at once, and the
+first-marker flag goes with the counter. A restart clears the counter at
+once, because it leaves the writer running and the port is excluded by
+then.
+
 The port half tells its port unit whether its time can be used. Its output
 ``time_valid`` falls with the port reset, the core reset or a restart, and
 rises in the cycle a step sent after that lands, or at the port's first lock
@@ -429,15 +490,12 @@ event one cycle after the beat that holds sequenceId, from which it keeps the
 flip-flops) so that the sequenceId could be read from that register and the
 one-beat frame had its stamp. The RX frontier is local time minus the ingress
 latency, taken straight from the subtractor, except while a frame that can
-still give an event is in flight, when it is the copy. A reset or restart of
-the port's time logic clears local time at once, while the event writer runs
-on for two edges on its synchronized reset. So the unit keeps the frontier of
-every cycle with valid time in a second copy (48 flip-flops behind a clock
-gate, and one flag cleared with the writer) and shows it while the time is not
-valid. Without it the writer sent the cleared time minus the ingress latency
-(epoch 0, second 1023) as a watermark at every port reset. The stamp copy
-cannot serve for this, because during a frame it must keep the SOF stamp for
-the sideband while the frontier has already moved on to local time. Another flag, set at
+still give an event is in flight, when it is the copy. The port half clears
+local time on the event writer's own reset edge (see Port time transfer), so
+the frontier never shows the cleared time (epoch 0, second 1023 after the
+ingress borrow) to a writer that still runs, and no second copy of the
+frontier is kept. An earlier version cleared local time as soon as the reset
+fell and kept such a copy, 49 flip-flops a port. Another flag, set at
 the SOF, says whether ``time_valid`` was high then, and only that flag gives
 the sideband. Events are made either way, because the log marks a stamp taken
 before the port has locked again.
@@ -502,8 +560,8 @@ a head and the base otherwise. The next entry waits in the FIFO. The next time
 is a register of its own, so the pre-merge compares stream times straight
 from flip-flops, and the head's key is not stored twice. An RX watermark
 below the base is read but not used, so the RX frontier never goes back even
-if a watermark does. The RX stamp unit holds its last valid frontier while a
-reset clears local time, so this is a second line of defence. The RX head is still a register and
+if a watermark does. Local time is cleared only on the writer's own reset
+edge, so this is a second line of defence. The RX head is still a register and
 not the FIFO's own head entry. Marks behind a waiting RX event could then not
 be read, the RX writer would see no read and write no watermark while the
 event waits, and the RX frontier would fall some 30 ns behind after every RX
@@ -529,7 +587,13 @@ frontier is formed in the pre-merge from the streams' registers without a
 register of its own (192 flip-flops for four ports), and reaches the
 release check through a minimum register fed by all six pairs of port
 frontiers and the eligibility bits, so the check sees it two cycles late.
-That is safe because a frontier only grows while its port gates (an entry of
+The minimum register keeps only the 39 bits of the narrowed key. The six
+pairs are compared in four groups that ripple side by side, like the
+pre-merge's own comparator in front of them, because two plain compares in a
+row missed the core clock by 40 ps. Registering the four frontiers instead
+also closes timing, but costs 156 flip-flops, and registering the chosen
+minimum behind them puts the check a cycle later, which adds a core cycle to
+the release overhead. Seeing the frontier late is safe because a frontier only grows while its port gates (an entry of
 a dead epoch is read without moving it, see below), and a port
 that starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.
@@ -572,19 +636,48 @@ A record released while the port time core reports its port unlocked
 of a port whose clock-alive detector has seen a shortfall carry the flag at
 once, before the port's next marker.
 
-Released records go through an order check, a three-entry queue and the
-extension, which finds the 48-bit seconds nearest the PHC seconds of the
-record's epoch. The matrix is let go a cycle ahead by a registered credit,
-which counts the queue's read of the same cycle, so three entries carry one
-record per cycle and a gap record or a settling extension stops release
-within two cycles. The previous epoch's seconds are a 48-bit subtraction split
-over two cycles, and the queue waits while they settle after a step or a
-second rollover. Records are compacted to 8 bytes when the epoch is
-unchanged and the delta from the previous record fits in 24 bits of 1/16 ns.
-Losses of every kind are reported by one gap record, which carries the time
-of the last record written so that it never moves log time. Two-step
-captures leave after the extension and go to the port's completion FIFO in
-the register block.
+Released records go through an order check into a four-entry queue, and
+the queue entry is the only copy of a record until the packer takes it. Each
+entry is read twice. As the lookahead, the extension finds the 48-bit seconds
+nearest the PHC seconds of the record's epoch, and the compaction compares the
+result with the record written just before it (the queue head, if that is
+written in the same cycle, else the previous written record). The high
+seconds, the 24-bit delta, the compaction bit and the 48-bit capture go into
+registers (111 flip-flops). In the next cycle the write stage forms the 8 or
+16-byte record from the head entry and those registers, and the packer takes
+it straight into its word image. The capture is the one part of the record
+that sits in two places for that cycle, because with the compaction base of
+the next lookahead taken through the head multiplexer the path kept only
+73 ps of slack, less than the 100 ps we keep on every path.
+
+An entry is thus held for two cycles, and the matrix is let go a cycle ahead by a registered credit that counts the entries freed in
+the same cycle and the next. Three entries carry one record per cycle, and
+the fourth keeps release going while a gap record holds the lookahead back
+for a cycle. With three entries every gap record cost two cycles of release,
+and under full load with one port losing events the other ports' event FIFOs
+overflowed at the edge of the lossless envelope. A settling extension stops
+release within two cycles.
+
+The lookahead's extension and compaction share one cycle, so the compaction
+is built to be short. It is worked out against both possible bases, the head
+and the previous written record, and the log's room picks one at the end.
+Within a second the delta is the difference of the low 24 bits of the two
+times, and the bits above must be equal, or one apart when the low
+difference borrows. Across a second boundary the delta is the new time plus
+what is left of the base's second, which fits only for a base in the last
+2^24 sixteenths of a nanosecond of its second, so again only 24 bits are
+added. A plain 35-bit subtraction there was mapped as one carry chain of
+about 2 ns.
+
+The previous epoch's seconds are a 48-bit subtraction split over two cycles,
+and the lookahead waits while they settle after a step or a second rollover.
+Records are compacted to 8 bytes when the epoch is unchanged and the delta
+from the previous record fits in 24 bits of 1/16 ns. Losses of every kind are
+reported by one gap record, which carries the time of the last record written
+so that it never moves log time. A gap goes before the lookahead when one is
+ready, and otherwise when the losses have waited 16 cycles (see Gap records
+in the specification). Two-step captures leave from the write stage and go to
+the port's completion FIFO in the register block.
 
 Log buffer and DMA
 ------------------
@@ -727,6 +820,166 @@ time comes straight from the accumulator's adder, so only two compares and
 the output level use it, and the rise and fall times are moved on in the
 following cycle from registered values.
 
+Latency histograms
+------------------
+
+The extended build measures tick-to-trade latency per port and bins it in
+hardware, so the latency analysts get distributions without a record per
+order. The parts are small additions to the stamp units, one crossing per port
+and a histogram unit (``elt_hist``) in the core. None of it exists in the
+default and minimal builds: every piece sits under ``Cfg.HasHist``, and those
+builds synthesize to the same figures as before.
+
+.. code-block:: text
+
+   RX stamp --sideband, sof_valid from beat 2--> order engine
+                                                     |
+                                          tuser.trigger on the SOF beat
+                                                     v
+   TX stamp: SOF stamp - trigger --> sample --> crossing (4 entries, RF)
+                                                     |  port clock | core clock
+                                                     v
+   elt_hist: take one a cycle -> fetch (base) -> bin -> update bank A or B
+                                                            |
+                         APB window 0x600 <-- host reads of the frozen bank
+
+Samples in the ports
+~~~~~~~~~~~~~~~~~~~~
+
+The RX stamp unit already holds the SOF stamp for the last beat's sideband,
+so presenting it from the second beat on costs one gate (``sof_valid``). The
+TX stamp unit registers the trigger with the SOF (its ns, sub-ns and two
+seconds bits, and the epoch compare with local time done at once), then
+subtracts it from the registered SOF stamp in the next cycle. A third cycle
+adds a second where the seconds bits say the trigger came from the previous
+second, sorts the sample by cause and clamps it to 28 bits. The sample is
+written into the crossing at the second edge after the SOF. Its valid flags
+are reset with the event flags, which fall two edges after the port reset, so
+a SOF taken just before a port reset still gives its sample.
+The two adds are 35 and 36 bits, one per 2.56 ns cycle.
+
+Each port's crossing is a four-entry FIFO with Gray pointers whose entries sit
+in a 32 x 46 register file written in the port clock and read in the core
+clock. Both pointers are cleared by the core reset only, as for the event
+FIFOs. A sample that finds it full is counted in the port clock, and the count
+goes over later as an entry of its own, so no sample disappears without a
+trace. The core side takes one entry per cycle in turn from the crossings that
+have one, and four ports at line rate offer one every 2.42 cycles, so the
+crossings only fill while the core cannot drain them.
+
+Bins and statistics in register files
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has two register files. The bins of all four ports are 256 words of
+32 bits, kept two to a row in a 128 x 64 file, so a bin update writes its row
+with the neighbour bin unchanged. The statistics are one 152-bit row per port
+(BINNED, MIN, MAX and the 64-bit SUM) and one row per cause counter, 32 rows in
+a 32 x 152 file (three 64 x 64 macros side by side). A binned sample touches
+one bin row and its port's statistics row, and any other entry touches one
+counter row, so every entry reads and writes at most one row of each file.
+Keeping the statistics in the same bank as the bins is what makes a frozen
+bank consistent: until a counter saturates, its BINNED equals the sum of its
+bins.
+
+An entry goes through three core stages after the crossing's read:
+
+========  ==================================================================
+Stage     Work
+========  ==================================================================
+fetch     crossing data arrives, offset from the port's base (29-bit sub)
+bin       shift by k, pick the bin, read both rows of the active bank
+update    rows arrive, add, compare and saturate, write both rows back
+========  ==================================================================
+
+The register file returns data a cycle after the read and is undefined for a
+read of the row written at the same edge. Reading in the bin stage and
+writing at the end of the update stage means the next entry's read meets this
+entry's write at the same edge, so we keep the rows just written (216 bits)
+and forward them when the next entry has the same bank and row. Two entries
+apart, the write is a full edge before the read and the file has it. Four
+ports arriving together give the same row only at distance four, while one
+busy port gives it at distance one on its statistics row, and the unit bench
+drives both.
+
+The saturating adds take their saturation from the carry out of the low 28
+bits and an all-ones check of the high bits, both available early, so the
+update stage does not wait for a 64-bit carry before the saturation
+multiplexer.
+
+Banks, swap and clear
+~~~~~~~~~~~~~~~~~~~~~
+
+The active bank's read and write ports belong to the update pipeline. The
+frozen bank's read port belongs to the host and its write port to the clear,
+so neither waits for the other and the host has no wait states: the read
+address is the next value of ``HIST_ADDR``, so the row is on the file's
+output when the ``HIST_DATA`` read is decoded, and its setup phase moves the
+address on for the next read.
+
+A swap is decided in the setup phase of its write. The entry in the bin stage
+at that moment is already steered to the new bank, so the old bank's last
+update is written a cycle before the first edge at which the host can read
+it, and no forwarding is needed on the host side. The clear runs a counter
+over the 128 bin rows, writing the statistics rows with the first 32. It
+shares the write data path of both banks with the updates and writes a row
+only in a cycle without an update, so the banks need one zeroing multiplexer
+between them instead of one each, and a clear under full load takes about 220
+cycles instead of 129. We
+refuse a swap unless the frozen bank has been cleared since it was last
+active, not only while the clear runs, because a bank that becomes active
+must start from zero.
+
+The register files have no reset. After a core reset both banks are cleared
+at once, and entries taken meanwhile go to an 8-bit count in HIST_STATUS
+instead of a bank. Settings stay in flip-flops because they have reset values
+that the register model checks.
+
+Registers
+~~~~~~~~~
+
+The register block decodes the 64-byte window at 0x600 and takes the read
+value and the hit from ``elt_hist_regs`` inside the histogram unit, so the
+window keeps the block's timing and error rules with a small change to the
+block (two inputs and one branch of its read multiplexer). Its interrupt is registered in the slice and ORed into ``irq`` at
+the top.
+
+Area
+~~~~
+
+The unit and its crossings have a share of 2,500 cells outside the register
+files in the extended build. The unit row comes from ``make synth`` (the
+extended build's run). The parts come from a synthesis of ``elt_hist`` alone
+by the same script with every submodule kept apart, which is not a make
+target, and sum to 4,273 because every boundary costs cells.
+
+==================================================  =====  ==========  ======
+Part                                                Cells  Flip-flops  Macros
+==================================================  =====  ==========  ======
+``elt_hist``, extended build (``make synth``)       3,876         667      12
+update pipeline, banks and host read (parts)        2,434         349       8
+four crossings with synchronizers (parts)             930         168       4
+register slice (parts)                                907         150       0
+each ``elt_port``, extended build (``make synth``)  3,391         875       0
+each ``elt_port``, default build (``make synth``)   3,134         796       0
+==================================================  =====  ==========  ======
+
+The unit is over its share. Its storage is the copy of the rows just written
+that forwarding needs (216 flip-flops), the per-port base and shift (132), the
+pipeline registers between the stages (about 110), the crossings' pointers,
+synchronizers and loss counts (168) and the bank control. Most of the logic
+beside it is multiplexing that two banks with separate ports need: a bank
+multiplexer on the update side and another on the host side, and the
+forwarding multiplexer, each 216 bits wide. Writing the settings through the
+register block's byte-lane gated fields, sharing the write path with the
+clear and steering the swap so that the host side needs no forwarding took
+the unit from 4,490 to 3,876 cells in ``make synth``. We see no further
+large saving without giving up one sample per cycle or reads without wait
+states.
+
+The TX side adds about 250 cells and 79 flip-flops to each ``elt_port`` in the
+extended build (the registered trigger, the difference and the cause), which
+count against the port's share, not the unit's.
+
 Area and timing
 ---------------
 
@@ -766,9 +1019,11 @@ completion entries about 1,300 of the registers'. Data registers have no
 reset, only control state does, and a wide register with an enable is
 written through the clock-gate wrapper.
 
-A port (``elt_port``) comes to 743 flip-flops and 2,927 cells in the default
-build and 423 flip-flops and 1,737 cells in the minimal build, so it is
-within the specification's 1,800 flip-flops but over its own budget of 450.
+A port (``elt_port``) comes to 749 flip-flops and 2,942 to 2,997 cells in
+the default build (``make build/synth/default/report.txt``, after the held RX
+frontier went) and to 423 flip-flops and 1,737 cells in the minimal build
+(last measured before that change), so it is within the specification's
+1,800 flip-flops but over its own budget of 450.
 Most of its state is time that some stamp needs whole. The run with every
 submodule kept apart shows where it is (762 flip-flops, mostly because 16
 fraction bits that no stamp reads are only removed across the boundaries):

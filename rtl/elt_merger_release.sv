@@ -40,21 +40,47 @@ module elt_merger_release
   logic            [Sources-1:0][Sources-1:0] before_q;
   logic            [Sources-1:0]              eligible_q;
 
+  // Frontier key: the epoch, the parity of the second and the time within the second,
+  // which is all that key_before reads
+  typedef struct packed {
+    logic [EpochWidth-1:0] epoch;
+    logic                  sec_odd;
+    logic [FineWidth-1:0]  fine;
+  } frontier_key_t;
+
+  function automatic frontier_key_t narrow(elt_capture_t capture);
+    return '{epoch: capture.epoch, sec_odd: capture.sec[0], fine: {capture.ns, capture.subns}};
+  endfunction
+
+  function automatic logic narrow_before(frontier_key_t a, frontier_key_t b);
+    logic [EpochWidth-1:0] epoch_diff;
+    epoch_diff = a.epoch - b.epoch;
+    if (epoch_diff != '0) begin
+      return epoch_diff[EpochWidth-1];
+    end
+    if (a.sec_odd == b.sec_odd) begin
+      return a.fine < b.fine;
+    end
+    return a.fine > b.fine;
+  endfunction
+
   // Smallest frontier of the gating ports, from every pair of port frontiers in one
   // cycle. Six comparators for four ports cost about as much as the register level a
-  // two-level tree needs, and the release sees the frontiers a cycle earlier.
-  logic            [Sources-1:0]              leaf_valid;
-  logic            [Sources-1:0][Sources-1:0] leaf_first;
-  logic            [Sources-1:0]              lowest;
-  logic                                       min_next_valid;
-  elt_capture_t                               min_next;
+  // two-level tree needs, and the release sees the frontiers a cycle earlier. The pairs use
+  // the grouped compare, because the pre-merge forms the frontiers through its own
+  // comparator and two plain compares in a row missed the core clock.
+  logic          [Sources-1:0]              leaf_valid;
+  logic          [Sources-1:0][Sources-1:0] leaf_first;
+  logic          [Sources-1:0]              lowest;
+  logic                                     min_next_valid;
+  frontier_key_t                            min_next;
 
   always_comb begin
     leaf_first = '0;
     for (int i = 0; i < Sources; i++) begin
       leaf_valid[i] = gating[i] && frontier_valid[i];
       for (int j = i + 1; j < Sources; j++) begin
-        leaf_first[i][j] = !key_before(frontier[j], frontier[i]);
+        leaf_first[i][j] = !key_before_grouped(frontier[j], frontier[i]);
         leaf_first[j][i] = !leaf_first[i][j];
       end
     end
@@ -68,12 +94,13 @@ module elt_merger_release
           lowest[i] = 1'b0;
         end
       end
-      min_next = elt_capture_t'(min_next | ({CaptureWidth{lowest[i]}} & frontier[i]));
+      min_next =
+          frontier_key_t'(min_next | ({$bits(frontier_key_t) {lowest[i]}} & narrow(frontier[i])));
     end
   end
 
-  logic         min_valid;
-  elt_capture_t min_frontier;
+  logic          min_valid;
+  frontier_key_t min_frontier;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -83,6 +110,7 @@ module elt_merger_release
     end
   end
 
+  // Only the narrowed key is kept
   always_ff @(posedge clk) begin
     min_frontier <= min_next;
   end
@@ -109,8 +137,8 @@ module elt_merger_release
           succ_before_succ[i][j] = 1'b0;
         end
       end
-      head_eligible[i] = !min_valid || !key_before(min_frontier, head_q[i].key);
-      succ_eligible[i] = !min_valid || !key_before(min_frontier, succ[i].key);
+      head_eligible[i] = !min_valid || !narrow_before(min_frontier, narrow(head_q[i].key));
+      succ_eligible[i] = !min_valid || !narrow_before(min_frontier, narrow(succ[i].key));
     end
   end
 
@@ -252,8 +280,8 @@ module elt_merger_release
 
 `ifndef SYNTHESIS
   // Release checks
-  logic         past_min_valid;
-  elt_capture_t past_min_frontier;
+  logic          past_min_valid;
+  frontier_key_t past_min_frontier;
 
   always_ff @(posedge clk) begin
     past_min_valid    <= min_valid;
@@ -290,8 +318,8 @@ module elt_merger_release
     end
 
     a_pop_not_above_frontier :
-    assert property (@(posedge clk) disable iff (!rst_n) pop[i] && past_min_valid |-> !key_before(
-        past_min_frontier, head_q[i].key
+    assert property (@(posedge clk) disable iff (!rst_n) pop[i] && past_min_valid |-> !narrow_before(
+        past_min_frontier, narrow(head_q[i].key)
     ));
   end
 `endif

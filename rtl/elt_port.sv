@@ -6,12 +6,14 @@
 // passing while the stamping logic is in reset.
 module elt_port
   import elt_pkg::*;
+  import elt_hist_pkg::*;
 #(
   parameter elt_cfg_t Cfg = DefaultCfg,
   parameter type axis_tx_t = elt_axis_tx_t,
   parameter type axis_rx_t = elt_axis_rx_t,
   parameter type axis_rx_client_t = elt_axis_rx_client_t,
-  parameter type decision_t = elt_decision_t
+  parameter type decision_t = elt_decision_t,
+  parameter type hist_sample_t = elt_hist_sample_t
 ) (
   input  logic                clk,
   input  logic                rst_n,
@@ -43,7 +45,10 @@ module elt_port
   output elt_tx_event_t [1:0] tx_event,
   output elt_capture_t        tx_frontier,
   output elt_rx_event_t       rx_event,
-  output elt_capture_t        rx_frontier
+  output elt_capture_t        rx_frontier,
+
+  // Latency sample (port clock)
+  output hist_sample_t        hist_sample
 );
 
   // Port resets
@@ -126,7 +131,7 @@ module elt_port
     .rst_n       (rst_n),
     .port_clk    (port_clk),
     .port_rst_n  (port_rst_n),
-    .alive_rst_n (event_rst_n),
+    .event_rst_n (event_rst_n),
     .pt_down     (pt_down),
     .pt_up       (pt_up),
     .locked_core (locked_core),
@@ -212,6 +217,7 @@ module elt_port
   end
 
   // TX stream
+  elt_hist_sample_t            tx_hist_sample;
   axis_tx_t                    tx_open;
   logic                        sof_stamping;
   logic     [HighSecWidth-1:0] egress_high_sec;
@@ -270,12 +276,24 @@ module elt_port
     .tx_event       (tx_event),
     .tx_frontier    (tx_frontier),
     .sof_stamping   (sof_stamping),
-    .egress_high_sec(egress_high_sec)
+    .egress_high_sec(egress_high_sec),
+    .hist_sample    (tx_hist_sample)
   );
+
+  // A build without histograms has a one-bit sample port that reads zero
+  if (Cfg.HasHist) begin : g_hist_sample
+    assign hist_sample = tx_hist_sample;
+  end else begin : g_no_hist_sample
+    assign hist_sample = '0;
+
+    logic unused_hist_sample;
+    assign unused_hist_sample = ^tx_hist_sample;
+  end
 
   // RX stream
   if (Cfg.HasRx) begin : g_rx
     elt_rx_stamp #(
+      .Cfg             (Cfg),
       .axis_rx_t       (axis_rx_t),
       .axis_rx_client_t(axis_rx_client_t)
     ) u_rx_stamp (

@@ -7,11 +7,11 @@
 // through a clock gate, and the sideband of the last beat reads that copy. A
 // parser on the taken beats raises the RX event the cycle after the beat
 // holding sequenceId. The frontier is the live difference, held at the copy
-// while a frame may still give an event, and held at its last valid value
-// while local time is not valid.
+// while a frame may still give an event.
 module elt_rx_stamp
   import elt_pkg::*;
 #(
+  parameter elt_cfg_t Cfg = DefaultCfg,
   parameter type axis_rx_t = elt_axis_rx_t,
   parameter type axis_rx_client_t = elt_axis_rx_client_t
 ) (
@@ -370,36 +370,9 @@ module elt_rx_stamp
     end
   end
 
-  // Last frontier with valid time
-  // A reset or restart of the port's time logic clears local time at once,
-  // while the event writer runs on for two edges. We show the frontier of the
-  // last cycle with valid time until the time is valid again, so that the
-  // cleared time (epoch 0, second 1023 after the ingress borrow) is never
-  // written as a watermark.
-  logic         held_clk;
-  logic         held_valid_q;
-  elt_capture_t held_frontier_q;
-
-  elt_clock_gate u_held_gate (
-    .clk        (port_clk),
-    .enable     (time_valid),
-    .test_enable(1'b0),
-    .gated_clk  (held_clk)
-  );
-
-  always_ff @(posedge held_clk) begin
-    held_frontier_q <= live_frontier;
-  end
-
-  always_ff @(posedge port_clk or negedge port_rst_n) begin
-    if (!port_rst_n) begin
-      held_valid_q <= 1'b0;
-    end else if (time_valid) begin
-      held_valid_q <= 1'b1;
-    end
-  end
-
-  assign rx_frontier = (time_valid || !held_valid_q) ? live_frontier : held_frontier_q;
+  // Local time is cleared on this unit's own reset edge, so the live value
+  // never offers cleared time to a running writer
+  assign rx_frontier = live_frontier;
 
   // Client stream with the sideband on the last beat. A frame of one beat
   // ends before its copy is loaded and gets no sideband, which costs nothing
@@ -412,6 +385,7 @@ module elt_rx_stamp
     rx_client.tlast        = rx_mac.tlast;
     rx_client.tuser        = rx_mac.tuser;
     rx_client.stamp.valid  = take && rx_mac.tlast && !sof && sideband_q;
+    rx_client.stamp.sof_valid = Cfg.HasHist && take && !sof && sideband_q;
     rx_client.stamp.locked = stamp_q.locked;
     rx_client.stamp.epoch  = stamp_q.epoch;
     rx_client.stamp.sec    = {stamp_q.high_sec, stamp_q.sec};
@@ -476,9 +450,12 @@ module elt_rx_stamp
     shown_checked_q <= port_rst_n && time_valid && local_locked;
   end
 
+  // Local time is cleared at the edge the reset takes effect, so a reset of
+  // a single cycle shows the cleared time at the edge it ends, where the
+  // disable no longer holds. The sampled reset keeps that edge out.
   a_frontier_never_back :
   assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
-    shown_checked_q |-> frontier_follows(shown_q, rx_frontier))
+    shown_checked_q && port_rst_n |-> frontier_follows(shown_q, rx_frontier))
   else $error("RX frontier went back");
 
   a_event_after_sequence :
@@ -487,6 +464,13 @@ module elt_rx_stamp
       sequence_load
   ))
   else $error("RX event without the sequenceId beat the cycle before");
+
+  if (Cfg.HasHist) begin : g_early_check
+    a_early_stamp_in_frame :
+    assert property (@(posedge port_clk)
+      rx_client.stamp.sof_valid |-> rx_client.tvalid && beat_q != '0)
+    else $error("RX early stamp outside a frame's later beats");
+  end
 
   a_sideband_on_last :
   assert property (@(posedge port_clk) rx_client.stamp.valid |-> rx_client.tvalid && rx_client.tlast)

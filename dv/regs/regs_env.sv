@@ -93,6 +93,9 @@ module regs_env
   logic                                   servo_state_change;
   elt_ref_cfg_t                           ref_cfg;
   elt_ref_status_t                        ref_status;
+  logic          [            31:0]       hist_read_value;
+  logic                                   hist_read_hit;
+  logic                                   hist_irq;
 
   elt_regs #(
     .Cfg(Cfg)
@@ -154,8 +157,31 @@ module regs_env
     .servo_status    (servo_status),
     .servo_state_change(servo_state_change),
     .ref_cfg         (ref_cfg),
-    .ref_status      (ref_status)
+    .ref_status      (ref_status),
+    .hist_read_value (hist_read_value),
+    .hist_read_hit   (hist_read_hit)
   );
+
+  // Histogram window, with the unit behind it and no samples
+  if (Cfg.HasHist) begin : g_hist
+    elt_hist #(
+      .Cfg(Cfg)
+    ) u_hist (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .port_clk  ({NumPorts{clk}}),
+      .hist_sample('0),
+      .apb_req   (apb_req),
+      .apb_ready (apb_rsp.pready),
+      .read_value(hist_read_value),
+      .read_hit  (hist_read_hit),
+      .irq       (hist_irq)
+    );
+  end else begin : g_no_hist
+    assign hist_read_value = '0;
+    assign hist_read_hit   = 1'b0;
+    assign hist_irq        = 1'b0;
+  end
 
   // Clock
   initial begin
@@ -356,6 +382,12 @@ module regs_env
     end
     if (!time_shadow_defined_m && (addr == 12'h044 || addr == 12'h048 || addr == 12'h04C)) begin
       return '0;
+    end
+    // The histogram's status and banks are checked by its own bench
+    if (Cfg.HasHist && addr[11:6] == 6'h18) begin
+      elt_reg r;
+      r = model.find(addr);
+      if (r != null) return ~r.volatile_mask();
     end
     return '1;
   endfunction
@@ -665,6 +697,7 @@ module regs_env
     if (checks_on && rst_n && !$isunknown(apb_req)) begin
       check(irq == irq_expected, $sformatf("irq %0b, STATUS and INT_EN give %0b", irq, irq_expected
             ));
+      check(!hist_irq || hist_enabled_q != 0, "histogram irq high with its enables off");
       if (irq) irq_high_cycles++;
       check(freq_load == expect_freq_load, "freq_load pulse");
       check(step_load == expect_step_load, "step_load pulse");
@@ -726,6 +759,15 @@ module regs_env
         if (port_cfg_load[p]) load_pulses[p]++;
       end
     end
+  end
+
+  // Histogram enables in the last two cycles, for its irq
+  logic [1:0] hist_enabled_q;
+
+  always @(posedge clk) begin
+    hist_enabled_q[1] <= hist_enabled_q[0];
+    hist_enabled_q[0] <= Cfg.HasHist && model != null &&
+        model.get("HIST_INT_EN").mirror[2:0] != 0;
   end
 
   // Stimulus
@@ -1032,6 +1074,20 @@ module regs_env
     rd(12'h088, data);
     check(data == 32'd500, $sformatf("SLEW_RATE 1000 reads %0d", data));
     wr(12'h084, 32'hFFFF_FC18);
+
+    // Servo clamp, saturated at 900 ppm: writes in turn and what each reads
+    if (Cfg.HasServo) begin
+      logic [31:0] clamp_writes[4] = '{32'hFFFF_FFFF, 32'h0000_0000, 32'h0384_0001, 32'h0384_0000};
+      logic [3:0] clamp_strobes[4] = '{4'b1111, 4'b0111, 4'b1111, 4'b1111};
+      logic [31:0] clamp_reads[4] = '{32'h0384_0000, 32'h0300_0000, 32'h0384_0000, 32'h0384_0000};
+      foreach (clamp_writes[i]) begin
+        wr(12'h410, clamp_writes[i], clamp_strobes[i]);
+        rd(12'h410, data);
+        check(data == clamp_reads[i], $sformatf("SERVO_CLAMP write 0x%08h strobes %04b read 0x%08h",
+                                                clamp_writes[i], clamp_strobes[i], data));
+      end
+      wr(12'h410, 32'd6_553_600);
+    end
 
     // DMA restart reads 0, enable stays
     wr(12'h300, 32'h3);
@@ -1681,7 +1737,7 @@ module regs_env
     phc_running = 1'b0;
     random_inputs = 1'b0;
     void'($urandom(Seed));
-    model = new(Cfg.HasServo, Cfg.HasOneStep, Cfg.HasRx, Cfg.NumPorts);
+    model = new(Cfg.HasServo, Cfg.HasOneStep, Cfg.HasRx, Cfg.NumPorts, Cfg.HasHist);
     reg_int_en = model.get("INT_EN");
     reg_step_sec_hi = model.get("STEP_SEC_HI");
     reg_step_sec_lo = model.get("STEP_SEC_LO");

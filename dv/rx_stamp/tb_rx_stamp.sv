@@ -53,7 +53,9 @@ module tb_rx_stamp;
     .rst_n_out(track_rst_n)
   );
 
-  elt_rx_stamp u_dut (
+  elt_rx_stamp #(
+    .Cfg(BuildCfg)
+  ) u_dut (
     .port_clk    (clk),
     .port_rst_n  (event_rst_n),
     .stream_rst_n(stream_rst_n),
@@ -165,6 +167,7 @@ module tb_rx_stamp;
   bit            frame_will_event;
   int            frame_beats;
   int            single_beat_frames;
+  int            early_beats;
   bit            event_due;
   elt_rx_event_t event_expected;
   int            idle_cycles;
@@ -204,10 +207,7 @@ module tb_rx_stamp;
   int            unlocked_until;
 
   // Model of the frontier kept while local time is not valid
-  bit            held_valid;
-  bit            held_idle;
-  elt_capture_t  held_now;
-  int            held_checks;
+  int            unset_frontier_checks;
 
   // Frontier of the cycle before, for the never-back check
   elt_capture_t  last_frontier;
@@ -290,9 +290,11 @@ module tb_rx_stamp;
     if (sent.size() > frame_bytes.size() + 64 && sending) long_event_frames++;
   endfunction
 
-  // Local time cleared at once, as by the port's time logic reset. It comes
-  // back, in its old epoch, 150 cycles later.
+  // Local time cleared with a reset, on the edge the writer's reset takes
+  // effect, as the port's time logic does. It comes back, in its old epoch,
+  // 150 cycles later.
   bit clear_local;
+  bit clear_due;
 
   function automatic void clear_local_time();
     clear_local   = 1'b1;
@@ -353,20 +355,13 @@ module tb_rx_stamp;
         check(capture_not_above(rx_frontier, event_expected.stamp),
               "frontier above the event being sent");
       end
-      if (time_valid || !(held_valid && event_rst_n === 1'b1)) begin
-        if (idle_cycles >= 2 && !event_due) begin
-          check(rx_frontier == now_capture, $sformatf(
-                "idle frontier %p expected %p", rx_frontier, now_capture));
-          idle_frontier_checks++;
-        end
-      end else if (held_idle) begin
-        check(rx_frontier == held_now, $sformatf(
-              "held frontier %p expected %p", rx_frontier, held_now));
-        held_checks++;
-      end else begin
-        check(capture_not_above(rx_frontier, held_now), $sformatf(
-              "held frontier %p above %p", rx_frontier, held_now));
-        held_checks++;
+      // Local time is cleared only on the writer's reset edge, so the idle
+      // frontier follows it also while it is not valid
+      if (idle_cycles >= 2 && !event_due) begin
+        check(rx_frontier == now_capture, $sformatf(
+              "idle frontier %p expected %p", rx_frontier, now_capture));
+        idle_frontier_checks++;
+        if (!time_valid) unset_frontier_checks++;
       end
     end
 
@@ -388,13 +383,6 @@ module tb_rx_stamp;
     last_frontier = rx_frontier;
     last_checked  = event_rst_n === 1'b1 && time_valid === 1'b1 && local_locked === 1'b1;
 
-    // Frontier taken while local time is valid, and the flag that follows it
-    if (time_valid) begin
-      now_stamp = reference_stamp();
-      held_now  = capture_of(now_stamp);
-      held_idle = port_rst_n === 1'b1 && core_rst_n === 1'b1 && idle_cycles >= 2 && !event_due;
-    end
-    held_valid = event_rst_n === 1'b1 && (held_valid || time_valid);
     event_due = 1'b0;
 
     // Reset inputs seen at this edge. The stream opens at the third edge after
@@ -447,6 +435,19 @@ module tb_rx_stamp;
                 rx_client.tlast == rx_mac.tlast && rx_client.tuser == rx_mac.tuser,
             "rx_client beat differs from rx_mac");
       if (rx_mac.tlast && !in_frame) single_beat_frames++;
+      // With histograms the stamp is also shown from the second beat on
+      check(rx_client.stamp.sof_valid == (BuildCfg.HasHist && stamped),
+            $sformatf("early stamp valid %b on a beat that is %0s", rx_client.stamp.sof_valid,
+                      stamped ? "a stamped later beat" : "a first beat or unstamped"));
+      if (BuildCfg.HasHist && stamped && !rx_mac.tlast) begin
+        early_beats++;
+        check(rx_client.stamp.locked == stamp.locked && rx_client.stamp.epoch == stamp.epoch &&
+                  rx_client.stamp.sec == stamp.sec[SecWidth-1:0] &&
+                  rx_client.stamp.ns == stamp.ns[NsWidth-1:0] &&
+                  rx_client.stamp.subns == stamp.subns[SubNsWidth-1:0],
+              $sformatf("early stamp %p expected sec %0d ns %0d subns %0d", rx_client.stamp,
+                        stamp.sec, stamp.ns, stamp.subns));
+      end
       if (!rx_mac.tlast || !stamped) begin
         check(!rx_client.stamp.valid, "sideband valid on a beat that is not a stamped last beat");
       end else begin
@@ -459,7 +460,7 @@ module tb_rx_stamp;
                         stamp.sec, stamp.ns, stamp.subns));
       end
     end else if (segment > 0 || segment_cycle > 1) begin
-      check(!rx_client.stamp.valid, "sideband valid without a beat");
+      check(!rx_client.stamp.valid && !rx_client.stamp.sof_valid, "sideband valid without a beat");
     end
     if (!open) begin
       if (in_frame) cut_frames++;
@@ -536,9 +537,7 @@ module tb_rx_stamp;
       reset_count++;
       reset_pulses++;
       if (reset_kind != ResetCore) port_rst_n <= 1'b0;
-      if (clear_time && set_time_at < 0) begin
-        clear_local_time();
-      end
+      if (clear_time && set_time_at < 0) clear_due = 1'b1;
       if (reset_kind != ResetPort) begin
         core_rst_n <= 1'b0;
         port_cfg.enable <= 1'b0;
@@ -597,6 +596,11 @@ module tb_rx_stamp;
     rx_mac <= beat;
     reset_release = 1'b0;
 
+    if (clear_due && event_clears) begin
+      clear_local_time();
+      clear_due = 1'b0;
+    end
+
     // Next local time
     advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
     if (clear_local) begin
@@ -616,6 +620,13 @@ module tb_rx_stamp;
       time_valid  <= 1'b1;
       set_time_at  = -1;
       unlocked_until = segment_cycle + 400;
+
+      // Reset again a few cycles later, so that the held frontier often
+      // meets a frame stamped before time was set
+      if (reset_left == 0 && segment_cycle < SegmentCycles - 320) begin
+        reset_armed = 2;
+        reset_at    = segment_cycle + $urandom_range(1, 6);
+      end
     end
 
     // Segment boundary: new time, ingress and epoch while disabled
@@ -637,7 +648,7 @@ module tb_rx_stamp;
       // Start just before a second, often at the end of a 1,024 s span, so
       // that early frames borrow from the new second
       next_sec = segment_seconds(segment);
-      next_ns = NsPerSecond - 64'($urandom_range(0, 400));
+      next_ns = NsPerSecond - 64'($urandom_range(1, 400));
       next_frac = 64'($urandom) % FracPerNs;
       valid_percent = (segment % 3 == 2) ? 100 : 10 * $urandom_range(6, 10);
       reset_at = (segment % 3 == 2 || reset_after_sequence) ? 100 : -1;
@@ -722,6 +733,7 @@ module tb_rx_stamp;
     check(cut_frames > 0, "no frame cut by a reset");
     check(dropped_frames > 0 && headless_drops > 0, "no frame dropped for a missed first beat");
     check(single_beat_frames > 0, "no frame of a single beat");
+    check(!BuildCfg.HasHist || early_beats > 1000, $sformatf("only %0d early stamps checked", early_beats));
     check(unset_time_frames > 20 && unset_time_events > 5, $sformatf(
           "%0d frames and %0d events before local time was set", unset_time_frames,
           unset_time_events));
@@ -749,9 +761,10 @@ module tb_rx_stamp;
     $display("%0d borrows, %0d across the wrap, %0d resets, %0d cut frames, %0d dropped",
              borrow_second, borrow_wrap, reset_pulses, cut_frames, dropped_frames);
     check(steps_in_frame > 0, "no step while a frame was in flight");
-    check(held_checks > 100 && never_back_checks > 10000, $sformatf(
-          "frontier checked %0d times while held and %0d times for going back", held_checks,
-          never_back_checks));
+    check(never_back_checks > 10000, $sformatf(
+          "frontier checked %0d times for going back", never_back_checks));
+    if (clear_time) check(unset_frontier_checks > 100, $sformatf(
+          "frontier checked %0d times while local time was not valid", unset_frontier_checks));
     if (clear_time) check(time_clears > 10, $sformatf("local time cleared %0d times", time_clears));
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
     $display("%0d frames and %0d events before local time was set, %0d/%0d/%0d events after a reset fell",
