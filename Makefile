@@ -295,6 +295,8 @@ GATE_NETLIST := $(GATE_DIR)/elt_tsu_netlist.v
 GATE_CELLS := $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(ASAP7)/verilog/stdcell/empty.v
 GATE_TESTS := gate.main gate.reset
+# Tests that look inside the RTL's hierarchy are left out of the netlist's bench
+GATE_DEFINES := +define+ELT_GATE_LEVEL
 gate_main_list := dv/gate/top.f
 gate_main_top := tb_top
 gate_main_args := +test=main
@@ -312,7 +314,7 @@ $(GATE_NETLIST): $(BUILD)/synth/default/report.txt
 
 $(GATE_DIR)/gate.%.result: $(GATE_NETLIST) FORCE
 	@scripts/run_test.sh gate.$* $(GATE_DIR) $(TEST_TIMEOUT) $(gate_$*_list) elt_tsu -- \
-	  $(call gate_sim_cmd,$(gate_$*_list),$(GATE_NETLIST) $(GATE_CELLS),$(gate_$*_top),1,$(gate_$*_args))
+	  $(call gate_sim_cmd,$(gate_$*_list),$(GATE_NETLIST) $(GATE_CELLS),$(gate_$*_top),1,$(GATE_DEFINES) $(gate_$*_args))
 
 # Mutants: the table is drawn once, later draws only add rows
 MUTANT_COUNT := 30

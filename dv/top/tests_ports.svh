@@ -478,6 +478,7 @@
           ptp.core_reset_unchanged + ptp.core_reset_rewritten, rounds));
   endtask
 
+`ifndef ELT_GATE_LEVEL
   // A core reset alone in mid-traffic, with the port time state rows holding
   // the ports' old mirrors (1,000 s and more). The PHC comes back at 317 s,
   // so a port whose first marker read its old rows would be stepped by the
@@ -565,6 +566,7 @@
     closing_checks(0, tag);
     report_figures(tag);
   endtask
+`endif
 
   // The port 0 reset falls after each beat of an Ethernet II and a UDP Sync
   // but the last. The cut frame goes to the pcap as far as it went, and
@@ -1327,6 +1329,7 @@
     end
   end
 
+`ifndef ELT_GATE_LEVEL
   initial begin
     wait (test_started);
     if (test_name == "core_reset_state") begin
@@ -1334,6 +1337,7 @@
       test_finished = 1;
     end
   end
+`endif
 
   initial begin
     wait (test_started);
