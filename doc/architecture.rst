@@ -150,7 +150,7 @@ Storage                                               Flip-flops
 ====================================================  ==========
 time (seconds, nanoseconds, fraction)                        110
 addend, next and in force                                     80
-slew remainder, extra, rate and state                        110
+slew remainder, extra, rate and state                        111
 rate offset for the ports and its change flag                 33
 epoch, seconds offset of the last step                        52
 carry, rollover and seconds byte flags                        15
@@ -176,9 +176,10 @@ applied.
 
 The trim is a signed 17-bit count of 2^-24 ns, so it is limited to about
 0.0039 ns (1,526 ppm). That covers a port 100 ppm off with the PHC up to
-1,426 ppm from nominal, which is the limit the specification states. A
-servo clamp near its top plus a full slew can go past it, and we chose to
-state the limit rather than keep an 18th bit in every trim register. The whole part
+1,426 ppm from nominal, which is the limit the specification states. The
+register block bounds the frequency word, the slew and the addend base so
+that the PHC stays within 1,410 ppm, and we chose that over an 18th bit in
+every trim register. The whole part
 of the addend is therefore always 2 ns and only the 24-bit fraction is a
 real add. Each cycle the
 nanoseconds go up by 2 or 3, depending on the fraction's carry, and they can
@@ -809,7 +810,9 @@ stall. A step needs no multiply and leaves within ten cycles.
 
 The reference unit keeps the last expected edge as PHC nanoseconds and moves
 it on by the period whenever the PHC passes the next one, so the nearest edge
-is known without a divide. After a step it counts up from the start of the
+is known without a divide. The next edge is kept in a register beside it
+(31 flip-flops), because the period's add in front of the compare with the
+PHC left that path with about 105 ps of slack. After a step it counts up from the start of the
 second, one period per cycle. The pulse width is counted at 2.75 ns a core
 cycle, 11 quarter nanoseconds against four times the minimum width, so that
 no multiply is needed. A missing pulse is only judged when the next expected
