@@ -50,11 +50,13 @@ the eight that the top level instantiates:
 ========================  =======================================  ==========
 Unit                      Contents                                 Clocks
 ========================  =======================================  ==========
-``elt_regs``              register block and completion FIFOs      core
+``elt_regs``              register block, completion FIFOs (two    core
+                          fakeregfile_32x46)
 ``elt_phc``               accumulator, rate and step units         core
 ``elt_ref_io``            reference input and periodic output      core
 ``elt_servo``             PI servo                                 core
-``elt_port_time_core``    core half of the port time units         core
+``elt_port_time_core``    core half of the port time units, port   core
+                          state (one fakeregfile_32x46)
 ``elt_port``              one port, laid out once for all four     core, port
 ``elt_merger``            event FIFOs, writers, readers, release   core, 4 ports
 ``elt_log_dma``           log buffer (two fakeram7_256x256) and    core
@@ -80,10 +82,9 @@ and the exit status of every step, and fails on a missing report, a line it
 cannot parse, a failed step or any violation.
 
 ``make pnr`` runs the units one after another, each on three threads
-(``PNR_CORES``). The whole run took about an hour on a shared machine with
-a load average near 45 on eight cores, the merger alone about eight minutes. A single
-unit is rerun with ``make pnr-UNIT``, for example ``make pnr-elt_merger``.
-Everything lands in ``build/pnr/UNIT``.
+(``PNR_CORES``), then ``make gate``. A single unit is rerun with
+``make pnr-UNIT``, for example ``make pnr-elt_merger``. Everything lands in
+``build/pnr/UNIT``.
 
 Settings
 ~~~~~~~~
@@ -159,12 +160,12 @@ glitches on clocks and resets to the timing constraints. A proof that ends
 undecided fails.
 
 Where the RTL has an x, the netlist may hold any value. The merger needs
-this. Its output queue has three entries, and the RTL reads an x at index 3,
-which no reachable state selects. In release 1.0 the check asked the
-netlist to agree with every value of that x, which no netlist can do once
-the x reaches an output, and the check ended undecided. The reference lists
-every such x in its findings, and only a unit with findings of this kind is
-checked this way.
+this. Its output queue has three entries, and the RTL reads an x where the
+index passes the last one. In release 1.0 the check required the netlist to
+agree with every value of that x, and it ended undecided. With any value
+allowed there, the same check is decided in under a minute. The reference
+lists every such x in its findings, and only a unit with findings of this
+kind is checked this way.
 
 A unit too large to prove whole can be checked part by part. Its submodules
 are listed in ``pnr_parts_UNIT`` in the Makefile (``pnr_parts_elt_merger``
@@ -207,8 +208,9 @@ per-landing CI. ``make pnr`` runs them after the units.
 Results
 -------
 
-The figures below were measured on the RTL of commit 46e8836. ``make synth``
-gives these parts of the default build with its units kept apart:
+The synthesis figures below were measured on the RTL of commit 46e8836.
+``make synth`` gives these parts of the default build with its units kept
+apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
@@ -228,29 +230,36 @@ The port row is the largest of the four ports. With its own event writers
 and FIFOs a port has 2,182 flip-flops. The minimal build has 48,656 cells
 and 427 flip-flops in each port.
 
-In the layout results, slacks are in picoseconds after detailed routing,
-with extracted parasitics and propagated clocks. Cells are those of the
-unit's own synthesis, without the macros.
+``make pnr`` was last run on the RTL of commit 8a6a342, and every unit
+passed. Slacks are in picoseconds after detailed routing, with extracted
+parasitics and propagated clocks. Cells are the standard cells of the
+unit's own synthesis, and macros are counted apart.
 
-========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
-Unit                      Cells   Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC    Equivalence
-========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
-``elt_regs``              6,031   3,343      1,179.5   30.0     1,593.5   11.5     0         0      proved
-``elt_phc``               4,983   1,923      306.2     39.2     1,152.8   14.3     0         0      proved
-``elt_ref_io``            1,785   724        166.4     36.8     1,081.5   17.6     0         0      proved
-``elt_servo``             1,723   756        697.8     43.7     1,023.0   15.1     0         0      proved
-``elt_port_time_core``    5,637   2,389      309.1     23.6     846.1     15.9     0         0      proved
-``elt_port``              3,073   1,282      459.9     35.3     773.0     14.3     0         0      proved
-``elt_log_dma``           4,247   16,052     244.2     35.7     1,132.3   30.2     0         0      proved
-``elt_merger``            25,745  11,479     441.9     27.2     987.2     19.1     0         0      see below
-========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
+========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
+Unit                      Cells   Macros  Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
+========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
+``elt_regs``              3,757   2       2,624      1,405.7   35.2     1,575.9   7.8      0         0    proved
+``elt_phc``               4,983   0       1,923      306.2     39.2     1,152.8   14.3     0         0    proved
+``elt_ref_io``            1,785   0       724        166.4     36.8     1,081.5   17.6     0         0    proved
+``elt_servo``             1,723   0       756        697.8     43.7     1,023.0   15.1     0         0    proved
+``elt_port_time_core``    4,798   1       2,160      242.9     29.2     822.2     15.9     0         0    proved
+``elt_port``              3,018   0       1,241      544.8     39.7     793.8     13.2     0         0    proved
+``elt_log_dma``           4,245   2       16,052     244.2     35.7     1,132.3   30.2     0         0    proved
+``elt_merger``            25,374  0       11,326     578.1     25.0     939.9     18.9     0         0    proved
+========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
 
-The equivalence check of the merger's routed netlist ended undecided (exit
-2). It found no relation between the registers of the two netlists from
-their power-up state and asked for the resets to be named. A second run
-with the core, event writer and port resets named ran out of its 20-minute
-budget, also undecided. The check stays failed in ``make pnr`` until it
-decides.
+Every equivalence check was decided in under 40 s, the merger's in 37 s.
+The register files of ``elt_regs`` and ``elt_port_time_core`` were
+compared at their pins.
+
+The part-by-part check was run once, on the merger of commit 97c7eb0, with
+``make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo*
+elt_sync_reset*'``. Synthesis kept 31 modules, which grew the merger from
+25,745 to 28,436 cells. All 33 checks passed: the routed netlist against
+the synthesized one, the 31 modules, and the merger's own logic with its 38
+kept instances as black boxes. The layout met timing with 430.9 ps of setup
+slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
+same commit as well, so ``make pnr`` checks the merger whole.
 
 The whole-block synthesis of ``make synth`` estimates the worst slow-corner
 slack at -40.1 ps in the default build (a TX stream's next time through the
