@@ -18,9 +18,6 @@ lint_off -rule UNUSEDPARAM -file "rtl/elt_pkg.sv"
 // connection, so that every port of the instance is listed.
 lint_off -rule PINCONNECTEMPTY
 
-// The merger still sets the writers' skid depth, which no longer sizes any
-// storage now that a writer holds at most one event.
-lint_off -rule UNUSEDPARAM -file "rtl/elt_merger_writer.sv" -match "*SkidDepth*"
 
 // The register file's simulation model notes the time and row of the last
 // read and write in its own processes, with blocking assignments, so that a
