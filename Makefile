@@ -248,7 +248,7 @@ pnr_clocks = $(or $(pnr_clocks_$(1)),clk)
 # names the modules (patterns) that its synthesis keeps. The routed netlist
 # is proved equal to the synthesized one, then each kept module and the
 # unit's own logic to their RTL, for example
-#   make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo*'
+#   make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo* elt_sync_reset*'
 pnr_parts = $(pnr_parts_$(1))
 
 # Equivalence of a routed unit with its RTL, whole or part by part

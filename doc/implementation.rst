@@ -58,7 +58,8 @@ Unit                      Contents                                 Clocks
 ``elt_port_time_core``    core half of the port time units, port   core
                           state (one fakeregfile_32x46)
 ``elt_port``              one port, laid out once for all four     core, port
-``elt_merger``            event FIFOs, writers, readers, release   core, 4 ports
+``elt_merger``            event FIFOs (16 fakeregfile_32x46),      core, 4 ports
+                          writers, readers, release
 ``elt_log_dma``           log buffer (two fakeram7_256x256) and    core
                           DMA
 ========================  =======================================  ==========
@@ -230,7 +231,7 @@ The port row is the largest of the four ports. With its own event writers
 and FIFOs a port has 2,182 flip-flops. The minimal build has 48,656 cells
 and 427 flip-flops in each port.
 
-``make pnr`` was last run on the RTL of commit 8a6a342, and every unit
+``make pnr`` was last run on the RTL of commit 29cde84, and every unit
 passed. Slacks are in picoseconds after detailed routing, with extracted
 parasitics and propagated clocks. Cells are the standard cells of the
 unit's own synthesis, and macros are counted apart.
@@ -238,21 +239,25 @@ unit's own synthesis, and macros are counted apart.
 ========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
 Unit                      Cells   Macros  Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
 ========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
-``elt_regs``              3,757   2       2,624      1,405.7   35.2     1,575.9   7.8      0         0    proved
-``elt_phc``               4,983   0       1,923      306.2     39.2     1,152.8   14.3     0         0    proved
-``elt_ref_io``            1,785   0       724        166.4     36.8     1,081.5   17.6     0         0    proved
+``elt_regs``              3,844   2       2,632      1,355.2   34.4     1,559.8   5.4      0         0    proved
+``elt_phc``               4,691   0       1,884      147.6     48.5     1,057.0   13.4     0         0    proved
+``elt_ref_io``            1,794   0       751        261.4     35.1     1,126.6   15.4     0         0    proved
 ``elt_servo``             1,723   0       756        697.8     43.7     1,023.0   15.1     0         0    proved
-``elt_port_time_core``    4,798   1       2,160      242.9     29.2     822.2     15.9     0         0    proved
+``elt_port_time_core``    4,824   1       2,167      300.7     47.4     849.9     15.7     0         0    proved
 ``elt_port``              3,018   0       1,241      544.8     39.7     793.8     13.2     0         0    proved
-``elt_log_dma``           4,245   2       16,052     244.2     35.7     1,132.3   30.2     0         0    proved
-``elt_merger``            25,374  0       11,326     578.1     25.0     939.9     18.9     0         0    proved
+``elt_log_dma``           4,301   2       16,067     275.1     60.3     1,145.2   22.8     0         0    proved
+``elt_merger``            17,055  16      10,957     667.4     24.0     995.8     21.5     0         0    proved
 ========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
 
-Every equivalence check was decided in under 40 s, the merger's in 37 s.
-The register files of ``elt_regs`` and ``elt_port_time_core`` were
-compared at their pins.
+Every equivalence check was decided in under a minute, the merger's in
+45 s, with the register files of ``elt_regs``, ``elt_port_time_core`` and
+``elt_merger`` compared at their pins. Each of the merger's register files
+is written in its port's clock and read in the core clock, and the slacks
+above include its write pins timed against the port clock and its read pins
+against the core clock.
 
-The part-by-part check was run once, on the merger of commit 97c7eb0, with
+The part-by-part check was run once, on the earlier merger of commit
+97c7eb0 (event FIFOs in flip-flops), with
 ``make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo*
 elt_sync_reset*'``. Synthesis kept 31 modules, which grew the merger from
 25,745 to 28,436 cells. All 33 checks passed: the routed netlist against
@@ -268,11 +273,13 @@ build (the release's eligibility), with ideal clocks and estimated wires.
 Alone, each unit closes at both corners after layout. The minimal build is
 not laid out.
 
+The gate-level runs of the same ``make pnr`` gave:
+
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           38 s
-``gate.reset``     pass, 62,002 checks, no failure            5 s
+``gate.main``      pass, 197,412 checks, no failure           63 s
+``gate.reset``     pass, 62,002 checks, no failure            7 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and
