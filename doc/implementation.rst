@@ -78,13 +78,16 @@ the eight that the top level instantiates:
 ========================  =======================================  ==========
 Unit                      Contents                                 Clocks
 ========================  =======================================  ==========
-``elt_regs``              register block and completion FIFOs      core
+``elt_regs``              register block, completion FIFOs (two    core
+                          fakeregfile_32x46)
 ``elt_phc``               accumulator, rate and step units         core
 ``elt_ref_io``            reference input and periodic output      core
 ``elt_servo``             PI servo                                 core
-``elt_port_time_core``    core half of the port time units         core
+``elt_port_time_core``    core half of the port time units, port   core
+                          state (one fakeregfile_32x46)
 ``elt_port``              one port, laid out once for all four     core, port
-``elt_merger``            event FIFOs, writers, readers, release   core, 4 ports
+``elt_merger``            event FIFOs (16 fakeregfile_32x46),      core, 4 ports
+                          writers, readers, release
 ``elt_log_dma``           log buffer (two fakeram7_256x256) and    core
                           DMA
 ========================  =======================================  ==========
@@ -108,22 +111,33 @@ and the exit status of every step, and fails on a missing report, a line it
 cannot parse, a failed step or any violation.
 
 ``make pnr`` runs the units one after another, each on three threads
-(``PNR_CORES``). The whole run took about an hour on a shared machine with
-a load average near 45 on eight cores, the merger alone about eight minutes. A single
-unit is rerun with ``make pnr-UNIT``, for example ``make pnr-elt_merger``.
-Everything lands in ``build/pnr/UNIT``.
+(``PNR_CORES``), then ``make gate``. A single unit is rerun with
+``make pnr-UNIT``, for example ``make pnr-elt_merger``. Everything lands in
+``build/pnr/UNIT``.
 
 Settings
 ~~~~~~~~
 
 The platform is the stock ASAP7 RVT library. The configuration reads the
-fast and slow corners (``CORNERS = WC BC``), adds the LEF and Liberty views
-of fakeram7_256x256 for the log buffer with a 2 um halo, and lets the flow
-use the integrated clock gate, which the platform lists as don't-use,
-because the clock gate wrapper maps to it. The platform sets its don't-use
-list after the design's configuration is read, so the list is overridden.
-The core is sized for 40% utilization with a placement density of 0.6, and
-hold is repaired with a 20 ps margin.
+fast and slow corners (``CORNERS = WC BC``) and adds the LEF and Liberty
+views of the macros: fakeram7_256x256 for the log buffer and the three
+register files (fakeregfile_32x46, fakeregfile_64x64 and
+fakeregfile_128x64). The Liberty views are read at both corners. The flow's
+macro placer puts the macros of a unit before the standard cells, each with
+a 2 um halo. The configuration also lets the flow use the integrated clock
+gate, which the platform lists as don't-use, because the clock gate wrapper
+maps to it. The platform sets its don't-use list after the design's
+configuration is read, so the list is overridden. The core is sized for 40%
+utilization with a placement density of 0.6, and hold is repaired with a
+20 ps margin.
+
+A register file has a clock pin for each port (``wclk`` for writes and
+``rclk`` for reads). The clock tree reaches both from the unit's clock
+ports, so a register file written in a port clock and read in the core clock
+is timed against each clock at its own pins, and no constraint names a macro
+pin. The Liberty views have no arc from one clock pin to the other. The
+crossing through the array is guarded by the FIFO's Gray pointers, as it is
+for a FIFO in flip-flops.
 
 Constraints
 ~~~~~~~~~~~
@@ -168,9 +182,31 @@ Equivalence
 The routed netlist of each unit (fill and tap cells left out) is proved
 equal to a reference written from the RTL by the synthesis tool, with the
 synthesis stages as hints. Registers may be merged or duplicated, so they
-are compared as free registers from a common reset state. Units with port
-clocks list every clock and leave glitches on clocks and resets to the
-timing constraints. A proof that ends undecided fails.
+are compared as free registers from a common reset state. Macros are black
+boxes in the reference and are compared at their pins, with their Liberty
+views given to the check. Units with port clocks list every clock and leave
+glitches on clocks and resets to the timing constraints. A proof that ends
+undecided fails.
+
+Where the RTL has an x, the netlist may hold any value. The merger needs
+this. Its output queue has three entries, and the RTL reads an x where the
+index passes the last one. In release 1.0 the check required the netlist to
+agree with every value of that x, and it ended undecided. With any value
+allowed there, the same check is decided in under a minute. The reference
+lists every such x in its findings, and only a unit with findings of this
+kind is checked this way.
+
+A unit too large to prove whole can be checked part by part. Its submodules
+are listed in ``pnr_parts_UNIT`` in the Makefile (``pnr_parts_elt_merger``
+for example), and synthesis then keeps them as modules with the ports of
+their RTL. The check proves the routed netlist equal to the synthesized
+netlist, which differs only by the layout's buffers and sizing. It then
+proves each module of the synthesized netlist equal to its own RTL, with the
+kept modules below it as black boxes on both sides. The unit's own logic is
+the top module of that set, so nothing is left out. The RTL of each module
+is the synthesis tool's elaboration with every module kept, so a module
+that is instantiated with different parameters is checked against each of
+its elaborations.
 
 Gate level
 ----------
@@ -203,8 +239,9 @@ per-landing CI. ``make pnr`` runs them after the units.
 Results
 -------
 
-The figures below were measured on the RTL of commit 46e8836. ``make synth``
-gives these parts of the default build with its units kept apart:
+The synthesis figures below were measured on the RTL of commit 46e8836.
+``make synth`` gives these parts of the default build with its units kept
+apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
@@ -224,29 +261,40 @@ The port row is the largest of the four ports. With its own event writers
 and FIFOs a port has 2,182 flip-flops. The minimal build has 48,656 cells
 and 427 flip-flops in each port.
 
-In the layout results, slacks are in picoseconds after detailed routing,
-with extracted parasitics and propagated clocks. Cells are those of the
-unit's own synthesis, without the macros.
+``make pnr`` was last run on the RTL of commit 29cde84, and every unit
+passed. Slacks are in picoseconds after detailed routing, with extracted
+parasitics and propagated clocks. Cells are the standard cells of the
+unit's own synthesis, and macros are counted apart.
 
-========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
-Unit                      Cells   Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC    Equivalence
-========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
-``elt_regs``              6,031   3,343      1,179.5   30.0     1,593.5   11.5     0         0      proved
-``elt_phc``               4,983   1,923      306.2     39.2     1,152.8   14.3     0         0      proved
-``elt_ref_io``            1,785   724        166.4     36.8     1,081.5   17.6     0         0      proved
-``elt_servo``             1,723   756        697.8     43.7     1,023.0   15.1     0         0      proved
-``elt_port_time_core``    5,637   2,389      309.1     23.6     846.1     15.9     0         0      proved
-``elt_port``              3,073   1,282      459.9     35.3     773.0     14.3     0         0      proved
-``elt_log_dma``           4,247   16,052     244.2     35.7     1,132.3   30.2     0         0      proved
-``elt_merger``            25,745  11,479     441.9     27.2     987.2     19.1     0         0      see below
-========================  ======  =========  ========  =======  ========  =======  ========  =====  ===========
+========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
+Unit                      Cells   Macros  Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
+========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
+``elt_regs``              3,844   2       2,632      1,355.2   34.4     1,559.8   5.4      0         0    proved
+``elt_phc``               4,691   0       1,884      147.6     48.5     1,057.0   13.4     0         0    proved
+``elt_ref_io``            1,794   0       751        261.4     35.1     1,126.6   15.4     0         0    proved
+``elt_servo``             1,723   0       756        697.8     43.7     1,023.0   15.1     0         0    proved
+``elt_port_time_core``    4,824   1       2,167      300.7     47.4     849.9     15.7     0         0    proved
+``elt_port``              3,018   0       1,241      544.8     39.7     793.8     13.2     0         0    proved
+``elt_log_dma``           4,301   2       16,067     275.1     60.3     1,145.2   22.8     0         0    proved
+``elt_merger``            17,055  16      10,957     667.4     24.0     995.8     21.5     0         0    proved
+========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
 
-The equivalence check of the merger's routed netlist ended undecided (exit
-2). It found no relation between the registers of the two netlists from
-their power-up state and asked for the resets to be named. A second run
-with the core, event writer and port resets named ran out of its 20-minute
-budget, also undecided. The check stays failed in ``make pnr`` until it
-decides.
+Every equivalence check was decided in under a minute, the merger's in
+45 s, with the register files of ``elt_regs``, ``elt_port_time_core`` and
+``elt_merger`` compared at their pins. Each of the merger's register files
+is written in its port's clock and read in the core clock, and the slacks
+above include its write pins timed against the port clock and its read pins
+against the core clock.
+
+The part-by-part check was run once, on the earlier merger of commit
+97c7eb0 (event FIFOs in flip-flops), with
+``make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo*
+elt_sync_reset*'``. Synthesis kept 31 modules, which grew the merger from
+25,745 to 28,436 cells. All 33 checks passed: the routed netlist against
+the synthesized one, the 31 modules, and the merger's own logic with its 38
+kept instances as black boxes. The layout met timing with 430.9 ps of setup
+slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
+same commit as well, so ``make pnr`` checks the merger whole.
 
 The whole-block synthesis of ``make synth`` estimates the worst slow-corner
 slack at -40.1 ps in the default build (a TX stream's next time through the
@@ -255,11 +303,13 @@ build (the release's eligibility), with ideal clocks and estimated wires.
 Alone, each unit closes at both corners after layout. The minimal build is
 not laid out.
 
+The gate-level runs of the same ``make pnr`` gave:
+
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           38 s
-``gate.reset``     pass, 62,002 checks, no failure            5 s
+``gate.main``      pass, 197,412 checks, no failure           63 s
+``gate.reset``     pass, 62,002 checks, no failure            7 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and
