@@ -588,11 +588,13 @@ pre-merge's choice steers the row request in the same cycle, so its
 comparator splits the 34-bit fine time into four groups of 9 bits that
 ripple side by side, and the highest unequal group decides. A plain compare
 was mapped as one ripple chain of about 1 ns. While a port drains after its
-exclusion, a stream with an empty head but entries in its FIFO holds the
-other stream's head for up to three cycles, the time a visible entry takes
-to reach its head. Without that wait a TX event went ahead of an older RX
-event that was still on its way from the register file, and the RX event
-was then dropped below the last released record.
+exclusion, a stream stays undrained until its head and FIFO are first seen
+empty together, and the undrained streams are merged just as in an open
+port. An empty head then stands for the stream's next time, so a TX event
+never goes ahead of an older RX event that is still on its way from the
+register file. An earlier version let the other stream go after a fixed
+wait of three cycles instead, which lost such an event whenever the read
+took longer.
 
 The four port sources then meet in a registered precedence matrix, one bit
 per pair of port heads. The smallest head is the one whose row is all set,
@@ -636,11 +638,17 @@ and can let release pass events still in the FIFO.
 
 The port owns inclusion, because every cause of exclusion (clock-alive
 timeout, port reset, loss of acquisition, disable) belongs to the port. Closing a port
-closes both its streams. Their frontiers stop gating, what is queued drains
-in order, and the exclusion record goes last through the successor slot.
-That matters for a port whose clock stops with TX entries queued and an
-empty RX stream. Under per-stream gating the frozen RX frontier would hold
-the TX entries, and with them every port, for the whole outage. A port comes
+closes both its streams. What is queued drains in order, and the exclusion
+record goes last through the successor slot. The port stops gating, but it
+keeps holding release back (``holding``) with the frontier of its undrained
+streams, because a queued entry reaches the matrix several cycles after the
+FIFO shows it. Without this, another port's slightly later record could
+leave first and the queued entry was dropped below the last released
+record. A drained stream drops out of the frontier, which matters for a
+port whose clock stops with TX entries queued and an empty RX stream. Under
+per-stream gating the frozen RX frontier would hold the TX entries, and
+with them every port, for the whole outage. Holding starts only with gating,
+so the release's three-cycle hold at a gating start still covers it. A port comes
 back on a fresh acquisition only. Its frontier gates at once, and its
 inclusion record waits in key order at the last released time. Events below
 that time are lost.
@@ -691,7 +699,13 @@ reported by one gap record, which carries the time of the last record written
 so that it never moves log time. A gap goes before the lookahead when one is
 ready, and otherwise when the losses have waited 16 cycles (see Gap records
 in the specification). Two-step captures leave from the write stage and go to
-the port's completion FIFO in the register block.
+the port's completion FIFO in the register block. The readers register their
+loss terms (the flags and the count of a loss entry) and the output adds them
+straight into the pending and total counts. Summing the readers' losses
+before the register put the whole read path in front of the adder, which was
+left with under 100 ps of slack in the extended build. A flag per reader
+tells the gap decision that a loss is on its way, so a gap record is never
+offered with a count of zero.
 
 Log buffer and DMA
 ------------------

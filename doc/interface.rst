@@ -1012,11 +1012,13 @@ is open. A restart waits in its FIFO while the port is open, and once the
 port is closed it is used whatever its time, because it is what makes the
 stream's time valid after a reset.
 
-While a port drains after its exclusion, a stream whose head is empty but
-whose FIFO holds entries keeps the other stream's head waiting for up to
-3 core cycles, the time the reader takes to bring a visible entry into the
-head. After that the other stream goes on, because marks keep arriving for
-as long as the port clock runs.
+While a port drains after its exclusion, a stream counts as undrained until
+its head and its FIFO are seen empty together for the first time. The two
+undrained streams are merged as in an open port, with an empty head standing
+for the stream's next possible time, so an entry still on its way from the
+register file is never passed by a later entry of the other stream. Once a
+stream has drained, entries that still reach it drain without holding
+anything back.
 
 Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1026,9 +1028,14 @@ The two streams of a port are excluded and included together, and
 clock-alive detector times it out, when it is in reset, and when it is no
 longer acquired or has been disabled.
 
-Exclusion closes both streams at once. Their watermarks stop holding back
-release, and the entries already in the two FIFOs are released in order with
-the other ports. Then one exclusion record is written. It carries the port's
+Exclusion closes both streams at once. The entries already in the two FIFOs
+are released in order with the other ports. Each stream's watermark keeps
+holding back release until the stream has drained, and no longer, so a port
+whose clock has stopped holds back nobody once its queued entries are out.
+For example, port 1 closes while its TX SOF at 1.300030075 s waits in its TX
+head behind its RX watermark, and port 0 has a record at 1.300030076 s that
+only port 1 holds back. Port 0's record is released after the SOF. Then one
+exclusion record is written. It carries the port's
 last watermark (the lower of the two streams' last watermarks), or the time
 of the last released record when that is later. Entries still arriving after
 the exclusion record, and every event of an excluded port, are counted as

@@ -57,6 +57,7 @@ module fv_merger_release
       .frontier_valid(frontier_valid),
       .frontier      (frontier),
       .gating        (gating),
+      .holding       (gating),
       .port_locked   (port_locked),
       .head_valid    (head_valid),
       .head_pop      (head_pop),

@@ -3,7 +3,7 @@
 // Every port has a TX stream and, with RX stamping, an RX stream, which cross into the
 // core clock through one register file per port. The port's reader keeps both stream
 // heads and merges them into one port source, and a precedence matrix over the four
-// sources releases the smallest head once no gating port's frontier is below it, one
+// sources releases the smallest head once no holding port's frontier is below it, one
 // record per core cycle. Records are then extended, compacted and written to the log
 // buffer, with gap, exclusion and inclusion records where the ports call for them.
 module elt_merger
@@ -66,11 +66,13 @@ module elt_merger
   elt_merger_rec_t [  NumPorts-1:0]                   succ;
   logic            [  NumPorts-1:0]                   succ_take;
   logic            [  NumPorts-1:0]                   succ_lost;
+  logic            [  NumPorts-1:0]                   reader_lost;
   logic            [  NumPorts-1:0]                   source_head_valid;
   logic            [  NumPorts-1:0]                   source_pop;
   logic            [  NumPorts-1:0]                   frontier_valid;
   elt_capture_t    [  NumPorts-1:0]                   frontier;
   logic            [  NumPorts-1:0]                   gating;
+  logic            [  NumPorts-1:0]                   holding;
 
   logic                                               last_valid;
   elt_capture_t                                       last_key;
@@ -238,8 +240,10 @@ module elt_merger
         .frontier_valid(frontier_valid[p]),
         .frontier      (frontier[p]),
         .gating        (gating[p]),
+        .holding       (holding[p]),
         .succ_lost     (succ_lost[p]),
-        .stream_lost   (port_lost)
+        .stream_lost   (port_lost),
+        .lost_seen     (reader_lost[p])
     );
 
     assign stream_lost[p] = port_lost[StreamTx];
@@ -271,6 +275,7 @@ module elt_merger
       .frontier_valid(frontier_valid),
       .frontier      (frontier),
       .gating        (gating),
+      .holding       (holding),
       .port_locked   (port_locked),
       .head_valid    (source_head_valid),
       .head_pop      (source_pop),
@@ -293,6 +298,7 @@ module elt_merger
       .last_key       (last_key),
       .stream_lost    (stream_lost),
       .source_lost    (succ_lost),
+      .reader_lost    (reader_lost),
       .phc_epoch      (phc_epoch),
       .phc_sec        (phc_sec),
       .prev_sec_offset(prev_sec_offset),

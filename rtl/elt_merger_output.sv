@@ -31,6 +31,7 @@ module elt_merger_output
     // Losses reported by the readers and the port sources
     input logic [Streams-1:0][EntryLossWidth:0] stream_lost,
     input logic [Sources-1:0]                   source_lost,
+    input logic [Sources-1:0]                   reader_lost,
 
     // PHC
     input logic [EpochWidth-1:0] phc_epoch,
@@ -377,9 +378,9 @@ module elt_merger_output
     end
   end
 
-  // Loss accounting
+  // Loss accounting. The readers and the port sources register their losses, so the sum
+  // goes straight into the counts.
   logic [StreamSumWidth-1:0] stream_sum;
-  logic [StreamSumWidth-1:0] stream_sum_q;
   logic [               1:0] local_lost;
   logic [              31:0] pending_q;
 
@@ -428,7 +429,7 @@ module elt_merger_output
 
   logic [StreamSumWidth:0] fresh_lost;
 
-  assign fresh_lost = {1'b0, stream_sum_q} + (StreamSumWidth + 1)'(local_lost);
+  assign fresh_lost = {1'b0, stream_sum} + (StreamSumWidth + 1)'(local_lost);
 
   // Next item: a gap when losses are pending and the log has room, else the lookahead
   logic [FlushWidth-1:0] flush_q;
@@ -436,8 +437,8 @@ module elt_merger_output
   logic                  gap_due;
 
   // Stale drops of this cycle are left out of the decision, to keep the queue out of it
-  assign losses_known = pending_q != '0 || stream_sum_q != '0 || record_lost || check_lost_q ||
-                        stale_lost_q;
+  assign losses_known = pending_q != '0 || reader_lost != '0 || source_lost != '0 || record_lost ||
+                        check_lost_q || stale_lost_q;
   assign gap_due = losses_known && log_ready && !(write_valid_q && write_gap_q) &&
                    ((look_ready && !look_stale && !look_completion) ||
                     flush_q == GapFlushCycles[FlushWidth-1:0]);
@@ -599,7 +600,6 @@ module elt_merger_output
       write_completion_q <= 1'b0;
       prev_valid_q       <= 1'b0;
       pending_q          <= '0;
-      stream_sum_q       <= '0;
       lost_count         <= '0;
       flush_q            <= '0;
     end else begin
@@ -613,14 +613,13 @@ module elt_merger_output
         prev_valid_q <= 1'b1;
       end
 
-      stream_sum_q <= stream_sum;
       // The offered gap carries pending_q, so the count it reports is cleared as it goes
       if (gap_taken) begin
         pending_q <= 32'(fresh_lost);
       end else begin
-        pending_q <= count_add(pending_q, stream_sum_q, local_lost);
+        pending_q <= count_add(pending_q, stream_sum, local_lost);
       end
-      lost_count <= count_add(lost_count, stream_sum_q, local_lost);
+      lost_count <= count_add(lost_count, stream_sum, local_lost);
 
       if (pending_q == '0 || gap_due) begin
         flush_q <= '0;

@@ -3,8 +3,9 @@
 // The smaller stream head moves into the port's successor slot once it is not above the
 // other stream's next possible time (its head, or its frontier when it has none). The
 // port state opens and closes both streams together: inclusion and exclusion records are
-// put in the successor slot like events, and a closing port drains without its frontiers
-// holding anything back. A successor below the last released record is dropped here.
+// put in the successor slot like events. A closing port keeps holding release back only
+// with the streams it has not yet drained. A successor below the last released record is
+// dropped here.
 module elt_merger_premerge
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -62,6 +63,7 @@ module elt_merger_premerge
     output logic         frontier_valid,
     output elt_capture_t frontier,
     output logic         gating,
+    output logic         holding,
     output logic         succ_lost
 );
 
@@ -114,26 +116,29 @@ module elt_merger_premerge
     assign restart_waiting = tx_restart_waiting;
   end
 
-  // A closing stream is drained once its FIFO holds nothing but a restart. While a stream
-  // has an empty head but entries in its FIFO, the other stream's head waits a few cycles,
-  // because a head row comes from the register file two cycles after the FIFO shows it and
-  // may be the lower entry. The wait is bounded, since watermarks keep arriving for as long
-  // as the port clock runs.
-  localparam int unsigned SettleWait = 3;
-
-  logic       tx_drained;
-  logic       rx_drained;
-  logic [1:0] tx_wait_q;
-  logic [1:0] rx_wait_q;
-  logic       tx_settled;
-  logic       rx_settled;
+  // A closing stream is drained once its FIFO holds nothing but a restart. Until its head
+  // and FIFO are first seen empty together, a closing stream keeps its place in the order,
+  // both against the other stream and in the port frontier, because its entries were
+  // written before the close and reach the head a few cycles after the FIFO shows them.
+  // Entries that come later, from a port that keeps writing, drain without holding
+  // anything back, as does every entry once the drain has timed out.
+  logic tx_drained;
+  logic rx_drained;
+  logic draining;
+  logic tx_done_q;
+  logic rx_done_q;
+  logic tx_undrained;
+  logic rx_undrained;
 
   assign tx_drained = !tx_fifo_valid || tx_restart_waiting;
   assign rx_drained = !rx_fifo_valid || rx_restart_waiting || !HasRx;
-  assign tx_settled = tx_drained || tx_wait_q == 2'(SettleWait);
-  assign rx_settled = rx_drained || rx_wait_q == 2'(SettleWait);
+  assign draining = state_q == StateDraining && !hold;
+  assign tx_undrained = draining && !tx_done_q && tx_next_valid && (tx_head_valid || !tx_drained);
+  assign rx_undrained = draining && !rx_done_q && rx_next_valid && (rx_head_valid || !rx_drained) &&
+                        HasRx;
 
-  // Stream choice. Ties go to TX.
+  // Stream choice. Ties go to TX. While a closing port still holds release back, only its
+  // undrained streams move, merged as if the port were open.
   logic go_tx;
   logic go_rx;
 
@@ -143,9 +148,12 @@ module elt_merger_premerge
     if (state_q == StateIncluded) begin
       go_tx = tx_ready && tx_first && rx_next_valid;
       go_rx = rx_ready && !tx_first && tx_next_valid;
+    end else if (tx_undrained || rx_undrained) begin
+      go_tx = tx_ready && tx_undrained && (tx_first || !rx_undrained);
+      go_rx = rx_ready && rx_undrained && (!tx_first || !tx_undrained);
     end else if (state_q == StateDraining && !excl_sent_q) begin
-      go_tx = tx_ready && (tx_first || (!rx_head_valid && rx_settled));
-      go_rx = rx_ready && (!tx_first || (!tx_head_valid && tx_settled));
+      go_tx = tx_ready && (tx_first || !rx_ready);
+      go_rx = rx_ready && (!tx_first || !tx_ready);
     end
   end
 
@@ -237,8 +245,15 @@ module elt_merger_premerge
   // Port frontier: the lower stream time, taken straight from the streams' registers.
   // The successor is left out, because the matrix compares it with every head before it
   // can become one.
-  assign frontier_valid = tx_next_valid && rx_next_valid;
-  assign frontier       = low_next;
+  //
+  // A draining port holds release back with the streams it has not drained yet, so no
+  // entry written before the close is released behind a later record of another port
+  logic pick_tx;
+
+  assign pick_tx        = draining ? tx_undrained && (tx_first || !rx_undrained) : tx_first;
+
+  assign frontier_valid = draining ? tx_undrained || rx_undrained : tx_next_valid && rx_next_valid;
+  assign frontier       = pick_tx ? tx_next : rx_next;
 
   // Port state
   logic leave;
@@ -253,19 +268,15 @@ module elt_merger_premerge
       excl_sent_q <= 1'b0;
       reason_q    <= ReasonTimeout;
       fresh_q     <= 1'b1;
-      tx_wait_q   <= '0;
-      rx_wait_q   <= '0;
+      tx_done_q   <= 1'b0;
+      rx_done_q   <= 1'b0;
     end else begin
-      if (state_q != StateDraining || tx_head_valid || tx_drained) begin
-        tx_wait_q <= '0;
-      end else if (!tx_settled) begin
-        tx_wait_q <= tx_wait_q + 1'b1;
-      end
-
-      if (state_q != StateDraining || rx_head_valid || rx_drained) begin
-        rx_wait_q <= '0;
-      end else if (!rx_settled) begin
-        rx_wait_q <= rx_wait_q + 1'b1;
+      if (state_q != StateDraining) begin
+        tx_done_q <= 1'b0;
+        rx_done_q <= 1'b0;
+      end else begin
+        tx_done_q <= tx_done_q || !tx_undrained;
+        rx_done_q <= rx_done_q || !rx_undrained;
       end
 
       case (state_q)
@@ -316,6 +327,7 @@ module elt_merger_premerge
   end
 
   assign gating = state_q == StateJoining || state_q == StateIncluded;
+  assign holding = gating || tx_undrained || rx_undrained;
   assign open = state_q != StateExcluded;
   assign hold = state_q == StateDraining && (excl_sent_q || drain_q == DrainCycles[DrainWidth-1:0]);
 

@@ -46,9 +46,11 @@ module elt_merger_reader
     output logic            frontier_valid,
     output elt_capture_t    frontier,
     output logic            gating,
+    output logic            holding,
     output logic            succ_lost,
 
-    output logic [1:0][EntryLossWidth:0] stream_lost
+    output logic [1:0][EntryLossWidth:0] stream_lost,
+    output logic                         lost_seen
 );
 
   // Stream arrays are two wide in every build, and the RX entry stays empty without RX
@@ -270,16 +272,46 @@ module elt_merger_reader
   end
 
   // Losses seen by each stream. A two-step capture is dropped without a count, because
-  // it was never going to the log and the gap records count log records only.
+  // it was never going to the log and the gap records count log records only. The terms
+  // are registered before they are added up, which keeps the read path out of the
+  // output's loss adder. The loss count is a data register, qualified by its flag.
+  logic                      loss_take_q;
+  logic                      loss_stream_q;
+  logic                      entry_lost_q;
+  logic [               1:0] head_lost_q;
+  logic [EntryLossWidth-1:0] loss_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loss_take_q   <= 1'b0;
+      loss_stream_q <= 1'b0;
+      entry_lost_q  <= 1'b0;
+      head_lost_q   <= '0;
+    end else begin
+      loss_take_q   <= take_loss;
+      loss_stream_q <= stream;
+      entry_lost_q  <= drop_event && !entry_two_step;
+      for (int s = 0; s < 2; s++) begin
+        head_lost_q[s] <= head_drop[s] && !head[s].two_step;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    loss_count_q <= rd_data.capture[EntryLossWidth-1:0];
+  end
+
   for (genvar s = 0; s < 2; s++) begin : g_lost
     logic here;
 
-    assign here = stream == 1'(s);
+    assign here = loss_stream_q == 1'(s);
     assign stream_lost[s] =
-        (take_loss && here ? {1'b0, rd_data.capture[EntryLossWidth-1:0]} : '0) +
-        (EntryLossWidth + 1)'(head_drop[s] && !head[s].two_step) +
-        (EntryLossWidth + 1)'(drop_event && here && !entry_two_step);
+        (loss_take_q && here ? {1'b0, loss_count_q} : '0) +
+        (EntryLossWidth + 1)'(head_lost_q[s]) +
+        (EntryLossWidth + 1)'(entry_lost_q && here);
   end
+
+  assign lost_seen = loss_take_q || entry_lost_q || head_lost_q != '0;
 
   // Port source
   elt_merger_premerge #(
@@ -320,6 +352,7 @@ module elt_merger_reader
       .frontier_valid    (frontier_valid),
       .frontier          (frontier),
       .gating            (gating),
+      .holding           (holding),
       .succ_lost         (succ_lost)
   );
 

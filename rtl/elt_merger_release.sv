@@ -5,7 +5,8 @@
 // head is an AND over its row. Every successor is compared in advance with the other heads
 // and the other successors, so the bits are right after any set of pops and fills in one
 // cycle, and the loop is a row AND and a multiplexer. A head leaves once it is not above
-// the frontier of any gating port.
+// the frontier of any holding port, which is an open port or a closing one that still
+// drains entries written before it closed.
 module elt_merger_release
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -20,10 +21,12 @@ module elt_merger_release
     input  elt_merger_rec_t [Sources-1:0] succ,
     output logic            [Sources-1:0] succ_take,
 
-    // Frontiers
+    // Frontiers. A port holds release back while it gates and while it drains
+    // entries written before it closed, and it can only start to hold by starting to gate.
     input logic         [Sources-1:0] frontier_valid,
     input elt_capture_t [Sources-1:0] frontier,
     input logic         [Sources-1:0] gating,
+    input logic         [Sources-1:0] holding,
 
     // Port lock, applied to every record as it is released
     input logic [Sources-1:0] port_locked,
@@ -64,7 +67,7 @@ module elt_merger_release
     return a.fine > b.fine;
   endfunction
 
-  // Smallest frontier of the gating ports, from every pair of port frontiers in one
+  // Smallest frontier of the holding ports, from every pair of port frontiers in one
   // cycle. Six comparators for four ports cost about as much as the register level a
   // two-level tree needs, and the release sees the frontiers a cycle earlier. The pairs use
   // the grouped compare, because the pre-merge forms the frontiers through its own
@@ -78,7 +81,7 @@ module elt_merger_release
   always_comb begin
     leaf_first = '0;
     for (int i = 0; i < Sources; i++) begin
-      leaf_valid[i] = gating[i] && frontier_valid[i];
+      leaf_valid[i] = holding[i] && frontier_valid[i];
       for (int j = i + 1; j < Sources; j++) begin
         leaf_first[i][j] = !key_before_grouped(frontier[j], frontier[i]);
         leaf_first[j][i] = !leaf_first[i][j];
@@ -294,7 +297,13 @@ module elt_merger_release
   a_pop_has_head :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
 
+  a_gate_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) (gating & ~holding) == '0);
+
   for (genvar i = 0; i < Sources; i++) begin : g_check
+    a_hold_starts_with_gate :
+    assert property (@(posedge clk) disable iff (!rst_n) !holding[i] ##1 holding[i] |-> gating[i]);
+
     for (genvar j = 0; j < Sources; j++) begin : g_pair
       if (i != j) begin : g_order
         a_antisymmetric :
@@ -308,10 +317,10 @@ module elt_merger_release
         ));
       end
 
-      // No release above the live frontier of any gating stream
+      // No release above the live frontier of any holding port
       a_pop_not_above_included_frontier :
       assert property (@(posedge clk) disable iff (!rst_n)
-        pop[i] && gating[j] && frontier_valid[j] |->
+        pop[i] && holding[j] && frontier_valid[j] |->
           !key_before(
           frontier[j], head_q[i].key
       ));

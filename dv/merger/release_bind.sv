@@ -9,7 +9,7 @@ bind elt_merger_release elt_merger_release_props #(
     .succ_take     (succ_take),
     .frontier_valid(frontier_valid),
     .frontier      (frontier),
-    .gating        (gating),
+    .gating        (holding),
     .head_valid    (head_valid),
     .head_pop      (head_pop),
     .release_enable(release_enable),

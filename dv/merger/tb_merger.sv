@@ -690,9 +690,60 @@ module tb_merger;
     end
   endtask
 
+  // Port 1 closes while its TX SOF waits behind its own RX frontier and port 0 holds a
+  // slightly later SOF that only port 1 still holds back. The SOF was in the FIFO long
+  // before the close, so it must be logged, and ahead of port 0's. The close is placed on
+  // an RX watermark's write, one core cycle later in each trial, so that in one of them
+  // the RX stream has a row in flight and an empty head as the port starts to drain.
+  task automatic drain_race();
+    longint early_key;
+    longint late_key;
+    for (int p = 0; p < NumPorts; p++) begin
+      egress[p]  = 0;
+      ingress[p] = p == 1 ? 200 * NsFine : 0;
+    end
+    wait_ns(3000);
+    for (int trial = 0; trial < 6; trial++) begin
+      early_key = event_key(1, 1'b0, KindTxSof, {2'd1, 30'(g_port[1].frame_count)});
+      late_key = event_key(0, 1'b0, KindTxSof, {2'd0, 30'(g_port[0].frame_count)});
+      may_lose[1] = 1'b1;
+      single[1] = 1'b1;
+      wait_ns(5);
+      single[0] = 1'b1;
+      wait_ns(20);
+      single = '0;
+      wait_ns(30);
+
+      @(posedge port_clk[1] iff u_full.g_port[1].u_writer.write_rx_mark);
+      repeat (trial % 3) @(posedge clk);
+      set_port_enable(1, 1'b0);
+      wait_ns(1000);
+      sb_full.check_in_order('{early_key, late_key}, $sformatf("drain race %0d", trial));
+      sb_min.check_in_order('{early_key, late_key}, $sformatf("drain race %0d", trial));
+
+      set_port_enable(1, 1'b1);
+      set_port_ok(1, 1'b0);
+      wait_ns(100);
+      set_port_ok(1, 1'b1);
+      may_lose[1] = 1'b0;
+      wait_ns(3000);
+      if (!full_port_included[1] || !min_port_included[1]) begin
+        sb_full.fail($sformatf("drain race %0d: port 1 not included again", trial));
+      end
+    end
+  endtask
+
+  task automatic finish_run();
+    int unsigned passes;
+    int unsigned failures;
+    passes   = sb_full.passed + sb_min.passed;
+    failures = sb_full.failed + sb_min.failed;
+    $display("%0d passed, %0d failed", passes, failures);
+    if (failures != 0) $fatal(1, "tb_merger failed");
+    $finish;
+  endtask
+
   // Main sequence
-  int unsigned failures;
-  int unsigned passes;
   logic [31:0] full_lost_before;
   logic [31:0] min_lost_before;
   int unsigned full_markers_before;
@@ -749,6 +800,13 @@ module tb_merger;
     end
     for (int p = 0; p < NumPorts; p++) set_port_ok(p, 1'b1);
     wait_ns(500);
+
+    if ($test$plusargs("drain_race")) begin
+      drain_race();
+      sb_full.finish(full_lost, 0);
+      sb_min.finish(min_lost, 0);
+      finish_run();
+    end
 
     // Sustained rate: four ports of minimum-size frames, egress 100 ns, ingress 60 ns
     full_lost_before = full_lost;
@@ -1156,11 +1214,7 @@ module tb_merger;
       sb_full.fail("no trailing gap record written at the bound");
     end
 
-    passes   = sb_full.passed + sb_min.passed;
-    failures = sb_full.failed + sb_min.failed;
-    $display("%0d passed, %0d failed", passes, failures);
-    if (failures != 0) $fatal(1, "tb_merger failed");
-    $finish;
+    finish_run();
   end
 
   // Watchdog
