@@ -643,13 +643,13 @@ record goes last through the successor slot. The port stops gating, but it
 keeps holding release back (``holding``) with the frontier of its undrained
 streams, because a queued entry reaches the matrix several cycles after the
 FIFO shows it. Without this, another port's slightly later record could
-leave first and the queued entry was dropped below the last released
-record. A drained stream drops out of the frontier, which matters for a
+leave first, and the queued entry would then be dropped below the last
+released record. A drained stream drops out of the frontier, which matters for a
 port whose clock stops with TX entries queued and an empty RX stream. Under
 per-stream gating the frozen RX frontier would hold the TX entries, and
 with them every port, for the whole outage. Holding starts only with gating,
-so the release's three-cycle hold at a gating start still covers it. A port comes
-back on a fresh acquisition only. Its frontier gates at once, and its
+so the release's three-cycle hold at a gating start still covers it. A port
+comes back on a fresh acquisition only. Its frontier gates at once, and its
 inclusion record waits in key order at the last released time. Events below
 that time are lost.
 

@@ -110,7 +110,6 @@ module elt_merger_writer
   logic write_tx_mark;
   logic write_rx_mark;
   logic tx_busy;
-  logic rx_busy;
 
   // An RX event that has waited two cycles goes ahead of TX. Only TX events beyond the
   // line rate keep the port that long, and without this they could hold it back for as
@@ -125,38 +124,52 @@ module elt_merger_writer
                        first_valid;
   assign tx_slot = write_tx_restart || write_held || write_first;
 
+  // Each write below is its own condition and the higher ones' readiness, not the higher
+  // writes themselves, which keeps the chain flat. Whatever is ready leads to a write, so
+  // the enable is the OR of the ready conditions.
+  logic               rx_event_ready;
+  logic [Streams-1:0] loss_ready;
+  logic [Streams-1:0] mark_ready;
+
+  assign loss_ready[StreamTx] = room[StreamTx] && loss_pending[StreamTx];
+  assign mark_ready[StreamTx] = room[StreamTx] && !restart_q[StreamTx] && !held_valid_q &&
+                                !first_valid && idle_done[StreamTx] && marks_only[StreamTx] &&
+                                !loss_pending[StreamTx];
+
   if (HasRx) begin : g_rx_write
     assign write_rx_restart = !tx_slot && room[StreamRx] && restart_q[StreamRx] && !rx_valid_q;
     assign tx_yield = rx_valid_q && rx_wait_q == RxWaitWidth'(RxWaitLimit) && !wr_full[StreamRx];
     assign write_rx = !tx_slot && !wr_full[StreamRx] && rx_valid_q;
     assign write_rx_now = !tx_slot && room[StreamRx] && !restart_q[StreamRx] && !rx_valid_q &&
                           rx_valid;
-    assign rx_busy = write_rx_restart || write_rx || write_rx_now;
-    assign write_rx_loss = !tx_slot && !rx_busy && !write_tx_loss && room[StreamRx] &&
-                           loss_pending[StreamRx];
-    assign write_rx_mark = !tx_slot && !rx_busy && !write_tx_loss && !write_rx_loss &&
-                           !write_tx_mark && room[StreamRx] && !restart_q[StreamRx] &&
-                           !rx_valid_q && !rx_valid && idle_done[StreamRx] &&
-                           marks_only[StreamRx] && !loss_pending[StreamRx];
+    assign rx_event_ready = (room[StreamRx] && restart_q[StreamRx] && !rx_valid_q) ||
+                            (!wr_full[StreamRx] && rx_valid_q) ||
+                            (room[StreamRx] && !restart_q[StreamRx] && !rx_valid_q && rx_valid);
+    assign loss_ready[StreamRx] = room[StreamRx] && loss_pending[StreamRx];
+    assign mark_ready[StreamRx] = room[StreamRx] && !restart_q[StreamRx] && !rx_valid_q &&
+                                  !rx_valid && idle_done[StreamRx] && marks_only[StreamRx] &&
+                                  !loss_pending[StreamRx];
+    assign write_rx_loss = !tx_slot && !rx_event_ready && !loss_ready[StreamTx] &&
+                           loss_ready[StreamRx];
+    assign write_rx_mark = !tx_slot && !rx_event_ready && loss_ready == '0 &&
+                           !mark_ready[StreamTx] && mark_ready[StreamRx];
     assign frontier[StreamRx] = rx_frontier;
   end else begin : g_no_rx_write
     assign tx_yield = 1'b0;
     assign write_rx_restart = 1'b0;
     assign write_rx = 1'b0;
     assign write_rx_now = 1'b0;
-    assign rx_busy = 1'b0;
+    assign rx_event_ready = 1'b0;
     assign write_rx_loss = 1'b0;
     assign write_rx_mark = 1'b0;
   end
 
-  assign write_tx_loss = !tx_slot && !rx_busy && room[StreamTx] && loss_pending[StreamTx];
-  assign write_tx_mark = !tx_slot && !rx_busy && !write_tx_loss && room[StreamTx] &&
-                         !restart_q[StreamTx] && !held_valid_q && !first_valid &&
-                         idle_done[StreamTx] && marks_only[StreamTx] &&
-                         !loss_pending[StreamTx];
-  assign tx_busy = tx_slot || write_tx_loss || write_tx_mark;
+  assign write_tx_loss = !tx_slot && !rx_event_ready && loss_ready[StreamTx];
+  assign write_tx_mark = !tx_slot && !rx_event_ready && !loss_ready[StreamTx] &&
+                         mark_ready[StreamTx];
+  assign tx_busy = tx_slot || (!rx_event_ready && (loss_ready[StreamTx] || mark_ready[StreamTx]));
 
-  assign wr_en = tx_busy || rx_busy || write_rx_loss || write_rx_mark;
+  assign wr_en = tx_slot || rx_event_ready || loss_ready != '0 || mark_ready != '0;
   assign wr_flush = port_reset && wr_en;
   assign wr_stream = !tx_busy;
 
@@ -282,14 +295,31 @@ module elt_merger_writer
     assign loss_written[StreamRx]  = write_rx_loss;
     assign event_written[StreamRx] = write_rx || write_rx_now;
     assign mark_written[StreamRx]  = write_rx_restart || write_rx_mark;
-    assign stream_busy[StreamRx]   = rx_busy || write_rx_loss || write_rx_mark;
+    assign stream_busy[StreamRx]   = (!tx_slot && rx_event_ready) || write_rx_loss || write_rx_mark;
     assign stream_active[StreamRx] = rx_valid || rx_valid_q;
   end
 
   for (genvar s = 0; s < Streams; s++) begin : g_stream
-    logic [EntryLossWidth:0] loss_sum;
+    logic [  EntryLossWidth:0] plus_one;
+    logic [  EntryLossWidth:0] plus_two;
+    logic [EntryLossWidth-1:0] loss_next;
 
-    assign loss_sum = {1'b0, loss_written[s] ? '0 : loss_q[s]} + (EntryLossWidth + 1)'(dropped[s]);
+    // Both increments come from the register alone, so the late write and drop decisions
+    // only select. An adder behind them missed the port clock.
+    assign plus_one = {1'b0, loss_q[s]} + (EntryLossWidth + 1)'(1);
+    assign plus_two = {1'b0, loss_q[s]} + (EntryLossWidth + 1)'(2);
+
+    always_comb begin
+      if (loss_written[s]) begin
+        loss_next = EntryLossWidth'(dropped[s]);
+      end else if (dropped[s] == '0) begin
+        loss_next = loss_q[s];
+      end else if (dropped[s] == DropWidth'(1)) begin
+        loss_next = plus_one[EntryLossWidth] ? LossMax : plus_one[EntryLossWidth-1:0];
+      end else begin
+        loss_next = plus_two[EntryLossWidth] ? LossMax : plus_two[EntryLossWidth-1:0];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -298,7 +328,7 @@ module elt_merger_writer
         idle_q[s]       <= '0;
         tail_marks_q[s] <= '0;
       end else begin
-        loss_q[s] <= loss_sum[EntryLossWidth] ? LossMax : loss_sum[EntryLossWidth-1:0];
+        loss_q[s] <= loss_next;
 
         if (port_reset) begin
           restart_q[s] <= 1'b1;
@@ -385,6 +415,10 @@ module elt_merger_writer
         write_rx_mark
       }
   ));
+
+  a_enable_is_a_write :
+  assert property (@(posedge clk) disable iff (!checked) wr_en == (tx_busy || write_rx_restart ||
+      write_rx || write_rx_now || write_rx_loss || write_rx_mark) && (wr_stream == !tx_busy || !wr_en));
 
   a_watermark_only_marks :
   assert property (@(posedge clk) disable iff (!checked)
