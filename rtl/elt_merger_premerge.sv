@@ -247,10 +247,16 @@ module elt_merger_premerge
   // can become one.
   //
   // A draining port holds release back with the streams it has not drained yet, so no
-  // entry written before the close is released behind a later record of another port
+  // entry written before the close is released behind a later record of another port.
+  // The comparator output passes one gate here, because the frontier feeds the release's
+  // minimum in the same cycle. With neither stream undrained the frontier is unused.
+  logic force_tx;
+  logic force_rx;
   logic pick_tx;
 
-  assign pick_tx        = draining ? tx_undrained && (tx_first || !rx_undrained) : tx_first;
+  assign force_tx       = draining && !rx_undrained;
+  assign force_rx       = draining && !tx_undrained;
+  assign pick_tx        = force_tx || (tx_first && !force_rx);
 
   assign frontier_valid = draining ? tx_undrained || rx_undrained : tx_next_valid && rx_next_valid;
   assign frontier       = pick_tx ? tx_next : rx_next;

@@ -308,8 +308,8 @@ module tb_merger;
     elt_capture_t min_now;
     full_valid = u_full.g_port[0].u_reader.u_premerge.gating && u_full.g_port[0].u_reader.u_premerge.frontier_valid;
     min_valid  = u_min.g_port[0].u_reader.u_premerge.gating && u_min.g_port[0].u_reader.u_premerge.frontier_valid;
-    full_now   = u_full.g_port[0].u_reader.u_premerge.frontier;
-    min_now    = u_min.g_port[0].u_reader.u_premerge.frontier;
+    full_now = u_full.g_port[0].u_reader.u_premerge.frontier;
+    min_now = u_min.g_port[0].u_reader.u_premerge.frontier;
     if (watch_frontier) begin
       if (frontier_fault(
               full_valid, full_now, full_frontier_valid_q, full_frontier_q
@@ -358,7 +358,7 @@ module tb_merger;
 
   // A decision, a SOF and an RX event in one cycle, and the keys of the three
   logic   [NumPorts-1:0] triple = '0;
-  longint                triple_keys[NumPorts][3];
+  longint                triple_keys       [NumPorts][3];
   bit     [NumPorts-1:0] triple_fired = '0;
 
   // Port stimulus
@@ -473,13 +473,13 @@ module tb_merger;
       bit                   now_triple;
 
       now_triple = 1'b0;
-      tx_next  = '0;
-      rx_next  = '0;
-      sof      = 1'b0;
-      decision = 1'b0;
-      rx       = 1'b0;
-      tx_time  = hold_order(local_stamp(egress[p]), tx_last);
-      rx_time  = hold_order(local_stamp(-ingress[p]), rx_last);
+      tx_next    = '0;
+      rx_next    = '0;
+      sof        = 1'b0;
+      decision   = 1'b0;
+      rx         = 1'b0;
+      tx_time    = hold_order(local_stamp(egress[p]), tx_last);
+      rx_time    = hold_order(local_stamp(-ingress[p]), rx_last);
       cycle++;
 
       if (event_rst_n[p]) begin
@@ -690,36 +690,75 @@ module tb_merger;
     end
   endtask
 
-  // Port 1 closes while its TX SOF waits behind its own RX frontier and port 0 holds a
-  // slightly later SOF that only port 1 still holds back. The SOF was in the FIFO long
-  // before the close, so it must be logged, and ahead of port 0's. The close is placed on
-  // an RX watermark's write, one core cycle later in each trial, so that in one of them
-  // the RX stream has a row in flight and an empty head as the port starts to drain.
+  // Port 1's TX stream as its drain starts, in each build: an entry in the FIFO or the
+  // head then was written before the close and must be logged in order
+  logic full_drain_seen = 1'b0;
+  logic min_drain_seen = 1'b0;
+  logic full_drain_queued;
+  logic min_drain_queued;
+
+  always @(posedge clk) begin
+    if (u_full.g_port[1].u_reader.u_premerge.state_q == 2'd3 && !full_drain_seen) begin
+      full_drain_queued <= u_full.g_port[1].rd_valid[0] ||
+          u_full.g_port[1].u_reader.head_valid_q[0];
+    end
+    if (u_min.g_port[1].u_reader.u_premerge.state_q == 2'd3 && !min_drain_seen) begin
+      min_drain_queued <= u_min.g_port[1].rd_valid[0] || u_min.g_port[1].u_reader.head_valid_q[0];
+    end
+    full_drain_seen <= u_full.g_port[1].u_reader.u_premerge.state_q == 2'd3;
+    min_drain_seen  <= u_min.g_port[1].u_reader.u_premerge.state_q == 2'd3;
+  end
+
+  // Port 1 closes while its TX SOF is queued and port 0 holds a slightly later SOF that
+  // only port 1 still holds back. First the SOF waits in its head behind port 1's own RX
+  // frontier, and the close is placed on an RX watermark's write, so that the RX stream
+  // has a row in flight as the drain starts. Then the SOF is stamped 100 ns in the past
+  // and the close is placed on its write, so that it is just visible in the FIFO as the
+  // drain starts. Each trial moves the close by a core cycle.
   task automatic drain_race();
     longint early_key;
     longint late_key;
-    for (int p = 0; p < NumPorts; p++) begin
-      egress[p]  = 0;
-      ingress[p] = p == 1 ? 200 * NsFine : 0;
-    end
-    wait_ns(3000);
-    for (int trial = 0; trial < 6; trial++) begin
+    int unsigned full_queued = 0;
+    int unsigned min_queued = 0;
+    for (int trial = 0; trial < 14; trial++) begin
+      bit fresh_entry = trial >= 6;
+      if (trial == 0 || trial == 6) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          egress[p]  = fresh_entry && p == 1 ? -100 * NsFine : 0;
+          ingress[p] = !fresh_entry && p == 1 ? 200 * NsFine : 0;
+        end
+        wait_ns(3000);
+      end
       early_key = event_key(1, 1'b0, KindTxSof, {2'd1, 30'(g_port[1].frame_count)});
       late_key = event_key(0, 1'b0, KindTxSof, {2'd0, 30'(g_port[0].frame_count)});
       may_lose[1] = 1'b1;
-      single[1] = 1'b1;
-      wait_ns(5);
-      single[0] = 1'b1;
-      wait_ns(20);
-      single = '0;
-      wait_ns(30);
-
-      @(posedge port_clk[1] iff u_full.g_port[1].u_writer.write_rx_mark);
-      repeat (trial % 3) @(posedge clk);
+      if (fresh_entry) begin
+        single[0] = 1'b1;
+        wait_ns(70);
+        single[1] = 1'b1;
+        @(posedge port_clk[1] iff u_full.g_port[1].u_writer.write_first);
+        single = '0;
+        repeat (trial % 4) @(posedge clk);
+      end else begin
+        single[1] = 1'b1;
+        wait_ns(5);
+        single[0] = 1'b1;
+        wait_ns(20);
+        single = '0;
+        wait_ns(30);
+        @(posedge port_clk[1] iff u_full.g_port[1].u_writer.write_rx_mark);
+        repeat (trial % 3) @(posedge clk);
+      end
       set_port_enable(1, 1'b0);
       wait_ns(1000);
-      sb_full.check_in_order('{early_key, late_key}, $sformatf("drain race %0d", trial));
-      sb_min.check_in_order('{early_key, late_key}, $sformatf("drain race %0d", trial));
+      if (full_drain_queued) begin
+        full_queued++;
+        sb_full.check_in_order('{early_key, late_key}, $sformatf("drain race %0d", trial));
+      end
+      if (min_drain_queued) begin
+        min_queued++;
+        sb_min.check_in_order('{early_key, late_key}, $sformatf("drain race %0d", trial));
+      end
 
       set_port_enable(1, 1'b1);
       set_port_ok(1, 1'b0);
@@ -730,6 +769,11 @@ module tb_merger;
       if (!full_port_included[1] || !min_port_included[1]) begin
         sb_full.fail($sformatf("drain race %0d: port 1 not included again", trial));
       end
+    end
+    $display("drain race trials with the SOF queued at the close: %0d default, %0d minimal",
+             full_queued, min_queued);
+    if (full_queued < 8 || min_queued < 8) begin
+      sb_full.fail("too few drain race trials closed with the SOF queued");
     end
   endtask
 
@@ -838,8 +882,7 @@ module tb_merger;
     wait_ns(3000);
     sb_full.check_in_order('{triple_keys[0][2], triple_keys[0][0], triple_keys[0][1]},
                            "decision, SOF and RX in one cycle");
-    sb_min.check_in_order('{triple_keys[0][0], triple_keys[0][1]},
-                          "decision and SOF in one cycle");
+    sb_min.check_in_order('{triple_keys[0][0], triple_keys[0][1]}, "decision and SOF in one cycle");
 
     // Port 1 loses lock for 2 us at full load: its records released meanwhile are unlocked
     @(posedge clk);
