@@ -36,6 +36,10 @@ module fv_merger_release
   logic                          pop_valid;
   elt_merger_rec_t               pop_rec;
 
+  // The drain's own hold is tied to the gate here and checked in simulation
+  logic holding;
+  assign holding = gating;
+
   elt_merger_release #(.Sources(Sources)) u_release (.*);
 
   // The clock toggles in every step and inputs change only at its rising edge
