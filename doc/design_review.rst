@@ -18,7 +18,8 @@ merger unit test, row 41 by a release assertion in the top-level tests, and
 row 42 from a port that was never acquired again after repeated port resets.
 After release 1.0 entry storage moved into register files and the latency
 histograms were added in an extended build. A reading of that plan found
-rows 43 to 51, and rows 52 to 54 came from the trim range's limits.
+rows 43 to 51, rows 52 to 54 came from the trim range's limits, and row 55
+from a merger unit test in Verilator.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names
 a test that does not pass yet is listed in the README's known issues.
@@ -524,3 +525,18 @@ a test that does not pass yet is listed in the README's known issues.
        transient error. Applying a new word through a bounded ramp in the
        rate unit would remove it.
      - top test ``freq_step_slew`` (a listed known failure)
+   * - 55
+     - A port's TX SOF is in its FIFO or head when the port is disabled,
+       and another port holds a record 1 ns later that only this port held
+       back. Closing stopped the port's frontier from gating at once, and
+       the register-file read brought the SOF to the release matrix two or
+       more cycles later, after the other port's record had left. The SOF
+       was dropped below the last released record and counted in a gap
+       record (``merger.seed1`` in Verilator).
+     - high
+     - A closing port keeps holding release back with the frontier of its
+       undrained streams until each stream's head and FIFO are first seen
+       empty together, and the undrained streams are merged by key.
+     - merger unit test ``drain_race`` (closes on an RX watermark's write
+       and on a just-visible TX entry, both builds), ``merger.seed1`` in
+       Verilator
