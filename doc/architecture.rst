@@ -49,14 +49,15 @@ two sides disagree. The logic that writes a port's FIFO takes the port reset
 with its assertion synchronized to the port clock as well, because an
 asynchronous assertion inside the setup window of the write pointer (which
 that reset does not clear) could leave the pointer half updated. The event
-flags of the TX and RX stamp units take the same reset as the writer. The
-streams close at once, but a SOF, decision or RX event taken in the last cycle
-before a port reset is still offered to the writer in the next cycle, while
-the writer still runs, and is logged or counted as lost. Resets that come from
-the same source share their synchronizer. The port's alive bit and its time
-counter run on the writer's reset, and the TX stream gate is the RX gate delayed by one
-flip-flop, which gives the three-cycle release it had with a synchronizer of
-its own.
+flags of the TX and RX stamp units take the same reset as the writer, except
+that a restart of the port's time logic stops the writer and the counter
+alone. The streams close at once, but a SOF, decision or RX event taken in
+the last cycle before a port reset is still offered to the writer in the next
+cycle, while the writer still runs, and is logged or counted as lost. Resets
+that come from the same source share their synchronizer. The port's alive bit
+runs on the stamp units' reset, its time counter on the writer's, and the TX
+stream gate is the RX gate delayed by one flip-flop, which gives the
+three-cycle release it had with a synchronizer of its own.
 
 Only four primitives cross clocks, each behind a wrapper: a bit synchronizer,
 a toggle synchronizer for pulses, a handshake register for quasi-static
@@ -378,8 +379,9 @@ port half, which resets the counter, the step banks and both handshakes as
 a port reset would. The restart is held until the alive bit moves, so the
 reset synchronizer always sees it on a running clock. The port then comes
 back from its first marker through a port-only step, like a port out of
-reset. Its TX and RX logic are not reset, and what they stamp meanwhile is
-counted as lost, because the port is excluded.
+reset. Its TX and RX stamp units are not reset and its streams stay open,
+but the event writer stops with the counter (below), and what the stamp
+units give meanwhile is counted as lost. The port is excluded anyway.
 
 The same hazard comes from a port that leaves a step's wait set with the
 step already down, by a disable or an error over 100 ns. Its clock runs, so
@@ -396,9 +398,24 @@ writer's reset is asserted synchronously, two edges after the reset falls,
 so in those two edges the stamp units still see valid local time, and a
 frontier of cleared time never reaches a running writer. The rest of the
 port half (handshakes, trim, step and flags) is reset at once, and the
-first-marker flag goes with the counter. A restart clears the counter at
-once, because it leaves the writer running and the port is excluded by
-then.
+first-marker flag goes with the counter.
+
+A restart must stop the writer as well, because it clears the counter. A
+port whose clock stops during a step is restarted while the clock is
+stopped, and if the restart cleared the counter at once, the writer would
+write the cleared time (epoch 0, second 1023 on RX after the ingress borrow)
+as a watermark at the first edge after the clock runs again. So the port
+half makes the writer's reset itself, from the port group's stamp reset and
+the restart. The restart is caught at once by an asynchronous
+synchronizer, even on a stopped clock, and passed through a second,
+synchronously asserted one, so the writer and the counter stop two edges
+after the clock runs, exactly as for a port reset, and stay stopped at
+least two edges however short the restart is. The stamp units and the
+alive bit stay on the stamp reset. The alive bit must, because the core
+half releases the restart only when it moves. The stamp units keep
+stamping, and the writer counts what they give while it is stopped, just
+as the events of a port reset are counted. This costs two flip-flops a
+port instead of the 49 of a held frontier copy.
 
 The port half tells its port unit whether its time can be used. Its output
 ``time_valid`` falls with the port reset, the core reset or a restart, and

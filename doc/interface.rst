@@ -74,14 +74,26 @@ becomes valid keeps the treatment it started with. TX and RX events keep their
 stamps while local time is not valid, and the log marks them by the port's
 lock state, which is low until the port has been acquired and locked again.
 
-At a port or core reset, local time is cleared at the edge at which the
-event writer stops, not when the reset falls, so neither stream's watermark
-carries the cleared time while the writer still runs. It leaves reset at the
-edge the writer does. A restart clears it at once and leaves the writer
-running, but the port is excluded by then. A port or core reset that falls
-and rises while the port's clock is stopped is seen neither by the writer
-nor by the counter. The port time core, which does see it, then drops the
-port's markers and restarts its time logic (see Clock-alive detection).
+Local time is cleared at the edge at which the event writer stops, not when
+a reset falls, so neither stream's watermark carries the cleared time while
+the writer still runs. It leaves reset at the edge the writer does. A
+restart of the port's time logic stops the writer in the same way. The
+writer stops two port cycles after the restart is seen on a running clock
+and starts again about four port cycles after the restart ends, so it is
+stopped for at least two port cycles. Unlike a port reset, a restart leaves
+the TX and RX streams open and the stamp units running. An event they give
+while the writer is stopped is dropped and counted as in a port reset (see
+Writer), and a two-step capture is dropped without a count.
+
+For example, a port whose clock stops with a step outstanding is restarted
+while the clock is stopped. When the clock runs again, the writer sees two
+more port cycles of the old local time and then stops, and it starts again
+with local time counting up from zero in epoch 0.
+
+A port or core reset that falls and rises while the port's clock is stopped
+is seen neither by the writer nor by the counter. The port time core, which
+does see it, then drops the port's markers and restarts its time logic (see
+Clock-alive detection).
 
 Top-level ports
 ---------------
@@ -293,8 +305,8 @@ sees the cleared time (epoch 0, second 1023 once the ingress latency has
 borrowed from zero) before its reset. From the end of the writer's reset
 until local time is valid again, the watermark follows local time from zero
 in epoch 0, as the stamps taken then do. A restart of the port's time logic
-does not stop the writer, and its watermark then follows the restarted time
-in the same way, while the port is excluded.
+stops the writer in the same way, so after it the watermark also follows
+the restarted time from zero.
 
 While the port is locked the watermark never goes back, except on a PHC step,
 which moves its epoch on by one and may take its time back by the step. An
@@ -548,8 +560,9 @@ A port that is timed out while a step is outstanding at it (sent or being
 sent, and not yet applied) is restarted: 6 to 7 windows after the timeout
 its time logic is put in reset, as by a port reset, until its alive bit
 changes again. Its local time then starts again from zero when its clock
-runs, and the port is acquired through a port-only step. Its TX and RX
-streams and settings are not touched. A port whose clock stops with no step
+runs, and the port is acquired through a port-only step. Its event writer
+is stopped with the counter (see Resets), but its TX and RX streams, stamp
+units and settings are not touched. A port whose clock stops with no step
 outstanding keeps its time logic and is acquired again from its next marker.
 A port whose markers come without the first-marker flag after the core has
 seen it in reset (a reset that fell and rose while its clock was stopped) is
@@ -967,7 +980,8 @@ after the cycle's write, and the second event of a cycle also when the first
 could not be written in that cycle. A new RX event is dropped and counted
 when the RX event waiting in the writer is not written in that cycle. An
 event is also dropped and counted when its stream's FIFO is full as the
-writer sees it, and when the port is in reset. The held TX event and the
+writer sees it, and when the port is in reset or its writer is stopped by
+a restart of the port's time logic. The held TX event and the
 waiting RX event were taken before the reset, so they are still written
 while the port is in reset, ahead of their stream's restart. Two-step
 captures are dropped without a count. No event is lost while the FIFO has

@@ -141,6 +141,16 @@ package elt_pkg;
     logic [SubNsWidth-1:0]  subns;
   } elt_capture_t;
 
+  // Frontier check of the stamp units' assertions. A later frontier may move
+  // on by one epoch, for a PHC step, or stay in its epoch and not go back.
+  function automatic logic elt_frontier_follows(elt_capture_t shown, elt_capture_t next);
+    logic [LowSecWidth-1:0] sec_delta;
+    if (next.epoch != shown.epoch) return next.epoch == shown.epoch + 1'b1;
+    sec_delta = next.sec - shown.sec;
+    if (sec_delta != '0) return !sec_delta[LowSecWidth-1];
+    return {next.ns, next.subns} >= {shown.ns, shown.subns};
+  endfunction
+
   // Full stamp after extension
   typedef struct packed {
     logic [EpochWidth-1:0] epoch;

@@ -56,14 +56,17 @@ module elt_port
 
   assign port_reset_in_n = port_rst_n & rst_n;
 
-  // The event FIFO write pointer is not cleared by this reset, so it must stop
-  // the writer at a clock edge and never inside the pointer's setup window.
+  // Stamp units and, through the port time unit, the event writer. The event
+  // FIFO write pointer is not cleared by this reset, so it must stop the
+  // writer at a clock edge and never inside the pointer's setup window.
+  logic stamp_rst_n;
+
   elt_sync_reset #(
     .SyncAssert(1'b1)
   ) u_event_reset (
     .clk      (port_clk),
     .rst_n_in (port_reset_in_n),
-    .rst_n_out(event_rst_n)
+    .rst_n_out(stamp_rst_n)
   );
 
   // RX gate, released as soon as the port's reset ends
@@ -131,6 +134,7 @@ module elt_port
     .rst_n       (rst_n),
     .port_clk    (port_clk),
     .port_rst_n  (port_rst_n),
+    .stamp_rst_n (stamp_rst_n),
     .event_rst_n (event_rst_n),
     .pt_down     (pt_down),
     .pt_up       (pt_up),
@@ -264,7 +268,7 @@ module elt_port
     .decision_t(decision_t)
   ) u_tx_stamp (
     .port_clk       (port_clk),
-    .port_rst_n     (event_rst_n),
+    .port_rst_n     (stamp_rst_n),
     .stream_rst_n   (stream_rst_n),
     .port_cfg       (port_cfg_in_force),
     .local_time     (local_time),
@@ -298,7 +302,7 @@ module elt_port
       .axis_rx_client_t(axis_rx_client_t)
     ) u_rx_stamp (
       .port_clk    (port_clk),
-      .port_rst_n  (event_rst_n),
+      .port_rst_n  (stamp_rst_n),
       .stream_rst_n(rx_gate_rst_n),
       .track_rst_n (track_rst_n),
       .port_cfg    (port_cfg_in_force),
@@ -353,12 +357,12 @@ module elt_port
   // Skips the first edge, where the event registers may still hold their start state
   a_no_event_in_reset :
   assert property (@(posedge port_clk)
-    1'b1 ##1 !event_rst_n |-> !tx_event[0].valid && !tx_event[1].valid)
-  else $error("TX event offered while the event writer is in reset");
+    1'b1 ##1 !stamp_rst_n |-> !tx_event[0].valid && !tx_event[1].valid)
+  else $error("TX event offered while the stamp units are in reset");
 
   a_no_rx_event_in_reset :
-  assert property (@(posedge port_clk) 1'b1 ##1 !event_rst_n |-> !rx_event.valid)
-  else $error("RX event offered while the event writer is in reset");
+  assert property (@(posedge port_clk) 1'b1 ##1 !stamp_rst_n |-> !rx_event.valid)
+  else $error("RX event offered while the stamp units are in reset");
 
   a_cfg_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> !cfg_busy)

@@ -5,9 +5,10 @@
 // force. A trim is taken only at a marker. A step arrives as its time T and
 // its result R = T + delta, and the cycle after local time is seen past T
 // loads R plus the distance already run past T, so the one counter carries
-// the step and no second counter is kept. A free-running alive bit, on the
-// event writer's reset, lets the core half see the clock stop, and the core
-// half can restart the time logic here without resetting the rest of the port.
+// the step and no second counter is kept. A free-running alive bit lets the
+// core half see the clock stop, and the core half can restart the time logic
+// here, which stops the event writer for the same edges as a port reset but
+// leaves the streams and the stamp units running.
 module elt_port_time_port
   import elt_pkg::*;
 #(
@@ -20,7 +21,10 @@ module elt_port_time_port
   input logic rst_n,
   input logic port_clk,
   input logic port_rst_n,
-  input logic event_rst_n,
+  input logic stamp_rst_n,
+
+  // Event writer reset (port clock)
+  output logic event_rst_n,
 
   // Link to the core half (core clock)
   input  elt_pt_down_t pt_down,
@@ -62,7 +66,6 @@ module elt_port_time_port
 
   // Port reset, asserted by either domain, and the restart of the time logic
   logic local_rst_n;
-  logic time_rst_n;
   logic link_rst_n;
   logic in_reset;
 
@@ -72,12 +75,15 @@ module elt_port_time_port
     .rst_n_out(local_rst_n)
   );
 
-  // The counter itself is cleared on the event writer's reset edge rather
-  // than at once, so that the stamp units never offer cleared time to a
-  // writer that still runs. A restart leaves the writer running and clears
-  // it at once. Both terms come from flops in this clock, and each leaves
-  // reset at the edge the port reset alone would give.
+  // Event writer reset
+  // The counter is cleared only on the writer's reset edge, so neither stamp
+  // unit offers cleared time as a frontier to a running writer. A restart
+  // therefore stops the writer too. It is caught at once, even on a stopped
+  // clock, and then asserted synchronously like the port reset, so that the
+  // writer and the counter stop two edges after the clock runs and stay
+  // stopped for at least two edges however short the restart was.
   logic restart_rst_n;
+  logic restart_event_rst_n;
 
   elt_sync_reset u_restart_reset (
     .clk      (port_clk),
@@ -85,7 +91,15 @@ module elt_port_time_port
     .rst_n_out(restart_rst_n)
   );
 
-  assign time_rst_n = event_rst_n & restart_rst_n;
+  elt_sync_reset #(
+    .SyncAssert(1'b1)
+  ) u_restart_event_reset (
+    .clk      (port_clk),
+    .rst_n_in (restart_rst_n),
+    .rst_n_out(restart_event_rst_n)
+  );
+
+  assign event_rst_n = stamp_rst_n & restart_event_rst_n;
 
   // The core-side halves of both handshakes are reset with the port, so that
   // a word or marker in flight at a port reset is dropped, not delivered
@@ -102,8 +116,10 @@ module elt_port_time_port
   logic [AliveWidth-1:0] alive_count;
   logic                  alive;
 
-  always_ff @(posedge port_clk or negedge event_rst_n) begin
-    if (!event_rst_n) begin
+  // The alive count must keep running through a restart, because the core
+  // half holds the restart until the alive bit moves
+  always_ff @(posedge port_clk or negedge stamp_rst_n) begin
+    if (!stamp_rst_n) begin
       alive_count <= '0;
     end else begin
       alive_count <= alive_count + AliveWidth'(1);
@@ -296,8 +312,8 @@ module elt_port_time_port
   assign high_base = step_apply ? step.new_high_sec : time_high;
   assign high_inc  = step_apply ? land_high_inc : plain_high_inc;
 
-  always_ff @(posedge port_clk or negedge time_rst_n) begin
-    if (!time_rst_n) begin
+  always_ff @(posedge port_clk or negedge event_rst_n) begin
+    if (!event_rst_n) begin
       time_high <= '0;
       time_sec  <= '0;
       time_ns   <= '0;
@@ -448,8 +464,8 @@ module elt_port_time_port
   // The first marker flag goes with the counter, so a reset that the counter
   // missed, with the clock stopped throughout, sends no first marker. The
   // core half then drops the markers and restarts the time logic.
-  always_ff @(posedge port_clk or negedge time_rst_n) begin
-    if (!time_rst_n) begin
+  always_ff @(posedge port_clk or negedge event_rst_n) begin
+    if (!event_rst_n) begin
       first_marker <= 1'b1;
     end else if (marker_load) begin
       first_marker <= 1'b0;

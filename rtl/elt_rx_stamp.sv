@@ -370,8 +370,8 @@ module elt_rx_stamp
     end
   end
 
-  // Local time is cleared on this unit's own reset edge, so the live value
-  // never offers cleared time to a running writer
+  // Local time is cleared only on the event writer's reset edge, so the live
+  // value never offers cleared time to a running writer
   assign rx_frontier = live_frontier;
 
   // Client stream with the sideband on the last beat. A frame of one beat
@@ -434,14 +434,6 @@ module elt_rx_stamp
   // Watermark never goes back
   // Only a step may take it back. A PHC step moves the epoch on by one, and a
   // port-only step, which stays in its epoch, meets only an unlocked port.
-  function automatic logic frontier_follows(elt_capture_t shown, elt_capture_t next);
-    logic [LowSecWidth-1:0] sec_delta;
-    if (next.epoch != shown.epoch) return next.epoch == shown.epoch + 1'b1;
-    sec_delta = next.sec - shown.sec;
-    if (sec_delta != '0) return !sec_delta[LowSecWidth-1];
-    return {next.ns, next.subns} >= {shown.ns, shown.subns};
-  endfunction
-
   elt_capture_t shown_q;
   logic         shown_checked_q;
 
@@ -455,7 +447,7 @@ module elt_rx_stamp
   // disable no longer holds. The sampled reset keeps that edge out.
   a_frontier_never_back :
   assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
-    shown_checked_q && port_rst_n |-> frontier_follows(shown_q, rx_frontier))
+    shown_checked_q && port_rst_n |-> elt_frontier_follows(shown_q, rx_frontier))
   else $error("RX frontier went back");
 
   a_event_after_sequence :

@@ -365,6 +365,26 @@ module elt_tx_stamp
     local_time.ns < NsPerSec)
   else $error("local time nanoseconds out of range");
 
+  // Watermark never goes back while locked
+  // Only a step may take it back. A PHC step moves the epoch on by one, and a
+  // port-only step, which stays in its epoch, meets only an unlocked port.
+  // A core reset clears the egress latency with the settings two edges before
+  // this unit stops, which takes the frontier back, but that reset also clears
+  // the event FIFO pointers, so nothing written then is read. The check stops
+  // with the enable, which the same reset clears.
+  elt_capture_t shown_q;
+  logic         shown_checked_q;
+
+  always @(posedge port_clk) begin
+    shown_q         <= tx_frontier;
+    shown_checked_q <= port_rst_n && local_locked && port_cfg.enable;
+  end
+
+  a_frontier_never_back :
+  assert property (@(posedge port_clk) disable iff (!port_rst_n || !reset_seen)
+    shown_checked_q && port_cfg.enable |-> elt_frontier_follows(shown_q, tx_frontier))
+  else $error("TX frontier went back");
+
   a_no_event_disabled :
   assert property (@(posedge port_clk) disable iff (!port_rst_n)
     !port_cfg.enable |=> !tx_event[0].valid && !tx_event[1].valid)

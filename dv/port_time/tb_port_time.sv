@@ -68,7 +68,9 @@ module tb_port_time;
   );
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    // The port group's event reset, which the alive bit and the counter run on
+    // The port group's stamp reset, which the alive bit runs on, and the
+    // event writer's reset that the port half makes from it
+    logic stamp_rst_n;
     logic event_rst_n;
 
     elt_sync_reset #(
@@ -76,7 +78,7 @@ module tb_port_time;
     ) u_event_reset (
         .clk      (port_clk[p]),
         .rst_n_in (port_rst_n[p] & rst_n),
-        .rst_n_out(event_rst_n)
+        .rst_n_out(stamp_rst_n)
     );
 
     elt_port_time_port #(
@@ -86,6 +88,7 @@ module tb_port_time;
         .rst_n       (rst_n),
         .port_clk    (port_clk[p]),
         .port_rst_n  (port_rst_n[p]),
+        .stamp_rst_n (stamp_rst_n),
         .event_rst_n (event_rst_n),
         .pt_down     (pt_down[p]),
         .pt_up       (pt_up[p]),
@@ -606,6 +609,30 @@ module tb_port_time;
   for (genvar p = 0; p < NumPorts; p++) begin : g_restart_watch
     always @(posedge clk) begin
       if (rst_n && port_rst_n[p] && pt_up[p].in_reset) saw_restart[p] = 1'b1;
+    end
+  end
+
+  // Local time cleared only while the event writer is stopped. A clear with
+  // the writer running would reach the log as a watermark of cleared time.
+  int unsigned clears_stopped[NumPorts];
+  int unsigned clears_running[NumPorts];
+  bit          clear_watch = 1'b0;
+
+  // From the end of the first core reset, past the start state
+  always @(posedge rst_n) begin
+    if ($realtime > 0) clear_watch = 1'b1;
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_clear_watch
+    always @(local_time[p]) begin
+      if (clear_watch && local_time[p] == '0) begin
+        if (g_port[p].event_rst_n === 1'b0) begin
+          clears_stopped[p]++;
+        end else begin
+          clears_running[p]++;
+          $display("%0t: port %0d local time cleared while its event writer runs", $realtime, p);
+        end
+      end
     end
   end
 
@@ -1471,6 +1498,9 @@ module tb_port_time;
             "port %0d never acquired while disabled, in reset or timed out", p));
       check(invalid_locked[p] == 0, $sformatf("port %0d never locked with its time not valid",
                                               p));
+      check(clears_running[p] == 0, $sformatf(
+            "port %0d local time cleared %0d times with the event writer running, %0d stopped", p,
+            clears_running[p], clears_stopped[p]));
     end
     $display("worst tracking error while locked: %0.3f ns (budget %0.1f ns)", worst_overall,
              Budget);
