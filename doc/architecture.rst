@@ -49,15 +49,16 @@ two sides disagree. The logic that writes a port's FIFO takes the port reset
 with its assertion synchronized to the port clock as well, because an
 asynchronous assertion inside the setup window of the write pointer (which
 that reset does not clear) could leave the pointer half updated. The event
-flags of the TX and RX stamp units take the same reset as the writer, except
-that a restart of the port's time logic stops the writer and the counter
-alone. The streams close at once, but a SOF, decision or RX event taken in
-the last cycle before a port reset is still offered to the writer in the next
-cycle, while the writer still runs, and is logged or counted as lost. Resets
-that come from the same source share their synchronizer. The port's alive bit
-runs on the stamp units' reset, its time counter on the writer's, and the TX
-stream gate is the RX gate delayed by one flip-flop, which gives the
-three-cycle release it had with a synchronizer of its own.
+flags of the TX and RX stamp units take the same port and core resets as the
+writer, and a restart of the port's time logic stops the writer and the
+counter alone (see Port time transfer). The streams close at once, but a SOF,
+decision or RX event taken in the last cycle before a port reset is still
+offered to the writer in the next cycle, while the writer still runs, and is
+logged or counted as lost. Resets that come from the same source share their
+synchronizer, except the writer's, which also takes the restart. The port's
+alive bit runs on the stamp units' reset, its time counter on the writer's,
+and the TX stream gate is the RX gate delayed by one flip-flop, which gives
+the three-cycle release it had with a synchronizer of its own.
 
 Only four primitives cross clocks, each behind a wrapper: a bit synchronizer,
 a toggle synchronizer for pulses, a handshake register for quasi-static
@@ -405,17 +406,25 @@ port whose clock stops during a step is restarted while the clock is
 stopped, and if the restart cleared the counter at once, the writer would
 write the cleared time (epoch 0, second 1023 on RX after the ingress borrow)
 as a watermark at the first edge after the clock runs again. So the port
-half makes the writer's reset itself, from the port group's stamp reset and
-the restart. The restart is caught at once by an asynchronous
-synchronizer, even on a stopped clock, and passed through a second,
-synchronously asserted one, so the writer and the counter stop two edges
-after the clock runs, exactly as for a port reset, and stay stopped at
-least two edges however short the restart is. The stamp units and the
-alive bit stay on the stamp reset. The alive bit must, because the core
-half releases the restart only when it moves. The stamp units keep
-stamping, and the writer counts what they give while it is stopped, just
-as the events of a port reset are counted. This costs two flip-flops a
-port instead of the 49 of a held frontier copy.
+half makes the writer's reset itself. The restart is caught at once by an
+asynchronous synchronizer, even on a stopped clock, and goes with the port
+and core resets into a synchronously asserted one, so the writer and the
+counter stop two edges after the clock runs, exactly as for a port reset,
+and stay stopped at least two edges however short the restart is. The
+stamp units and the alive bit stay on the port group's stamp reset. The
+alive bit must, because the core half releases the restart only when it
+moves. The stamp units keep stamping, and the writer counts what they give
+while it is stopped, just as the events of a port reset are counted.
+
+This breaks the rule that resets from one source share a synchronizer, and
+we accept that. An AND of the stamp reset and a synchronized restart would
+share it, but synthesis warns that the AND can pulse when one input rises
+as the other falls, and it left the port clock less margin. With two
+synchronizers the writer may stop or start one edge apart from the stamp
+units at a port reset. An event then offered to a stopped writer is counted
+as lost, and a writer running one edge longer sees valid time, because the
+counter is on its reset. This costs two flip-flops a port instead of the 49
+of a held frontier copy.
 
 The port half tells its port unit whether its time can be used. Its output
 ``time_valid`` falls with the port reset, the core reset or a restart, and

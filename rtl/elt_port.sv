@@ -56,9 +56,8 @@ module elt_port
 
   assign port_reset_in_n = port_rst_n & rst_n;
 
-  // Stamp units and, through the port time unit, the event writer. The event
-  // FIFO write pointer is not cleared by this reset, so it must stop the
-  // writer at a clock edge and never inside the pointer's setup window.
+  // Stamp units and alive bit, asserted synchronously like the event writer's
+  // reset, which the port time unit makes from the same resets and the restart
   logic stamp_rst_n;
 
   elt_sync_reset #(

@@ -81,9 +81,13 @@ module elt_port_time_port
   // therefore stops the writer too. It is caught at once, even on a stopped
   // clock, and then asserted synchronously like the port reset, so that the
   // writer and the counter stop two edges after the clock runs and stay
-  // stopped for at least two edges however short the restart was.
+  // stopped for at least two edges however short the restart was. The event
+  // FIFO write pointer is not cleared by this reset, so it must stop the
+  // writer at a clock edge and never inside the pointer's setup window. The
+  // writer gets a synchronizer of its own rather than an AND of the stamp
+  // reset and a synchronized restart, which could pulse when one rises as
+  // the other falls.
   logic restart_rst_n;
-  logic restart_event_rst_n;
 
   elt_sync_reset u_restart_reset (
     .clk      (port_clk),
@@ -93,13 +97,11 @@ module elt_port_time_port
 
   elt_sync_reset #(
     .SyncAssert(1'b1)
-  ) u_restart_event_reset (
+  ) u_writer_reset (
     .clk      (port_clk),
-    .rst_n_in (restart_rst_n),
-    .rst_n_out(restart_event_rst_n)
+    .rst_n_in (port_rst_n & rst_n & restart_rst_n),
+    .rst_n_out(event_rst_n)
   );
-
-  assign event_rst_n = stamp_rst_n & restart_event_rst_n;
 
   // The core-side halves of both handshakes are reset with the port, so that
   // a word or marker in flight at a port reset is dropped, not delivered
