@@ -18,8 +18,9 @@ merger unit test, row 41 by a release assertion in the top-level tests, and
 row 42 from a port that was never acquired again after repeated port resets.
 After release 1.0 entry storage moved into register files and the latency
 histograms were added in an extended build. A reading of that plan found
-rows 43 to 51, rows 52 to 54 came from the trim range's limits, and row 55
-from a merger unit test in Verilator.
+rows 43 to 51, rows 52 to 54 came from the trim range's limits, row 55 from a
+merger unit test in Verilator, and row 56 from an assertion in a top-level
+test.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names
 a test that does not pass yet is listed in the README's known issues.
@@ -540,3 +541,18 @@ a test that does not pass yet is listed in the README's known issues.
      - merger unit test ``drain_race`` (closes on an RX watermark's write
        and on a just-visible TX entry, both builds), ``merger.seed1`` in
        Verilator
+   * - 56
+     - A restart of a port's time logic cleared local time at once while
+       the event writer ran. In ``stop_step`` port 1's clock stops with a
+       step outstanding and the core restarts its time logic with the clock
+       stopped. At the first edge after the clock runs again the RX frontier
+       was epoch 0, second 1023 and the TX frontier epoch 0, 60 ns, both
+       offered to the running writer as watermarks (row 41's hazard).
+     - medium
+     - The port half makes the event writer's reset from the port and core
+       resets and the restart, and local time is cleared on it, so a
+       restart stops the writer at the edge that clears local time. Events
+       the stamp units give meanwhile are counted as lost.
+     - port time unit test (local time never cleared with the writer
+       running), the TX and RX stamp units' frontier assertions, top tests
+       ``stop_step`` and ``stop_restart``
