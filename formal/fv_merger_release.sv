@@ -37,7 +37,7 @@ module fv_merger_release
   elt_merger_rec_t               pop_rec;
 
   // The drain's own hold is tied to the gate here and checked in simulation
-  logic holding;
+  logic            [Sources-1:0] holding;
   assign holding = gating;
 
   elt_merger_release #(.Sources(Sources)) u_release (.*);
