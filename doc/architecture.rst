@@ -604,16 +604,18 @@ with the other three heads and with the other successors (twelve and six
 comparators), so the matrix is right after any mix of pops and fills in one
 cycle, and the release loop is a row AND and a multiplexer. A port's
 frontier is formed in the pre-merge from the streams' registers without a
-register of its own (192 flip-flops for four ports), and reaches the
-release check through a minimum register fed by all six pairs of port
-frontiers and the eligibility bits, so the check sees it two cycles late.
-The minimum register keeps only the 39 bits of the narrowed key. The six
-pairs are compared in four groups that ripple side by side, like the
-pre-merge's own comparator in front of them, because two plain compares in a
-row missed the core clock by 40 ps. Registering the four frontiers instead
-also closes timing, but costs 156 flip-flops, and registering the chosen
-minimum behind them puts the check a cycle later, which adds a core cycle to
-the release overhead. Seeing the frontier late is safe because a frontier only grows while its port gates (an entry of
+register of its own, through the pre-merge's stream comparator. The release
+registers the four port frontiers as narrowed keys (156 flip-flops) and
+forms their minimum from all six pairs behind those registers, in the same
+cycle as the eligibility bits that compare it with the heads and successors,
+so the check sees a frontier two cycles late. We register in front of the
+minimum rather than behind it because the stream comparator and a pair
+comparator in a row left too little margin on the core clock. A register
+behind the minimum as well would put the check a cycle later and add a core
+cycle to the release overhead. The six pairs and the eligibility compares
+behind them all use the grouped compare (four groups that ripple side by
+side), because with plain compares the eligibility bits kept too little
+margin. Seeing the frontier late is safe because a frontier only grows while its port gates (an entry of
 a dead epoch is read without moving it, see below), and a port
 that starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.

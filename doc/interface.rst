@@ -1169,7 +1169,7 @@ ingress latency plus the release overhead. The overhead has two parts. The
 first is the age of the frontier that lets the event go. An idle RX stream
 writes a watermark every 2 port cycles (5.1 ns), in the cycle it is decided.
 Its write pointer moves to the read side a port cycle later and takes two to
-three core cycles to cross, and the row read, the reader, the minimum
+three core cycles to cross, and the row read, the reader, the frontier
 register and the eligibility register add four core cycles, so the frontier
 is at most about 30 ns old. The second part is the wait for the release
 itself. The release serves one record per core cycle, the four ports bring

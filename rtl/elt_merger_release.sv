@@ -67,29 +67,53 @@ module elt_merger_release
     return a.fine > b.fine;
   endfunction
 
-  // Smallest frontier of the holding ports, from every pair of port frontiers in one
-  // cycle. Six comparators for four ports cost about as much as the register level a
-  // two-level tree needs, and the release sees the frontiers a cycle earlier. The pairs use
-  // the grouped compare, because the pre-merge forms the frontiers through its own
-  // comparator and two plain compares in a row missed the core clock.
-  logic          [Sources-1:0]              leaf_valid;
+  function automatic elt_capture_t widen(frontier_key_t key);
+    elt_capture_t capture;
+    capture                     = '0;
+    capture.epoch               = key.epoch;
+    capture.sec                 = LowSecWidth'(key.sec_odd);
+    {capture.ns, capture.subns} = key.fine;
+    return capture;
+  endfunction
+
+  // Port frontiers. They come through the pre-merge's own stream comparator, so we
+  // register them in front of the minimum rather than behind it. The eligibility bits
+  // still see a frontier two cycles late, which the hold after a gate start covers.
+  logic          [Sources-1:0] leaf_valid;
+  frontier_key_t [Sources-1:0] leaf_key;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_valid <= '0;
+    end else begin
+      leaf_valid <= holding & frontier_valid;
+    end
+  end
+
+  // Only the narrowed keys are kept
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Sources; i++) begin
+      leaf_key[i] <= narrow(frontier[i]);
+    end
+  end
+
+  // Smallest frontier of the holding ports, from every pair in one cycle
   logic          [Sources-1:0][Sources-1:0] leaf_first;
   logic          [Sources-1:0]              lowest;
-  logic                                     min_next_valid;
-  frontier_key_t                            min_next;
+  logic                                     min_valid;
+  frontier_key_t                            min_frontier;
 
   always_comb begin
     leaf_first = '0;
     for (int i = 0; i < Sources; i++) begin
-      leaf_valid[i] = holding[i] && frontier_valid[i];
       for (int j = i + 1; j < Sources; j++) begin
-        leaf_first[i][j] = !key_before_grouped(frontier[j], frontier[i]);
+        leaf_first[i][j] = !key_before_grouped(widen(leaf_key[j]), widen(leaf_key[i]));
         leaf_first[j][i] = !leaf_first[i][j];
       end
     end
 
-    min_next_valid = leaf_valid != '0;
-    min_next = '0;
+    min_valid = leaf_valid != '0;
+    min_frontier = '0;
     for (int i = 0; i < Sources; i++) begin
       lowest[i] = leaf_valid[i];
       for (int j = 0; j < Sources; j++) begin
@@ -97,25 +121,9 @@ module elt_merger_release
           lowest[i] = 1'b0;
         end
       end
-      min_next =
-          frontier_key_t'(min_next | ({$bits(frontier_key_t) {lowest[i]}} & narrow(frontier[i])));
+      min_frontier =
+          frontier_key_t'(min_frontier | ({$bits(frontier_key_t) {lowest[i]}} & leaf_key[i]));
     end
-  end
-
-  logic          min_valid;
-  frontier_key_t min_frontier;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      min_valid <= 1'b0;
-    end else begin
-      min_valid <= min_next_valid;
-    end
-  end
-
-  // Only the narrowed key is kept
-  always_ff @(posedge clk) begin
-    min_frontier <= min_next;
   end
 
   // Comparisons from registers: successor against head and against other successors
@@ -125,7 +133,8 @@ module elt_merger_release
   logic [Sources-1:0]              succ_eligible;
 
   // Equal keys go to the lower port. One comparator serves both orders of a pair of
-  // successors.
+  // successors. The eligibility bits use the grouped compare, because the minimum is
+  // formed in front of them in the same cycle.
   always_comb begin
     for (int i = 0; i < Sources; i++) begin
       for (int j = 0; j < Sources; j++) begin
@@ -140,13 +149,13 @@ module elt_merger_release
           succ_before_succ[i][j] = 1'b0;
         end
       end
-      head_eligible[i] = !min_valid || !narrow_before(min_frontier, narrow(head_q[i].key));
-      succ_eligible[i] = !min_valid || !narrow_before(min_frontier, narrow(succ[i].key));
+      head_eligible[i] = !min_valid || !key_before_grouped(widen(min_frontier), head_q[i].key);
+      succ_eligible[i] = !min_valid || !key_before_grouped(widen(min_frontier), succ[i].key);
     end
   end
 
   // A port that starts to gate holds release at once, until its frontier has passed
-  // through the minimum register into the eligibility bits
+  // through the frontier registers into the eligibility bits
   localparam int unsigned HoldCycles = 2;
   localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
 
