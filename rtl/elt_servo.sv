@@ -176,6 +176,7 @@ module elt_servo
   logic signed      [            LoopWidth-1:0] average_d;
   logic signed      [       ServoFreqWidth-1:0] freq_d;
   logic signed      [       SatOffsetWidth-1:0] offset_sat;
+  logic signed      [       SatOffsetWidth-1:0] offset_sat_d;
 
   // Sample and control
   logic                                         sample_valid;
@@ -201,13 +202,15 @@ module elt_servo
   assign accept = sample_valid && enabled && (phase_q == PhIdle) && !step_pending
                && ((state_q == ServoAcquire) || (state_q == ServoLocked));
 
-  // Offset saturated to 32 bits for the products and the status
+  // Offset saturated to 32 bits for the products and the status. It is
+  // saturated on its way into the offset bank, because the range check in
+  // front of the multiplier's add left the accumulator under the margin.
   always_comb begin
-    if (offset_q[OffsetWidth-1:SatOffsetWidth-1] == '0
-        || offset_q[OffsetWidth-1:SatOffsetWidth-1] == '1) begin
-      offset_sat = offset_q[SatOffsetWidth-1:0];
+    if (offset_d[OffsetWidth-1:SatOffsetWidth-1] == '0
+        || offset_d[OffsetWidth-1:SatOffsetWidth-1] == '1) begin
+      offset_sat_d = offset_d[SatOffsetWidth-1:0];
     end else begin
-      offset_sat = {offset_q[OffsetWidth-1], {(SatOffsetWidth - 1) {!offset_q[OffsetWidth-1]}}};
+      offset_sat_d = {offset_d[OffsetWidth-1], {(SatOffsetWidth - 1) {!offset_d[OffsetWidth-1]}}};
     end
   end
 
@@ -636,9 +639,11 @@ module elt_servo
   always_ff @(posedge offset_clk or negedge rst_n) begin
     if (!rst_n) begin
       offset_q        <= '0;
+      offset_sat      <= '0;
       offset_positive <= 1'b0;
     end else begin
       offset_q        <= offset_d;
+      offset_sat      <= offset_sat_d;
       offset_positive <= sample_positive;
     end
   end
@@ -739,6 +744,14 @@ module elt_servo
     end
   end
   assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q < 7'd100);
+
+  // Registered saturation follows the offset bank
+  a_offset_sat_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (offset_q[OffsetWidth-1:SatOffsetWidth-1] == '0 || offset_q[OffsetWidth-1:SatOffsetWidth-1] == '1)
+        ? offset_sat == offset_q[SatOffsetWidth-1:0]
+        : offset_sat == {offset_q[OffsetWidth-1], {(SatOffsetWidth - 1) {!offset_q[OffsetWidth-1]}}})
+  else $error("saturated offset differs from the offset bank");
 `endif
 
 endmodule
