@@ -135,7 +135,7 @@ a test that does not pass yet is listed in the README's known issues.
      - medium
      - The lossless capacity assumes at most one RX frame in four is a PTP
        event.
-     - top tests ``audit_rx`` (RX PTP in one frame in four, a known failure)
+     - top tests ``audit_rx`` (RX PTP in one frame in four, no loss)
        and ``rx_flood`` (losses counted in gap records)
    * - 16
      - A gap record for an excluded port's event took that event's future

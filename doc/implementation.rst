@@ -239,27 +239,40 @@ per-landing CI. ``make pnr`` runs them after the units.
 Results
 -------
 
-The synthesis figures below were measured on the RTL of commit 46e8836.
+The synthesis figures below were measured on the RTL of commit f833d98.
 ``make synth`` gives these parts of the default build with its units kept
 apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
 =========================================  ======  ======  ==========  ======
-each ``elt_port``                          3,117   2,000   796         450
-merger, with writers and event FIFOs       25,629  13,500  8,576       6,300
-port time core half                        5,628   2,200   1,250       600
-registers, with the completion FIFOs       5,839   3,200   2,625       2,300
-PHC                                        4,681   2,200   870         400
-servo                                      1,704   1,300   303         450 for
-reference input and periodic output        1,696   1,100   268         both
-log buffer logic and DMA                   4,309   2,400   910         500
-total, default build                       61,850  33,900  17,988      12,350
+each ``elt_port``                          2,999   2,000   751         450
+merger, with writers and event FIFOs       17,353  13,500  3,998       6,300
+port time core half                        4,892   2,200   822         600
+registers, with the completion FIFOs       3,922   3,200   1,337       2,300
+PHC                                        4,661   2,200   871         400
+servo                                      1,782   1,300   335         450 for
+reference input and periodic output        1,768   1,100   299         both
+log buffer logic and DMA                   4,335   2,400   910         500
+total, default build                       50,681  33,900  11,578      12,350
 =========================================  ======  ======  ==========  ======
 
-The port row is the largest of the four ports. With its own event writers
-and FIFOs a port has 2,182 flip-flops. The minimal build has 48,656 cells
-and 427 flip-flops in each port.
+The port row is the largest of the four ports. With its own event writer
+and FIFOs a port has 1,075 flip-flops. The default build's total area is
+7,743.2 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
+register files), 14,812.8 um2 in all against 15,684 um2 at release 1.0.
+The minimal build has 39,542 cells and 431 flip-flops in each port. The
+extended build has 55,546 cells, of which the histogram unit with its
+crossing has 3,583 (share 2,500) beside 14 register files, and 830
+flip-flops in each port.
+
+The whole-block synthesis estimates the worst slow-corner slack at
++161.3 ps in the default build, +145.8 ps in the minimal build and
++135.3 ps in the extended build, with ideal clocks and estimated wires, and
+no endpoint of any build has less than 100 ps
+(``endpoints_under_100ps.txt`` of each run). The estimate of one path moves
+by up to 100 ps between runs of unrelated changes, which is why every path
+under that margin was pipelined or restructured in the RTL.
 
 ``make pnr`` was last run on the RTL of commit 29cde84, and every unit
 passed. Slacks are in picoseconds after detailed routing, with extracted
@@ -295,13 +308,6 @@ the synthesized one, the 31 modules, and the merger's own logic with its 38
 kept instances as black boxes. The layout met timing with 430.9 ps of setup
 slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
 same commit as well, so ``make pnr`` checks the merger whole.
-
-The whole-block synthesis of ``make synth`` estimates the worst slow-corner
-slack at -40.1 ps in the default build (a TX stream's next time through the
-pre-merge into the release's frontier minimum) and -11.8 ps in the minimal
-build (the release's eligibility), with ideal clocks and estimated wires.
-Alone, each unit closes at both corners after layout. The minimal build is
-not laid out.
 
 The gate-level runs of the same ``make pnr`` gave:
 
