@@ -19,13 +19,16 @@ set async_names {ref_in}
 
 # Clocks. The top and the merger have a bus of port clocks, a port has one.
 create_clock -name clk -period $core_period [get_ports clk]
-set port_clock_ports [get_ports -quiet {port_clk[*]}]
-if {[llength $port_clock_ports] == 0} {
-  set port_clock_ports [get_ports -quiet port_clk]
-}
-set num_ports [llength $port_clock_ports]
-for {set p 0} {$p < $num_ports} {incr p} {
-  create_clock -name port_clk$p -period $port_period [lindex $port_clock_ports $p]
+# The bus is looked up bit by bit, because get_ports returns it from the
+# highest index down and port_clk0 must be the pin port_clk[0].
+set num_ports [llength [get_ports -quiet {port_clk[*]}]]
+if {$num_ports > 0} {
+  for {set p 0} {$p < $num_ports} {incr p} {
+    create_clock -name port_clk$p -period $port_period [get_ports "port_clk\[$p\]"]
+  }
+} elseif {[llength [get_ports -quiet port_clk]] == 1} {
+  set num_ports 1
+  create_clock -name port_clk0 -period $port_period [get_ports port_clk]
 }
 
 # Base name of a port bit (tx_event for tx_event[12])
