@@ -149,8 +149,10 @@ clock domains by name, so a unit gets the constraints of the ports it has.
 Constraint                           Value and reason
 ===================================  ==========================================
 ``clk``                              2,777 ps (360 MHz)
-``port_clk[p]``                      2,560 ps (390.625 MHz) each, or one clock
-                                     for the single port of ``elt_port``
+``port_clk[p]``                      2,560 ps (390.625 MHz) each, named
+                                     ``port_clkp`` after its pin, or one
+                                     clock ``port_clk0`` for the single
+                                     port of ``elt_port``
 input delay                          30% of the period at the latest, 5% at
                                      the earliest, on every data input
 output delay                         30% of the period at the latest, -5% at
@@ -274,30 +276,47 @@ no endpoint of any build has less than 100 ps
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make pnr`` was last run on the RTL of commit 29cde84, and every unit
-passed. Slacks are in picoseconds after detailed routing, with extracted
-parasitics and propagated clocks. Cells are the standard cells of the
-unit's own synthesis, and macros are counted apart.
+``make pnr`` was last run on commit 31b0eb2, and every unit passed. The
+units were run as ``make pnr-UNIT PNR_CORES=1``, three at a time, followed by
+``make gate``, which is what ``make pnr`` does one unit after another.
+Slacks are in picoseconds after detailed routing, with extracted parasitics
+and propagated clocks. Cells are the standard cells of the unit's own
+synthesis, and macros are counted apart. Utilization is the area of the
+standard cells and macros over the core area at the end of the flow.
+DRC is the router's violation count after its last iteration, and antenna
+is the number of nets that the router still finds in violation.
 
-========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
-Unit                      Cells   Macros  Die (um2)  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Equivalence
-========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
-``elt_regs``              3,844   2       2,632      1,355.2   34.4     1,559.8   5.4      0         0    proved
-``elt_phc``               4,691   0       1,884      147.6     48.5     1,057.0   13.4     0         0    proved
-``elt_ref_io``            1,794   0       751        261.4     35.1     1,126.6   15.4     0         0    proved
-``elt_servo``             1,723   0       756        697.8     43.7     1,023.0   15.1     0         0    proved
-``elt_port_time_core``    4,824   1       2,167      300.7     47.4     849.9     15.7     0         0    proved
-``elt_port``              3,018   0       1,241      544.8     39.7     793.8     13.2     0         0    proved
-``elt_log_dma``           4,301   2       16,067     275.1     60.3     1,145.2   22.8     0         0    proved
-``elt_merger``            17,055  16      10,957     667.4     24.0     995.8     21.5     0         0    proved
-========================  ======  ======  =========  ========  =======  ========  =======  ========  ===  ===========
+========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
+Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Antenna  Equivalence
+========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
+``elt_regs``              3,844   2       2,632      54%    1,355.2   34.4     1,559.8   5.4      0         0    0        proved
+``elt_phc``               4,691   0       1,884      50%    147.6     48.5     1,057.0   13.4     0         0    0        proved
+``elt_ref_io``            1,794   0       751        49%    261.4     35.1     1,126.6   15.4     0         0    0        proved
+``elt_servo``             1,743   0       786        50%    808.6     53.1     1,015.3   17.7     0         0    0        proved
+``elt_port_time_core``    4,824   1       2,167      46%    300.7     47.4     849.9     15.7     0         0    0        proved
+``elt_port``              3,034   0       1,245      55%    519.9     40.3     787.1     14.0     0         0    0        proved
+``elt_log_dma``           4,301   2       16,067     42%    275.1     60.3     1,145.2   22.8     0         0    0        proved
+``elt_merger``            17,689  16      11,177     45%    634.9     25.8     978.1     20.0     0         0    0        proved
+========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
 
-Every equivalence check was decided in under a minute, the merger's in
-45 s, with the register files of ``elt_regs``, ``elt_port_time_core`` and
-``elt_merger`` compared at their pins. Each of the merger's register files
-is written in its port's clock and read in the core clock, and the slacks
-above include its write pins timed against the port clock and its read pins
-against the core clock.
+Against the run on commit 29cde84, three units moved. The servo grew by 20
+cells with its saturated offset, and its setup slack rose from 697.8 to
+808.6 ps. The port grew by 16 cells and lost 24.9 ps of setup slack. The
+merger, with the drain fix and the release's frontier registers, grew from
+17,055 to 17,689 cells and lost 32.5 ps of setup slack. Its port streams
+are also timed differently now. Up to commit 845c744 the constraints
+created ``port_clk0`` on the pin ``port_clk[3]``, ``port_clk1`` on
+``port_clk[2]`` and so on, so the input and output delays of port 0's
+streams were set against port 3's clock tree. Each stream now uses the
+clock of its own port. The other five units gave the same figures as
+before.
+
+Every equivalence check was decided, the merger's in about 90 s and each of
+the others in under 20 s, with the register files of ``elt_regs``,
+``elt_port_time_core`` and ``elt_merger`` compared at their pins. Each of
+the merger's register files is written in its port's clock and read in the
+core clock, and the slacks above include its write pins timed against the
+port clock and its read pins against the core clock.
 
 The part-by-part check was run once, on the earlier merger of commit
 97c7eb0 (event FIFOs in flip-flops), with
@@ -314,8 +333,8 @@ The gate-level runs of the same ``make pnr`` gave:
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           63 s
-``gate.reset``     pass, 62,002 checks, no failure            7 s
+``gate.main``      pass, 197,412 checks, no failure           80 s
+``gate.reset``     pass, 62,002 checks, no failure            10 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and
