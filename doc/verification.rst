@@ -329,13 +329,15 @@ Proof                      Depth     What it shows
                            (PDR)     at most one release a cycle, every
                                      successor taken is held until it is
                                      released and leaves once with its own
-                                     contents, a record of a gating source
+                                     contents, a record of a holding source
                                      is never below an earlier release, no
-                                     release above a frontier that has gated
-                                     for three cycles, and a head that every
+                                     release above a frontier that has held
+                                     for three cycles, a head that every
                                      frontier has passed leaves within 5
-                                     cycles while every source gates and
-                                     release is enabled
+                                     cycles while every source holds and
+                                     release is enabled, and a closing port
+                                     holds release back for no more than
+                                     its drain (3 cycles here) plus 2
 ``merger_premerge_prove``  full      pre-merge of one port with TX and RX:
                            (PDR)     the successor slot holds an offered
                                      record, a stream head taken reaches the
@@ -374,11 +376,12 @@ control state start free.
 The properties are in ``dv/merger/release_props.sv``. They see only the
 release's ports and keep their own copy of each port head, taken from the
 successor as it goes in, so a released record is compared with the record
-that went in. A record counts as gating when its source gated in the cycle it
-was first offered. Records of a closing port are drained without merging its
-two streams, so they are not held to the order, and the output drops and
-counts any that arrive below the last released record, as the specification
-requires. Inclusion records and two-step captures are left out of the order,
+that went in. A record counts as held when its source held release back in the
+cycle it was first offered. A closing port merges the streams it has not yet
+drained as an open port does, so what it hands over during the drain is held
+to the order too. Records that reach it after the drain are not, and the
+output drops and counts any that arrive below the last released record, as the
+specification requires. Inclusion records and two-step captures are left out of the order,
 because the output gives an inclusion the time of the last record and a
 two-step capture never reaches the log.
 
@@ -392,8 +395,17 @@ and frontier:
   may already be past it);
 - no successor is offered below the last record the output kept, which the
   pre-merge sees two cycles after its release;
-- a gating source has a valid frontier, and offers no new successor in the
-  cycle it begins to gate.
+- a holding source has a valid frontier, and a source offers no new
+  successor in the cycle it begins to gate;
+- every gating source holds, a source begins to hold only as it begins to
+  gate, and a source that has stopped gating holds for at most the drain
+  bound (``DrainCycles``, 256 in the merger and 3 in the proof).
+
+The hold is a free input of the harness, bound only by these promises, so the
+proof covers a port that closes with entries still in its streams. The
+pre-merge proof shows the promises while the port gates. Their drain side
+(order and floor while a closing port still holds) rests on the assertions in
+the merger bench.
 
 The same module checks these promises as assertions (``a_promise_*``) in the
 merger bench, where the real pre-merge drives them, so every simulation run
@@ -405,6 +417,14 @@ with a bound of 4 fails. Every other source may release its head and its
 successor first, and three cycles cover the hold and the frontier and
 eligibility registers. The merger bench checks ``2 * Sources + 1`` cycles,
 9 for four ports, which no proof covers.
+
+The drain bound is checked on its own. A head that the frontier of every
+gating port has passed, with release enabled and no port starting or
+stopping to gate, waits no more than ``DrainCycles + 2`` cycles for a release.
+A closing port can hold it back for its whole drain, and its frontier then
+takes two cycles to leave the eligibility bits. The bound is tight, and the
+proof with ``DrainCycles + 1`` fails. Any release ends the wait, because a
+closing port's own records may still go first.
 
 Pre-merge
 ~~~~~~~~~

@@ -12,6 +12,7 @@ module fv_merger_release
     input logic [1:0]      frontier_valid,
     input logic [1:0][3:0] frontier_code,
     input logic [1:0]      gating,
+    input logic [1:0]      holding,
     input logic [1:0]      port_locked,
     input logic            release_enable
 );
@@ -36,15 +37,11 @@ module fv_merger_release
   logic                          pop_valid;
   elt_merger_rec_t               pop_rec;
 
-  // The drain's own hold is tied to the gate here and checked in simulation
-  logic [Sources-1:0] holding;
-  assign holding = gating;
-
   elt_merger_release #(.Sources(Sources)) u_release (.*);
 
   // The clock toggles in every step and inputs change only at its rising edge
   `define FV_FREE_INPUTS \
-    {succ_offer, succ_code, succ_data, frontier_valid, frontier_code, gating, port_locked, \
+    {succ_offer, succ_code, succ_data, frontier_valid, frontier_code, gating, holding, port_locked, \
      release_enable}
   fv_clocked_inputs #(
       .Width($bits(`FV_FREE_INPUTS))

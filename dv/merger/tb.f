@@ -1,3 +1,4 @@
++incdir+dv/merger
 rtl/elt_pkg.sv
 rtl/elt_merger_pkg.sv
 rtl/elt_clock_gate.sv
