@@ -15,67 +15,27 @@ module fv_async_fifo (
   localparam int unsigned Depth = 4;
   localparam int unsigned Streams = 2;
   localparam int unsigned LevelWidth = $clog2(Depth) + 1;
-  typedef logic [1:0] data_t;
 
-  logic  [Streams-1:0]                 wr_full;
-  logic  [Streams-1:0][LevelWidth-1:0] wr_level;
-  logic  [Streams-1:0]                 rd_valid;
-  logic  [Streams-1:0]                 rd_more;
-  logic  [Streams-1:0]                 rd_pop;
-  logic                                rd_data_valid;
-  logic                                rd_data_stream;
-  data_t                               rd_data;
+  logic [Streams-1:0]                 wr_full;
+  logic [Streams-1:0][LevelWidth-1:0] wr_level;
+  logic [Streams-1:0]                 rd_valid;
+  logic [Streams-1:0]                 rd_more;
+  logic [Streams-1:0]                 rd_pop;
+  logic                               rd_data_valid;
+  logic                               rd_data_stream;
+  logic [        1:0]                 rd_data;
 
   // The reader pops only the head on the read data, as the merger's reader does
   assign rd_pop[0] = pop_wanted && rd_data_valid && !rd_data_stream;
   assign rd_pop[1] = pop_wanted && rd_data_valid && rd_data_stream;
 
+  // Port properties come from the bind file
   elt_async_fifo #(
-      .data_t (data_t),
+      .data_t (logic [1:0]),
       .Depth  (Depth),
       .Streams(Streams)
   ) u_fifo (
-      .wr_clk        (wr_clk),
-      .wr_ptr_rst_n  (wr_ptr_rst_n),
-      .wr_rst_n      (wr_rst_n),
-      .wr_en         (wr_en),
-      .wr_stream     (wr_stream),
-      .wr_data       (wr_data),
-      .wr_full       (wr_full),
-      .wr_level      (wr_level),
-      .rd_clk        (rd_clk),
-      .rd_rst_n      (rd_rst_n),
-      .rd_valid      (rd_valid),
-      .rd_more       (rd_more),
-      .rd_pop        (rd_pop),
-      .rd_req        (rd_req),
-      .rd_req_stream (rd_req_stream),
-      .rd_data_valid (rd_data_valid),
-      .rd_data_stream(rd_data_stream),
-      .rd_data       (rd_data)
-  );
-
-  elt_async_fifo_props #(
-      .data_t (data_t),
-      .Depth  (Depth),
-      .Streams(Streams)
-  ) u_props (
-      .wr_clk        (wr_clk),
-      .wr_ptr_rst_n  (wr_ptr_rst_n),
-      .wr_rst_n      (wr_rst_n),
-      .wr_en         (wr_en),
-      .wr_stream     (wr_stream),
-      .wr_data       (wr_data),
-      .wr_full       (wr_full),
-      .wr_level      (wr_level),
-      .wr_published  (u_fifo.wr_gray_q),
-      .rd_clk        (rd_clk),
-      .rd_rst_n      (rd_rst_n),
-      .rd_valid      (rd_valid),
-      .rd_pop        (rd_pop),
-      .rd_data_valid (rd_data_valid),
-      .rd_data_stream(rd_data_stream),
-      .rd_data       (rd_data)
+      .*
   );
 
   // The core reset holds both sides at the start and is then released for

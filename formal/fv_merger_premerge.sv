@@ -1,4 +1,6 @@
 // Proof harness of the pre-merge: one port with TX and RX, keys drawn from four bits
+`include "fv_clocked_inputs.svh"
+
 module fv_merger_premerge
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -150,19 +152,9 @@ module fv_merger_premerge
   end
 
   // The clock toggles in every step and inputs change only at its rising edge
-  `define FV_FREE_INPUTS \
-    {fifo_valid, restart_waiting, head_valid, head_live, head_code, head_data, \
-     stream_frontier_valid, stream_frontier_code, port_ok, port_acquired, port_timeout, \
-     step_pending, last_valid, last_code, release_pop}
-  fv_clocked_inputs #(
-      .Width($bits(`FV_FREE_INPUTS))
-  ) u_inputs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .inputs (`FV_FREE_INPUTS),
-      .started()
-  );
-  `undef FV_FREE_INPUTS
+  `FV_CLOCKED_INPUTS({fifo_valid, restart_waiting, head_valid, head_live, head_code, head_data,
+                     stream_frontier_valid, stream_frontier_code, port_ok, port_acquired,
+                     port_timeout, step_pending, last_valid, last_code, release_pop})
 
   // Stream and output state of the previous cycle
   logic            [1:0] frontier_valid_q;

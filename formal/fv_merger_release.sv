@@ -1,4 +1,6 @@
 // Proof harness of the release matrix: two sources, keys drawn from four bits
+`include "fv_clocked_inputs.svh"
+
 module fv_merger_release
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -40,16 +42,6 @@ module fv_merger_release
   elt_merger_release #(.Sources(Sources)) u_release (.*);
 
   // The clock toggles in every step and inputs change only at its rising edge
-  `define FV_FREE_INPUTS \
-    {succ_offer, succ_code, succ_data, frontier_valid, frontier_code, gating, holding, port_locked, \
-     release_enable}
-  fv_clocked_inputs #(
-      .Width($bits(`FV_FREE_INPUTS))
-  ) u_inputs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .inputs (`FV_FREE_INPUTS),
-      .started()
-  );
-  `undef FV_FREE_INPUTS
+  `FV_CLOCKED_INPUTS({succ_offer, succ_code, succ_data, frontier_valid, frontier_code, gating,
+                     holding, port_locked, release_enable})
 endmodule

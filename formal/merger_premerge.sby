@@ -30,7 +30,9 @@ fv_step_delay_stub.sv
 fv_merger_pkg.sv
 ../rtl/elt_clock_gate.sv
 ../rtl/elt_merger_premerge.sv
+../dv/merger/props_common.svh
 ../dv/merger/premerge_props.sv
 ../dv/merger/premerge_bind.sv
 fv_clocked_inputs.sv
+fv_clocked_inputs.svh
 fv_merger_premerge.sv

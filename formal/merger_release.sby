@@ -29,4 +29,5 @@ fv_merger_pkg.sv
 ../dv/merger/release_props.sv
 ../dv/merger/release_bind.sv
 fv_clocked_inputs.sv
+fv_clocked_inputs.svh
 fv_merger_release.sv

@@ -1,8 +1,8 @@
 // FIFO port properties in every instance
 bind elt_async_fifo elt_async_fifo_props #(
-    .data_t (data_t),
-    .Depth  (Depth),
-    .Streams(Streams)
+    .DataWidth($bits(data_t)),
+    .Depth    (Depth),
+    .Streams  (Streams)
 ) u_fifo_props (
     .wr_clk        (wr_clk),
     .wr_ptr_rst_n  (wr_ptr_rst_n),

@@ -31,8 +31,8 @@ module async_fifo_harness #(
   };
 
   // Clocks
-  bit wr_clk;
-  bit rd_clk;
+  logic wr_clk = 1'b0;
+  logic rd_clk = 1'b0;
   int wr_half = 1280;
   int rd_half = 1389;
   int rd_shift;
@@ -79,26 +79,7 @@ module async_fifo_harness #(
     .data_t (item_t),
     .Depth  (Depth),
     .Streams(Streams)
-  ) u_dut (
-    .wr_clk        (wr_clk),
-    .wr_ptr_rst_n  (wr_ptr_rst_n),
-    .wr_rst_n      (wr_rst_n),
-    .wr_en         (wr_en),
-    .wr_stream     (wr_stream),
-    .wr_data       (wr_data),
-    .wr_full       (wr_full),
-    .wr_level      (wr_level),
-    .rd_clk        (rd_clk),
-    .rd_rst_n      (rd_rst_n),
-    .rd_valid      (rd_valid),
-    .rd_more       (rd_more),
-    .rd_pop        (rd_pop),
-    .rd_req        (rd_req),
-    .rd_req_stream (rd_req_stream),
-    .rd_data_valid (rd_data_valid),
-    .rd_data_stream(rd_data_stream),
-    .rd_data       (rd_data)
-  );
+  ) u_dut (.*);
 
   // Stimulus state
   bit                 running;

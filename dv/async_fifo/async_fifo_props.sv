@@ -6,7 +6,7 @@
 // Under FORMAL the checks are immediate assertions, which the proof flow takes, and
 // otherwise concurrent assertions.
 module elt_async_fifo_props #(
-    parameter type data_t = logic [31:0],
+    parameter int unsigned DataWidth = 32,
     parameter int unsigned Depth = 32,
     parameter int unsigned Streams = 2,
     localparam int unsigned PtrWidth = $clog2(Depth) + 1
@@ -16,18 +16,22 @@ module elt_async_fifo_props #(
     input logic                               wr_rst_n,
     input logic                               wr_en,
     input logic                               wr_stream,
-    input data_t                              wr_data,
-    input logic [Streams-1:0]                 wr_full,
-    input logic [Streams-1:0][  PtrWidth-1:0] wr_level,
-    input logic [Streams-1:0][  PtrWidth-1:0] wr_published,
+    input logic [DataWidth-1:0]               wr_data,
+    input logic [  Streams-1:0]               wr_full,
+    input logic [  Streams-1:0][PtrWidth-1:0] wr_level,
+    input logic [  Streams-1:0][PtrWidth-1:0] wr_published,
     input logic                               rd_clk,
     input logic                               rd_rst_n,
-    input logic [Streams-1:0]                 rd_valid,
-    input logic [Streams-1:0]                 rd_pop,
+    input logic [  Streams-1:0]               rd_valid,
+    input logic [  Streams-1:0]               rd_pop,
     input logic                               rd_data_valid,
     input logic                               rd_data_stream,
-    input data_t                              rd_data
+    input logic [DataWidth-1:0]               rd_data
 );
+  // The data are plain bits here, because the proof's front end refuses a type
+  // parameter handed over by a bind
+  typedef logic [DataWidth-1:0] data_t;
+
   localparam int unsigned CountWidth = PtrWidth + 1;
   localparam int unsigned Slots = 2 ** PtrWidth;
 

@@ -33,13 +33,7 @@ module elt_merger_premerge_props
     input elt_capture_t    last_key
 );
 
-  function automatic logic retimed(elt_merger_rec_t rec);
-    return rec.at_last || rec.kind == KindExcl;
-  endfunction
-
-  function automatic elt_capture_t later(elt_capture_t a, elt_capture_t b);
-    return key_before(a, b) ? b : a;
-  endfunction
+  `include "props_common.svh"
 
   logic            offered_q;
   elt_merger_rec_t succ_q;
@@ -136,54 +130,21 @@ module elt_merger_premerge_props
         (last_valid && !key_before(last_key, taken_key_q));
   end
 
-`ifdef FORMAL
-  // The order across an exclusion rests on the output's last key, which the proof
-  // checks only to a bound, so a proof run can leave those two checks out.
-  always @(posedge clk) begin
-    if (rst_n) begin
-      assert (check_stable);
-      assert (check_floor);
-      assert (check_not_below_last);
-      assert (check_frontier);
-      assert (check_no_fresh_at_start);
-      assert (check_tie_to_tx);
-      assert (check_rx_first);
-      assert (check_loaded);
-      assert (check_taken_below_next);
-`ifndef FV_SKIP_ORDER
-      assert (check_source_order);
-      assert (check_taken_kept);
-`endif
-    end
-  end
-`else
-  // A random start state is only cleared by a reset, so nothing is checked
-  // before a clock edge has seen the reset
-  bit reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  `ELT_PROPS_CHECK(a_stable, check_stable)
+  `ELT_PROPS_CHECK(a_floor, check_floor)
+  `ELT_PROPS_CHECK(a_not_below_last, check_not_below_last)
+  `ELT_PROPS_CHECK(a_frontier, check_frontier)
+  `ELT_PROPS_CHECK(a_no_fresh_at_start, check_no_fresh_at_start)
+  `ELT_PROPS_CHECK(a_tie_to_tx, check_tie_to_tx)
+  `ELT_PROPS_CHECK(a_rx_first, check_rx_first)
+  `ELT_PROPS_CHECK(a_loaded, check_loaded)
+  `ELT_PROPS_CHECK(a_taken_below_next, check_taken_below_next)
 
-  a_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_stable);
-  a_source_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_source_order);
-  a_floor :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_floor);
-  a_not_below_last :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_not_below_last);
-  a_frontier :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_frontier);
-  a_no_fresh_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_no_fresh_at_start);
-  a_tie_to_tx :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_tie_to_tx);
-  a_rx_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_rx_first);
-  a_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_loaded);
-  a_taken_kept :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_kept);
-  a_taken_below_next :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) check_taken_below_next);
+  // The order across an exclusion rests on the output's last key, which the proof
+  // checks only to a bound, so a proof run can leave those two checks out
+`ifndef FV_SKIP_ORDER
+  `ELT_PROPS_CHECK(a_source_order, check_source_order)
+  `ELT_PROPS_CHECK(a_taken_kept, check_taken_kept)
 `endif
 
 endmodule
