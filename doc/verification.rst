@@ -293,9 +293,10 @@ reset for the first four steps and keeps every free input stable between
 rising clock edges. The merger proofs take their property modules from the
 same bind files as the merger bench. The register block is proved as the
 top itself, with its free inputs as its own ports, and the APB rules and
-the input assumptions bound into it. The FIFO and handshake harnesses place
-their property modules by hand, because ``read_slang`` refuses a bind whose
-type parameter names the bound unit's own type parameter.
+the input assumptions bound into it. The FIFO proof uses the FIFO's bind file
+too, which hands its property module the data width rather than the type. The
+handshake harness places its property module by hand, because ``read_slang``
+refuses a bind whose type parameter names the bound unit's own type parameter.
 
 =========================  ========  =========================================
 Proof                      Depth     What it shows
@@ -402,15 +403,14 @@ and frontier:
   bound (``DrainCycles``, 256 in the merger and 3 in the proof).
 
 The hold is a free input of the harness, bound only by these promises, so the
-proof covers a port that closes with entries still in its streams. The
-pre-merge proof shows the promises while the port gates. Their drain side
-(order and floor while a closing port still holds) rests on the assertions in
-the merger bench.
+proof covers a port that closes with entries still in its streams.
 
 The same module checks these promises as assertions (``a_promise_*``) in the
 merger bench, where the real pre-merge drives them, so every simulation run
 checks what the proof assumes. The pre-merge proof below shows the same
-promises at the pre-merge's own ports, all but one of them in full.
+promises at the pre-merge's own ports, all but one of them in full, but only
+while the port gates. Their drain side (order and floor while a closing port
+still holds, and the drain bound itself) rests on the merger bench alone.
 
 The progress bound of 5 cycles for two sources is tight, and the same proof
 with a bound of 4 fails. Every other source may release its head and its
