@@ -338,20 +338,24 @@ Proof                      Depth     What it shows
                                      cycles while every source holds and
                                      release is enabled, and a closing port
                                      holds release back for no more than
-                                     its drain (3 cycles here) plus 2
+                                     its drain (3 cycles here) and 2 more
 ``merger_premerge_prove``  full      pre-merge of one port with TX and RX:
                            (PDR)     the successor slot holds an offered
                                      record, a stream head taken reaches the
                                      slot unchanged, nothing is offered below
-                                     the last released key, a gating port has
-                                     a frontier and offers nothing new as it
-                                     starts to gate, while it gates its
-                                     fresh successors are not below its
-                                     frontier floor and the last record it
-                                     handed over is not above either
-                                     stream's next time, and ties go to TX
+                                     the last released key, a holding port
+                                     has a frontier, a port offers nothing
+                                     new as it starts to gate, while it
+                                     holds its fresh successors are not
+                                     below its frontier floor, it holds
+                                     while it gates, starts to hold only as
+                                     it starts to gate and holds for at most
+                                     its drain after that, while it gates
+                                     the last record it handed over is not
+                                     above either stream's next time, and
+                                     ties go to TX
 ``merger_premerge_bmc``    30 steps  the same, and a fresh successor of a
-                           (BMC)     gating port is not below the last
+                           (BMC)     holding port is not below the last
                                      record the port handed over, also
                                      across an exclusion
 =========================  ========  =========================================
@@ -408,9 +412,8 @@ proof covers a port that closes with entries still in its streams.
 The same module checks these promises as assertions (``a_promise_*``) in the
 merger bench, where the real pre-merge drives them, so every simulation run
 checks what the proof assumes. The pre-merge proof below shows the same
-promises at the pre-merge's own ports, all but one of them in full, but only
-while the port gates. Their drain side (order and floor while a closing port
-still holds, and the drain bound itself) rests on the merger bench alone.
+promises at the pre-merge's own ports, all but one of them in full, with the
+drain at 3 cycles as here.
 
 The progress bound of 5 cycles for two sources is tight, and the same proof
 with a bound of 4 fails. Every other source may release its head and its
@@ -439,8 +442,10 @@ and the release matrix:
 - a head holds until the pre-merge takes it, or until it is not live or the
   port is closed;
 - a stream's next possible time (its head, or its frontier without one) does
-  not fall while the port gates or in the cycle it starts to gate, because a
-  new port life starts only while the port is excluded;
+  not fall while the port gates or in the cycle it starts to gate, nor after
+  the close while the stream still drains, because a new port life starts
+  only while the port is excluded (the harness reads the drain state from the
+  pre-merge);
 - the port head in the matrix is renewed when it pops or is empty, as the
   matrix does;
 - the last released key never falls, and it is not below a record of this

@@ -139,8 +139,13 @@ module fv_merger_premerge
 
   // Streams as the readers present them: the frontier stays valid once set and is
   // valid under a head, a head holds until it is taken or dropped, and the next
-  // possible time of a stream never falls while the port gates (a new port life
-  // starts only while the port is excluded)
+  // possible time of a stream never falls while the port gates or the stream still
+  // drains after the close (a new port life starts only while the port is excluded).
+  // Whether a stream still drains is read from the pre-merge itself.
+  logic [1:0] undrained;
+
+  assign undrained = {u_premerge.rx_undrained, u_premerge.tx_undrained};
+
   elt_capture_t [1:0] next;
   logic         [1:0] next_valid;
 
@@ -198,7 +203,7 @@ module fv_merger_premerge
         if (head_kept_q[s]) begin
           assume (head_valid[s] && head[s] == head_q[s]);
         end
-        if (gating && next_valid_q[s]) begin
+        if ((gating || undrained[s]) && next_valid_q[s]) begin
           assume (next_valid[s] && !key_before(next[s], next_q[s]));
         end
       end

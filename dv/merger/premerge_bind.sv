@@ -1,6 +1,7 @@
 // Pre-merge properties in every instance
 bind elt_merger_premerge elt_merger_premerge_props #(
-    .HasRx(HasRx)
+    .HasRx      (HasRx),
+    .DrainCycles(DrainCycles)
 ) u_premerge_props (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -20,6 +21,7 @@ bind elt_merger_premerge elt_merger_premerge_props #(
     .frontier_valid   (frontier_valid),
     .frontier         (frontier),
     .gating           (gating),
+    .holding          (holding),
     .last_valid       (last_valid),
     .last_key         (last_key)
 );

@@ -1,15 +1,19 @@
 // Pre-merge properties: what the release matrix relies on at the successor slot
 //
 // These are the promises that the release proof takes as given. A successor is fresh
-// in the first cycle it is offered. While the port gates, fresh successors come in key
-// order and never below a frontier the port showed before that cycle, ties between the
-// streams go to TX, and a stream head that is taken reaches the slot unchanged. Inclusion records take their time at the output and exclusion records are
-// re-timed there, so neither is held to the order.
+// in the first cycle it is offered. While the port holds release back, fresh successors
+// come in key order and never below a frontier the port showed before that cycle. A port
+// holds while it gates and, after its close, while a stream written before the close
+// still drains, for at most DrainCycles. While the port gates, ties between the streams
+// go to TX. A stream head that is taken reaches the slot unchanged. Inclusion records
+// take their time at the output and exclusion records are re-timed there, so neither is
+// held to the order.
 module elt_merger_premerge_props
   import elt_pkg::*;
   import elt_merger_pkg::*;
 #(
-    parameter bit HasRx = 1'b1
+    parameter bit HasRx = 1'b1,
+    parameter int unsigned DrainCycles = 256
 ) (
     input logic            clk,
     input logic            rst_n,
@@ -29,11 +33,32 @@ module elt_merger_premerge_props
     input logic            frontier_valid,
     input elt_capture_t    frontier,
     input logic            gating,
+    input logic            holding,
     input logic            last_valid,
     input elt_capture_t    last_key
 );
 
   `include "props_common.svh"
+
+  localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
+
+  // Hold and the length of the drain
+  logic                  holding_q;
+  logic [DrainWidth-1:0] drain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holding_q <= 1'b0;
+      drain_q   <= '0;
+    end else begin
+      holding_q <= holding;
+      if (!holding || gating) begin
+        drain_q <= '0;
+      end else if (drain_q != DrainCycles[DrainWidth-1:0]) begin
+        drain_q <= drain_q + 1'b1;
+      end
+    end
+  end
 
   logic            offered_q;
   elt_merger_rec_t succ_q;
@@ -50,11 +75,11 @@ module elt_merger_premerge_props
   elt_merger_rec_t loaded_rec_q;
 
   assign fresh       = succ_offer && !offered_q;
-  assign floor_valid = gating && (floor_valid_q || frontier_valid);
+  assign floor_valid = holding && (floor_valid_q || frontier_valid);
 
   always_comb begin
     floor_now = floor_q;
-    if (gating && frontier_valid) begin
+    if (holding && frontier_valid) begin
       floor_now = floor_valid_q ? later(floor_q, frontier) : frontier;
     end
   end
@@ -101,6 +126,9 @@ module elt_merger_premerge_props
   logic check_floor;
   logic check_not_below_last;
   logic check_frontier;
+  logic check_gate_holds;
+  logic check_hold_start;
+  logic check_drain;
   logic check_no_fresh_at_start;
   logic check_tie_to_tx;
   logic check_rx_first;
@@ -110,13 +138,16 @@ module elt_merger_premerge_props
 
   always_comb begin
     check_stable = !(offered_q && succ_offer) || succ == succ_q;
-    check_source_order = !(fresh && gating && !retimed(succ) && taken_valid_q) ||
+    check_source_order = !(fresh && holding && !retimed(succ) && taken_valid_q) ||
         !key_before(succ.key, taken_key_q);
-    check_floor = !(fresh && gating && !retimed(succ) && floor_valid_q) ||
+    check_floor = !(fresh && holding && !retimed(succ) && floor_valid_q) ||
         !key_before(succ.key, floor_q);
     check_not_below_last = !(succ_offer && !retimed(succ) && last_valid) ||
         !key_before(succ.key, last_key);
-    check_frontier = !gating || frontier_valid;
+    check_frontier = !holding || frontier_valid;
+    check_gate_holds = !gating || holding;
+    check_hold_start = !(holding && !holding_q) || gating;
+    check_drain = !(holding && !gating) || drain_q != DrainCycles[DrainWidth-1:0];
     check_no_fresh_at_start = !(gating && !gating_q && fresh);
     check_tie_to_tx = !(HasRx && gating && tx_take && rx_frontier_valid) ||
         !key_before(rx_next, tx_head.key);
@@ -134,6 +165,9 @@ module elt_merger_premerge_props
   `ELT_PROPS_CHECK(a_floor, check_floor)
   `ELT_PROPS_CHECK(a_not_below_last, check_not_below_last)
   `ELT_PROPS_CHECK(a_frontier, check_frontier)
+  `ELT_PROPS_CHECK(a_gate_holds, check_gate_holds)
+  `ELT_PROPS_CHECK(a_hold_start, check_hold_start)
+  `ELT_PROPS_CHECK(a_drain, check_drain)
   `ELT_PROPS_CHECK(a_no_fresh_at_start, check_no_fresh_at_start)
   `ELT_PROPS_CHECK(a_tie_to_tx, check_tie_to_tx)
   `ELT_PROPS_CHECK(a_rx_first, check_rx_first)
