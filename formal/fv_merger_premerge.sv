@@ -1,4 +1,6 @@
 // Proof harness of the pre-merge: one port with TX and RX, keys drawn from four bits
+`include "fv_clocked_inputs.svh"
+
 module fv_merger_premerge
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -137,8 +139,13 @@ module fv_merger_premerge
 
   // Streams as the readers present them: the frontier stays valid once set and is
   // valid under a head, a head holds until it is taken or dropped, and the next
-  // possible time of a stream never falls while the port gates (a new port life
-  // starts only while the port is excluded)
+  // possible time of a stream never falls while the port gates or the stream still
+  // drains after the close (a new port life starts only while the port is excluded).
+  // Whether a stream still drains is read from the pre-merge itself.
+  logic [1:0] undrained;
+
+  assign undrained = {u_premerge.rx_undrained, u_premerge.tx_undrained};
+
   elt_capture_t [1:0] next;
   logic         [1:0] next_valid;
 
@@ -150,19 +157,9 @@ module fv_merger_premerge
   end
 
   // The clock toggles in every step and inputs change only at its rising edge
-  `define FV_FREE_INPUTS \
-    {fifo_valid, restart_waiting, head_valid, head_live, head_code, head_data, \
-     stream_frontier_valid, stream_frontier_code, port_ok, port_acquired, port_timeout, \
-     step_pending, last_valid, last_code, release_pop}
-  fv_clocked_inputs #(
-      .Width($bits(`FV_FREE_INPUTS))
-  ) u_inputs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .inputs (`FV_FREE_INPUTS),
-      .started()
-  );
-  `undef FV_FREE_INPUTS
+  `FV_CLOCKED_INPUTS({fifo_valid, restart_waiting, head_valid, head_live, head_code, head_data,
+                     stream_frontier_valid, stream_frontier_code, port_ok, port_acquired,
+                     port_timeout, step_pending, last_valid, last_code, release_pop})
 
   // Stream and output state of the previous cycle
   logic            [1:0] frontier_valid_q;
@@ -206,7 +203,7 @@ module fv_merger_premerge
         if (head_kept_q[s]) begin
           assume (head_valid[s] && head[s] == head_q[s]);
         end
-        if (gating && next_valid_q[s]) begin
+        if ((gating || undrained[s]) && next_valid_q[s]) begin
           assume (next_valid[s] && !key_before(next[s], next_q[s]));
         end
       end

@@ -1,4 +1,6 @@
 // Proof harness of the release matrix: two sources, keys drawn from four bits
+`include "fv_clocked_inputs.svh"
+
 module fv_merger_release
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -12,6 +14,7 @@ module fv_merger_release
     input logic [1:0]      frontier_valid,
     input logic [1:0][3:0] frontier_code,
     input logic [1:0]      gating,
+    input logic [1:0]      holding,
     input logic [1:0]      port_locked,
     input logic            release_enable
 );
@@ -36,23 +39,9 @@ module fv_merger_release
   logic                          pop_valid;
   elt_merger_rec_t               pop_rec;
 
-  // The drain's own hold is tied to the gate here and checked in simulation
-  logic [Sources-1:0] holding;
-  assign holding = gating;
-
   elt_merger_release #(.Sources(Sources)) u_release (.*);
 
   // The clock toggles in every step and inputs change only at its rising edge
-  `define FV_FREE_INPUTS \
-    {succ_offer, succ_code, succ_data, frontier_valid, frontier_code, gating, port_locked, \
-     release_enable}
-  fv_clocked_inputs #(
-      .Width($bits(`FV_FREE_INPUTS))
-  ) u_inputs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .inputs (`FV_FREE_INPUTS),
-      .started()
-  );
-  `undef FV_FREE_INPUTS
+  `FV_CLOCKED_INPUTS({succ_offer, succ_code, succ_data, frontier_valid, frontier_code, gating,
+                     holding, port_locked, release_enable})
 endmodule
