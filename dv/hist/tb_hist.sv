@@ -88,20 +88,22 @@ module tb_hist;
 
   always @(drive) apb_req <= drive;
 
-  task automatic apb_start(input bit write, input int unsigned addr, input logic [31:0] data);
+  task automatic apb_start(input bit write, input int unsigned addr, input logic [31:0] data,
+                           input logic [3:0] lanes = 4'hF);
     drive.psel    = 1'b1;
     drive.penable = 1'b0;
     drive.pwrite  = write;
     drive.paddr   = addr[ApbAddrWidth-1:0];
     drive.pwdata  = data;
-    drive.pstrb   = write ? 4'hF : 4'h0;
+    drive.pstrb   = write ? lanes : 4'h0;
     drive.pprot   = '0;
   endtask
 
   task automatic apb_transfer(input bit write, input int unsigned addr,
-                              input logic [31:0] data, output logic [31:0] rdata);
+                              input logic [31:0] data, output logic [31:0] rdata,
+                              input logic [3:0] lanes = 4'hF);
     bit hit;
-    apb_start(write, addr, data);
+    apb_start(write, addr, data, lanes);
     @(negedge clk);
     rdata = read_value;
     hit   = read_hit;
@@ -116,9 +118,10 @@ module tb_hist;
     check(hit, $sformatf("access to 0x%03h not mapped", addr));
   endtask
 
-  task automatic write_reg(input int unsigned addr, input logic [31:0] data);
+  task automatic write_reg(input int unsigned addr, input logic [31:0] data,
+                           input logic [3:0] lanes = 4'hF);
     logic [31:0] unused;
-    apb_transfer(1'b1, addr, data, unused);
+    apb_transfer(1'b1, addr, data, unused, lanes);
   endtask
 
   task automatic read_reg(input int unsigned addr, output logic [31:0] data);
@@ -596,6 +599,101 @@ module tb_hist;
     swap_rounds("back to back", 30, 20, 200);
   endtask
 
+  // Samples and losses of a port in a bank read back
+  function automatic longint unsigned taken_words(bank_words_t words, int unsigned port);
+    return longint'(words[port][64]) + words[port][69] + words[port][70] + words[port][71] +
+        words[port][72];
+  endfunction
+
+  // Every port sends without a break, so its count of losses not yet sent
+  // saturates, and the one loss entry at the end carries 65,535. Port 0's
+  // LOST word starts close to its own limit and saturates as well.
+  task automatic test_loss_saturate();
+    localparam int unsigned Samples = 90000;
+    localparam int unsigned LossLimit = 65535;
+    localparam logic [31:0] LostStart = 32'hFFFF_FFF0;
+    localparam int unsigned LostRow = 5;
+    bank_words_t     words;
+    longint unsigned lost;
+    longint unsigned expected;
+    setup(1);
+    dut.g_bank[0].u_stats.memory[LostRow] = {120'b0, LostStart};
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < Samples; i++) plan[p].push_back(random_entry(p, 0));
+    end
+    wait_idle();
+    write_reg(AddrCmd, 32'h1);
+    read_bank(1'b0, words);
+    for (int p = 0; p < NumPorts; p++) begin
+      lost = sent[p].size() - taken_words(words, p);
+      check(lost > LossLimit, $sformatf("port %0d lost only %0d samples", p, lost));
+      expected = (lost > LossLimit) ? LossLimit : lost;
+      if (p == 0) expected = add32(LostStart, expected);
+      check(words[p][73] == expected, $sformatf("port %0d: LOST 0x%08h after %0d losses, expected 0x%08h",
+                                                p, words[p][73], lost, expected));
+    end
+  endtask
+
+  // Entries taken during the reset clear are counted in INIT_DROPPED, here
+  // far more than it holds. Short breaks in the bursts let loss entries out.
+  task automatic test_init_dropped();
+    localparam int unsigned DroppedLimit = 255;
+    logic [31:0]     value;
+    bank_words_t     words;
+    longint unsigned dropped;
+    setup(0);
+    reset_dut();
+    for (int p = 0; p < NumPorts; p++) plan[p].delete();
+    write_reg(AddrCtrl, 32'h1);
+    for (int p = 0; p < NumPorts; p++) begin
+      sent[p].delete();
+      for (int i = 0; i < 400; i++) plan[p].push_back(random_entry(p, (i % 20 == 0) ? 5 : 0));
+    end
+    wait_init();
+    wait_idle();
+    write_reg(AddrCmd, 32'h1);
+    read_bank(1'b0, words);
+    dropped = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      dropped += sent[p].size() - taken_words(words, p) - words[p][73];
+    end
+    read_reg(AddrStatus, value);
+    check(dropped > DroppedLimit, $sformatf("only %0d entries taken during the reset clear", dropped));
+    check(value[23:16] == DroppedLimit, $sformatf("INIT_DROPPED %0d after %0d entries, expected %0d",
+                                                  value[23:16], dropped, DroppedLimit));
+  endtask
+
+  // HIST_ADDR written one byte lane at a time: a lane that is off keeps its
+  // fields, and the next HIST_DATA read steps from the merged address
+  task automatic test_addr_lanes();
+    localparam logic [31:0] AddrFields = 32'h11FF;
+    logic [31:0] value;
+    logic [31:0] expected;
+    logic [31:0] data;
+    logic [ 3:0] lanes;
+    expected = 32'h1185;
+    write_reg(AddrAddr, expected);
+    for (int i = 0; i < 40; i++) begin
+      data  = $urandom;
+      lanes = 4'($urandom);
+      if (i < 16) lanes = 4'(i);
+      write_reg(AddrAddr, data, lanes);
+      for (int b = 0; b < 4; b++) begin
+        if (lanes[b]) expected[8*b+:8] = data[8*b+:8];
+      end
+      expected &= AddrFields;
+      read_reg(AddrAddr, value);
+      check(value == expected, $sformatf("HIST_ADDR 0x%08h after 0x%08h on lanes %04b, expected 0x%08h",
+                                         value, data, lanes, expected));
+      read_reg(AddrData, value);
+      expected = (expected[6:0] >= 73) ? {expected[31:9], expected[8:7] + 2'd1, 7'd0} :
+          expected + 1;
+      read_reg(AddrAddr, value);
+      check(value == expected, $sformatf("HIST_ADDR 0x%08h after a HIST_DATA read, expected 0x%08h",
+                                         value, expected));
+    end
+  endtask
+
   initial begin
     string name;
     passed  = 0;
@@ -616,6 +714,9 @@ module tb_hist;
       "loss": test_loss();
       "saturate": test_saturate();
       "back_to_back": test_back_to_back();
+      "loss_saturate": test_loss_saturate();
+      "init_dropped": test_init_dropped();
+      "addr_lanes": test_addr_lanes();
       default: check(0, {"unknown test ", name});
     endcase
     repeat (10) @(posedge clk);
