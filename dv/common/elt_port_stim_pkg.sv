@@ -1,10 +1,41 @@
-// Local time, latency and step stimulus shared by the port unit tests
+// Checks, local time, latency and step stimulus shared by the port unit tests
 package elt_port_stim_pkg;
   import elt_pkg::*;
 
   localparam longint FracPerNs = 64'd1 << 24;
   localparam longint NsPerSecond = 64'd1_000_000_000;
   localparam longint PortStep = 64'd42_949_673;  // 2.56 ns in 2^-24 ns
+
+  // Check counts of the bench
+  int passes;
+  int fails;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passes++;
+    end else begin
+      fails++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // Totals, and the end of the run
+  task automatic finish_run(input string failure);
+    $display("%0d passed, %0d failed", passes, fails);
+    if (fails != 0) $fatal(1, "%s", failure);
+    $finish;
+  endtask
+
+  // Local time from the model's seconds, nanoseconds and fraction
+  function automatic elt_port_time_t port_time(input longint sec, input longint ns,
+                                               input longint frac);
+    elt_port_time_t now;
+    now.high_sec = sec[SecWidth-1:LowSecWidth];
+    now.sec      = sec[LowSecWidth-1:0];
+    now.ns       = ns[NsWidth-1:0];
+    now.frac     = frac[PortFracWidth-1:0];
+    return now;
+  endfunction
 
   // Local time one port cycle on, at the nominal rate
   function automatic void advance(input longint sec, input longint ns, input longint frac,
@@ -17,6 +48,16 @@ package elt_port_stim_pkg;
     if (next_ns >= NsPerSecond) begin
       next_ns  = next_ns - NsPerSecond;
       next_sec = next_sec + 1;
+    end
+  endfunction
+
+  // Cycle within a segment, and the segment
+  function automatic void next_cycle(inout int segment, inout int segment_cycle,
+                                     input int cycles);
+    segment_cycle++;
+    if (segment_cycle == cycles) begin
+      segment++;
+      segment_cycle = 0;
     end
   endfunction
 

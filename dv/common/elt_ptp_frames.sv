@@ -43,6 +43,19 @@ package elt_ptp_frames;
     int sequence_id;
   } ptp_view_t;
 
+  // Data and keep of one 8-byte beat of a frame, random past its end
+  function automatic void frame_beat(input byte_q_t bytes, input int index,
+                                     output logic [63:0] data, output logic [7:0] keep);
+    data = {$urandom, $urandom};
+    keep = '0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (8 * index + lane < bytes.size()) begin
+        data[8*lane+:8] = bytes[8*index+lane];
+        keep[lane]      = 1'b1;
+      end
+    end
+  endfunction
+
   function automatic bit [7:0] random_byte();
     return 8'($urandom);
   endfunction
@@ -201,4 +214,13 @@ package elt_ptp_frames;
     return spec;
   endfunction
 
+  // PTP over Ethernet and over UDP in a share (percent) of frames each, any
+  // other kind in the rest
+  function automatic frame_spec_t random_frame_spec(input int share, input bit rx_types);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < share) return random_spec(FrameEthernet, rx_types);
+    if (pick < 2 * share) return random_spec(FrameUdp, rx_types);
+    return random_spec(frame_kind_e'($urandom_range(FrameVlan, FrameOther)), rx_types);
+  endfunction
 endpackage

@@ -31,23 +31,16 @@ module tb_one_step;
 
   always #1280 clk = ~clk;
 
-  // Resets as the port wires them: the stream from the port reset alone, the
-  // TX stamp unit's events from either reset
-  elt_sync_reset #(
-    .Stages    (3),
-    .SyncAssert(1'b0)
-  ) u_stream_reset (
-    .clk      (clk),
-    .rst_n_in (port_rst_n),
-    .rst_n_out(stream_rst_n)
-  );
-
-  elt_sync_reset #(
-    .SyncAssert(1'b1)
-  ) u_event_reset (
-    .clk      (clk),
-    .rst_n_in (port_rst_n & core_rst_n),
-    .rst_n_out(event_rst_n)
+  // Resets as the port wires them
+  elt_tb_port_resets #(
+    .StreamStages(3)
+  ) u_resets (
+    .clk         (clk),
+    .port_rst_n  (port_rst_n),
+    .core_rst_n  (core_rst_n),
+    .stream_rst_n(stream_rst_n),
+    .event_rst_n (event_rst_n),
+    .track_rst_n ()
   );
 
   // The port closes the stream in reset
@@ -90,16 +83,9 @@ module tb_one_step;
   longint time_ns;
   longint time_frac;
 
-  assign local_time = '{
-      high_sec: full_sec[SecWidth-1:LowSecWidth],
-      sec: full_sec[LowSecWidth-1:0],
-      ns: time_ns[NsWidth-1:0],
-      frac: time_frac[PortFracWidth-1:0]
-    };
+  assign local_time = port_time(full_sec, time_ns, time_frac);
 
   // Results
-  int passes;
-  int fails;
   int frames_checked;
   int kind_seen[NumFrameKinds];
   int one_step_ethernet;
@@ -120,15 +106,6 @@ module tb_one_step;
   int first_cycle_frames;
   int unset_time_syncs;
   int time_changes_in_frame;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passes++;
-    end else begin
-      fails++;
-      $error("%s", what);
-    end
-  endtask
 
   function automatic string hex(byte_q_t bytes);
     string text = "";
@@ -189,24 +166,14 @@ module tb_one_step;
     elt_axis_tx_t beat;
     beat        = '0;
     beat.tvalid = 1'b1;
-    beat.tdata  = {$urandom, $urandom};
-    for (int lane = 0; lane < 8; lane++) begin
-      if (8 * index + lane < frame.size()) begin
-        beat.tdata[8*lane+:8] = frame[8*index+lane];
-        beat.tkeep[lane]      = 1'b1;
-      end
-    end
+    frame_beat(frame, index, beat.tdata, beat.tkeep);
     beat.tlast = index == beat_total - 1;
     beat.tuser = {1'($urandom), 1'($urandom), 32'($urandom)};
     return beat;
   endfunction
 
   function automatic void new_frame();
-    int pick;
-    pick = $urandom_range(99);
-    if (pick < 32) spec = random_spec(FrameEthernet, 1'b0);
-    else if (pick < 64) spec = random_spec(FrameUdp, 1'b0);
-    else spec = random_spec(frame_kind_e'($urandom_range(FrameVlan, FrameOther)), 1'b0);
+    spec = random_frame_spec(32, 1'b0);
     frame = make_frame(spec);
     beat_total = (frame.size() + 7) / 8;
     beat_index = 0;
@@ -409,11 +376,7 @@ module tb_one_step;
     advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
 
     // Segment boundary: new time, egress and backpressure while disabled
-    segment_cycle++;
-    if (segment_cycle == SegmentCycles) begin
-      segment++;
-      segment_cycle = 0;
-    end
+    next_cycle(segment, segment_cycle, SegmentCycles);
     if (segment_cycle == 0) begin
       port_cfg.enable <= 1'b0;
     end else if (segment_cycle == 8) begin
@@ -532,20 +495,11 @@ module tb_one_step;
     $display("%0d one-step Syncs before local time was set, %0d changes inside a frame",
              unset_time_syncs, time_changes_in_frame);
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);
-    $display("%0d passed, %0d failed", passes, fails);
-    if (fails != 0) $fatal(1, "one-step test failed");
-    $finish;
+    finish_run("one-step test failed");
   end
 
   // Cycle watchdog
   localparam longint unsigned CycleBudget = 200_000;
-  longint unsigned clock_cycles = 0;
-
-  always @(posedge clk) begin
-    clock_cycles++;
-    if (clock_cycles > CycleBudget) begin
-      $fatal(1, "tb_one_step: still running after %0d cycles", CycleBudget);
-    end
-  end
+`include "elt_tb_watchdog.svh"
 
 endmodule

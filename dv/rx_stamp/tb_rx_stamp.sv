@@ -27,30 +27,14 @@ module tb_rx_stamp;
 
   always #1280 clk = ~clk;
 
-  // Resets as the port wires them: the stream gate from the port reset, the
-  // event reset from either reset, frame tracking from both together
-  elt_sync_reset #(
-    .SyncAssert(1'b0)
-  ) u_stream_reset (
-    .clk      (clk),
-    .rst_n_in (port_rst_n),
-    .rst_n_out(stream_rst_n)
-  );
-
-  elt_sync_reset #(
-    .SyncAssert(1'b1)
-  ) u_event_reset (
-    .clk      (clk),
-    .rst_n_in (port_rst_n & core_rst_n),
-    .rst_n_out(event_rst_n)
-  );
-
-  elt_sync_reset #(
-    .SyncAssert(1'b0)
-  ) u_track_reset (
-    .clk      (clk),
-    .rst_n_in (port_rst_n | core_rst_n),
-    .rst_n_out(track_rst_n)
+  // Resets as the port wires them
+  elt_tb_port_resets u_resets (
+    .clk         (clk),
+    .port_rst_n  (port_rst_n),
+    .core_rst_n  (core_rst_n),
+    .stream_rst_n(stream_rst_n),
+    .event_rst_n (event_rst_n),
+    .track_rst_n (track_rst_n)
   );
 
   elt_rx_stamp #(
@@ -76,16 +60,9 @@ module tb_rx_stamp;
   longint time_ns;
   longint time_frac;
 
-  assign local_time = '{
-      high_sec: full_sec[SecWidth-1:LowSecWidth],
-      sec: full_sec[LowSecWidth-1:0],
-      ns: time_ns[NsWidth-1:0],
-      frac: time_frac[PortFracWidth-1:0]
-    };
+  assign local_time = port_time(full_sec, time_ns, time_frac);
 
   // Results
-  int passes;
-  int fails;
   int frames_stamped;
   int frames_unstamped;
   int events_seen;
@@ -103,15 +80,6 @@ module tb_rx_stamp;
   int unset_time_frames;
   int unset_time_events;
   int events_at_reset[3];
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passes++;
-    end else begin
-      fails++;
-      $error("%s", what);
-    end
-  endtask
 
   // Reference stamp: local time minus ingress in 2^-24 ns, sub-ns truncated
   typedef struct {
@@ -242,11 +210,7 @@ module tb_rx_stamp;
   int            core_release_pos;
 
   function automatic void new_frame();
-    int pick;
-    pick = $urandom_range(99);
-    if (pick < 30) spec = random_spec(FrameEthernet, 1'b1);
-    else if (pick < 60) spec = random_spec(FrameUdp, 1'b1);
-    else spec = random_spec(frame_kind_e'($urandom_range(FrameVlan, FrameOther)), 1'b1);
+    spec = random_frame_spec(30, 1'b1);
     sent       = make_frame(spec);
     sent_beats = (sent.size() + 7) / 8;
     sent_index = 0;
@@ -257,13 +221,7 @@ module tb_rx_stamp;
     elt_axis_rx_t beat;
     beat        = '0;
     beat.tvalid = 1'b1;
-    beat.tdata  = {$urandom, $urandom};
-    for (int lane = 0; lane < 8; lane++) begin
-      if (8 * index + lane < sent.size()) begin
-        beat.tdata[8*lane+:8] = sent[8*index+lane];
-        beat.tkeep[lane]      = 1'b1;
-      end
-    end
+    frame_beat(sent, index, beat.tdata, beat.tkeep);
     beat.tlast = index == sent_beats - 1;
     beat.tuser = 1'($urandom);
     return beat;
@@ -770,20 +728,11 @@ module tb_rx_stamp;
     $display("%0d frames and %0d events before local time was set, %0d/%0d/%0d events after a reset fell",
              unset_time_frames, unset_time_events, events_at_reset[ResetPort],
              events_at_reset[ResetCore], events_at_reset[ResetBoth]);
-    $display("%0d passed, %0d failed", passes, fails);
-    if (fails != 0) $fatal(1, "RX stamp test failed");
-    $finish;
+    finish_run("RX stamp test failed");
   end
 
   // Cycle watchdog
   localparam longint unsigned CycleBudget = 200_000;
-  longint unsigned clock_cycles = 0;
-
-  always @(posedge clk) begin
-    clock_cycles++;
-    if (clock_cycles > CycleBudget) begin
-      $fatal(1, "tb_rx_stamp: still running after %0d cycles", CycleBudget);
-    end
-  end
+`include "elt_tb_watchdog.svh"
 
 endmodule

@@ -3,9 +3,9 @@ module tb_tx_latency;
   timeunit 1ps; timeprecision 1ps;
   import elt_pkg::*;
   import elt_hist_pkg::*;
+  import elt_port_stim_pkg::*;
 
   localparam longint SubPerNs = 16;
-  localparam longint NsPerSecond = 1_000_000_000;
   localparam longint SubPerSecond = NsPerSecond * SubPerNs;
   localparam longint Clamp = (64'd1 << HistLatencyWidth) - 1;
   localparam int Cycles = 40000;
@@ -29,21 +29,15 @@ module tb_tx_latency;
   always #1280 clk = ~clk;
 
   // Resets as the port wires them
-  elt_sync_reset #(
-    .Stages    (3),
-    .SyncAssert(1'b0)
-  ) u_stream_reset (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(stream_rst_n)
-  );
-
-  elt_sync_reset #(
-    .SyncAssert(1'b1)
-  ) u_event_reset (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(event_rst_n)
+  elt_tb_port_resets #(
+    .StreamStages(3)
+  ) u_resets (
+    .clk         (clk),
+    .port_rst_n  (rst_n),
+    .core_rst_n  (1'b1),
+    .stream_rst_n(stream_rst_n),
+    .event_rst_n (event_rst_n),
+    .track_rst_n ()
   );
 
   elt_axis_tx_t tx_open;
@@ -73,21 +67,11 @@ module tb_tx_latency;
     .hist_sample    (hist_sample)
   );
 
-  int unsigned passed;
-  int unsigned failed;
   int unsigned seen[8];
   int unsigned clamped;
   int unsigned second_ahead;
   int unsigned second_behind;
   int unsigned near_clamp;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $error("%s", what);
-    end
-  endtask
 
   // SOF stamp: local time plus egress, truncated to 1/16 ns, in 1/16 ns
   // within its second, and its low seconds
@@ -252,8 +236,6 @@ module tb_tx_latency;
     // latency rule, so the unit's check that its frontier never goes back
     // does not apply here
     $assertoff(0, u_dut.a_frontier_never_back);
-    passed = 0;
-    failed = 0;
     cycle = 0;
     model_in_frame = 0;
     pipe[0] = '{default: 0};
@@ -282,9 +264,7 @@ module tb_tx_latency;
                     clamped, near_clamp, second_ahead, second_behind));
     $display("samples by code: %0d binned, %0d epoch, %0d port unlocked, %0d trigger unlocked, %0d late",
              seen[0], seen[1], seen[2], seen[3], seen[4]);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_tx_latency: %0d checks failed", failed);
-    $finish;
+    finish_run($sformatf("tb_tx_latency: %0d checks failed", fails));
   end
 
 endmodule

@@ -38,21 +38,15 @@ module tb_tx_stamp;
 
   // Resets as the port wires them: the stream closes at once and opens at the
   // third edge after the reset, the events stop two edges after it falls
-  elt_sync_reset #(
-    .Stages    (3),
-    .SyncAssert(1'b0)
-  ) u_stream_reset (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(stream_rst_n)
-  );
-
-  elt_sync_reset #(
-    .SyncAssert(1'b1)
-  ) u_event_reset (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(event_rst_n)
+  elt_tb_port_resets #(
+    .StreamStages(3)
+  ) u_resets (
+    .clk         (clk),
+    .port_rst_n  (rst_n),
+    .core_rst_n  (1'b1),
+    .stream_rst_n(stream_rst_n),
+    .event_rst_n (event_rst_n),
+    .track_rst_n ()
   );
 
   always_comb begin
@@ -84,12 +78,7 @@ module tb_tx_stamp;
   longint time_ns;
   longint time_frac;
 
-  assign local_time = '{
-      high_sec: full_sec[SecWidth-1:LowSecWidth],
-      sec: full_sec[LowSecWidth-1:0],
-      ns: time_ns[NsWidth-1:0],
-      frac: time_frac[PortFracWidth-1:0]
-    };
+  assign local_time = port_time(full_sec, time_ns, time_frac);
 
   // Reference stamp: local time plus egress, worked in 2^-24 ns
   typedef struct {
@@ -134,8 +123,6 @@ module tb_tx_stamp;
   bit      model_in_frame;
 
   // Results
-  int      passes;
-  int      fails;
   int      sof_events;
   int      decision_events;
   int      double_cycles;
@@ -147,15 +134,6 @@ module tb_tx_stamp;
   int      events_at_reset;
   int      subns_seen;
   int      exact_hits;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) begin
-      passes++;
-    end else begin
-      fails++;
-      $error("%s", what);
-    end
-  endtask
 
   // Frontier watermark per epoch: full seconds, ns, sub-ns as one key
   bit                    frontier_known;
@@ -349,11 +327,7 @@ module tb_tx_stamp;
     advance(full_sec, time_ns, time_frac, next_sec, next_ns, next_frac);
 
     // Segment boundary: new epoch, time, egress and backpressure while disabled
-    segment_cycle++;
-    if (segment_cycle == SegmentCycles) begin
-      segment++;
-      segment_cycle = 0;
-    end
+    next_cycle(segment, segment_cycle, SegmentCycles);
     if (segment_cycle == 0) begin
       port_cfg.enable <= 1'b0;
     end else if (segment_cycle == 8) begin
@@ -514,22 +488,11 @@ module tb_tx_stamp;
       reset_pulses);
     $display("%0d events taken in the cycle before a reset", events_at_reset);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
-    $display("%0d passed, %0d failed", passes, fails);
-    if (fails != 0) begin
-      $fatal(1, "TX stamp test failed");
-    end
-    $finish;
+    finish_run("TX stamp test failed");
   end
 
   // Cycle watchdog
   localparam longint unsigned CycleBudget = 150_000;
-  longint unsigned clock_cycles = 0;
-
-  always @(posedge clk) begin
-    clock_cycles++;
-    if (clock_cycles > CycleBudget) begin
-      $fatal(1, "tb_tx_stamp: still running after %0d cycles", CycleBudget);
-    end
-  end
+`include "elt_tb_watchdog.svh"
 
 endmodule
