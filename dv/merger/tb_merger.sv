@@ -787,13 +787,46 @@ module tb_merger;
     $finish;
   endtask
 
+  // Inclusion or exclusion records of a port in both builds, counted from a
+  // mark. A wrong extra condition fails the check as well.
+  int unsigned full_markers_before;
+  int unsigned min_markers_before;
+
+  task automatic mark_markers(input bit inclusion, input int unsigned port);
+    full_markers_before = sb_full.markers(inclusion, port);
+    min_markers_before  = sb_min.markers(inclusion, port);
+  endtask
+
+  task automatic expect_markers(input bit inclusion, input int unsigned port,
+                                input int unsigned added, input string what,
+                                input bit wrong = 1'b0);
+    if (sb_full.markers(inclusion, port) != full_markers_before + added ||
+        sb_min.markers(inclusion, port) != min_markers_before + added || wrong) begin
+      sb_full.fail(what);
+    end else begin
+      sb_full.passed++;
+    end
+  endtask
+
+  // Log buffer full, with every port allowed to lose events meanwhile
+  task automatic log_full_start();
+    global_may_lose = 1'b1;
+    wait_ns(1000);
+    @(posedge clk);
+    log_ready <= 1'b0;
+  endtask
+
+  task automatic log_full_end();
+    @(posedge clk);
+    log_ready <= 1'b1;
+    wait_ns(500);
+    global_may_lose = 1'b0;
+    wait_ns(2000);
+  endtask
+
   // Main sequence
   logic [31:0] full_lost_before;
   logic [31:0] min_lost_before;
-  int unsigned full_markers_before;
-  int unsigned min_markers_before;
-  int unsigned full_markers_added;
-  int unsigned min_markers_added;
   int unsigned stale_backs[2] = '{2, 8};
   int unsigned full_gaps_before;
   int unsigned min_gaps_before;
@@ -904,8 +937,7 @@ module tb_merger;
     // Still at full load, with stamps on a 10 ns grid so that ports tie, port 0 leaves and
     // joins again while the others run. Only port 0 may lose events.
     coarse = 1'b1;
-    full_markers_before = sb_full.markers(1'b1, 0);
-    min_markers_before = sb_min.markers(1'b1, 0);
+    mark_markers(1'b1, 0);
     may_lose[0] = 1'b1;
     wait_ns(1000);
     set_port_ok(0, 1'b0);
@@ -915,15 +947,7 @@ module tb_merger;
     may_lose[0] = 1'b0;
     wait_ns(3000);
     coarse = 1'b0;
-    if (sb_full.markers(
-            1'b1, 0
-        ) != full_markers_before + 1 || sb_min.markers(
-            1'b1, 0
-        ) != min_markers_before + 1) begin
-      sb_full.fail("port 0 not included once after leaving under full load");
-    end else begin
-      sb_full.passed++;
-    end
+    expect_markers(1'b1, 0, 1, "port 0 not included once after leaving under full load");
 
     // Random traffic, first with stamps on a 10 ns grid, so that streams often tie
     mode   = ModeRandom;
@@ -933,37 +957,23 @@ module tb_merger;
     wait_ns(1000);
 
     // Log buffer full for a while
-    global_may_lose = 1'b1;
-    wait_ns(1000);
-    @(posedge clk);
-    log_ready <= 1'b0;
+    log_full_start();
     wait_ns(3000);
     for (int i = 0; i < 200; i++) begin
       @(posedge clk);
       log_ready <= $urandom % 2;
     end
-    @(posedge clk);
-    log_ready <= 1'b1;
-    wait_ns(500);
-    global_may_lose = 1'b0;
-    wait_ns(2000);
+    log_full_end();
 
     // Port 3 leaves and comes back while the log buffer is full. Its exclusion and
     // inclusion records are dropped, and neither is a lost event.
-    global_may_lose = 1'b1;
-    wait_ns(1000);
-    @(posedge clk);
-    log_ready <= 1'b0;
+    log_full_start();
     wait_ns(500);
     set_port_ok(3, 1'b0);
     wait_ns(2000);
     set_port_ok(3, 1'b1);
     wait_ns(3000);
-    @(posedge clk);
-    log_ready <= 1'b1;
-    wait_ns(500);
-    global_may_lose = 1'b0;
-    wait_ns(2000);
+    log_full_end();
 
     // Burst beyond the envelope on port 1, faster than release, so every port may lose
     global_may_lose = 1'b1;
@@ -998,8 +1008,7 @@ module tb_merger;
     // port, so any port may lose events created in that window. The timeout leaves the
     // acquired flag set, which is stale: the port must stay out until it is acquired again,
     // and then come back exactly once.
-    full_markers_before = sb_full.markers(1'b1, 2);
-    min_markers_before = sb_min.markers(1'b1, 2);
+    mark_markers(1'b1, 2);
     // Events made in the last few cycles before the stop are still in the writer's skid and
     // reach the FIFO only when the clock returns, after the exclusion
     quiet_rx[2] = 1'b1;
@@ -1025,15 +1034,8 @@ module tb_merger;
     @(posedge clk);
     port_timeout[2] <= 1'b0;
     wait_ns(1500);
-    if (sb_full.markers(
-            1'b1, 2
-        ) != full_markers_before || sb_min.markers(
-            1'b1, 2
-        ) != min_markers_before || full_port_included[2] || min_port_included[2]) begin
-      sb_full.fail("port 2 included on the acquisition from before its timeout");
-    end else begin
-      sb_full.passed++;
-    end
+    expect_markers(1'b1, 2, 0, "port 2 included on the acquisition from before its timeout",
+                   full_port_included[2] || min_port_included[2]);
     set_port_ok(2, 1'b0);
     wait_ns(100);
 
@@ -1045,15 +1047,7 @@ module tb_merger;
     set_port_ok(2, 1'b1);
     may_lose[2] = 1'b0;
     wait_ns(4000);
-    if (sb_full.markers(
-            1'b1, 2
-        ) != full_markers_before + 1 || sb_min.markers(
-            1'b1, 2
-        ) != min_markers_before + 1) begin
-      sb_full.fail("port 2 not included exactly once after it was acquired again");
-    end else begin
-      sb_full.passed++;
-    end
+    expect_markers(1'b1, 2, 1, "port 2 not included exactly once after it was acquired again");
 
     // Negative step of 0.7 s
     do_step(-64'd11_200_000_000);
@@ -1066,45 +1060,23 @@ module tb_merger;
     // Port 1 disabled under traffic while still acquired. Both its streams leave with an
     // exclusion record (reason 3), log nothing more, and come back when it is enabled again.
     may_lose[1] = 1'b1;
-    full_markers_before = sb_full.markers(1'b0, 1);
-    min_markers_before = sb_min.markers(1'b0, 1);
+    mark_markers(1'b0, 1);
     wait_ns(50);
     set_port_enable(1, 1'b0);
     wait_ns(3000);
-    full_markers_added = sb_full.markers(1'b0, 1) - full_markers_before;
-    min_markers_added  = sb_min.markers(1'b0, 1) - min_markers_before;
-    if (full_markers_added != 1 || min_markers_added != 1) begin
-      sb_full.fail("disabled port 1 not excluded with reason 3");
-    end else begin
-      sb_full.passed++;
-    end
+    expect_markers(1'b0, 1, 1, "disabled port 1 not excluded with reason 3");
     // Enabled again on the acquisition it kept through the exclusion: that flag is stale,
     // so the port stays out until it has been acquired anew
-    full_markers_before = sb_full.markers(1'b1, 1);
-    min_markers_before  = sb_min.markers(1'b1, 1);
+    mark_markers(1'b1, 1);
     set_port_enable(1, 1'b1);
     wait_ns(2000);
-    if (sb_full.markers(
-            1'b1, 1
-        ) != full_markers_before || sb_min.markers(
-            1'b1, 1
-        ) != min_markers_before) begin
-      sb_full.fail("port 1 included on the acquisition from before its exclusion");
-    end else begin
-      sb_full.passed++;
-    end
+    expect_markers(1'b1, 1, 0, "port 1 included on the acquisition from before its exclusion");
     set_port_ok(1, 1'b0);
     wait_ns(100);
     set_port_ok(1, 1'b1);
     may_lose[1] = 1'b0;
     wait_ns(4000);
-    full_markers_added = sb_full.markers(1'b1, 1) - full_markers_before;
-    min_markers_added  = sb_min.markers(1'b1, 1) - min_markers_before;
-    if (full_markers_added != 1 || min_markers_added != 1) begin
-      sb_full.fail("port 1 not included again after it was enabled");
-    end else begin
-      sb_full.passed++;
-    end
+    expect_markers(1'b1, 1, 1, "port 1 not included again after it was enabled");
 
     // Port 1 reset during a burst, while its writer still holds a loss count. The count
     // survives the reset and reaches a gap record, which the final accounting checks.

@@ -766,6 +766,44 @@ module tb_port_time;
     $display("pause of %0.0f ns: relocked %0.1f us later", pause_ns, took_us);
   endtask
 
+  // Clock of a port running and pausing in turn for 5 us
+  task automatic pause_clock(input int port, input real run_ns, input real stop_ns);
+    realtime start;
+    start = $realtime;
+    while ($realtime - start < 5000.0) begin
+      port_run[port] = 1'b1;
+      #(run_ns);
+      port_run[port] = 1'b0;
+      #(stop_ns);
+    end
+    port_run[port] = 1'b1;
+  endtask
+
+  // A port whose stopped clock missed a reset has its time logic restarted
+  task automatic expect_restart(input int port, input string what);
+    bit      restarted;
+    realtime limit;
+    restarted = 1'b0;
+    limit = $realtime + 20_000.0;
+    while (!restarted && $realtime < limit) begin
+      @(posedge clk);
+      restarted = pt_down[port].restart;
+    end
+    check(restarted, what);
+  endtask
+
+  // Every port relocks, then runs 50 us before the phase report
+  task automatic expect_relock(input string what, input string label, input string since,
+                               input string phase);
+    bit  ok;
+    real took;
+    wait_locked('1, 300.0, ok, took);
+    check(ok, what);
+    $display("%s: relocked %0.1f us after %s", label, took, since);
+    wait_us(50.0);
+    report_phase(phase);
+  endtask
+
   // A clock that runs a few cycles and stops a few tens of nanoseconds, over
   // and over, is timed out by the window count although no gap reaches the
   // bound. It comes back through a fresh acquisition once it runs steadily.
@@ -780,15 +818,7 @@ module tb_port_time;
     lock_lost_t = 0.0;
     timeout_t = 0.0;
     fork
-      begin
-        while ($realtime - start < 5000.0) begin
-          port_run[port] = 1'b1;
-          #(run_ns);
-          port_run[port] = 1'b0;
-          #(stop_ns);
-        end
-        port_run[port] = 1'b1;
-      end
+      pause_clock(port, run_ns, stop_ns);
       begin
         while (port_locked[port] !== 1'b0) @(port_locked);
         lock_lost_t = $realtime;
@@ -837,15 +867,7 @@ module tb_port_time;
     worst_lag = 0.0;
     done = 1'b0;
     fork
-      begin
-        while ($realtime - start < 5000.0) begin
-          port_run[port] = 1'b1;
-          #(run_ns);
-          port_run[port] = 1'b0;
-          #(stop_ns);
-        end
-        port_run[port] = 1'b1;
-      end
+      pause_clock(port, run_ns, stop_ns);
       begin
         while (!port_timeout[port] && $realtime - start < 10000.0) @(posedge clk);
         if (port_timeout[port]) timeout_t = $realtime;
@@ -1254,11 +1276,7 @@ module tb_port_time;
             "time valid with the port-only step landed (error %0.1f ns)", err));
     end
     check(port_locked[0] && port_locked[1] && port_locked[3], "other ports stay locked");
-    wait_locked('1, 300.0, ok, took);
-    check(ok, "reset port relocks");
-    $display("port reset: relocked %0.1f us after release", took);
-    wait_us(50.0);
-    report_phase("port reset alone");
+    expect_relock("reset port relocks", "port reset", "release", "port reset alone");
 
     // Port reset while its clock is stopped. The counter and the writer miss
     // it, so no first marker comes, and the core half, whose state the reset
@@ -1278,21 +1296,9 @@ module tb_port_time;
     port_run[1] = 1'b1;
     wait_us(0.1);
     $asserton(0, g_port[1].u_port.u_local_reset);
-    begin
-      bit restarted = 1'b0;
-      realtime limit;
-      limit = $realtime + 20_000.0;
-      while (!restarted && $realtime < limit) begin
-        @(posedge clk);
-        restarted = pt_down[1].restart;
-      end
-      check(restarted, "port reset in a clock stop restarts the port's time logic");
-    end
-    wait_locked('1, 300.0, ok, took);
-    check(ok, "port reset in a clock stop relocks");
-    $display("port reset in a clock stop: relocked %0.1f us after the clock ran again", took);
-    wait_us(50.0);
-    report_phase("port reset in a clock stop");
+    expect_restart(1, "port reset in a clock stop restarts the port's time logic");
+    expect_relock("port reset in a clock stop relocks", "port reset in a clock stop",
+                  "the clock ran again", "port reset in a clock stop");
 
     // Port disabled, a PHC step while it is out, then enabled again. The
     // disabled port is not given the step and is not waited for, and it comes
@@ -1435,11 +1441,8 @@ module tb_port_time;
     end
     @(posedge clk);
     rst_n = 1'b1;
-    wait_locked('1, 300.0, ok, took);
-    check(ok, "all ports relock after a core reset");
-    $display("core reset: relocked %0.1f us after release", took);
-    wait_us(50.0);
-    report_phase("core reset alone");
+    expect_relock("all ports relock after a core reset", "core reset", "release",
+                  "core reset alone");
 
     // Core reset while port 0's clock is stopped throughout. Port 0 misses
     // it as in the port case above and is restarted, the others reset.
@@ -1456,21 +1459,10 @@ module tb_port_time;
     port_run[0] = 1'b1;
     wait_us(0.1);
     $asserton(0, g_port[0].u_port.u_local_reset);
-    begin
-      bit restarted = 1'b0;
-      realtime limit;
-      limit = $realtime + 20_000.0;
-      while (!restarted && $realtime < limit) begin
-        @(posedge clk);
-        restarted = pt_down[0].restart;
-      end
-      check(restarted, "core reset in a clock stop restarts the port's time logic");
-    end
-    wait_locked('1, 300.0, ok, took);
-    check(ok, "all ports relock after a core reset in a clock stop");
-    $display("core reset in a clock stop: relocked %0.1f us after the clock ran again", took);
-    wait_us(50.0);
-    report_phase("core reset in a clock stop");
+    expect_restart(0, "core reset in a clock stop restarts the port's time logic");
+    expect_relock("all ports relock after a core reset in a clock stop",
+                  "core reset in a clock stop", "the clock ran again",
+                  "core reset in a clock stop");
 
     // Steps scheduled while port 2 has a port-only step going down or armed.
     // Every port is reset first, so that no port holds the step pending and

@@ -311,6 +311,15 @@ module regs_env
   bit                             ts_track_ids;
   logic         [           31:0] ts_next_id;
 
+  function automatic void clear_pulses();
+    expect_freq_load = 1'b0;
+    expect_step_load = 1'b0;
+    expect_set_load = 1'b0;
+    expect_slew_load = 1'b0;
+    expect_dma_restart = 1'b0;
+    expect_host_offset_load = 1'b0;
+  endfunction
+
   function automatic void scoreboard_reset();
     model.reset();
     status_m = '0;
@@ -332,12 +341,7 @@ module regs_env
     locked_prev = '0;
     timeout_prev = '0;
     load_pending_m = '0;
-    expect_freq_load = 1'b0;
-    expect_step_load = 1'b0;
-    expect_set_load = 1'b0;
-    expect_slew_load = 1'b0;
-    expect_dma_restart = 1'b0;
-    expect_host_offset_load = 1'b0;
+    clear_pulses();
     expect_port_load = '0;
   endfunction
 
@@ -497,12 +501,7 @@ module regs_env
       // irq of the next cycle, from this cycle's registers
       irq_expected = |(status_m & StatusBits'(reg_int_en.mirror));
 
-      expect_freq_load = 1'b0;
-      expect_step_load = 1'b0;
-      expect_set_load = 1'b0;
-      expect_slew_load = 1'b0;
-      expect_dma_restart = 1'b0;
-      expect_host_offset_load = 1'b0;
+      clear_pulses();
 
       // Setup phase: the read's side effects
       if (setup) begin
@@ -1674,21 +1673,26 @@ module regs_env
     wr(12'h010, 32'hFFFF_FFFF);
   endtask
 
+  // Setup and access phases of a write, left on the bus
+  task automatic start_write(input logic [11:0] addr, input logic [31:0] data);
+    @(negedge clk);
+    apb_req.psel <= 1'b1;
+    apb_req.penable <= 1'b0;
+    apb_req.pwrite <= 1'b1;
+    apb_req.paddr <= addr;
+    apb_req.pwdata <= data;
+    apb_req.pstrb <= 4'hF;
+    @(negedge clk);
+    apb_req.penable <= 1'b1;
+  endtask
+
   // Reset in the middle of a transfer, then an access at once
   task automatic test_reset_mid_transfer();
     logic [31:0] data;
     bit error;
     wr(12'h014, 32'h1FFF);
     wr(12'h324, 32'h0000_BEEF);
-    @(negedge clk);
-    apb_req.psel <= 1'b1;
-    apb_req.penable <= 1'b0;
-    apb_req.pwrite <= 1'b1;
-    apb_req.paddr <= 12'h328;
-    apb_req.pwdata <= 32'h1234_5678;
-    apb_req.pstrb <= 4'hF;
-    @(negedge clk);
-    apb_req.penable <= 1'b1;
+    start_write(12'h328, 32'h1234_5678);
     rst_n <= 1'b0;
     @(negedge clk);
     apb_req <= '0;
@@ -1714,15 +1718,7 @@ module regs_env
       end
       begin
         @(negedge clk);
-        @(negedge clk);
-        apb_req.psel <= 1'b1;
-        apb_req.penable <= 1'b0;
-        apb_req.pwrite <= 1'b1;
-        apb_req.paddr <= 12'h324;
-        apb_req.pwdata <= 32'h0000_1357;
-        apb_req.pstrb <= 4'hF;
-        @(negedge clk);
-        apb_req.penable <= 1'b1;
+        start_write(12'h324, 32'h0000_1357);
       end
     join
     apb_idle();
