@@ -43,17 +43,25 @@ package elt_ptp_frames;
     int sequence_id;
   } ptp_view_t;
 
-  // Data and keep of one 8-byte beat of a frame, random past its end
-  function automatic void frame_beat(input byte_q_t bytes, input int index,
-                                     output logic [63:0] data, output logic [7:0] keep);
-    data = {$urandom, $urandom};
-    keep = '0;
+  // Data and keep of one 8-byte beat of a frame, random past its end. They
+  // are kept two-state, because Verilator draws a random start value for a
+  // four-state call temporary and so shifts the bench's random stream.
+  typedef struct packed {
+    bit [7:0]  keep;
+    bit [63:0] data;
+  } beat_bytes_t;
+
+  function automatic beat_bytes_t frame_beat(input byte_q_t bytes, input int index);
+    beat_bytes_t beat;
+    beat.data = {$urandom, $urandom};
+    beat.keep = '0;
     for (int lane = 0; lane < 8; lane++) begin
       if (8 * index + lane < bytes.size()) begin
-        data[8*lane+:8] = bytes[8*index+lane];
-        keep[lane]      = 1'b1;
+        beat.data[8*lane+:8] = bytes[8*index+lane];
+        beat.keep[lane]      = 1'b1;
       end
     end
+    return beat;
   endfunction
 
   function automatic bit [7:0] random_byte();

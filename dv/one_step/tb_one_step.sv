@@ -166,7 +166,7 @@ module tb_one_step;
     elt_axis_tx_t beat;
     beat        = '0;
     beat.tvalid = 1'b1;
-    frame_beat(frame, index, beat.tdata, beat.tkeep);
+    {beat.tkeep, beat.tdata} = frame_beat(frame, index);
     beat.tlast = index == beat_total - 1;
     beat.tuser = {1'($urandom), 1'($urandom), 32'($urandom)};
     return beat;

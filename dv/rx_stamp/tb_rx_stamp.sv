@@ -221,7 +221,7 @@ module tb_rx_stamp;
     elt_axis_rx_t beat;
     beat        = '0;
     beat.tvalid = 1'b1;
-    frame_beat(sent, index, beat.tdata, beat.tkeep);
+    {beat.tkeep, beat.tdata} = frame_beat(sent, index);
     beat.tlast = index == sent_beats - 1;
     beat.tuser = 1'($urandom);
     return beat;
