@@ -43,6 +43,27 @@ package elt_ptp_frames;
     int sequence_id;
   } ptp_view_t;
 
+  // Data and keep of one 8-byte beat of a frame, random past its end. They
+  // are kept two-state, because Verilator draws a random start value for a
+  // four-state call temporary and so shifts the bench's random stream.
+  typedef struct packed {
+    bit [7:0]  keep;
+    bit [63:0] data;
+  } beat_bytes_t;
+
+  function automatic beat_bytes_t frame_beat(input byte_q_t bytes, input int index);
+    beat_bytes_t beat;
+    beat.data = {$urandom, $urandom};
+    beat.keep = '0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (8 * index + lane < bytes.size()) begin
+        beat.data[8*lane+:8] = bytes[8*index+lane];
+        beat.keep[lane]      = 1'b1;
+      end
+    end
+    return beat;
+  endfunction
+
   function automatic bit [7:0] random_byte();
     return 8'($urandom);
   endfunction
@@ -201,4 +222,13 @@ package elt_ptp_frames;
     return spec;
   endfunction
 
+  // PTP over Ethernet and over UDP in a share (percent) of frames each, any
+  // other kind in the rest
+  function automatic frame_spec_t random_frame_spec(input int share, input bit rx_types);
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < share) return random_spec(FrameEthernet, rx_types);
+    if (pick < 2 * share) return random_spec(FrameUdp, rx_types);
+    return random_spec(frame_kind_e'($urandom_range(FrameVlan, FrameOther)), rx_types);
+  endfunction
 endpackage
