@@ -253,7 +253,7 @@ package elt_tb_pkg;
       add("TIME_SEC_LO", RegTimeSecLo, 0, 0, '1, 1);
       add("TIME_SEC_HI", RegTimeSecHi, 0, 0, '1, 1);
       add("TIME_FRAC", RegTimeFrac, 0, 0, '1, 1);
-      add("SET_NS", RegSetNs, 0, 32'h3FFF_FFFF);
+      add("SET_NS", RegSetNs, 0, 32'h3FFF_FFFF, 0, 0, SpecStepNs);
       add("SET_SEC_LO", RegSetSecLo, 0, '1);
       add("SET_SEC_HI", RegSetSecHi, 0, 32'hFFFF, 0, 1);
       add("STEP_NS", RegStepNs, 0, 32'h3FFF_FFFF, 0, 0, SpecStepNs);

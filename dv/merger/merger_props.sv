@@ -72,6 +72,9 @@ module elt_merger_props
     end else if (taken) begin
       have_last         <= 1'b1;
       epoch_seen[epoch] <= 1'b1;
+      // An epoch 8 away is dead, so its number is free for the epoch that
+      // reuses it after the 4-bit wrap
+      epoch_seen[epoch+4'd8] <= 1'b0;
     end
   end
 
