@@ -530,6 +530,50 @@
           ));
   endtask
 
+  // An arming read whose setup phase ends `offset` core edges after the edge
+  // at which the model applies the pending step. At a rising edge the model
+  // has ticked every edge before it, so the step applies m - 1 edges on,
+  // where m is the remaining lead in addend increments rounded up.
+  task automatic read_capture_at_step(int p, int offset, output int seen_offset);
+    longint    remaining;
+    longint    edges_left;
+    realtime   arming_edge;
+    bit [31:0] frame_id;
+    bit [31:0] ns_word;
+    bit [31:0] sec_low;
+    bit [31:0] sec_high;
+    real       period;
+    period = 1000.0 / CoreMhz;
+    forever begin
+      @(posedge clk);
+      if (phc.step_pending) begin
+        remaining  = StepLeadNf - phc.step_elapsed;
+        edges_left = (remaining + phc.last_increment - 1) / phc.last_increment;
+      end else begin
+        edges_left = 1 - $rtoi(($realtime - phc.step_applied_at) / period + 0.5);
+      end
+      if (edges_left - 2 + offset <= 0) break;
+    end
+    check(edges_left - 2 + offset == 0, $sformatf(
+          "arming read %0d edges from the step could not be placed", offset));
+    arming_edge = $realtime + period;
+    read_now(port_reg(p, PortTsFrameId), frame_id);
+    read_now(port_reg(p, PortTsNs), ns_word);
+    read_now(port_reg(p, PortTsSecLo), sec_low);
+    read_now(port_reg(p, PortTsSecHi), sec_high);
+    wait_step_done();
+    seen_offset = $rtoi((arming_edge - phc.step_applied_at) / period + (arming_edge >=
+                                                                        phc.step_applied_at ?
+                                                                        0.5 : -0.5));
+    check(frame_id == two_step_queue[p][0].frame_id, $sformatf(
+          "arming read %0d edges from a step: capture %08h, expected %08h",
+          seen_offset,
+          frame_id,
+          two_step_queue[p][0].frame_id
+          ));
+    two_step_check(p, frame_id, ns_word, sec_low, sec_high);
+  endtask
+
   task automatic test_probe_ts_fifo();
     bit [31:0] value;
     bit [31:0] frame_id;
@@ -633,6 +677,23 @@
     wait_step_done();
     check_time_read();
     while (two_step_queue[1].size() > 0) read_capture(1, "capture from before a -3 s step");
+
+    // Arming reads around the edge at which a step of 700 s either way
+    // applies: the seconds are exact either side
+    host_rdptr_hold = 1;
+    for (int offset = -3; offset <= 3; offset++) begin
+      int seen_offset;
+      make_captures(1, 1);
+      while (two_step_queue[1].size() > 1) read_capture(1, "capture ahead of the step read");
+      clear_status(32'h3);
+      if (offset % 2 == 0) step_request(64'd700, 32'd0);
+      else step_request(-64'sd700, 32'd0);
+      read_capture_at_step(1, offset, seen_offset);
+      check(seen_offset == offset, $sformatf("arming read planned %0d edges from the step, made %0d",
+                                             offset, seen_offset));
+      check_time_read();
+    end
+    host_rdptr_hold = 0;
 
     // A port reset leaves the queued captures in place
     make_captures(1, 3);
