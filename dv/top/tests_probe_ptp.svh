@@ -873,9 +873,21 @@
     wait_ns(3000.0);
     check_port_words("after the long steps");
 
-    // Steps back to back until the epoch has wrapped, under traffic
+    // Time near zero seconds, stepped back
+    time_write(64'd0, 32'd0);
+    wait_step_done();
+    calibrate_time();
+    timed_step(-64'sd1, 32'd999_998_500, "-1.5 us step at second 0");
+    read_time(seen, expected, valid);
+    check(seen.sec == 0, $sformatf("PHC at %s after the step at second 0", tb_str(seen)));
+    wait_ns(3000.0);
+
+    // Steps back to back until the epoch has wrapped, under traffic, with a
+    // slew at its ceiling running through them
+    write_reg(RegSlewRate, 32'd500);
+    write_reg(RegSlewOffset, 32'd25);
     steps = 0;
-    while (phc.epoch < 20) begin
+    while (phc.epoch < 26) begin
       if (steps % 2 == 0) timed_step(0, 32'd300, "+300 ns step of the run");
       else timed_step(-64'sd1, 32'd999_999_800, "-200 ns step of the run");
       steps++;
@@ -883,6 +895,11 @@
     read_reg(RegPhcStatus, value);
     check(value[3:0] == 4'(phc.epoch), $sformatf("PHC_STATUS epoch %0d after the wrap, model %0d",
                                                  value[3:0], phc.epoch % 16));
+    check(value[5] == (phc.slew_left != 0), $sformatf(
+          "PHC_STATUS %08h with %.3f ns of slew left in the model", value,
+          real'(phc.slew_left) / NfPerNsReal));
+    while (phc.slew_left != 0) cycles(100);
+    check_time_read();
     wait_ns(5000.0);
     check_port_words("after the epoch wrap");
     drain();
