@@ -238,6 +238,22 @@
   // Sync encapsulation on TX: -1 either, 0 Ethernet II, 1 UDP
   int sync_encap = -1;
 
+  // One-step Syncs sent with a nonzero correctionField, which the engine
+  // must replace. Some values carry out of every byte if added to. tshark
+  // decodes the field through a double, so every value stays within 2^52.
+  bit sync_correction_garbage = 0;
+
+  function automatic longint garbage_correction();
+    case (pick_in(0, 5))
+      0: return 64'hFFFF_FFFF_FFFF_FFFF;
+      1: return 64'h0000_0000_0000_FFFF;
+      2: return 64'h000F_FFFF_FFFF_F000;
+      3: return 64'hFFFF_FFFF_FFFF_F000;
+      4: return 64'h0000_0000_0001_0000;
+      default: return {16'h0, 16'($urandom), $urandom};
+    endcase
+  endfunction
+
   // A TX frame cut by a port reset is written to the pcap as far as it went
   bit record_cut_frames = 0;
 
@@ -305,6 +321,7 @@
       r.transport = pick_in(0, 1);
       r.minor_version = pick_in(0, 1);
       r.capture = (ptp_tx_mix == TxMixAll) && pick_in(0, 4) == 0;
+      if (sync_correction_garbage) r.correction = garbage_correction();
     end else if (choice < 62) begin
       r.two_step   = 1;
       r.origin_sec = 0;

@@ -804,6 +804,7 @@
     end
     ptp_tx_pct = 25;
     ptp_tx_mix = TxMixSyncs;
+    sync_correction_garbage = 1;
     set_rx_ptp(4, 20, 0);
     u_mem.set_latency(300);
     bring_up();
