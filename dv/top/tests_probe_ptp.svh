@@ -172,6 +172,10 @@
     write_reg(RegAddendInt, 32'h2);
     check_addend(ProbeAddendMax, 32'hFC7C_0000, 200, "base at its upper bound");
 
+    // ADDEND_FRAC alone changes nothing in force
+    write_reg(RegAddendFrac, 32'h1234_5678);
+    check_addend(ProbeAddendMax, 32'hFC7C_0000, 200, "ADDEND_FRAC written alone");
+
     // ADDEND_INT with no strobe still applies the merged base
     write_reg(RegFreqAdj, 32'h0);
     write_reg(RegAddendFrac, 32'hC71C_A1B7);
@@ -450,8 +454,16 @@
             first_servo_win[1]
             ));
     end
-    write_reg(RegServoCtrl, 32'h0);
     check_time_read();
+
+    // FREQ_ADJ is stored but not applied while the servo runs, and is put in
+    // force when the servo is disabled. The model applies every write, so no
+    // time is read after this.
+    write_reg(RegFreqAdj, 32'(500 * 65536));
+    check_addend(AddendNominal, minimal_build ? 500 * 65536 : 0, 200,
+                 "FREQ_ADJ written with the servo enabled");
+    write_reg(RegServoCtrl, 32'h0);
+    check_addend(AddendNominal, 500 * 65536, 200, "servo disabled after a FREQ_ADJ write");
     figure($sformatf("%s.steps_applied", tag), $sformatf("%0d", phc.steps_applied));
     figure($sformatf("%s.worst_time_read_ns", tag), $sformatf("%.3f", worst_time_read_ns));
   endtask
