@@ -878,6 +878,24 @@
     read_reg(port_reg(2, PortStatus), value);
     check(value[1:0] == 2'b11, $sformatf("port 2 status %08h after its return", value));
 
+    // Port 1 reset and port 0 disabled while a step is pending
+    clear_status(32'h3);
+    step_request(0, 32'd1500);
+    wait_ns(500.0);
+    port_rst_n[1] = 1'b0;
+    port_locked[1] = 0;
+    wait_ns(100.0);
+    port_rst_n[1] = 1'b1;
+    wait_ns(500.0);
+    write_reg(port_reg(0, PortCtrl), 0);
+    port_locked[0] = 0;
+    step_done_timed("step with port 1 reset and port 0 disabled after the request");
+    check_time_read();
+    wait_ns(1000.0);
+    write_reg(port_reg(0, PortCtrl), 1);
+    wait_locked(4'b0011, 300.0);
+    wait_included(has_rx ? 8'hFF : 8'h55);
+
     // Steps of hundreds of seconds with records, Syncs and RX events in
     // flight: every stamp keeps the seconds of its own epoch
     timed_step(64'd700, 32'd0, "+700 s step");
@@ -916,14 +934,11 @@
     wait_ns(5000.0);
     check_port_words("after the epoch wrap");
     drain();
-    check(sb.excl_records[3] > 0 && sb.incl_records[3] > 0, $sformatf(
-          "port 3: %0d exclusion and %0d inclusion records", sb.excl_records[3],
-          sb.incl_records[3]));
-    check(sb.excl_records[2] > 0 && sb.incl_records[2] > 0, $sformatf(
-          "port 2: %0d exclusion and %0d inclusion records", sb.excl_records[2],
-          sb.incl_records[2]));
-    for (int p = 0; p < 2; p++) begin
-      check(sb.excl_records[p] == 0, $sformatf("port %0d excluded during the steps", p));
+    // One inclusion at bring-up, then one exclusion and one inclusion each
+    for (int p = 0; p < NumPorts; p++) begin
+      check(sb.excl_records[p] == 1 && sb.incl_records[p] == 2, $sformatf(
+            "port %0d: %0d exclusion and %0d inclusion records, expected 1 and 2", p,
+            sb.excl_records[p], sb.incl_records[p]));
     end
     check(probe_early_done == 0, $sformatf("%0d STEP_DONE reads before T", probe_early_done));
     closing_checks(0, "probe_steps");
