@@ -309,6 +309,43 @@
           "time reads did not span the second: %0d before, %0d after", before_second,
           after_second));
 
+    // Every setting written away from its reset value, then a core reset
+    // alone, and every register read against its reset value
+    foreach (regs.list[i]) begin
+      elt_reg r = regs.list[i];
+      if (r.skip_bash || r.rw_mask == 0 || r.volatile_mask == 32'hFFFF_FFFF) continue;
+      write_reg(r.addr, $urandom | 32'h1);
+    end
+    write_reg(RegFreqAdj, 32'(-777 * 65536));
+    write_reg(RegAddendFrac, 32'h0);
+    write_reg(RegAddendInt, 32'h3);
+    step_request(0, 32'd5000);
+    cycles(150);
+    @(posedge clk);
+    rst_n = 1'b0;
+    cycles(20);
+    @(negedge clk);
+    rst_n = 1'b1;
+    regs.reset_mirror();
+    phc.reset();
+    @(posedge clk);
+    begin
+      logic [31:0] data;
+      bit          err;
+      u_apb.transfer(1'b0, ApbAddrWidth'(RegSlewRate), 32'h0, 4'h0, data, err, 1'b1);
+    end
+    foreach (regs.list[i]) begin
+      if (regs.list[i].volatile_mask != 32'hFFFF_FFFF) read_reg(regs.list[i].addr, value);
+    end
+    expect_reg(RegPhcStatus, 32'h0, "PHC_STATUS after the core reset");
+    expect_reg(RegStatus, 32'h0, "STATUS after the core reset");
+    check_addend(AddendNominal, 0, 0, "addend after the core reset");
+    read_reg(RegTimeNs, value);
+    expect_reg(RegTimeSecLo, 32'h0, "TIME_SEC_LO after the core reset");
+    expect_reg(RegTimeSecHi, 32'h0, "TIME_SEC_HI after the core reset");
+    cycles(2000);
+    expect_reg(RegPhcStatus, 32'h0, "PHC_STATUS 2000 cycles after the core reset");
+
     figure($sformatf("%s.worst_addend_error_lsb", tag), $sformatf("%.0f", probe_worst_addend_lsb));
     figure($sformatf("%s.reads_before_second", tag), $sformatf("%0d", before_second));
     figure($sformatf("%s.reads_after_second", tag), $sformatf("%0d", after_second));
