@@ -244,7 +244,9 @@
   bit sync_correction_garbage = 0;
 
   function automatic longint garbage_correction();
-    case (pick_in(0, 5))
+    int choice;
+    choice = pick_in(0, 5);
+    case (choice)
       0: return 64'hFFFF_FFFF_FFFF_FFFF;
       1: return 64'h0000_0000_0000_FFFF;
       2: return 64'h000F_FFFF_FFFF_F000;

@@ -70,8 +70,8 @@ module elt_merger_props
       have_last  <= 1'b0;
       epoch_seen <= '0;
     end else if (taken) begin
-      have_last         <= 1'b1;
-      epoch_seen[epoch] <= 1'b1;
+      have_last              <= 1'b1;
+      epoch_seen[epoch]      <= 1'b1;
       // An epoch 8 away is dead, so its number is free for the epoch that
       // reuses it after the 4-bit wrap
       epoch_seen[epoch+4'd8] <= 1'b0;

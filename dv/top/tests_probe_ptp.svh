@@ -24,8 +24,8 @@
   task automatic expect_reg(int unsigned addr, bit [31:0] expected, string what);
     bit [31:0] value;
     read_reg(addr, value);
-    check(value == expected, $sformatf("%s: %03h reads %08h, expected %08h", what, addr, value,
-                                       expected));
+    check(value == expected, $sformatf(
+          "%s: %03h reads %08h, expected %08h", what, addr, value, expected));
   endtask
 
   // The effective addend against base + round(base x adj x 2^-16 x 10^-6),
@@ -33,13 +33,13 @@
   real probe_worst_addend_lsb;
 
   task automatic check_addend(longint base, int adj, int wait_cycles, string what);
-    bit [31:0] frac;
-    bit [31:0] whole;
-    bit [31:0] status;
-    longint    seen;
-    longint    expected;
-    real       exact;
-    real       error;
+    bit     [31:0] frac;
+    bit     [31:0] whole;
+    bit     [31:0] status;
+    longint        seen;
+    longint        expected;
+    real           exact;
+    real           error;
     cycles(wait_cycles);
     read_reg(RegAddendCurFrac, frac);
     read_reg(RegAddendCurInt, whole);
@@ -58,8 +58,8 @@
           base,
           adj
           ));
-    check(!status[6], $sformatf("%s: rate unit still busy %0d cycles after the write", what,
-                                wait_cycles));
+    check(!status[6], $sformatf(
+          "%s: rate unit still busy %0d cycles after the write", what, wait_cycles));
   endtask
 
   // Waits until the model's PHC is at or past ns within second sec, and
@@ -76,10 +76,10 @@
   int  probe_early_done;
 
   task automatic step_done_timed(string what, real timeout_us = 20.0);
-    bit [31:0] value;
-    realtime   limit;
-    realtime   setup_edge;
-    int        pending_epoch;
+    bit      [31:0] value;
+    realtime        limit;
+    realtime        setup_edge;
+    int             pending_epoch;
     limit = $realtime + timeout_us * 1000.0;
     pending_epoch = phc.epoch;
     do begin
@@ -88,8 +88,8 @@
       if (value[StatusStepDone]) begin
         if (phc.epoch == pending_epoch || setup_edge < phc.step_applied_at - 0.5) begin
           probe_early_done++;
-          check(0, $sformatf("%s: STEP_DONE read at %.1f ns, before the PHC reached T", what,
-                             setup_edge));
+          check(0, $sformatf(
+                "%s: STEP_DONE read at %.1f ns, before the PHC reached T", what, setup_edge));
         end else if (setup_edge - phc.step_applied_at > probe_worst_done_ns) begin
           probe_worst_done_ns = setup_edge - phc.step_applied_at;
         end
@@ -98,8 +98,8 @@
     check(value[StatusStepDone], $sformatf("%s: no STEP_DONE within %.0f us", what, timeout_us));
     read_reg(RegPhcStatus, value);
     check(!value[4], $sformatf("%s: step still pending after STEP_DONE", what));
-    check(value[3:0] == 4'(phc.epoch), $sformatf("%s: PHC_STATUS epoch %0d, model %0d", what,
-                                                 value[3:0], phc.epoch % 16));
+    check(value[3:0] == 4'(phc.epoch), $sformatf(
+          "%s: PHC_STATUS epoch %0d, model %0d", what, value[3:0], phc.epoch % 16));
     clear_status(32'h3);
   endtask
 
@@ -108,14 +108,14 @@
   // ---------------------------------------------------------------------------
 
   task automatic test_probe_regs();
-    string     tag;
-    bit [31:0] value;
-    bit [31:0] frac_word;
-    tb_time_t  seen;
-    tb_time_t  expected;
-    bit        valid;
-    int        before_second;
-    int        after_second;
+    string           tag;
+    bit       [31:0] value;
+    bit       [31:0] frac_word;
+    tb_time_t        seen;
+    tb_time_t        expected;
+    bit              valid;
+    int              before_second;
+    int              after_second;
     tag = minimal_build ? "probe_regs_minimal" : "probe_regs";
     probe_worst_addend_lsb = 0.0;
     reset_all();
@@ -206,8 +206,8 @@
     check(value[5], $sformatf("PHC_STATUS %08h without a slew after SLEW_OFFSET", value));
     wait_ns(12_000.0);
     read_reg(RegPhcStatus, value);
-    check(!value[5], $sformatf("PHC_STATUS %08h: a 5 ns slew at 500 ppm still active after 12 us",
-                               value));
+    check(!value[5], $sformatf(
+          "PHC_STATUS %08h: a 5 ns slew at 500 ppm still active after 12 us", value));
     check_time_read();
     write_reg(RegSlewRate, 32'd100);
 
@@ -306,8 +306,8 @@
       if (shadow.sec == 64'd7000) after_second++;
     end
     check(before_second > 0 && after_second > 0, $sformatf(
-          "time reads did not span the second: %0d before, %0d after", before_second,
-          after_second));
+          "time reads did not span the second: %0d before, %0d after", before_second, after_second
+          ));
 
     // Every setting written away from its reset value, then a core reset
     // alone, and every register read against its reset value
@@ -381,8 +381,8 @@
     int              epoch_before;
     string           what;
     realtime         limit;
-    what = $sformatf("%s %0d cycles after the servo sample", time_kind ? "time write" : "step",
-                     gap);
+    what =
+        $sformatf("%s %0d cycles after the servo sample", time_kind ? "time write" : "step", gap);
     tolerance = time_kind ? 3.0 : 0.5;
     epoch_before = phc.epoch;
     clear_status(32'h3);
@@ -423,16 +423,22 @@
     check((host_error > -tolerance && host_error < tolerance) || servo_won, $sformatf(
           "%s: PHC %s, host's request gives %s, servo's step gives %s",
           what,
-          tb_str(seen),
-          tb_str(model),
-          tb_str(servo_result)
+          tb_str(
+              seen
+          ),
+          tb_str(
+              model
+          ),
+          tb_str(
+              servo_result
+          )
           ));
     if (minimal_build) begin
       check(!servo_won && !value[StatusStepRefused], $sformatf(
             "%s: STATUS %08h, servo won %0b in a build without the servo", what, value, servo_won));
     end else begin
-      check(value[StatusStepRefused], $sformatf("%s: STATUS %08h without STEP_REFUSED", what,
-                                                value));
+      check(value[StatusStepRefused], $sformatf("%s: STATUS %08h without STEP_REFUSED", what, value
+            ));
     end
     // A servo win moves the model onto the servo's step, which says nothing
     // about how the PHC takes a time write
@@ -478,8 +484,8 @@
                 ));
         end
       end
-      figure($sformatf("%s.%s_first_servo_win_gap", tag, kind ? "time_write" : "step"),
-             $sformatf("%0d", first_servo_win[kind]));
+      figure($sformatf("%s.%s_first_servo_win_gap", tag, kind ? "time_write" : "step"), $sformatf(
+             "%0d", first_servo_win[kind]));
     end
     if (minimal_build) begin
       check(servo_wins[0] == 0 && servo_wins[1] == 0, "a servo step applied without the servo");
@@ -555,9 +561,10 @@
       check(0, $sformatf("%s: port %0d has no capture in the model", what, p));
       return;
     end
-    check(frame_id == two_step_queue[p][0].frame_id, $sformatf(
-          "%s: port %0d capture %08h, expected %08h", what, p, frame_id,
-          two_step_queue[p][0].frame_id));
+    check(
+        frame_id == two_step_queue[p][0].frame_id, $sformatf(
+        "%s: port %0d capture %08h, expected %08h", what, p, frame_id, two_step_queue[p][0].frame_id
+        ));
     two_step_check(p, frame_id, ns_word, sec_low, sec_high);
   endtask
 
@@ -584,14 +591,14 @@
   // has ticked every edge before it, so the step applies m - 1 edges on,
   // where m is the remaining lead in addend increments rounded up.
   task automatic read_capture_at_step(int p, int offset, output int seen_offset);
-    longint    remaining;
-    longint    edges_left;
-    realtime   arming_edge;
-    bit [31:0] frame_id;
-    bit [31:0] ns_word;
-    bit [31:0] sec_low;
-    bit [31:0] sec_high;
-    real       period;
+    longint         remaining;
+    longint         edges_left;
+    realtime        arming_edge;
+    bit      [31:0] frame_id;
+    bit      [31:0] ns_word;
+    bit      [31:0] sec_low;
+    bit      [31:0] sec_high;
+    real            period;
     period = 1000.0 / CoreMhz;
     forever begin
       @(posedge clk);
@@ -738,8 +745,8 @@
       if (offset % 2 == 0) step_request(64'd700, 32'd0);
       else step_request(-64'sd700, 32'd0);
       read_capture_at_step(1, offset, seen_offset);
-      check(seen_offset == offset, $sformatf("arming read planned %0d edges from the step, made %0d",
-                                             offset, seen_offset));
+      check(seen_offset == offset, $sformatf(
+            "arming read planned %0d edges from the step, made %0d", offset, seen_offset));
       check_time_read();
     end
     host_rdptr_hold = 0;
@@ -749,7 +756,7 @@
     expect_fill(1, two_step_queue[1].size(), 0, "before the port reset");
     port_rst_n[1] = 1'b0;
     wait_ns(80.0);
-    port_rst_n[1] = 1'b1;
+    port_rst_n[1]  = 1'b1;
     port_locked[1] = 0;
     wait_ns(1000.0);
     expect_fill(1, two_step_queue[1].size(), 0, "after the port reset");
@@ -778,7 +785,7 @@
     traffic_on[1] = 1;
     while (phc.now.sec < 2048) @(posedge clk);
     before_wrap = two_step_reads + two_step_queue[1].size() - before_wrap;
-    after_wrap = two_step_reads + two_step_queue[1].size();
+    after_wrap  = two_step_reads + two_step_queue[1].size();
     wait_ns(8000.0);
     traffic_on[1] = 0;
     while (!engine_idle(1)) cycles(8);
@@ -787,16 +794,16 @@
     two_step_service = 0;
     for (int i = 0; i < 4; i++) two_step_poll(1);
     after_wrap = two_step_reads - after_wrap;
-    check(two_step_queue[1].size() == 0, $sformatf("%0d captures near the wrap never read",
-                                                   two_step_queue[1].size()));
+    check(two_step_queue[1].size() == 0, $sformatf(
+          "%0d captures near the wrap never read", two_step_queue[1].size()));
     check(before_wrap >= 3 && after_wrap >= 3, $sformatf(
           "%0d captures before the 2048 s wrap and %0d after it", before_wrap, after_wrap));
     check(two_step_dropped == dropped, $sformatf(
           "%0d captures near the wrap dropped", two_step_dropped - dropped));
     expect_fill(1, 0, 0, "after the captures near the wrap");
     read_reg(RegStatus, value);
-    check(!value[StatusTsOverflow], $sformatf("STATUS %08h after the captures near the wrap",
-                                              value));
+    check(!value[StatusTsOverflow], $sformatf("STATUS %08h after the captures near the wrap", value
+          ));
     figure("probe_ts_fifo.captures_before_wrap", $sformatf("%0d", before_wrap));
     figure("probe_ts_fifo.captures_after_wrap", $sformatf("%0d", after_wrap));
     drain();
@@ -835,17 +842,16 @@
       check(streams[2*p+:2] == (has_rx ? 2'b11 : 2'b01), $sformatf(
             "%s: STREAM_INCL %08h for port %0d", what, streams, p));
       check(error[31:23] == '0 || error[31:23] == '1, $sformatf(
-            "%s: port %0d PORT_PHASE_ERR %08h is not a sign-extended 24-bit word", what, p,
-            error));
+            "%s: port %0d PORT_PHASE_ERR %08h is not a sign-extended 24-bit word", what, p, error));
     end
   endtask
 
   task automatic test_probe_steps();
-    bit [31:0] value;
-    tb_time_t  seen;
-    tb_time_t  expected;
-    bit        valid;
-    int        steps;
+    bit       [31:0] value;
+    tb_time_t        seen;
+    tb_time_t        expected;
+    bit              valid;
+    int              steps;
     speculative_pct = 100;
     for (int p = 0; p < NumPorts; p++) begin
       ready_low_pct[p] = 10;
@@ -867,8 +873,8 @@
     wait_model_ns(1001, 999_996_500, "request 3.5 us before the second");
     timed_step(0, 32'd2000, "+2 us step across the second");
     read_time(seen, expected, valid);
-    check(seen.sec == 64'd1002, $sformatf("PHC at %s after the step across the second",
-                                          tb_str(seen)));
+    check(seen.sec == 64'd1002, $sformatf("PHC at %s after the step across the second", tb_str(seen)
+          ));
 
     // T after the second, the stepped time back before it
     time_write(64'd1003, 32'd999_990_000);
@@ -889,8 +895,8 @@
     time_write(64'd4000, 32'd0);
     cycles(8);
     read_reg(RegStatus, value);
-    check(value[StatusStepRefused], $sformatf("STATUS %08h after a time write during a step",
-                                              value));
+    check(value[StatusStepRefused], $sformatf("STATUS %08h after a time write during a step", value
+          ));
     step_done_timed("step with a refused time write behind it");
     check_time_read();
     wait_ns(2000.0);
@@ -905,7 +911,7 @@
     wait_included(has_rx ? 8'hFF : 8'h55);
 
     // Port 2 held in reset through a step
-    port_rst_n[2] = 1'b0;
+    port_rst_n[2]  = 1'b0;
     port_locked[2] = 0;
     wait_ns(200.0);
     timed_step(-64'sd1, 32'd999_999_100, "-900 ns step with port 2 in reset");
@@ -919,7 +925,7 @@
     clear_status(32'h3);
     step_request(0, 32'd1500);
     wait_ns(500.0);
-    port_rst_n[1] = 1'b0;
+    port_rst_n[1]  = 1'b0;
     port_locked[1] = 0;
     wait_ns(100.0);
     port_rst_n[1] = 1'b1;
@@ -961,11 +967,13 @@
       steps++;
     end
     read_reg(RegPhcStatus, value);
-    check(value[3:0] == 4'(phc.epoch), $sformatf("PHC_STATUS epoch %0d after the wrap, model %0d",
-                                                 value[3:0], phc.epoch % 16));
+    check(value[3:0] == 4'(phc.epoch), $sformatf(
+          "PHC_STATUS epoch %0d after the wrap, model %0d", value[3:0], phc.epoch % 16));
     check(value[5] == (phc.slew_left != 0), $sformatf(
-          "PHC_STATUS %08h with %.3f ns of slew left in the model", value,
-          real'(phc.slew_left) / NfPerNsReal));
+          "PHC_STATUS %08h with %.3f ns of slew left in the model",
+          value,
+          real'(phc.slew_left) / NfPerNsReal
+          ));
     while (phc.slew_left != 0) cycles(100);
     check_time_read();
     wait_ns(5000.0);
@@ -974,8 +982,11 @@
     // One inclusion at bring-up, then one exclusion and one inclusion each
     for (int p = 0; p < NumPorts; p++) begin
       check(sb.excl_records[p] == 1 && sb.incl_records[p] == 2, $sformatf(
-            "port %0d: %0d exclusion and %0d inclusion records, expected 1 and 2", p,
-            sb.excl_records[p], sb.incl_records[p]));
+            "port %0d: %0d exclusion and %0d inclusion records, expected 1 and 2",
+            p,
+            sb.excl_records[p],
+            sb.incl_records[p]
+            ));
     end
     check(probe_early_done == 0, $sformatf("%0d STEP_DONE reads before T", probe_early_done));
     closing_checks(0, "probe_steps");
