@@ -900,10 +900,12 @@
       what = $sformatf("pcap frame %0d (port %0d, frame %08h)", field[0], entry.port,
                        entry.sof.frame_id);
 
-      // The capture time is the true line time, to the nanosecond
+      // The capture time is the true line time, to the nanosecond. A pcap
+      // record header keeps only the low 32 bits of the seconds.
       capture_time = tb_make(field[1], field[2], 0);
       check(
-          field[1] == entry.sof.line_time.sec && field[2] == entry.sof.line_time.nf / NfPerNs,
+          field[1] == (entry.sof.line_time.sec & 64'hFFFF_FFFF) &&
+              field[2] == entry.sof.line_time.nf / NfPerNs,
           $sformatf(
           "%s: capture time %s, written %s", what, tb_str(capture_time), tb_str(entry.sof.line_time)
           ));

@@ -287,8 +287,8 @@
     check(value[15:0] == 16'(seen.sec >> 32) && value[19:16] == 4'(phc.epoch), $sformatf(
           "TIME_SEC_HI %08h 600 cycles after TIME_NS", value));
 
-    // Back-to-back time reads across a second boundary
-    time_write(64'd6999, 32'd999_996_000);
+    // Back-to-back time reads across the carry into second bit 32
+    time_write(64'h0000_FFFF_FFFF, 32'd999_996_000);
     wait_step_done();
     calibrate_time();
     before_second = 0;
@@ -302,8 +302,8 @@
       difference = tb_diff_ns(shadow, model);
       check(anchored && difference > -0.5 && difference < 0.5, $sformatf(
             "time read near the second: %s, model %s", tb_str(shadow), tb_str(model)));
-      if (shadow.sec == 64'd6999) before_second++;
-      if (shadow.sec == 64'd7000) after_second++;
+      if (shadow.sec == 64'h0_FFFF_FFFF) before_second++;
+      if (shadow.sec == 64'h1_0000_0000) after_second++;
     end
     check(before_second > 0 && after_second > 0, $sformatf(
           "time reads did not span the second: %0d before, %0d after", before_second, after_second
@@ -772,10 +772,11 @@
     while (two_step_queue[1].size() > 0) read_capture(1, "capture after the port returned");
 
     // Captures on both sides of the 1,024 s wrap of their 10-bit seconds,
-    // read by the host as they come, one frame every 0.55 us or more
+    // which is also the carry into second bit 32, read by the host as they
+    // come, one frame every 0.55 us or more
     gap_min[1] = 200;
     gap_max[1] = 240;
-    time_write(64'd2047, 32'd999_994_000);
+    time_write(64'h0_FFFF_FFFF, 32'd999_994_000);
     wait_step_done();
     calibrate_time();
     before_wrap = two_step_reads;
@@ -783,7 +784,7 @@
     two_step_port_pct[1] = 100;
     two_step_service = 1;
     traffic_on[1] = 1;
-    while (phc.now.sec < 2048) @(posedge clk);
+    while (phc.now.sec < 64'h1_0000_0000) @(posedge clk);
     before_wrap = two_step_reads + two_step_queue[1].size() - before_wrap;
     after_wrap  = two_step_reads + two_step_queue[1].size();
     wait_ns(8000.0);
@@ -797,7 +798,7 @@
     check(two_step_queue[1].size() == 0, $sformatf(
           "%0d captures near the wrap never read", two_step_queue[1].size()));
     check(before_wrap >= 3 && after_wrap >= 3, $sformatf(
-          "%0d captures before the 2048 s wrap and %0d after it", before_wrap, after_wrap));
+          "%0d captures before second 2^32 and %0d after it", before_wrap, after_wrap));
     check(two_step_dropped == dropped, $sformatf(
           "%0d captures near the wrap dropped", two_step_dropped - dropped));
     expect_fill(1, 0, 0, "after the captures near the wrap");
@@ -955,6 +956,24 @@
     read_time(seen, expected, valid);
     check(seen.sec == 0, $sformatf("PHC at %s after the step at second 0", tb_str(seen)));
     wait_ns(3000.0);
+
+    // Seconds carrying into bit 32 and into bit 47 under traffic, and a step
+    // back across bit 32
+    time_write(64'h0000_FFFF_FFFF, 32'd999_990_000);
+    wait_step_done();
+    calibrate_time();
+    wait_ns(12_000.0);
+    read_time(seen, expected, valid);
+    check(seen.sec == 64'h1_0000_0000, $sformatf("PHC at %s after second 2^32 - 1", tb_str(seen)));
+    timed_step(-64'sd1, 32'd0, "-1 s step back across second 2^32");
+    wait_ns(3000.0);
+    time_write(64'h7FFF_FFFF_FFFF, 32'd999_990_000);
+    wait_step_done();
+    calibrate_time();
+    wait_ns(12_000.0);
+    read_time(seen, expected, valid);
+    check(seen.sec == 64'h8000_0000_0000, $sformatf("PHC at %s after second 2^47 - 1", tb_str(seen)
+          ));
 
     // Steps back to back until the epoch has wrapped, under traffic, with a
     // slew at its ceiling running through them
