@@ -5,6 +5,8 @@
 // reciprocal of 2^16 x 10^6, the second multiplies that by the addend base.
 // A frequency job returns the rounded adjustment and the new addend, a slew
 // job returns the truncated extra, so a slew never exceeds its programmed rate.
+// A new frequency word is reached in steps of 32 ppm, one job each, and while
+// steps remain the adjustment given to the ports runs ahead of the addend.
 module elt_phc_rate
   import elt_pkg::*;
 #(
@@ -39,7 +41,14 @@ module elt_phc_rate
   localparam int unsigned AccWidth = 43;
   localparam int unsigned RoundShift = RecipShift - FreqWidth - QuotWidth;
   localparam int unsigned CountWidth = 6;
+  localparam int unsigned DiffWidth = FreqWidth + 1;
   localparam int unsigned PpmScaleShift = 16;
+
+  // Ramp, one step of 2^21 (32 ppm) every 80 cycles. A port adopts a new trim
+  // about 1.5 marker periods after the core reads the rate, so the rate the
+  // ports are given leads by that much ramp, 4.3 steps at the nominal base.
+  localparam int unsigned RampShift = 21;
+  localparam logic [AccWidth-1:0] RampLead = AccWidth'(1_638_400);
 
   // Low term bits held ready in a register
   localparam int unsigned TermLow = 15;
@@ -50,7 +59,9 @@ module elt_phc_rate
     StScale,
     StApply,
     StRound,
+    StLead,
     StSum,
+    StUnlead,
     StFinish
   } rate_state_e;
 
@@ -58,6 +69,10 @@ module elt_phc_rate
   logic                         job_slew_q;
   logic                         freq_req_q;
   logic                         slew_req_q;
+  logic                         ramp_req_q;
+  logic                         lead_on_q;
+  logic                         lead_down_q;
+  logic        [ FreqWidth-1:0] word_q;
   logic        [CountWidth-1:0] count_q;
   logic                         last_q;
   logic signed [  AccWidth-1:0] acc_q;
@@ -70,10 +85,12 @@ module elt_phc_rate
   logic                         use_recip;
   logic                         use_base;
   logic                         use_round;
+  logic                         use_lead;
   logic                         use_invert;
   logic                         recip_q;
   logic                         base_q;
   logic                         round_q;
+  logic                         lead_q;
   logic                         invert_q;
   logic                         negate_q;
   logic                         negate;
@@ -82,11 +99,31 @@ module elt_phc_rate
   logic        [   TermLow-1:0] term_low_d;
   logic        [   TermLow-1:0] term_low_q;
   logic                         abort;
+  logic signed [ DiffWidth-1:0] word_diff;
+  logic                         word_near_q;
+  logic                         word_down_q;
+  logic        [ FreqWidth-1:0] word_next;
+  logic                         ramp_due_q;
 
-  // Job selection, frequency first
-  assign start      = (state_q == StIdle) && (freq_req_q || slew_req_q);
-  assign start_slew = !freq_req_q;
-  assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : freq_adj;
+  // Next word of the ramp. It takes freq_adj once that is at most one step
+  // away. The comparison is registered, because freq_adj arrives late. A job
+  // starts at least a cycle after freq_adj or word_q last moved, so it sees
+  // a current comparison.
+  assign word_diff = DiffWidth'($signed(freq_adj)) - DiffWidth'($signed(word_q));
+
+  always_comb begin
+    word_next = freq_adj;
+    if (!word_near_q) begin
+      word_next[FreqWidth-1:RampShift] = word_q[FreqWidth-1:RampShift]
+          + (word_down_q ? '1 : (FreqWidth - RampShift)'(1));
+      word_next[RampShift-1:0] = word_q[RampShift-1:0];
+    end
+  end
+
+  // Job selection: a new word first, then a slew, then the ramp's next step
+  assign start      = (state_q == StIdle) && (freq_req_q || slew_req_q || ramp_req_q) && !freq_load;
+  assign start_slew = !freq_req_q && slew_req_q;
+  assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : word_next;
 
   // Term of the next step. The top bit of each multiplier has negative
   // weight. The rounding and the final add to the base use the same adder.
@@ -96,6 +133,7 @@ module elt_phc_rate
     use_recip = 1'b0;
     use_base = 1'b0;
     use_round = 1'b0;
+    use_lead = 1'b0;
     use_invert = 1'b0;
     case (state_q)
       StIdle:  use_recip = start && start_word[0];
@@ -115,7 +153,15 @@ module elt_phc_rate
           use_invert = mult_q[1] && next_last;
         end
       end
-      StRound: use_base = 1'b1;
+      StRound: begin
+        use_lead   = lead_on_q && !job_slew_q;
+        use_invert = use_lead && lead_down_q;
+      end
+      StLead:  use_base = 1'b1;
+      StSum: begin
+        use_lead   = lead_on_q && !job_slew_q;
+        use_invert = use_lead && !lead_down_q;
+      end
       default: ;
     endcase
   end
@@ -169,7 +215,8 @@ module elt_phc_rate
     term = AccWidth'(term_low_q);
     term[AccWidth-1:TermLow] = ({(AccWidth - TermLow) {recip_q}} & (AccWidth - TermLow)'(Recip >> TermLow))
                              | ({(AccWidth - TermLow) {base_q}} & (AccWidth - TermLow)'(addend_base >> TermLow))
-                             | ({(AccWidth - TermLow) {round_q}} & RoundHalf[AccWidth-1:TermLow]);
+                             | ({(AccWidth - TermLow) {round_q}} & RoundHalf[AccWidth-1:TermLow])
+                             | ({(AccWidth - TermLow) {lead_q}} & RampLead[AccWidth-1:TermLow]);
     term[AccWidth-1:TermLow] = term[AccWidth-1:TermLow] ^ {(AccWidth - TermLow) {invert_q}};
     negate = negate_q;
     sum = add_lookahead(acc_q, term, negate);
@@ -179,6 +226,14 @@ module elt_phc_rate
     term_low_q <= term_low_d;
   end
 
+  logic finish;
+  logic freq_done;
+  logic slew_done;
+
+  assign finish    = (state_q == StFinish) && !abort;
+  assign freq_done = finish && !job_slew_q;
+  assign slew_done = finish && job_slew_q;
+
   // A frequency load restarts any job, a slew load restarts a slew job. The
   // new word then lands within one job time, and a slew extra is never taken
   // from a base that changed under it.
@@ -186,23 +241,31 @@ module elt_phc_rate
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= StIdle;
-      job_slew_q <= 1'b0;
-      freq_req_q <= 1'b1;
-      slew_req_q <= 1'b0;
-      count_q    <= '0;
-      last_q     <= 1'b0;
-      slew_valid <= 1'b0;
-      recip_q    <= 1'b0;
-      base_q     <= 1'b0;
-      round_q    <= 1'b0;
-      invert_q   <= 1'b0;
-      negate_q   <= 1'b0;
+      state_q     <= StIdle;
+      job_slew_q  <= 1'b0;
+      freq_req_q  <= 1'b1;
+      slew_req_q  <= 1'b0;
+      ramp_req_q  <= 1'b0;
+      ramp_due_q  <= 1'b0;
+      word_near_q <= 1'b1;
+      word_down_q <= 1'b0;
+      lead_on_q   <= 1'b0;
+      lead_down_q <= 1'b0;
+      count_q     <= '0;
+      last_q      <= 1'b0;
+      slew_valid  <= 1'b0;
+      recip_q     <= 1'b0;
+      base_q      <= 1'b0;
+      round_q     <= 1'b0;
+      lead_q      <= 1'b0;
+      invert_q    <= 1'b0;
+      negate_q    <= 1'b0;
     end else begin
       slew_valid <= 1'b0;
       recip_q    <= use_recip && !abort;
       base_q     <= use_base && !abort;
       round_q    <= use_round && !abort;
+      lead_q     <= use_lead && !abort;
       invert_q   <= use_invert && !abort;
       negate_q   <= use_invert && !abort;
 
@@ -217,6 +280,15 @@ module elt_phc_rate
       end else if (start && start_slew) begin
         slew_req_q <= 1'b0;
       end
+      word_near_q <= (word_diff[DiffWidth-1:RampShift] == '0) || (&word_diff[DiffWidth-1:RampShift])
+          || (word_diff == DiffWidth'(1 << RampShift));
+      word_down_q <= word_diff[DiffWidth-1];
+      ramp_due_q <= freq_done && lead_on_q;
+      if (ramp_due_q) begin
+        ramp_req_q <= 1'b1;
+      end else if (start && !start_slew) begin
+        ramp_req_q <= 1'b0;
+      end
 
       if (abort) begin
         state_q <= StIdle;
@@ -228,6 +300,10 @@ module elt_phc_rate
               job_slew_q <= start_slew;
               count_q    <= '0;
               last_q     <= 1'b0;
+              if (!start_slew) begin
+                lead_on_q   <= !word_near_q;
+                lead_down_q <= word_down_q;
+              end
             end
           end
 
@@ -250,9 +326,13 @@ module elt_phc_rate
             end
           end
 
-          StRound: state_q <= StSum;
+          StRound: state_q <= StLead;
 
-          StSum: state_q <= StFinish;
+          StLead: state_q <= StSum;
+
+          StSum: state_q <= StUnlead;
+
+          StUnlead: state_q <= StFinish;
 
           StFinish: begin
             state_q <= StIdle;
@@ -272,7 +352,8 @@ module elt_phc_rate
   logic datapath_write;
   logic datapath_clk;
 
-  assign datapath_write = start || (!abort && (state_q inside {StScale, StApply, StRound, StSum}));
+  assign datapath_write = start || (!abort && (state_q inside {StScale, StApply, StRound, StLead,
+                                                                StSum, StUnlead}));
 
   elt_clock_gate u_datapath_gate (
     .clk        (clk),
@@ -300,6 +381,7 @@ module elt_phc_rate
         mult_q <= QuotWidth'(acc_q);
         acc_q  <= sum;
       end
+      StLead, StUnlead: acc_q <= sum;
       default: begin
         acc_q  <= '0;
         mult_q <= QuotWidth'(start_word);
@@ -308,15 +390,8 @@ module elt_phc_rate
   end
 
   // Results, each in its own clock-gated bank
-  logic finish;
-  logic freq_done;
-  logic slew_done;
   logic freq_clk;
   logic slew_clk;
-
-  assign finish    = (state_q == StFinish) && !abort;
-  assign freq_done = finish && !job_slew_q;
-  assign slew_done = finish && job_slew_q;
 
   elt_clock_gate u_freq_gate (
     .clk        (clk),
@@ -332,17 +407,22 @@ module elt_phc_rate
     .gated_clk  (slew_clk)
   );
 
-  // The adjustment is below 3.3% of the base, so only the top can overflow
+  // The adjustment is below 3.3% of the base, so only the top can overflow.
+  // The word of the job is still word_next here, because a new word aborts.
   always_ff @(posedge freq_clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_addend <= CoreAddendNominal;
       freq_offset <= '0;
-    end else if (acc_q[AddendWidth]) begin
-      freq_addend <= '1;
-      freq_offset <= AdjustWidth'({AddendWidth{1'b1}}) - AdjustWidth'(addend_base);
+      word_q      <= '0;
     end else begin
-      freq_addend <= acc_q[AddendWidth-1:0];
-      freq_offset <= AdjustWidth'(mult_q);
+      word_q <= word_next;
+      if (acc_q[AddendWidth]) begin
+        freq_addend <= '1;
+        freq_offset <= AdjustWidth'({AddendWidth{1'b1}}) - AdjustWidth'(addend_base);
+      end else begin
+        freq_addend <= acc_q[AddendWidth-1:0];
+        freq_offset <= AdjustWidth'(mult_q);
+      end
     end
   end
 
@@ -351,10 +431,10 @@ module elt_phc_rate
     slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
   end
 
-  assign busy = (state_q != StIdle) || freq_req_q || slew_req_q;
+  assign busy = (state_q != StIdle) || freq_req_q || slew_req_q || ramp_req_q || ramp_due_q;
 
 `ifndef SYNTHESIS
-  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 3;
+  localparam int unsigned JobCycles = FreqWidth + QuotWidth + 5;
   logic [CountWidth+1:0] job_cycles_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

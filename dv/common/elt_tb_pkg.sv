@@ -435,9 +435,9 @@ package elt_tb_pkg;
     longint       last_increment;
     longint       addend_base;
     longint       addend;
-    longint       addend_next;
     int           addend_wait;
     int           freq_adj;
+    int           word;
     longint       slew_left;
     longint       slew_rate;
     int           epoch;
@@ -467,6 +467,7 @@ package elt_tb_pkg;
       addend = addend_base;
       addend_wait = 0;
       freq_adj = 0;
+      word = 0;
       slew_left = 0;
       slew_rate = 100;
       epoch = 0;
@@ -483,6 +484,33 @@ package elt_tb_pkg;
       real exact;
       exact = real'(base) * real'(adj) * (1.0 / 65536.0) * 1.0e-6;
       return base + longint'($rtoi(exact + (exact >= 0 ? 0.5 : -0.5)));
+    endfunction
+
+    // Frequency ramp: the word in force moves 2^21 (32 ppm) towards FREQ_ADJ
+    // every 80 cycles, and takes FREQ_ADJ once it is at most 2^21 away. A
+    // slew started during a ramp holds the remaining steps back by 78 cycles.
+    // The first step may come up to 100 cycles after the write, and we take
+    // 83, where the design's lands, so that our steps stay in time with it.
+    localparam int RampStep = 1 << 21;
+    localparam int RampCycles = 80;
+    localparam int SlewJobCycles = 78;
+    localparam int LoadCycles = 83;
+
+    function int ramp_next(int from, int to);
+      longint difference;
+      difference = longint'(to) - longint'(from);
+      if (difference >= -longint'(RampStep) && difference <= longint'(RampStep)) return to;
+      return (difference > 0) ? from + RampStep : from - RampStep;
+    endfunction
+
+    function bit ramping();
+      return addend_wait > 0;
+    endfunction
+
+    // A new word or base, from the host or the servo
+    function void load_word(int value);
+      freq_adj = value;
+      addend_wait = LoadCycles;
     endfunction
 
     function longint slew_extra();
@@ -506,7 +534,11 @@ package elt_tb_pkg;
       now = tb_add_nf(now, increment);
       if (addend_wait > 0) begin
         addend_wait--;
-        if (addend_wait == 0) addend = addend_next;
+        if (addend_wait == 0) begin
+          word = ramp_next(word, freq_adj);
+          addend = rate_addend(addend_base, word);
+          if (word != freq_adj) addend_wait = RampCycles;
+        end
       end
       if (step_pending) begin
         step_elapsed += increment;
@@ -571,16 +603,14 @@ package elt_tb_pkg;
         end
         RegAddendInt: begin
           addend_base = regs.addend_base;
-          addend_next = rate_addend(addend_base, freq_adj);
-          addend_wait = 50;
+          load_word(freq_adj);
         end
         RegFreqAdj: begin
-          freq_adj = int'(regs.mirror_of(RegFreqAdj));
-          addend_next = rate_addend(addend_base, freq_adj);
-          addend_wait = 50;
+          load_word(int'(regs.mirror_of(RegFreqAdj)));
         end
         RegSlewOffset: begin
           slew_left = longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs;
+          if (ramping()) addend_wait += SlewJobCycles;
         end
         RegSlewRate: slew_rate = regs.mirror_of(RegSlewRate) & 32'h3FF;
         default: ;

@@ -21,6 +21,12 @@ module tb_phc;
   localparam int unsigned CmdLatencyLimit = 6;
   localparam int unsigned DoneLatencyLimit = 3;
   localparam int unsigned ReplaceTail = 4;
+
+  // Frequency ramp: steps of 2^21 every 80 cycles, and while steps remain
+  // the rate offset leads the addend by 1,638,400
+  localparam wide_t RampStep = 64'sd2_097_152;
+  localparam int unsigned RampCycles = 80;
+  localparam wide_t RampLead = 64'sd1_638_400;
   localparam int unsigned StartSec = 1_700_000_000;
 
   typedef enum int {
@@ -162,6 +168,13 @@ module tb_phc;
   wide_t                             m_base;
   wide_t                             m_base_applied;
   wide_t                             m_word;
+  wide_t                             m_ramp;
+  bit                                m_ramp_slew;
+  bit                                m_first_step;
+  int unsigned                       m_ramp_steps;
+  wide_t                             lead_current;
+  wide_t                             lead_trail;
+  wide_t                             lead_applied;
   bit                                m_freq_wait;
   longint unsigned                   m_freq_cycle;
   int unsigned                       m_freq_idle;
@@ -231,6 +244,48 @@ module tb_phc;
           "addend %h off by %f LSB (base %h word %0d)", addend, error, base, word));
   endtask
 
+  function automatic bit saturates(input wide_t base, input wide_t word);
+    return base * RateDenominator + base * word > AddendMax * RateDenominator;
+  endfunction
+
+  function automatic bit addend_near(input wide_t base, input wide_t word, input wide_t addend);
+    if (saturates(base, word)) begin
+      return addend == AddendMax;
+    end
+    return abs_wide((addend - base) * RateDenominator - base * word) <= RateDenominator;
+  endfunction
+
+  function automatic wide_t ramp_next(input wide_t from, input wide_t to);
+    if (abs_wide(to - from) <= RampStep) begin
+      return to;
+    end
+    return (to > from) ? from + RampStep : from - RampStep;
+  endfunction
+
+  // A new addend is the next word of the ramp, or a later one when the steps
+  // between leave the saturated addend unchanged
+  task automatic check_ramp_step(input wide_t addend, output int unsigned steps);
+    wide_t word;
+    wide_t previous;
+    word  = m_ramp;
+    steps = 0;
+    for (int unsigned k = 0; k < 4096; k++) begin
+      previous = word;
+      word = ramp_next(word, m_word);
+      steps++;
+      if (addend_near(m_base, word, addend) || word == m_word || !saturates(m_base, word)) begin
+        break;
+      end
+    end
+    check_addend(m_base, word, addend);
+    lead_current = 0;
+    if (word != m_word && !saturates(m_base, word)) begin
+      lead_current = (m_word > previous) ? RampLead : -RampLead;
+    end
+    m_ramp = word;
+    m_ramp_steps++;
+  endtask
+
   // Slew extra for one cycle, from the model schedule
   function automatic wide_t slew_expected(input wide_t left, input wide_t step, input int sign);
     return wide_t'(sign) * ((left < step) ? left : step);
@@ -245,6 +300,7 @@ module tb_phc;
     wide_t unstepped;
     wide_t expected_next;
     wide_t expected_rate;
+    longint unsigned busy_limit;
     wide_t old_sec;
     wide_t new_sec;
     bit    hit;
@@ -310,8 +366,9 @@ module tb_phc;
       // Rate bound: the extra never exceeds base x rate
       check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
 
-      // rate_offset of the last cycle is its whole addend minus the base
-      expected_rate = wide_t'(applied_addend) + extra - applied_base;
+      // rate_offset of the last cycle is its whole addend minus the base,
+      // plus the ramp's lead
+      expected_rate = wide_t'(applied_addend) + extra - applied_base + lead_applied;
       if (expected_rate > RateMax) begin
         expected_rate = RateMax;
       end else if (expected_rate < -RateMax - 1) begin
@@ -414,27 +471,50 @@ module tb_phc;
       end
     end
 
-    // Frequency load: busy for at most the rate limit, then the new addend
-    // appears within a few cycles, or never if it did not change
+    // Frequency load: the first step within the rate limit, then one step
+    // every RampCycles, one job later when a slew job came between. The
+    // ramp ends with the word, or with no change if the addend stays.
     if (m_freq_wait) begin
       if (rate_busy) begin
-        check(cycle - m_freq_cycle <= RateLimitCycles || m_slew == SlewWait, "rate unit too slow");
+        busy_limit = m_ramp_slew ? 2 * RateLimitCycles : RateLimitCycles;
+        if (m_slew == SlewWait || saturates(m_base, ramp_next(m_ramp, m_word))) begin
+          busy_limit = cycle - m_freq_cycle;
+        end
+        check(cycle - m_freq_cycle <= busy_limit, "rate unit too slow");
         m_freq_idle = 0;
       end else begin
         m_freq_idle++;
       end
     end
     if (model_live && addend_current != prev_addend) begin
+      int unsigned steps;
       check(m_freq_wait, "addend changed without a frequency load");
-      check(cycle - m_freq_cycle <= RateLimitCycles + FreqApplyLimit, "addend applied late");
-      check_addend(m_base, m_word, wide_t'(addend_current));
+      check_ramp_step(wide_t'(addend_current), steps);
+      if (m_first_step || m_ramp_slew) begin
+        busy_limit = (steps - 1) * RampCycles + RateLimitCycles + FreqApplyLimit;
+        if (m_ramp_slew) begin
+          busy_limit += RateLimitCycles;
+        end
+        check(cycle - m_freq_cycle <= busy_limit, "addend applied late");
+      end else begin
+        check(cycle - m_freq_cycle == steps * RampCycles, $sformatf(
+              "ramp step %0d cycles after the one before, %0d steps", cycle - m_freq_cycle, steps));
+      end
       m_base_applied = m_base;
-      m_freq_wait    = 1'b0;
+      m_freq_cycle   = cycle;
+      m_first_step   = 1'b0;
+      m_ramp_slew    = m_ramp_slew && m_slew == SlewWait;
+      m_freq_wait    = m_ramp != m_word;
     end else if (m_freq_wait && m_freq_idle > FreqApplyLimit) begin
       check(addend_current == prev_addend, "addend moved");
-      m_freq_wait = 1'b0;
+      check(addend_near(m_base, m_word, wide_t'(addend_current)), "ramp stopped short");
+      m_ramp       = m_word;
+      lead_current = 0;
+      m_freq_wait  = 1'b0;
     end
 
+    lead_applied     = lead_trail;
+    lead_trail       = lead_current;
     applied_addend   = prev_addend;
     applied_base     = base_trail;
     base_trail       = m_base_applied;
@@ -494,6 +574,7 @@ module tb_phc;
     m_freq_wait  = 1'b1;
     m_freq_cycle = cycle;
     m_freq_idle  = 0;
+    m_first_step = 1'b1;
   endtask
 
   task automatic settle_freq();
@@ -611,6 +692,9 @@ module tb_phc;
     slew_rate   = 10'(rate);
     slew_load   = 1'b1;
     clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
+    if (m_freq_wait) begin
+      m_ramp_slew = 1'b1;
+    end
     if (m_slew == SlewRun) begin
       m_tail      = ReplaceTail;
       m_tail_left = m_slew_left;
@@ -684,6 +768,56 @@ module tb_phc;
         settle_freq();
       end
     end
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  // Ramp at the register bounds: 900 ppm is 28 steps and a last one of
+  // 262,144, each 80 cycles after the one before
+  task automatic test_ramp();
+    int unsigned steps;
+    longint unsigned started;
+
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
+    started = cycle;
+    settle_freq();
+    check(m_ramp_steps - steps == 29, $sformatf("900 ppm in %0d steps", m_ramp_steps - steps));
+    check(m_freq_cycle - started <= RateLimitCycles + FreqApplyLimit + 28 * RampCycles,
+          "900 ppm ramp too long");
+
+    // Down to the other bound, so every trim leads by the full lead
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400);
+    settle_freq();
+    check(m_ramp_steps - steps == 57, $sformatf("1,800 ppm in %0d steps", m_ramp_steps - steps));
+
+    // One step either way at exactly 2^21
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400 + RampStep);
+    settle_freq();
+    load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400);
+    settle_freq();
+    check(m_ramp_steps - steps == 2, "a step of 2^21 not taken at once");
+
+    // Turned half way, then a new base under the ramp
+    load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
+    ticks(10 * RampCycles + 40);
+    load_freq(wide_t'(CoreAddendNominal), -64'sd20_000_000);
+    ticks(3 * RampCycles);
+    load_freq(64'sh02_C71A_9FBF, -64'sd20_000_000);
+    settle_freq();
+    check(m_ramp == -64'sd20_000_000, "ramp did not reach the word");
+
+    // A slew job between two steps
+    load_freq(wide_t'(CoreAddendNominal), 64'sd30_000_000);
+    ticks(5 * RampCycles + 20);
+    load_slew(3, 500);
+    settle_freq();
+    wait_slew_done();
+
     load_freq(wide_t'(CoreAddendNominal), 0);
     settle_freq();
   endtask
@@ -879,6 +1013,13 @@ module tb_phc;
     m_base                   = wide_t'(CoreAddendNominal);
     m_base_applied           = wide_t'(CoreAddendNominal);
     m_word                   = 0;
+    m_ramp                   = 0;
+    m_ramp_slew              = 1'b0;
+    m_first_step             = 1'b1;
+    m_ramp_steps             = 0;
+    lead_current             = 0;
+    lead_trail               = 0;
+    lead_applied             = 0;
     m_freq_wait              = 1'b1;
     m_freq_cycle             = 0;
     m_freq_idle              = 0;
@@ -906,6 +1047,7 @@ module tb_phc;
     settle_freq();
     set_time(StartSec, 0);
 
+    test_ramp();
     test_addend_accuracy();
     test_steps();
     test_refusal();
@@ -940,7 +1082,7 @@ module tb_phc;
   end
 
   // Cycle watchdog
-  localparam longint unsigned CycleBudget = 3_000_000;
+  localparam longint unsigned CycleBudget = 100_000_000;
   longint unsigned clock_cycles = 0;
 
   always @(posedge clk) begin

@@ -1028,8 +1028,8 @@
   localparam int TrimEdgeKi = 1 << 20;
   localparam int TrimEdgeOffset = 1_228_800;
 
-  // The PHC model takes the servo's word, then is moved onto the design's PHC
-  // to take out the time it ran on the old word
+  // The PHC model takes the servo's word and ramps to it, then is moved onto
+  // the design's PHC to take out the time it ran on the old word
   real trim_worst_anchor_ns;
 
   task automatic follow_servo_word(bit [31:0] word);
@@ -1037,8 +1037,8 @@
     tb_time_t expected;
     bit       valid;
     real      difference;
-    phc.freq_adj = int'(word);
-    phc.addend = phc.rate_addend(phc.addend_base, phc.freq_adj);
+    if (phc.freq_adj != int'(word)) phc.load_word(int'(word));
+    while (phc.ramping()) wait_ns(100.0);
     read_time(seen, expected, valid);
     difference = tb_diff_ns(seen, expected);
     if (magnitude(difference) > trim_worst_anchor_ns) trim_worst_anchor_ns = magnitude(difference);
@@ -1076,8 +1076,8 @@
       wait_ns(1000.0);
       read_reg(RegServoFreq, word);
       servo_check_word($sformatf("%s sample %0d", tag, count), word);
-      servo_check_addend(word);
       follow_servo_word(word);
+      servo_check_addend(word);
       wait_ns(5000.0);
     end
     check(int'(word) == sign * ServoClampBound, $sformatf(
@@ -1134,10 +1134,9 @@
   localparam int FreqAdjBound = 58_982_400;
   localparam bit [31:0] AddendBaseIntBound = 32'h2;
 
-  // A 900 ppm step in one write moves the port times by more than 1.5 ns for
-  // a few microseconds, and a slew at its ceiling started within about 20 us
-  // of it leaves the far port past 1.5 ns when it ends. The edge tests start
-  // traffic 25 us after the rate writes, and freq_step_slew at once.
+  // The edge tests start traffic 25 us after the rate writes, and
+  // freq_step_slew at once, with the slew written while the PHC still ramps
+  // to the new word.
   localparam real FreqEdgeSettleNs = 25_000.0;
 
   task automatic test_freq_edge(string tag, int sign, real settle_ns);
@@ -1164,9 +1163,11 @@
     write_reg(RegFreqAdj, sign > 0 ? 32'h7FFF_FFFF : 32'h8000_0000);
     read_reg(RegFreqAdj, word);
     check(int'(word) == sign * FreqAdjBound, $sformatf("%s: FREQ_ADJ reads %0d", tag, int'(word)));
-    wait_ns(1000.0);
-    follow_servo_word(word);
-    wait_ns(settle_ns);
+    if (settle_ns > 0.0) begin
+      wait_ns(1000.0);
+      follow_servo_word(word);
+      wait_ns(settle_ns);
+    end
 
     slew_at_ceiling(tag, sign, 5000.0);
     check_edge_end(tag);
