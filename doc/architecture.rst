@@ -93,14 +93,40 @@ slew extra are added.
 
 The rate unit turns the frequency word (signed, 2^-16 ppm) into
 ``addend = base + round(base x adj x 2^-16 x 10^-6)`` with a serial shift-add
-multiplier, in under 100 cycles, and swaps the new addend in at once. The
-multiplier has one 43-bit adder, which also does the rounding and the final
-add to the base. Only the choice of the next term and its low 15 bits are
-registered, and the adder is written as a carry lookahead over bytes, because
-a 43-bit ripple with the term logic in front of it does not close. A slew
-adds a bounded extra amount each cycle until its offset is used up, at most
-500 ppm, so time stays monotonic. Every rate change is announced to the port
-time units, which feed it forward.
+multiplier, in 78 cycles. The multiplier has one 43-bit adder, which also
+does the rounding and the final add to the base. Only the choice of the next
+term and its low 15 bits are registered, and the adder is written as a carry
+lookahead over bytes, because a 43-bit ripple with the term logic in front of
+it does not close. A slew adds a bounded extra amount each cycle until its
+offset is used up, at most 500 ppm, so time stays monotonic. Every rate
+change is announced to the port time units, which feed it forward.
+
+A new word is not applied in one step. A port adopts a new trim at its next
+marker, so it runs on the old rate for one to two marker periods after a
+change, 1.5 on average. A 900 ppm step therefore left a port about 1.2 ns
+behind. The port loop needs tens of microseconds to take that out, and
+hardly any time is left for it when the trim is near its limit, as it is
+with the word at one bound and a slew on top. So the rate unit keeps the word
+in force and moves it 2^21 (32 ppm) towards the written word with every job,
+one job every 80 cycles, until it is within one step. While steps remain, the
+rate sent to the ports is the adjustment plus or minus 1,638,400 (4.3 steps
+at the nominal base, 0.95 us of ramp), so the trims lead the PHC by about the
+time a port takes to adopt them. The lead is added and taken off again by two
+extra passes through the multiplier's adder, and the comparison of the word
+in force with the written word is registered, because the written word
+arrives late in the cycle.
+
+What the ramp leaves is small. With the lead a port lags only at the start of
+a ramp, and overshoots by the same amount at its end, about s x L^2 / 2 with
+s = 134 ppm/us (the ramp at the port) and L = 0.95 us, or 0.06 ns. The
+adoption delay is 1.5 marker periods less the service delay, 0.90 to 0.97 us,
+so the lead is off by at most 0.05 us, which costs 0.09 ns over the whole
+1,800 ppm that the servo clamp allows. A model of the port loop (gains 1/16
+and 1/256 per marker, every marker phase, service delays of 10 to 150 ns)
+gives at most 0.26 ns for 1,800 ppm and 0.21 ns for 900 ppm, against 2.1 ns
+and 1.05 ns for a step. The longest ramp, 12.7 us across the clamp range, ends
+well inside the shortest servo period that the tests use (64 us), and it
+delays the servo's correction by half its length.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks

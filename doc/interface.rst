@@ -379,8 +379,23 @@ Latency              unsigned 15 bits in units of 2^-8 ns (0 to 127.996 ns)
 
 The PHC advances by the addend every core cycle. The effective addend is
 ``base + round(base x adj x 2^-16 x 10^-6)`` and is within one addend LSB of
-that exact value for every frequency word. A new frequency word takes effect
-within 100 core cycles of the write, in one step.
+that exact value for every frequency word, where adj is the word in force.
+
+A new frequency word is reached in a ramp. The word in force moves towards
+the new word by 2^21 (32 ppm) at a time, and becomes the new word once it is
+at most 2^21 away. The first step takes effect within 100 core cycles of the
+write and every further step 80 core cycles after the one before. A ramp from
+0 to 900 ppm, for example, has 29 steps and ends about 6.3 us after the
+write. A new word or base written during a ramp turns it from the word in
+force, and a slew started during a ramp delays the remaining steps by 78
+core cycles. ``ADDEND_CUR`` reads the addend of the word in force, and the
+rate unit busy bit of ``PHC_STATUS`` stays set until the ramp ends.
+
+The ramp is there for the ports. A port takes a new trim only at its next
+marker, so a rate change in one step would leave a port behind by the change
+times up to two marker periods (1.2 ns for 900 ppm). During a ramp the rate
+the ports are given runs about 1.5 marker periods ahead of the PHC, which is
+how long a port takes to adopt it.
 
 Steps
 ~~~~~
@@ -731,7 +746,9 @@ Timing
 ~~~~~~
 
 An update writes its word to the PHC (the ``freq_load`` of ``FREQ_ADJ``) at
-most 100 core cycles after the sample, and the PHC applies it within 100 more.
+most 100 core cycles after the sample, and the PHC ramps to it as to a
+``FREQ_ADJ`` write. A change of the whole clamp range (1,800 ppm) takes 57
+steps, about 12.7 us.
 A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
@@ -1960,8 +1977,8 @@ Requests that meet
 |                                                | the read returns 0, is not armed, and the    |
 |                                                | capture stays for the next read              |
 +------------------------------------------------+----------------------------------------------+
-| FREQ_ADJ write while the rate unit is busy     | the newest word is applied after the current |
-|                                                | computation                                  |
+| FREQ_ADJ write while the rate unit is busy     | the ramp turns towards the newest word from  |
+|                                                | the word in force                            |
 +------------------------------------------------+----------------------------------------------+
 | TS_FRAME_ID read in the cycle a step is        | the seconds are rebuilt against the          |
 | applied                                        | capture's own epoch, so they are exact       |
