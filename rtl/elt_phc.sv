@@ -59,6 +59,7 @@ module elt_phc
   localparam int unsigned SlewOffsetWidth = 32;
   localparam int unsigned SlewExtraWidth = 31;
   localparam int unsigned SlewWidth = SlewExtraWidth + 1;
+  localparam int unsigned SlewLeadWidth = 8;
   localparam int unsigned AdjustWidth = 38;
   localparam int unsigned OffsetSumWidth = AdjustWidth + 1;
   localparam int unsigned FracTotalWidth = FracWidth + 2;
@@ -115,6 +116,8 @@ module elt_phc
 
   // Slew
   logic                                   slew_wait_q;
+  logic                                   slew_lead_q;
+  logic        [       SlewLeadWidth-1:0] slew_lead_count_q;
   logic                                   slew_run_q;
   logic                                   slew_last_q;
   logic                                   slew_negative_q;
@@ -131,6 +134,14 @@ module elt_phc
   // with its sign, so the sign is only a sign extension and a carry-in.
   logic        [      SlewExtraWidth-1:0] slew_bits_q;
   logic                                   slew_sign_q;
+  logic                                   slew_hold_q;
+  logic                                   slew_told_q;
+  logic                                   slew_tail;
+  logic        [      SlewExtraWidth-1:0] slew_rate_bits;
+  logic                                   slew_rate_sign;
+  logic        [      SlewExtraWidth-1:0] slew_applied;
+  logic                                   slew_applied_sign;
+  logic        [      OffsetSumWidth-1:0] slew_rate_wide;
   logic        [         AddendWidth-1:0] addend_next_q;
   logic        [         AddendWidth-1:0] addend_q;
   logic        [         AddendWidth-1:0] slew_wide;
@@ -231,38 +242,72 @@ module elt_phc
   assign slew_last_next  = slew_whole_zero && (slew_frac_q <= {slew_extra, 1'b0});
   assign slew_amount = slew_last_q ? SlewExtraWidth'(slew_frac_q) : slew_extra;
 
+  // The ports lose the extra once floor(R / 256) is at most the extra, R
+  // being the remainder, which is for the last 256 extras of the run. An
+  // extra of 2^24 or more, from a base far above nominal, makes all of the
+  // last nanosecond the tail.
+  assign slew_tail = slew_whole_zero && ((slew_extra >> (FracWidth - SlewLeadWidth)) != '0
+      || slew_frac_q[FracWidth-1:SlewLeadWidth] <= slew_extra[FracWidth-SlewLeadWidth-1:0]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_rate_q     <= SlewRateWidth'(1);
       slew_wait_q     <= 1'b0;
+      slew_lead_q     <= 1'b0;
       slew_run_q      <= 1'b0;
       slew_last_q     <= 1'b0;
       slew_negative_q <= 1'b0;
       slew_bits_q     <= '0;
       slew_sign_q     <= 1'b0;
+      slew_hold_q     <= 1'b0;
+      slew_told_q     <= 1'b0;
     end else begin
       slew_bits_q <= '0;
       slew_sign_q <= 1'b0;
+      slew_hold_q <= 1'b0;
+      slew_told_q <= 1'b0;
       if (slew_load) begin
         // A new slew replaces the running one at once
         slew_rate_q     <= slew_rate_clamped;
         slew_wait_q     <= slew_start;
+        slew_lead_q     <= 1'b0;
         slew_run_q      <= 1'b0;
         slew_negative_q <= slew_offset[SlewOffsetWidth-1];
       end else if (slew_wait_q && slew_valid) begin
-        // The offset is at least 1 ns and the extra below 1 ns, so the first
-        // cycle is never the last
         slew_wait_q <= 1'b0;
-        slew_run_q  <= 1'b1;
-        slew_last_q <= 1'b0;
+        slew_lead_q <= 1'b1;
+      end else if (slew_lead_q) begin
+        // The ports are given the extra 256 cycles before the PHC takes it,
+        // because a port adopts a new trim one to two markers later. The
+        // offset is at least 1 ns and the extra below 1 ns, so the first
+        // cycle of the run is never the last.
+        slew_bits_q <= slew_extra ^ {SlewExtraWidth{slew_negative_q}};
+        slew_sign_q <= slew_negative_q;
+        slew_hold_q <= 1'b1;
+        if (&slew_lead_count_q) begin
+          slew_lead_q <= 1'b0;
+          slew_run_q  <= 1'b1;
+          slew_last_q <= 1'b0;
+        end
       end else if (slew_run_q) begin
         slew_bits_q <= slew_amount ^ {SlewExtraWidth{slew_negative_q}};
         slew_sign_q <= slew_negative_q;
+        slew_told_q <= slew_tail;
         slew_last_q <= slew_last_next;
         if (slew_last_q) begin
           slew_run_q <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_lead_count_q <= '0;
+    end else if (slew_lead_q) begin
+      slew_lead_count_q <= slew_lead_count_q + 1'b1;
+    end else begin
+      slew_lead_count_q <= '0;
     end
   end
 
@@ -292,15 +337,17 @@ module elt_phc
     end
   end
 
-  assign slew_active = slew_wait_q || slew_run_q;
+  assign slew_active = slew_wait_q || slew_lead_q || slew_run_q;
 
   // Addend and rate offset, one stage after the slew extra. The addend sum
   // is carry-selected at bit SplitLow, because a 40-bit ripple add does not
   // fit in a core cycle.
-  assign slew_wide = {{(AddendWidth - SlewExtraWidth) {slew_sign_q}}, slew_bits_q};
+  assign slew_applied = slew_bits_q & {SlewExtraWidth{!slew_hold_q}};
+  assign slew_applied_sign = slew_sign_q && !slew_hold_q;
+  assign slew_wide = {{(AddendWidth - SlewExtraWidth) {slew_applied_sign}}, slew_applied};
   assign {addend_low_carry, addend_sum[SplitLow-1:0]} =
       (SplitLow + 1)'(freq_addend[SplitLow-1:0]) + (SplitLow + 1)'(slew_wide[SplitLow-1:0])
-      + (SplitLow + 1)'(slew_sign_q);
+      + (SplitLow + 1)'(slew_applied_sign);
   assign addend_high0 = freq_addend[AddendWidth-1:SplitLow] + slew_wide[AddendWidth-1:SplitLow];
   assign addend_high1 = freq_addend[AddendWidth-1:SplitLow] + slew_wide[AddendWidth-1:SplitLow]
                       + 1'b1;
@@ -343,7 +390,10 @@ module elt_phc
   endfunction
 
   assign offset_wide = OffsetSumWidth'(freq_offset);
-  assign offset_sum  = add_lookahead(offset_wide, slew_wide[OffsetSumWidth-1:0], slew_sign_q);
+  assign slew_rate_bits = slew_bits_q & {SlewExtraWidth{!slew_told_q}};
+  assign slew_rate_sign = slew_sign_q && !slew_told_q;
+  assign slew_rate_wide = {{(OffsetSumWidth - SlewExtraWidth) {slew_rate_sign}}, slew_rate_bits};
+  assign offset_sum = add_lookahead(offset_wide, slew_rate_wide, slew_rate_sign);
 
   always_comb begin
     offset_clamped = RateWidth'(offset_sum);
@@ -542,7 +592,7 @@ module elt_phc
       freq_q       <= CoreAddendNominal;
     end else begin
       past_valid_q <= 1'b1;
-      slew_q       <= $signed({slew_sign_q, slew_bits_q}) + SlewWidth'(slew_sign_q);
+      slew_q       <= $signed({slew_applied_sign, slew_applied}) + SlewWidth'(slew_applied_sign);
       freq_q       <= freq_addend;
     end
   end

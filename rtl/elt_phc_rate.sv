@@ -41,13 +41,15 @@ module elt_phc_rate
   localparam int unsigned AccWidth = 43;
   localparam int unsigned RoundShift = RecipShift - FreqWidth - QuotWidth;
   localparam int unsigned CountWidth = 6;
-  localparam int unsigned DiffWidth = FreqWidth + 1;
+  // Written words are bounded at 900 ppm (58,982,400), so they fit in 27 bits
+  localparam int unsigned WordWidth = 27;
   localparam int unsigned PpmScaleShift = 16;
 
-  // Ramp, one step of 2^21 (32 ppm) every 80 cycles. A port adopts a new trim
+  // Ramp, one step of 2^21 (32 ppm) every 79 cycles. A port adopts a new trim
   // about 1.5 marker periods after the core reads the rate, so the rate the
   // ports are given leads by that much ramp, 4.3 steps at the nominal base.
   localparam int unsigned RampShift = 21;
+  localparam int unsigned RampWidth = WordWidth - RampShift;
   localparam logic [AccWidth-1:0] RampLead = AccWidth'(1_638_400);
 
   // Low term bits held ready in a register
@@ -72,7 +74,7 @@ module elt_phc_rate
   logic                         ramp_req_q;
   logic                         lead_on_q;
   logic                         lead_down_q;
-  logic        [ FreqWidth-1:0] word_q;
+  logic        [ RampWidth-1:0] ramp_q;
   logic        [CountWidth-1:0] count_q;
   logic                         last_q;
   logic signed [  AccWidth-1:0] acc_q;
@@ -99,31 +101,28 @@ module elt_phc_rate
   logic        [   TermLow-1:0] term_low_d;
   logic        [   TermLow-1:0] term_low_q;
   logic                         abort;
-  logic signed [ DiffWidth-1:0] word_diff;
-  logic                         word_near_q;
-  logic                         word_down_q;
-  logic        [ FreqWidth-1:0] word_next;
-  logic                         ramp_due_q;
+  logic signed [ RampWidth-1:0] ramp_target;
+  logic                         ramp_down;
+  logic                         ramp_more;
+  logic        [ RampWidth-1:0] ramp_next;
+  logic        [ WordWidth-1:0] word_next;
+  logic        [ FreqWidth-1:0] word_wide;
 
-  // Next word of the ramp. It takes freq_adj once that is at most one step
-  // away. The comparison is registered, because freq_adj arrives late. A job
-  // starts at least a cycle after freq_adj or word_q last moved, so it sees
-  // a current comparison.
-  assign word_diff = DiffWidth'($signed(freq_adj)) - DiffWidth'($signed(word_q));
-
-  always_comb begin
-    word_next = freq_adj;
-    if (!word_near_q) begin
-      word_next[FreqWidth-1:RampShift] = word_q[FreqWidth-1:RampShift]
-          + (word_down_q ? '1 : (FreqWidth - RampShift)'(1));
-      word_next[RampShift-1:0] = word_q[RampShift-1:0];
-    end
-  end
+  // The word in force has the low bits of freq_adj and its own high bits,
+  // which move by one towards those of freq_adj with every job
+  assign ramp_target = freq_adj[WordWidth-1:RampShift];
+  assign ramp_down = ramp_target < $signed(ramp_q);
+  assign ramp_next = (ramp_target == $signed(
+      ramp_q
+  )) ? ramp_q : ramp_q + (ramp_down ? '1 : RampWidth'(1));
+  assign ramp_more = ramp_target != $signed(ramp_next);
+  assign word_next = {ramp_next, freq_adj[RampShift-1:0]};
 
   // Job selection: a new word first, then a slew, then the ramp's next step
-  assign start      = (state_q == StIdle) && (freq_req_q || slew_req_q || ramp_req_q) && !freq_load;
+  assign start = (state_q == StIdle) && (freq_req_q || slew_req_q || ramp_req_q);
   assign start_slew = !freq_req_q && slew_req_q;
-  assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : word_next;
+  assign word_wide = FreqWidth'($signed(word_next));
+  assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : word_wide;
 
   // Term of the next step. The top bit of each multiplier has negative
   // weight. The rounding and the final add to the base use the same adder.
@@ -246,9 +245,6 @@ module elt_phc_rate
       freq_req_q  <= 1'b1;
       slew_req_q  <= 1'b0;
       ramp_req_q  <= 1'b0;
-      ramp_due_q  <= 1'b0;
-      word_near_q <= 1'b1;
-      word_down_q <= 1'b0;
       lead_on_q   <= 1'b0;
       lead_down_q <= 1'b0;
       count_q     <= '0;
@@ -280,11 +276,7 @@ module elt_phc_rate
       end else if (start && start_slew) begin
         slew_req_q <= 1'b0;
       end
-      word_near_q <= (word_diff[DiffWidth-1:RampShift] == '0) || (&word_diff[DiffWidth-1:RampShift])
-          || (word_diff == DiffWidth'(1 << RampShift));
-      word_down_q <= word_diff[DiffWidth-1];
-      ramp_due_q <= freq_done && lead_on_q;
-      if (ramp_due_q) begin
+      if (freq_done && lead_on_q) begin
         ramp_req_q <= 1'b1;
       end else if (start && !start_slew) begin
         ramp_req_q <= 1'b0;
@@ -301,8 +293,8 @@ module elt_phc_rate
               count_q    <= '0;
               last_q     <= 1'b0;
               if (!start_slew) begin
-                lead_on_q   <= !word_near_q;
-                lead_down_q <= word_down_q;
+                lead_on_q   <= ramp_more;
+                lead_down_q <= ramp_down;
               end
             end
           end
@@ -408,14 +400,14 @@ module elt_phc_rate
   );
 
   // The adjustment is below 3.3% of the base, so only the top can overflow.
-  // The word of the job is still word_next here, because a new word aborts.
+  // The job's step is still ramp_next here, because a new word aborts.
   always_ff @(posedge freq_clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_addend <= CoreAddendNominal;
       freq_offset <= '0;
-      word_q      <= '0;
+      ramp_q      <= '0;
     end else begin
-      word_q <= word_next;
+      ramp_q <= ramp_next;
       if (acc_q[AddendWidth]) begin
         freq_addend <= '1;
         freq_offset <= AdjustWidth'({AddendWidth{1'b1}}) - AdjustWidth'(addend_base);
@@ -431,7 +423,7 @@ module elt_phc_rate
     slew_extra <= (mult_q == '0) ? SlewExtraWidth'(1) : SlewExtraWidth'(mult_q);
   end
 
-  assign busy = (state_q != StIdle) || freq_req_q || slew_req_q || ramp_req_q || ramp_due_q;
+  assign busy = (state_q != StIdle) || freq_req_q || slew_req_q || ramp_req_q;
 
 `ifndef SYNTHESIS
   localparam int unsigned JobCycles = FreqWidth + QuotWidth + 5;
@@ -449,6 +441,12 @@ module elt_phc_rate
 
   a_job_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) job_cycles_q <= (CountWidth + 2)'(JobCycles));
+
+  logic [FreqWidth-1:0] freq_adj_narrow;
+  assign freq_adj_narrow = FreqWidth'($signed(freq_adj[WordWidth-1:0]));
+
+  a_freq_word_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_adj == freq_adj_narrow);
 
   a_slew_word_fits :
   assert property (@(posedge clk) disable iff (!rst_n) slew_rate <= SlewRateWidth'(500));

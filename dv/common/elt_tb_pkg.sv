@@ -439,6 +439,7 @@ package elt_tb_pkg;
     int           freq_adj;
     int           word;
     longint       slew_left;
+    int           slew_wait;
     longint       slew_rate;
     int           epoch;
     bit           step_pending;
@@ -469,6 +470,7 @@ package elt_tb_pkg;
       freq_adj = 0;
       word = 0;
       slew_left = 0;
+      slew_wait = 0;
       slew_rate = 100;
       epoch = 0;
       step_pending = 0;
@@ -486,21 +488,23 @@ package elt_tb_pkg;
       return base + longint'($rtoi(exact + (exact >= 0 ? 0.5 : -0.5)));
     endfunction
 
-    // Frequency ramp: the word in force moves 2^21 (32 ppm) towards FREQ_ADJ
-    // every 80 cycles, and takes FREQ_ADJ once it is at most 2^21 away. A
-    // slew started during a ramp holds the remaining steps back by 78 cycles.
-    // The first step may come up to 100 cycles after the write, and we take
-    // 83, where the design's lands, so that our steps stay in time with it.
-    localparam int RampStep = 1 << 21;
-    localparam int RampCycles = 80;
+    // Frequency ramp: the word in force has the low 21 bits of FREQ_ADJ, and
+    // its bits from 21 up move by one towards those of FREQ_ADJ every 79
+    // cycles. A slew started during a ramp holds the remaining steps back by
+    // 78 cycles. The first step may come up to 100 cycles after the write,
+    // and we take 83, where the design's lands, so that our steps stay in
+    // time with it.
+    localparam int RampShift = 21;
+    localparam int RampCycles = 79;
     localparam int SlewJobCycles = 78;
     localparam int LoadCycles = 83;
 
     function int ramp_next(int from, int to);
-      longint difference;
-      difference = longint'(to) - longint'(from);
-      if (difference >= -longint'(RampStep) && difference <= longint'(RampStep)) return to;
-      return (difference > 0) ? from + RampStep : from - RampStep;
+      int high;
+      high = from >>> RampShift;
+      if (high < (to >>> RampShift)) high++;
+      else if (high > (to >>> RampShift)) high--;
+      return (high <<< RampShift) | (to & ((1 << RampShift) - 1));
     endfunction
 
     function bit ramping();
@@ -513,9 +517,17 @@ package elt_tb_pkg;
       addend_wait = LoadCycles;
     endfunction
 
+    // A slew changes time 256 cycles after its extra is ready, which the
+    // rate unit takes a job for, so we start it SlewStartCycles after the write
+    localparam int SlewStartCycles = 338;
+
     function longint slew_extra();
       longint step_max;
       longint extra;
+      if (slew_wait > 0) begin
+        slew_wait--;
+        return 0;
+      end
       if (slew_left == 0) return 0;
       step_max = longint'($rtoi(real'(addend_base) * real'(slew_rate) * 1.0e-6));
       if (slew_left > 0) extra = (slew_left < step_max) ? slew_left : step_max;
@@ -610,6 +622,7 @@ package elt_tb_pkg;
         end
         RegSlewOffset: begin
           slew_left = longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs;
+          slew_wait = SlewStartCycles;
           if (ramping()) addend_wait += SlewJobCycles;
         end
         RegSlewRate: slew_rate = regs.mirror_of(RegSlewRate) & 32'h3FF;

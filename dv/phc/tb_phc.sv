@@ -17,15 +17,17 @@ module tb_phc;
   localparam wide_t AddendMax = (wide_t'(1) <<< AddendWidth) - 1;
   localparam int unsigned RateLimitCycles = 100;
   localparam int unsigned FreqApplyLimit = 6;
-  localparam int unsigned SlewStartLimit = 2 * RateLimitCycles + 10;
+  localparam int unsigned SlewLeadCycles = 256;
+  localparam int unsigned SlewStartLimit = 2 * RateLimitCycles + 10 + SlewLeadCycles;
   localparam int unsigned CmdLatencyLimit = 6;
   localparam int unsigned DoneLatencyLimit = 3;
   localparam int unsigned ReplaceTail = 4;
 
-  // Frequency ramp: steps of 2^21 every 80 cycles, and while steps remain
-  // the rate offset leads the addend by 1,638,400
+  // Frequency ramp: the low 21 bits of the word come at once, the bits above
+  // move by one every 79 cycles, and while steps remain the rate offset leads
+  // the addend by 1,638,400
   localparam wide_t RampStep = 64'sd2_097_152;
-  localparam int unsigned RampCycles = 80;
+  localparam int unsigned RampCycles = 79;
   localparam wide_t RampLead = 64'sd1_638_400;
   localparam int unsigned StartSec = 1_700_000_000;
 
@@ -195,6 +197,10 @@ module tb_phc;
   wide_t                             m_slew_rate;
   longint unsigned                   m_slew_cycle;
   int                                m_tail;
+  wide_t                             m_announce;
+  longint unsigned                   m_announce_cycle;
+  int                                m_announce_tail;
+  wide_t                             m_announce_old;
   int                                m_tail_sign;
   wide_t                             m_tail_left;
   wide_t                             m_tail_step;
@@ -256,10 +262,16 @@ module tb_phc;
   endfunction
 
   function automatic wide_t ramp_next(input wide_t from, input wide_t to);
-    if (abs_wide(to - from) <= RampStep) begin
-      return to;
+    wide_t high;
+    wide_t target;
+    high   = floor_div(from, RampStep);
+    target = floor_div(to, RampStep);
+    if (high < target) begin
+      high++;
+    end else if (high > target) begin
+      high--;
     end
-    return (to > from) ? from + RampStep : from - RampStep;
+    return high * RampStep + (to - target * RampStep);
   endfunction
 
   // A new addend is the next word of the ramp, or a later one when the steps
@@ -300,6 +312,7 @@ module tb_phc;
     wide_t unstepped;
     wide_t expected_next;
     wide_t expected_rate;
+    bit told;
     longint unsigned busy_limit;
     wide_t old_sec;
     wide_t new_sec;
@@ -319,6 +332,7 @@ module tb_phc;
         advance = 0;
       end
       extra = 0;
+      told  = 1'b0;
       if (m_tail > 0) begin
         if (advance == 0) begin
           m_tail = 0;
@@ -342,6 +356,10 @@ module tb_phc;
             check((advance > 0) == (m_slew_sign > 0), "slew sign");
             check(abs_wide(advance) == exact_floor || abs_wide(advance) == exact_floor - 1,
                   $sformatf("slew step %0d, exact floor %0d", advance, exact_floor));
+            check(advance == m_announce && cycle - m_announce_cycle == SlewLeadCycles,
+                  $sformatf("slew extra %0d applied %0d cycles after the ports had %0d", advance,
+                            cycle - m_announce_cycle, m_announce));
+            m_announce  = 0;
             m_slew_step = abs_wide(advance);
             m_slew_left = m_slew_left - m_slew_step;
             m_slew_sum  = m_slew_sum + advance;
@@ -351,6 +369,9 @@ module tb_phc;
           end
         end
         SlewRun: begin
+          // The ports lose the extra once 256 extras or fewer remain
+          told = m_slew_left < FracScale && ((m_slew_step >>> 24) != 0 ||
+                                             (m_slew_left >>> 8) <= m_slew_step);
           extra       = slew_expected(m_slew_left, m_slew_step, m_slew_sign);
           m_slew_left = m_slew_left - abs_wide(extra);
           m_slew_sum  = m_slew_sum + extra;
@@ -366,9 +387,28 @@ module tb_phc;
       // Rate bound: the extra never exceeds base x rate
       check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
 
-      // rate_offset of the last cycle is its whole addend minus the base,
-      // plus the ramp's lead
-      expected_rate = wide_t'(applied_addend) + extra - applied_base + lead_applied;
+      // rate_offset of the last cycle is its whole addend minus the base, plus
+      // the ramp's lead and a slew extra that the ports get ahead of time.
+      // That extra first shows here, and must be one the slew may take.
+      expected_rate = wide_t'(applied_addend) + (told ? 0 : extra) - applied_base + lead_applied;
+      if (m_slew == SlewWait && m_tail == 0 && m_announce == 0) begin
+        wide_t exact_floor;
+        wide_t ahead;
+        exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
+        ahead = wide_t'(prev_rate_offset) - expected_rate;
+        if (ahead != 0 && (ahead == m_slew_sign * exact_floor ||
+                           ahead == m_slew_sign * (exact_floor - 1))) begin
+          m_announce       = ahead;
+          m_announce_cycle = cycle;
+        end
+      end
+      expected_rate = expected_rate + m_announce;
+      if (m_announce_tail > 0) begin
+        m_announce_tail--;
+        if (wide_t'(prev_rate_offset) == expected_rate + m_announce_old) begin
+          expected_rate = expected_rate + m_announce_old;
+        end
+      end
       if (expected_rate > RateMax) begin
         expected_rate = RateMax;
       end else if (expected_rate < -RateMax - 1) begin
@@ -701,6 +741,11 @@ module tb_phc;
       m_tail_step = m_slew_step;
       m_tail_sign = m_slew_sign;
     end
+    if (m_announce != 0) begin
+      m_announce_old  = m_announce;
+      m_announce_tail = ReplaceTail;
+      m_announce      = 0;
+    end
     if (offset_ns == 0) begin
       m_slew = SlewIdle;
     end else begin
@@ -731,7 +776,7 @@ module tb_phc;
 
   function automatic wide_t random_word(input bit full_range);
     if (full_range) begin
-      return wide_t'($signed(32'($urandom)));
+      return wide_t'($signed(27'($urandom)));
     end
     return wide_t'($signed(32'($urandom_range(131_072_000)))) - 65_536_000;
   endfunction
@@ -746,7 +791,7 @@ module tb_phc;
 
   // Tests
   task automatic test_addend_accuracy();
-    wide_t bases[7];
+    wide_t bases[8];
     wide_t words[6];
     bases = '{
         40'h02_C71C71C7,
@@ -755,9 +800,10 @@ module tb_phc;
         40'h08_00000000,
         40'hC8_1F7CED91,
         40'hFF_00000000,
+        40'hFF_F0000000,
         40'h00_40000000
     };
-    words = '{64'sd2147483647, -64'sd2147483648, 64'sd65536000, -64'sd65536000, 64'sd1, -64'sd1};
+    words = '{64'sd67108863, -64'sd67108864, 64'sd65536000, -64'sd65536000, 64'sd1, -64'sd1};
     foreach (bases[b]) begin
       foreach (words[w]) begin
         load_freq(bases[b], words[w]);
@@ -772,8 +818,8 @@ module tb_phc;
     settle_freq();
   endtask
 
-  // Ramp at the register bounds: 900 ppm is 28 steps and a last one of
-  // 262,144, each 80 cycles after the one before
+  // Ramp at the register bounds: 0 to 900 ppm (0x3840000) is 28 steps, each
+  // 79 cycles after the one before, and the first brings the low bits
   task automatic test_ramp();
     int unsigned steps;
     longint unsigned started;
@@ -784,8 +830,8 @@ module tb_phc;
     load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
     started = cycle;
     settle_freq();
-    check(m_ramp_steps - steps == 29, $sformatf("900 ppm in %0d steps", m_ramp_steps - steps));
-    check(m_freq_cycle - started <= RateLimitCycles + FreqApplyLimit + 28 * RampCycles,
+    check(m_ramp_steps - steps == 28, $sformatf("900 ppm in %0d steps", m_ramp_steps - steps));
+    check(m_freq_cycle - started <= RateLimitCycles + FreqApplyLimit + 27 * RampCycles,
           "900 ppm ramp too long");
 
     // Down to the other bound, so every trim leads by the full lead
@@ -794,7 +840,7 @@ module tb_phc;
     settle_freq();
     check(m_ramp_steps - steps == 57, $sformatf("1,800 ppm in %0d steps", m_ramp_steps - steps));
 
-    // One step either way at exactly 2^21
+    // One step either way for 2^21
     steps = m_ramp_steps;
     load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400 + RampStep);
     settle_freq();
@@ -1025,6 +1071,10 @@ module tb_phc;
     m_freq_idle              = 0;
     m_slew                   = SlewIdle;
     m_tail                   = 0;
+    m_announce               = 0;
+    m_announce_cycle         = 0;
+    m_announce_tail          = 0;
+    m_announce_old           = 0;
     m_pending                = 1'b0;
     m_armed                  = 1'b0;
     m_refuse_next            = 1'b0;
