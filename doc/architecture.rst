@@ -104,29 +104,43 @@ change is announced to the port time units, which feed it forward.
 A new word is not applied in one step. A port adopts a new trim at its next
 marker, so it runs on the old rate for one to two marker periods after a
 change, 1.5 on average. A 900 ppm step therefore left a port about 1.2 ns
-behind. The port loop needs tens of microseconds to take that out, and
-hardly any time is left for it when the trim is near its limit, as it is
-with the word at one bound and a slew on top. So the rate unit keeps the word
-in force and moves it 2^21 (32 ppm) towards the written word with every job,
-one job every 80 cycles, until it is within one step. While steps remain, the
-rate sent to the ports is the adjustment plus or minus 1,638,400 (4.3 steps
-at the nominal base, 0.95 us of ramp), so the trims lead the PHC by about the
-time a port takes to adopt them. The lead is added and taken off again by two
-extra passes through the multiplier's adder, and the comparison of the word
-in force with the written word is registered, because the written word
-arrives late in the cycle.
+behind. The port loop needs tens of microseconds to take that out, and it
+can hardly act when the trim is near its limit, as it is with the word at one
+bound and a slew on top. Meanwhile its integrator winds up and overshoots once
+the trim is free again. So the rate unit keeps the upper bits (26:21) of the
+word in force in a 6-bit register and moves them by one towards those of the
+written word with every job, one job every 79 cycles, taking the low 21 bits
+from the written word. A step is then 32 ppm, and the first at most 64 ppm.
+While steps remain, the rate sent to the ports is the adjustment plus or
+minus 1,638,400 (4.3 steps at the nominal base, 0.94 us of ramp), so the
+trims lead the PHC by about the time a port takes to adopt them. The lead is
+added and taken off again by two extra passes through the multiplier's
+adder. Words are bounded at 900 ppm, so the ramp needs only 27 bits of them,
+and the rate unit asserts that the upper bits of its input are a sign
+extension.
 
 What the ramp leaves is small. With the lead a port lags only at the start of
 a ramp, and overshoots by the same amount at its end, about s x L^2 / 2 with
-s = 134 ppm/us (the ramp at the port) and L = 0.95 us, or 0.06 ns. The
+s = 134 ppm/us (the ramp at the port) and L = 0.94 us, or 0.06 ns. The
 adoption delay is 1.5 marker periods less the service delay, 0.90 to 0.97 us,
 so the lead is off by at most 0.05 us, which costs 0.09 ns over the whole
 1,800 ppm that the servo clamp allows. A model of the port loop (gains 1/16
 and 1/256 per marker, every marker phase, service delays of 10 to 150 ns)
-gives at most 0.26 ns for 1,800 ppm and 0.21 ns for 900 ppm, against 2.1 ns
-and 1.05 ns for a step. The longest ramp, 12.7 us across the clamp range, ends
+gives at most 0.23 ns for 1,800 ppm and 0.19 ns for 900 ppm, against 2.1 ns
+and 1.04 ns for a step. The longest ramp, 12.5 us across the clamp range, ends
 well inside the shortest servo period that the tests use (64 us), and it
 delays the servo's correction by half its length.
+
+A slew's start and end are 500 ppm steps of the same kind, and we treat them
+with a delay rather than a ramp. The extra goes into the rate for the ports
+as soon as the rate unit has it, and into the addend 256 cycles (0.71 us)
+later. Towards the end the rate drops it once floor(R / 256) is at most the
+extra, R being the remainder, so the ports stop about 256 cycles before the
+PHC does. A port then adopts the change between 0.5 marker periods early and
+0.5 late, which the loop model puts at 0.26 ns at most, against 0.59 ns
+before. The slew's delay needs an 8-bit counter, a flag that keeps the extra
+out of the addend and one that keeps it out of the rate. A slew replaced by a
+new one still stops at once.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks
@@ -167,7 +181,7 @@ running seconds trail them by a cycle. That is safe because a rollover is
 never followed by another in the next cycle, and after a step the flags are
 taken from the stepped seconds, which the scheduler prepared long before.
 
-The PHC keeps about 870 flip-flops, more than twice its budget of 400. The
+The PHC keeps about 890 flip-flops, more than twice its budget of 400. The
 table gives what they hold. Time, the two addend registers and the slew
 remainder are the clock itself. The step scheduler keeps the step, T and the
 stepped seconds, because the ports need the step and T, the merger needs the
@@ -178,13 +192,13 @@ Storage                                               Flip-flops
 ====================================================  ==========
 time (seconds, nanoseconds, fraction)                        110
 addend, next and in force                                     80
-slew remainder, extra, rate and state                        111
+slew remainder, extra, rate, lead counter and state         122
 rate offset for the ports and its change flag                 33
 epoch, seconds offset of the last step                        52
 carry, rollover and seconds byte flags                        15
 rate unit multiplier (accumulator, multiplier)                84
 rate unit results (addend, adjustment, slew extra)           109
-rate unit control and low term bits                           34
+rate unit control, ramp and low term bits                     44
 step: request and stepped seconds                             48
 step: step value (seconds and nanoseconds)                    78
 step: T (nanoseconds, low seconds)                            40

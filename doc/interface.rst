@@ -381,15 +381,19 @@ The PHC advances by the addend every core cycle. The effective addend is
 ``base + round(base x adj x 2^-16 x 10^-6)`` and is within one addend LSB of
 that exact value for every frequency word, where adj is the word in force.
 
-A new frequency word is reached in a ramp. The word in force moves towards
-the new word by 2^21 (32 ppm) at a time, and becomes the new word once it is
-at most 2^21 away. The first step takes effect within 100 core cycles of the
-write and every further step 80 core cycles after the one before. A ramp from
-0 to 900 ppm, for example, has 29 steps and ends about 6.3 us after the
-write. A new word or base written during a ramp turns it from the word in
-force, and a slew started during a ramp delays the remaining steps by 78
-core cycles. ``ADDEND_CUR`` reads the addend of the word in force, and the
-rate unit busy bit of ``PHC_STATUS`` stays set until the ramp ends.
+A new frequency word is reached in a ramp of steps. The word in force always
+has the low 21 bits of the written word, and its bits from 21 up (bits 26:21,
+taken as a signed number) move by one towards those of the written word at
+every step, so each step changes the rate by 32 ppm, except that the first
+also brings the new low bits. The first step takes effect within 100 core
+cycles of the write and every further step 79 core cycles after the one
+before. A ramp from 0 to 900 ppm (0x3840000), for example, has 28 steps and
+ends about 6.2 us after the write, and one across the whole servo clamp
+(1,800 ppm) has 57 steps and takes about 12.5 us. A new word or base written
+during a ramp turns it from the word in force, and a slew started during a
+ramp delays the remaining steps by 78 core cycles. ``ADDEND_CUR`` reads the
+addend of the word in force, and the rate unit busy bit of ``PHC_STATUS``
+stays set until the ramp ends.
 
 The ramp is there for the ports. A port takes a new trim only at its next
 marker, so a rate change in one step would leave a port behind by the change
@@ -428,7 +432,13 @@ clock stops during a step cannot hold it pending.
 
 A slew adds an extra amount to the addend every cycle until a signed offset is
 consumed. The extra is ``SLEW_RATE`` ppm of the addend base (1 to 500 ppm), so
-time stays monotonic and its rate excess never exceeds 500 ppm.
+time stays monotonic and its rate excess never exceeds 500 ppm. The extra is
+ready within 100 core cycles of the write (one more computation when a
+frequency word is being computed), and time starts to advance by it 256 core
+cycles later. For the same reason as the ramp, the ports are given the extra
+in those 256 cycles. They lose it again from the first cycle that starts with
+floor(R / 256) at most the extra, where R is the remainder of the offset and
+both are in 2^-32 ns, or, for an extra of 2^24 or more, with R below 1 ns.
 
 Lock
 ~~~~
@@ -747,8 +757,7 @@ Timing
 
 An update writes its word to the PHC (the ``freq_load`` of ``FREQ_ADJ``) at
 most 100 core cycles after the sample, and the PHC ramps to it as to a
-``FREQ_ADJ`` write. A change of the whole clamp range (1,800 ppm) takes 57
-steps, about 12.7 us.
+``FREQ_ADJ`` write.
 A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
