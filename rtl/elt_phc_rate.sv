@@ -74,7 +74,7 @@ module elt_phc_rate
   logic                         ramp_req_q;
   logic                         lead_on_q;
   logic                         lead_down_q;
-  logic        [ RampWidth-1:0] ramp_q;
+  logic signed [ RampWidth-1:0] ramp_q;
   logic        [CountWidth-1:0] count_q;
   logic                         last_q;
   logic signed [  AccWidth-1:0] acc_q;
@@ -104,18 +104,16 @@ module elt_phc_rate
   logic signed [ RampWidth-1:0] ramp_target;
   logic                         ramp_down;
   logic                         ramp_more;
-  logic        [ RampWidth-1:0] ramp_next;
+  logic signed [ RampWidth-1:0] ramp_next;
   logic        [ WordWidth-1:0] word_next;
   logic        [ FreqWidth-1:0] word_wide;
 
   // The word in force has the low bits of freq_adj and its own high bits,
   // which move by one towards those of freq_adj with every job
   assign ramp_target = freq_adj[WordWidth-1:RampShift];
-  assign ramp_down = ramp_target < $signed(ramp_q);
-  assign ramp_next = (ramp_target == $signed(
-      ramp_q
-  )) ? ramp_q : ramp_q + (ramp_down ? '1 : RampWidth'(1));
-  assign ramp_more = ramp_target != $signed(ramp_next);
+  assign ramp_down = ramp_target < ramp_q;
+  assign ramp_next = (ramp_target == ramp_q) ? ramp_q : ramp_q + (ramp_down ? '1 : RampWidth'(1));
+  assign ramp_more = ramp_target != ramp_next;
   assign word_next = {ramp_next, freq_adj[RampShift-1:0]};
 
   // Job selection: a new word first, then a slew, then the ramp's next step
