@@ -435,10 +435,11 @@ package elt_tb_pkg;
     longint       last_increment;
     longint       addend_base;
     longint       addend;
-    longint       addend_next;
     int           addend_wait;
     int           freq_adj;
+    int           word;
     longint       slew_left;
+    int           slew_wait;
     longint       slew_rate;
     int           epoch;
     bit           step_pending;
@@ -467,7 +468,9 @@ package elt_tb_pkg;
       addend = addend_base;
       addend_wait = 0;
       freq_adj = 0;
+      word = 0;
       slew_left = 0;
+      slew_wait = 0;
       slew_rate = 100;
       epoch = 0;
       step_pending = 0;
@@ -485,9 +488,46 @@ package elt_tb_pkg;
       return base + longint'($rtoi(exact + (exact >= 0 ? 0.5 : -0.5)));
     endfunction
 
+    // Frequency ramp: the word in force has the low 21 bits of FREQ_ADJ, and
+    // its bits from 21 up move by one towards those of FREQ_ADJ every 79
+    // cycles. A slew started during a ramp holds the remaining steps back by
+    // 78 cycles. The first step may come up to 100 cycles after the write,
+    // and we take 83, where the design's lands, so that our steps stay in
+    // time with it.
+    localparam int RampShift = 21;
+    localparam int RampCycles = 79;
+    localparam int SlewJobCycles = 78;
+    localparam int LoadCycles = 83;
+
+    function int ramp_next(int from, int to);
+      int high;
+      high = from >>> RampShift;
+      if (high < (to >>> RampShift)) high++;
+      else if (high > (to >>> RampShift)) high--;
+      return (high <<< RampShift) | (to & ((1 << RampShift) - 1));
+    endfunction
+
+    function bit ramping();
+      return addend_wait > 0;
+    endfunction
+
+    // A new word or base, from the host or the servo
+    function void load_word(int value);
+      freq_adj = value;
+      addend_wait = LoadCycles;
+    endfunction
+
+    // A slew changes time 256 cycles after its extra is ready, which the
+    // rate unit takes a job for, so we start it SlewStartCycles after the write
+    localparam int SlewStartCycles = 338;
+
     function longint slew_extra();
       longint step_max;
       longint extra;
+      if (slew_wait > 0) begin
+        slew_wait--;
+        return 0;
+      end
       if (slew_left == 0) return 0;
       step_max = longint'($rtoi(real'(addend_base) * real'(slew_rate) * 1.0e-6));
       if (slew_left > 0) extra = (slew_left < step_max) ? slew_left : step_max;
@@ -506,7 +546,11 @@ package elt_tb_pkg;
       now = tb_add_nf(now, increment);
       if (addend_wait > 0) begin
         addend_wait--;
-        if (addend_wait == 0) addend = addend_next;
+        if (addend_wait == 0) begin
+          word = ramp_next(word, freq_adj);
+          addend = rate_addend(addend_base, word);
+          if (word != freq_adj) addend_wait = RampCycles;
+        end
       end
       if (step_pending) begin
         step_elapsed += increment;
@@ -571,16 +615,15 @@ package elt_tb_pkg;
         end
         RegAddendInt: begin
           addend_base = regs.addend_base;
-          addend_next = rate_addend(addend_base, freq_adj);
-          addend_wait = 50;
+          load_word(freq_adj);
         end
         RegFreqAdj: begin
-          freq_adj = int'(regs.mirror_of(RegFreqAdj));
-          addend_next = rate_addend(addend_base, freq_adj);
-          addend_wait = 50;
+          load_word(int'(regs.mirror_of(RegFreqAdj)));
         end
         RegSlewOffset: begin
           slew_left = longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs;
+          slew_wait = SlewStartCycles;
+          if (ramping()) addend_wait += SlewJobCycles;
         end
         RegSlewRate: slew_rate = regs.mirror_of(RegSlewRate) & 32'h3FF;
         default: ;

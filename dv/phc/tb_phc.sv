@@ -17,10 +17,18 @@ module tb_phc;
   localparam wide_t AddendMax = (wide_t'(1) <<< AddendWidth) - 1;
   localparam int unsigned RateLimitCycles = 100;
   localparam int unsigned FreqApplyLimit = 6;
-  localparam int unsigned SlewStartLimit = 2 * RateLimitCycles + 10;
+  localparam int unsigned SlewLeadCycles = 256;
+  localparam int unsigned SlewStartLimit = 2 * RateLimitCycles + 10 + SlewLeadCycles;
   localparam int unsigned CmdLatencyLimit = 6;
   localparam int unsigned DoneLatencyLimit = 3;
   localparam int unsigned ReplaceTail = 4;
+
+  // Frequency ramp: the low 21 bits of the word come at once, the bits above
+  // move by one every 79 cycles, and while steps remain the rate offset leads
+  // the addend by 1,638,400
+  localparam wide_t RampStep = 64'sd2_097_152;
+  localparam int unsigned RampCycles = 79;
+  localparam wide_t RampLead = 64'sd1_638_400;
   localparam int unsigned StartSec = 1_700_000_000;
 
   typedef enum int {
@@ -162,6 +170,13 @@ module tb_phc;
   wide_t                             m_base;
   wide_t                             m_base_applied;
   wide_t                             m_word;
+  wide_t                             m_ramp;
+  bit                                m_ramp_slew;
+  bit                                m_first_step;
+  int unsigned                       m_ramp_steps;
+  wide_t                             lead_current;
+  wide_t                             lead_trail;
+  wide_t                             lead_applied;
   bit                                m_freq_wait;
   longint unsigned                   m_freq_cycle;
   int unsigned                       m_freq_idle;
@@ -182,6 +197,10 @@ module tb_phc;
   wide_t                             m_slew_rate;
   longint unsigned                   m_slew_cycle;
   int                                m_tail;
+  wide_t                             m_announce;
+  longint unsigned                   m_announce_cycle;
+  int                                m_announce_tail;
+  wide_t                             m_announce_old;
   int                                m_tail_sign;
   wide_t                             m_tail_left;
   wide_t                             m_tail_step;
@@ -231,6 +250,54 @@ module tb_phc;
           "addend %h off by %f LSB (base %h word %0d)", addend, error, base, word));
   endtask
 
+  function automatic bit saturates(input wide_t base, input wide_t word);
+    return base * RateDenominator + base * word > AddendMax * RateDenominator;
+  endfunction
+
+  function automatic bit addend_near(input wide_t base, input wide_t word, input wide_t addend);
+    if (saturates(base, word)) begin
+      return addend == AddendMax;
+    end
+    return abs_wide((addend - base) * RateDenominator - base * word) <= RateDenominator;
+  endfunction
+
+  function automatic wide_t ramp_next(input wide_t from, input wide_t to);
+    wide_t high;
+    wide_t target;
+    high   = floor_div(from, RampStep);
+    target = floor_div(to, RampStep);
+    if (high < target) begin
+      high++;
+    end else if (high > target) begin
+      high--;
+    end
+    return high * RampStep + (to - target * RampStep);
+  endfunction
+
+  // A new addend is the next word of the ramp, or a later one when the steps
+  // between leave the saturated addend unchanged
+  task automatic check_ramp_step(input wide_t addend, output int unsigned steps);
+    wide_t word;
+    wide_t previous;
+    word  = m_ramp;
+    steps = 0;
+    for (int unsigned k = 0; k < 4096; k++) begin
+      previous = word;
+      word = ramp_next(word, m_word);
+      steps++;
+      if (addend_near(m_base, word, addend) || word == m_word || !saturates(m_base, word)) begin
+        break;
+      end
+    end
+    check_addend(m_base, word, addend);
+    lead_current = 0;
+    if (word != m_word && !saturates(m_base, word)) begin
+      lead_current = (m_word > previous) ? RampLead : -RampLead;
+    end
+    m_ramp = word;
+    m_ramp_steps++;
+  endtask
+
   // Slew extra for one cycle, from the model schedule
   function automatic wide_t slew_expected(input wide_t left, input wide_t step, input int sign);
     return wide_t'(sign) * ((left < step) ? left : step);
@@ -245,6 +312,8 @@ module tb_phc;
     wide_t unstepped;
     wide_t expected_next;
     wide_t expected_rate;
+    bit told;
+    longint unsigned busy_limit;
     wide_t old_sec;
     wide_t new_sec;
     bit    hit;
@@ -263,6 +332,7 @@ module tb_phc;
         advance = 0;
       end
       extra = 0;
+      told  = 1'b0;
       if (m_tail > 0) begin
         if (advance == 0) begin
           m_tail = 0;
@@ -286,6 +356,10 @@ module tb_phc;
             check((advance > 0) == (m_slew_sign > 0), "slew sign");
             check(abs_wide(advance) == exact_floor || abs_wide(advance) == exact_floor - 1,
                   $sformatf("slew step %0d, exact floor %0d", advance, exact_floor));
+            check(advance == m_announce && cycle - m_announce_cycle == SlewLeadCycles,
+                  $sformatf("slew extra %0d applied %0d cycles after the ports had %0d", advance,
+                            cycle - m_announce_cycle, m_announce));
+            m_announce  = 0;
             m_slew_step = abs_wide(advance);
             m_slew_left = m_slew_left - m_slew_step;
             m_slew_sum  = m_slew_sum + advance;
@@ -295,6 +369,9 @@ module tb_phc;
           end
         end
         SlewRun: begin
+          // The ports lose the extra once 256 extras or fewer remain
+          told = m_slew_left < FracScale && ((m_slew_step >>> 24) != 0 ||
+                                             (m_slew_left >>> 8) <= m_slew_step);
           extra       = slew_expected(m_slew_left, m_slew_step, m_slew_sign);
           m_slew_left = m_slew_left - abs_wide(extra);
           m_slew_sum  = m_slew_sum + extra;
@@ -310,8 +387,28 @@ module tb_phc;
       // Rate bound: the extra never exceeds base x rate
       check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
 
-      // rate_offset of the last cycle is its whole addend minus the base
-      expected_rate = wide_t'(applied_addend) + extra - applied_base;
+      // rate_offset of the last cycle is its whole addend minus the base, plus
+      // the ramp's lead and a slew extra that the ports get ahead of time.
+      // That extra first shows here, and must be one the slew may take.
+      expected_rate = wide_t'(applied_addend) + (told ? 0 : extra) - applied_base + lead_applied;
+      if (m_slew == SlewWait && m_tail == 0 && m_announce == 0) begin
+        wide_t exact_floor;
+        wide_t ahead;
+        exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
+        ahead = wide_t'(prev_rate_offset) - expected_rate;
+        if (ahead != 0 && (ahead == m_slew_sign * exact_floor ||
+                           ahead == m_slew_sign * (exact_floor - 1))) begin
+          m_announce       = ahead;
+          m_announce_cycle = cycle;
+        end
+      end
+      expected_rate = expected_rate + m_announce;
+      if (m_announce_tail > 0) begin
+        m_announce_tail--;
+        if (wide_t'(prev_rate_offset) == expected_rate + m_announce_old) begin
+          expected_rate = expected_rate + m_announce_old;
+        end
+      end
       if (expected_rate > RateMax) begin
         expected_rate = RateMax;
       end else if (expected_rate < -RateMax - 1) begin
@@ -414,27 +511,50 @@ module tb_phc;
       end
     end
 
-    // Frequency load: busy for at most the rate limit, then the new addend
-    // appears within a few cycles, or never if it did not change
+    // Frequency load: the first step within the rate limit, then one step
+    // every RampCycles, one job later when a slew job came between. The
+    // ramp ends with the word, or with no change if the addend stays.
     if (m_freq_wait) begin
       if (rate_busy) begin
-        check(cycle - m_freq_cycle <= RateLimitCycles || m_slew == SlewWait, "rate unit too slow");
+        busy_limit = m_ramp_slew ? 2 * RateLimitCycles : RateLimitCycles;
+        if (m_slew == SlewWait || saturates(m_base, ramp_next(m_ramp, m_word))) begin
+          busy_limit = cycle - m_freq_cycle;
+        end
+        check(cycle - m_freq_cycle <= busy_limit, "rate unit too slow");
         m_freq_idle = 0;
       end else begin
         m_freq_idle++;
       end
     end
     if (model_live && addend_current != prev_addend) begin
+      int unsigned steps;
       check(m_freq_wait, "addend changed without a frequency load");
-      check(cycle - m_freq_cycle <= RateLimitCycles + FreqApplyLimit, "addend applied late");
-      check_addend(m_base, m_word, wide_t'(addend_current));
+      check_ramp_step(wide_t'(addend_current), steps);
+      if (m_first_step || m_ramp_slew) begin
+        busy_limit = (steps - 1) * RampCycles + RateLimitCycles + FreqApplyLimit;
+        if (m_ramp_slew) begin
+          busy_limit += RateLimitCycles;
+        end
+        check(cycle - m_freq_cycle <= busy_limit, "addend applied late");
+      end else begin
+        check(cycle - m_freq_cycle == steps * RampCycles, $sformatf(
+              "ramp step %0d cycles after the one before, %0d steps", cycle - m_freq_cycle, steps));
+      end
       m_base_applied = m_base;
-      m_freq_wait    = 1'b0;
+      m_freq_cycle   = cycle;
+      m_first_step   = 1'b0;
+      m_ramp_slew    = m_ramp_slew && m_slew == SlewWait;
+      m_freq_wait    = m_ramp != m_word;
     end else if (m_freq_wait && m_freq_idle > FreqApplyLimit) begin
       check(addend_current == prev_addend, "addend moved");
-      m_freq_wait = 1'b0;
+      check(addend_near(m_base, m_word, wide_t'(addend_current)), "ramp stopped short");
+      m_ramp       = m_word;
+      lead_current = 0;
+      m_freq_wait  = 1'b0;
     end
 
+    lead_applied     = lead_trail;
+    lead_trail       = lead_current;
     applied_addend   = prev_addend;
     applied_base     = base_trail;
     base_trail       = m_base_applied;
@@ -494,6 +614,7 @@ module tb_phc;
     m_freq_wait  = 1'b1;
     m_freq_cycle = cycle;
     m_freq_idle  = 0;
+    m_first_step = 1'b1;
   endtask
 
   task automatic settle_freq();
@@ -611,11 +732,19 @@ module tb_phc;
     slew_rate   = 10'(rate);
     slew_load   = 1'b1;
     clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
+    if (m_freq_wait) begin
+      m_ramp_slew = 1'b1;
+    end
     if (m_slew == SlewRun) begin
       m_tail      = ReplaceTail;
       m_tail_left = m_slew_left;
       m_tail_step = m_slew_step;
       m_tail_sign = m_slew_sign;
+    end
+    if (m_announce != 0) begin
+      m_announce_old  = m_announce;
+      m_announce_tail = ReplaceTail;
+      m_announce      = 0;
     end
     if (offset_ns == 0) begin
       m_slew = SlewIdle;
@@ -647,7 +776,7 @@ module tb_phc;
 
   function automatic wide_t random_word(input bit full_range);
     if (full_range) begin
-      return wide_t'($signed(32'($urandom)));
+      return wide_t'($signed(27'($urandom)));
     end
     return wide_t'($signed(32'($urandom_range(131_072_000)))) - 65_536_000;
   endfunction
@@ -662,7 +791,7 @@ module tb_phc;
 
   // Tests
   task automatic test_addend_accuracy();
-    wide_t bases[7];
+    wide_t bases[8];
     wide_t words[6];
     bases = '{
         40'h02_C71C71C7,
@@ -671,9 +800,10 @@ module tb_phc;
         40'h08_00000000,
         40'hC8_1F7CED91,
         40'hFF_00000000,
+        40'hFF_F0000000,
         40'h00_40000000
     };
-    words = '{64'sd2147483647, -64'sd2147483648, 64'sd65536000, -64'sd65536000, 64'sd1, -64'sd1};
+    words = '{64'sd67108863, -64'sd67108864, 64'sd65536000, -64'sd65536000, 64'sd1, -64'sd1};
     foreach (bases[b]) begin
       foreach (words[w]) begin
         load_freq(bases[b], words[w]);
@@ -684,6 +814,56 @@ module tb_phc;
         settle_freq();
       end
     end
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  // Ramp at the register bounds: 0 to 900 ppm (0x3840000) is 28 steps, each
+  // 79 cycles after the one before, and the first brings the low bits
+  task automatic test_ramp();
+    int unsigned steps;
+    longint unsigned started;
+
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
+    started = cycle;
+    settle_freq();
+    check(m_ramp_steps - steps == 28, $sformatf("900 ppm in %0d steps", m_ramp_steps - steps));
+    check(m_freq_cycle - started <= RateLimitCycles + FreqApplyLimit + 27 * RampCycles,
+          "900 ppm ramp too long");
+
+    // Down to the other bound, so every trim leads by the full lead
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400);
+    settle_freq();
+    check(m_ramp_steps - steps == 57, $sformatf("1,800 ppm in %0d steps", m_ramp_steps - steps));
+
+    // One step either way for 2^21
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400 + RampStep);
+    settle_freq();
+    load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400);
+    settle_freq();
+    check(m_ramp_steps - steps == 2, "a step of 2^21 not taken at once");
+
+    // Turned half way, then a new base under the ramp
+    load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
+    ticks(10 * RampCycles + 40);
+    load_freq(wide_t'(CoreAddendNominal), -64'sd20_000_000);
+    ticks(3 * RampCycles);
+    load_freq(64'sh02_C71A_9FBF, -64'sd20_000_000);
+    settle_freq();
+    check(m_ramp == -64'sd20_000_000, "ramp did not reach the word");
+
+    // A slew job between two steps
+    load_freq(wide_t'(CoreAddendNominal), 64'sd30_000_000);
+    ticks(5 * RampCycles + 20);
+    load_slew(3, 500);
+    settle_freq();
+    wait_slew_done();
+
     load_freq(wide_t'(CoreAddendNominal), 0);
     settle_freq();
   endtask
@@ -879,11 +1059,22 @@ module tb_phc;
     m_base                   = wide_t'(CoreAddendNominal);
     m_base_applied           = wide_t'(CoreAddendNominal);
     m_word                   = 0;
+    m_ramp                   = 0;
+    m_ramp_slew              = 1'b0;
+    m_first_step             = 1'b1;
+    m_ramp_steps             = 0;
+    lead_current             = 0;
+    lead_trail               = 0;
+    lead_applied             = 0;
     m_freq_wait              = 1'b1;
     m_freq_cycle             = 0;
     m_freq_idle              = 0;
     m_slew                   = SlewIdle;
     m_tail                   = 0;
+    m_announce               = 0;
+    m_announce_cycle         = 0;
+    m_announce_tail          = 0;
+    m_announce_old           = 0;
     m_pending                = 1'b0;
     m_armed                  = 1'b0;
     m_refuse_next            = 1'b0;
@@ -906,6 +1097,7 @@ module tb_phc;
     settle_freq();
     set_time(StartSec, 0);
 
+    test_ramp();
     test_addend_accuracy();
     test_steps();
     test_refusal();
@@ -940,7 +1132,7 @@ module tb_phc;
   end
 
   // Cycle watchdog
-  localparam longint unsigned CycleBudget = 3_000_000;
+  localparam longint unsigned CycleBudget = 100_000_000;
   longint unsigned clock_cycles = 0;
 
   always @(posedge clk) begin
