@@ -719,8 +719,9 @@ module elt_servo
   assign unused = ^{rate_busy, step_refused, step_done, Cfg.NumPorts};
 
 `ifndef SYNTHESIS
-  // A step request goes out only when the PHC can take it
-  assert property (@(posedge clk) disable iff (!rst_n) step_load |-> !step_pending);
+  // A host step or time write can become pending while a sample that asks
+  // for a step is worked on, and the PHC then refuses the servo's request
+  assert property (@(posedge clk) disable iff (!rst_n) step_load && step_pending |=> step_refused);
 
   // The step magnitude is below one second
   assert property (@(posedge clk) disable iff (!rst_n) step_load |-> step_value.ns < NsPerSec);
