@@ -32,6 +32,8 @@
   // once the rate unit has had its 100 core cycles
   real probe_worst_addend_lsb;
 
+  localparam int RampLimitCycles = 100 + 57 * 79;
+
   task automatic check_addend(longint base, int adj, int wait_cycles, string what);
     bit     [31:0] frac;
     bit     [31:0] whole;
@@ -40,7 +42,18 @@
     longint        expected;
     real           exact;
     real           error;
+    int            waited;
     cycles(wait_cycles);
+
+    // A new word is reached in a ramp of at most 57 steps, 79 cycles apart,
+    // with the busy bit set until it ends
+    waited = wait_cycles;
+    read_reg(RegPhcStatus, status);
+    while (status[6] && waited < wait_cycles + RampLimitCycles) begin
+      cycles(100);
+      waited += 100;
+      read_reg(RegPhcStatus, status);
+    end
     read_reg(RegAddendCurFrac, frac);
     read_reg(RegAddendCurInt, whole);
     read_reg(RegPhcStatus, status);
@@ -59,7 +72,7 @@
           adj
           ));
     check(!status[6], $sformatf(
-          "%s: rate unit still busy %0d cycles after the write", what, wait_cycles));
+          "%s: rate unit still busy %0d cycles after the write", what, waited));
   endtask
 
   // Waits until the model's PHC is at or past ns within second sec, and
