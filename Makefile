@@ -15,6 +15,9 @@ MUTANT_UNITS := $(DV)/mutants/ci_units.txt
 
 # Wall-clock limits in seconds
 TEST_TIMEOUT := 1200
+# Verilator's top-level models are unoptimized, and the servo tests at the
+# 100 us reference take up to 17 minutes of CPU time in them
+VTEST_TIMEOUT := 3600
 MUTANT_TIMEOUT := 1200
 MODEL_TIMEOUT := 300
 
@@ -138,7 +141,7 @@ vtest: $(VMODELS_FIRST:%=$(BUILD)/vtest/obj/%/built) $(VTEST_RESULTS)
 	@scripts/test_summary.sh $(BUILD)/vtest $(KNOWN_FAILURES) $(TESTS)
 
 $(BUILD)/vtest/%.result: $$(call vmodel,$$*,$(BUILD)/vtest)/built FORCE
-	@scripts/run_test.sh $* $(BUILD)/vtest $(TEST_TIMEOUT) \
+	@scripts/run_test.sh $* $(BUILD)/vtest $(VTEST_TIMEOUT) \
 	  $(test_$*_list) $(test_$*_dut) -- \
 	  bash -c '$(call verilator_run,$*,$(BUILD)/vtest)'
 

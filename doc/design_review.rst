@@ -556,3 +556,31 @@ a test that does not pass yet is listed in the README's known issues.
      - port time unit test (local time never cleared with the writer
        running), the TX and RX stamp units' frontier assertions, top tests
        ``stop_step`` and ``stop_restart``
+   * - 57
+     - ``FREQ_ADJ`` goes from 0 to -900 ppm in one write with the addend
+       base at its bound and ports 100 ppm either side. The PHC took the
+       new rate at once, but each port took its new trim only at its next
+       marker, so it ran up to two marker periods at the old rate and fell
+       1.2 ns behind. Its trim then sat at its limit, and a slew at its
+       ceiling started soon after left the far port 1.8 ns off when it
+       ended. A servo update across its whole clamp (1,800 ppm) does the
+       same through the same load.
+     - high
+     - The PHC reaches a new word in 32 ppm steps 79 cycles apart, and the
+       rate the ports are given leads the ramp by about 1.5 marker periods.
+       A slew's extra is given to the ports 256 cycles before the PHC takes
+       it and taken away from them as far ahead of its end.
+     - PHC unit test (every ramp step, the lead and the slew's start and
+       end), top tests ``freq_step_slew``, ``freq_edge_up``,
+       ``freq_edge_down``, ``trim_edge_up``, ``trim_edge_down``
+   * - 58
+     - The servo accepts a sample that asks for a step with no step
+       pending, and the host writes ``STEP_SEC_HI`` two to seven cycles
+       later. The host's step reaches the PHC first and the servo's request
+       is refused, as the specification allows, but the servo's own
+       assertion required that no step be pending at its request, and
+       fired.
+     - low
+     - The assertion now requires that the PHC refuse a servo request that
+       meets a pending step. The servo takes its next sample normally.
+     - top tests ``probe_step_meet`` and ``probe_step_meet_minimal``
