@@ -1221,6 +1221,7 @@ module tb_top;
   `include "tests_ports.svh"
   `include "tests_closure.svh"
   `include "tests_hist.svh"
+  `include "tests_probe_log.svh"
 
   initial begin
     wait (test_started);
@@ -1229,7 +1230,8 @@ module tb_top;
                                    "ring_full"} || servo_test_known(test_name) ||
                                    merger_test(test_name) ||
                                    ptp_test(test_name) || ports_test(test_name) ||
-                                   closure_test(test_name) || hist_test(test_name);
+                                   closure_test(test_name) || hist_test(test_name) ||
+                                   probe_log_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
