@@ -320,23 +320,90 @@
   // PORT_CTRL.enable dropped in the middle of a burst
   // ---------------------------------------------------------------------------
 
-  // Port 2 is disabled just after one of its SOFs or decisions, with
-  // decisions still pending, for 60 ns to 3 us, and enabled again, twelve
-  // times. Events the port stamped before it saw the disable must reach the
-  // log ahead of its exclusion record, the merger having closed the port up
-  // to 32.5 ns earlier. After each enable the port comes back with one
-  // inclusion record, and no other port loses anything.
+  localparam real PortPeriodNs = 1000.0 / 390.625;
+
+  // Core time from the edge that starts a write to the edge that ends its
+  // access phase, measured on a write that changes nothing
+  real probe_apb_lag_ns;
+
+  task automatic probe_measure_apb_lag();
+    realtime started;
+    @(posedge clk);
+    started = $realtime;
+    write_reg(port_reg(2, PortCtrl), 1);
+    probe_apb_lag_ns = sb.enabled_at[2] - started;
+    figure("probe_enable_burst.apb_write_lag_ns", $sformatf("%.2f", probe_apb_lag_ns));
+  endtask
+
+  // Events of a port missing from the log in a window, certain and not
+  function automatic void probe_missing_in(int p, realtime from_t, realtime to_t,
+                                           output int certain, output int either_way);
+    certain = 0;
+    either_way = 0;
+    foreach (sb.events[i]) begin
+      if (sb.events[i].port != p || sb.events[i].matched || sb.events[i].t < from_t ||
+          sb.events[i].t >= to_t)
+        continue;
+      if (sb.events[i].uncertain) either_way++;
+      else certain++;
+    end
+    foreach (ptp.rx_frames[i]) begin
+      if (ptp.rx_frames[i].port != p || !ptp.rx_frames[i].event_expected ||
+          ptp.rx_frames[i].matched || ptp.rx_frames[i].t < from_t || ptp.rx_frames[i].t >= to_t)
+        continue;
+      if (ptp.rx_frames[i].event_uncertain) either_way++;
+      else certain++;
+    end
+  endfunction
+
+  // Disables port 2 so that the write takes effect up to offset_ns before
+  // the edge that samples its next decision. Returns that edge's time.
+  task automatic probe_disable_before_decision(real offset_ns, output realtime decision_t);
+    realtime limit;
+    longint  due_in;
+    decision_t = 0;
+    limit = $realtime + 5000.0;
+    while (decision_t == 0 && $realtime < limit) begin
+      @(posedge port_clk[2]);
+      #0.01;
+      if (g_port[2].u_engine.pending.size() == 1 && !g_port[2].u_engine.pending[0].at_sof) begin
+        due_in = g_port[2].u_engine.pending[0].due - g_port[2].u_engine.cycle;
+        if (due_in >= 8) decision_t = $realtime - 0.01 + real'(due_in + 1) * PortPeriodNs;
+      end
+    end
+    if (decision_t > 0) begin
+      wait_ns(decision_t - offset_ns - probe_apb_lag_ns - $realtime);
+      @(posedge clk);
+    end
+    write_reg(port_reg(2, PortCtrl), 0);
+  endtask
+
+  // Port 2 runs light traffic, so its FIFOs are often empty, and is
+  // disabled for 60 ns to 3 us, 24 times, each time so that the disable
+  // takes effect 0 to 10 ns before the port takes a decision. A decision
+  // taken up to 1 core and 3 port cycles after the write is stamped under
+  // the old enable, and must reach the log ahead of the port's exclusion
+  // record, the merger having closed the port before it. After each enable
+  // the port comes back with one inclusion record, and no other port loses
+  // anything.
   task automatic test_probe_enable_burst();
     string   tag;
-    real     off_ns     [12] = '{60.0, 150.0, 400.0, 1200.0, 3000.0, 80.0,
-                                 60.0, 250.0, 700.0, 2000.0, 100.0, 500.0};
+    real     off_ns     [24] = '{60.0, 150.0, 400.0, 1200.0, 3000.0, 80.0,
+                                 60.0, 250.0, 700.0, 2000.0, 100.0, 500.0,
+                                 90.0, 300.0, 60.0, 1500.0, 120.0, 800.0,
+                                 70.0, 200.0, 2500.0, 60.0, 350.0, 1000.0};
     realtime start_t;
-    realtime disable_t  [12];
-    realtime enable_t   [12];
-    realtime acquired_t [12];
-    realtime back_in_t  [12];
-    int      mark       [12];
+    realtime disable_t  [24];
+    realtime enable_t   [24];
+    realtime acquired_t [24];
+    realtime back_in_t  [24];
+    realtime decision_t [24];
+    realtime counted_t  [24];
+    bit [31:0] lost_before[24];
+    bit [31:0] lost_after [24];
+    int      mark       [24];
     int      early_events;
+    int      targeted;
     tag = "probe_enable_burst";
     beats_min = 8;
     beats_max = 12;
@@ -347,8 +414,8 @@
     decision_delay_max = 60;
     for (int p = 0; p < NumPorts; p++) begin
       ready_low_pct[p] = 10;
-      gap_min[p] = 0;
-      gap_max[p] = 6;
+      gap_min[p] = (p == 2) ? 60 : 0;
+      gap_max[p] = (p == 2) ? 90 : 6;
     end
     set_rx_ptp(4, 10, 1);
     u_mem.set_stall(30);
@@ -358,14 +425,16 @@
     traffic('1, 1);
     start_t = $realtime;
     wait_ns(4000.0);
+    probe_measure_apb_lag();
+    targeted = 0;
 
     foreach (off_ns[k]) begin
       int included;
       wait_ns(real'($urandom_range(2000, 500)));
-      probe_after_event(2, k[0]);
       mark[k] = sb.logged.size();
       included = sb.incl_records[2];
-      write_reg(port_reg(2, PortCtrl), 0);
+      read_reg(RegLostCount, lost_before[k]);
+      probe_disable_before_decision(PortPeriodNs + 0.35 * real'(k), decision_t[k]);
       disable_t[k] = sb.enabled_at[2];
       wait_ns(off_ns[k]);
       write_reg(port_reg(2, PortCtrl), 1);
@@ -376,6 +445,9 @@
       probe_wait_incl_record(2, included + 1);
       back_in_t[k] = $realtime + 500.0;
       allow_loss(2, enable_t[k], back_in_t[k]);
+      wait_ns(1000.0);
+      read_reg(RegLostCount, lost_after[k]);
+      counted_t[k] = $realtime;
     end
     wait_ns(3000.0);
     log_watch_on = 0;
@@ -391,7 +463,44 @@
           early_events++;
       end
     end
+    index_log();
+    foreach (decision_t[k]) begin
+      if (decision_t[k] > 0) begin
+        foreach (sb.events[i]) begin
+          if (sb.events[i].port == 2 && sb.events[i].kind != KindTxSof &&
+              sb.events[i].t > decision_t[k] - 0.1 && sb.events[i].t < decision_t[k] + 0.1) begin
+            targeted++;
+            $display("%s: round %0d, frame %08h decided %.2f ns after the disable at %.2f ns, %s",
+                     tag, k, sb.events[i].frame_id, sb.events[i].t - disable_t[k], disable_t[k],
+                     event_position.exists(i) ? "logged" : "not logged");
+          end
+        end
+      end
+    end
+    // Each outage's losses against the growth of LOST_COUNT over it, since
+    // no other port loses anything
+    foreach (off_ns[k]) begin
+      int certain;
+      int either_way;
+      int counted;
+      probe_missing_in(2, disable_t[k] - 100.0, counted_t[k], certain, either_way);
+      counted = int'(lost_after[k] - lost_before[k]);
+      if (counted < certain || counted > certain + either_way)
+        $display("%s: round %0d, %0d events missing (%0d either way), LOST_COUNT grew by %0d", tag,
+                 k, certain + either_way, either_way, counted);
+      check(counted >= certain && counted <= certain + either_way, $sformatf(
+            "%s: round %0d, LOST_COUNT grew by %0d for %0d missing events, %0d of them either way",
+            tag,
+            k,
+            counted,
+            certain + either_way,
+            either_way
+            ));
+    end
     figure($sformatf("%s.events_after_disable_write", tag), $sformatf("%0d", early_events));
+    figure($sformatf("%s.targeted_decisions", tag), $sformatf("%0d", targeted));
+    check(targeted >= 12, $sformatf(
+          "%s: only %0d decisions fell just after a disable took effect", tag, targeted));
     foreach (off_ns[k]) begin
       check_drained_first(tag, 2, k == 0 ? start_t : back_in_t[k-1],
                           disable_t[k] + EnableEarliestNs + SkidWindowNs, mark[k], ReasonAcquired);
