@@ -108,8 +108,10 @@
   // Egress and ingress at 127.996 ns each, the audit load with RX events in
   // one frame in four, and the reset bound of 24. A stop then costs the
   // running ports nothing, since 256 ns + (24 + 3 + 4) x 2.78 ns is under
-  // 360 ns, while their TX FIFOs fill close to their 32 entries. Ports 1, 3
-  // and 0 stop in turn and come back.
+  // 360 ns, and so does a clock that pauses (256 ns + (24 + 10) x 2.78 ns),
+  // while their TX FIFOs fill close to their 32 entries. Ports 1, 3 and 0
+  // stop in turn and come back, then port 2 runs in bursts of 8 cycles
+  // with 25 ns pauses for 5 us.
   task automatic test_probe_stop_deep();
     string     tag;
     int        ports      [3] = '{1, 3, 0};
@@ -120,6 +122,10 @@
     realtime   stop_t     [3];
     realtime   acquired_t [3];
     int        mark       [3];
+    int        burst_mark;
+    int        included;
+    realtime   burst_t;
+    realtime   burst_acquired_t;
     tag = "probe_stop_deep";
     audit_load(0);
     set_rx_ptp(4, 0, 1);
@@ -150,6 +156,23 @@
       allow_loss(p, stop_t[k] - SkidWindowNs, $realtime + 500.0);
       wait_ns(4000.0);
     end
+
+    // Port 2 in bursts
+    burst_mark = sb.logged.size();
+    included = sb.incl_records[2];
+    @(posedge port_clk[2]);
+    set_port_burst(2, 8, 25.0);
+    burst_t = $realtime;
+    port_locked[2] = 0;
+    sb.blind_from[2] = burst_t;
+    sb.blind_to[2] = burst_t + DetectNs;
+    wait_ns(5000.0);
+    set_port_burst(2, 0, 0.0);
+    wait_acquired(2, burst_acquired_t);
+    wait_included(has_rx ? 8'hFF : 8'h55);
+    probe_wait_incl_record(2, included + 1);
+    allow_loss(2, burst_t - SkidWindowNs, $realtime + 500.0);
+    wait_ns(3000.0);
     log_watch_on = 0;
     drain();
 
@@ -157,6 +180,7 @@
       check_drained_first(tag, ports[k], start_t, stop_t[k], mark[k], ReasonTimeout);
       check_rejoined(tag, ports[k], mark[k], acquired_t[k]);
     end
+    check_rejoined(tag, 2, burst_mark, burst_acquired_t);
     check_running_ports(tag);
     check_log_pause(tag, 4000.0);
     probe_count_check(tag, 1);
@@ -169,8 +193,11 @@
   // Every stream at its depth, the log backed up, and a port reset
   // ---------------------------------------------------------------------------
 
-  // Every RX frame an event message on four ports of minimum-size frames, so
-  // every TX and RX FIFO runs full, with a 16 KB ring that the host stops
+  // First every port sends frames of two beats back to back, each decided,
+  // so that each writer gets more events than one a cycle and drops the
+  // held and second events of a cycle. Then every RX frame is an event
+  // message on four ports of minimum-size frames, so every TX and RX FIFO
+  // runs full, with a 16 KB ring that the host stops
   // reading twice for 15 us, so the ring and then the log buffer fill as
   // well. Port 2 is reset once the log has caught up, so that its exclusion
   // and inclusion records find room. Losses at the FIFOs and at the log
@@ -188,7 +215,21 @@
     tag = "probe_flood_reset";
     audit_load(0);
     set_rx_ptp(1, 0, 1);
+    decision_delay_max = 12;
+    beats_min = 2;
+    beats_max = 2;
+    for (int p = 0; p < NumPorts; p++) ifg_mode[p] = 0;
     bring_up(100.0, 60.0, 14);
+    traffic('1, 1);
+    wait_ns(8000.0);
+
+    // Minimum-size frames
+    traffic('0, 1);
+    wait_ns(1000.0);
+    decision_delay_max = 60;
+    beats_min = 8;
+    beats_max = 8;
+    for (int p = 0; p < NumPorts; p++) ifg_mode[p] = 1;
     traffic('1, 1);
     wait_ns(5000.0);
 
