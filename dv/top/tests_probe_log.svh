@@ -84,19 +84,15 @@
           ));
   endtask
 
-  // Returns just after the port edge that took a SOF or a decision
-  task automatic probe_after_event(int p, bit decision_edge);
+  // Returns just after the port edge that took a SOF
+  task automatic probe_after_sof(int p);
     int      sofs;
-    bit      found;
     realtime limit;
     limit = $realtime + 3000.0;
-    found = 0;
-    while (!found && $realtime < limit) begin
-      sofs = sof_count(p);
+    sofs = sof_count(p);
+    while (sof_count(p) == sofs && $realtime < limit) begin
       @(posedge port_clk[p]);
       #0.01;
-      if (decision_edge) found = decision[p].valid;
-      else found = sof_count(p) != sofs;
     end
     wait_ns(real'($urandom_range(240, 10)) / 100.0);
   endtask
@@ -123,7 +119,7 @@
     realtime   acquired_t [3];
     int        mark       [3];
     int        burst_mark;
-    int        included;
+    int        burst_included;
     realtime   burst_t;
     realtime   burst_acquired_t;
     tag = "probe_stop_deep";
@@ -159,7 +155,7 @@
 
     // Port 2 in bursts
     burst_mark = sb.logged.size();
-    included = sb.incl_records[2];
+    burst_included = sb.incl_records[2];
     @(posedge port_clk[2]);
     set_port_burst(2, 8, 25.0);
     burst_t = $realtime;
@@ -170,7 +166,7 @@
     set_port_burst(2, 0, 0.0);
     wait_acquired(2, burst_acquired_t);
     wait_included(has_rx ? 8'hFF : 8'h55);
-    probe_wait_incl_record(2, included + 1);
+    probe_wait_incl_record(2, burst_included + 1);
     allow_loss(2, burst_t - SkidWindowNs, $realtime + 500.0);
     wait_ns(3000.0);
     log_watch_on = 0;
@@ -197,12 +193,11 @@
   // so that each writer gets more events than one a cycle and drops the
   // held and second events of a cycle. Then every RX frame is an event
   // message on four ports of minimum-size frames, so every TX and RX FIFO
-  // runs full, with a 16 KB ring that the host stops
-  // reading twice for 15 us, so the ring and then the log buffer fill as
-  // well. Port 2 is reset once the log has caught up, so that its exclusion
-  // and inclusion records find room. Losses at the FIFOs and at the log
-  // buffer share the gap records, which must count every missing event
-  // exactly.
+  // runs full, and the host stops reading its 16 KB ring twice for 15 us,
+  // so the ring and then the log buffer fill as well. Port 2 is reset once
+  // the log has caught up, so that its exclusion and inclusion records find
+  // room. Losses at the writers, the FIFOs and the log buffer share the gap
+  // records, which must count every missing event exactly.
   task automatic test_probe_flood_reset();
     string   tag;
     realtime out_t;
@@ -240,7 +235,7 @@
     wait_ns(40_000.0);
 
     // Port 2 reset just after a SOF, FIFOs full
-    probe_after_event(2, 0);
+    probe_after_sof(2);
     mark  = sb.logged.size();
     included = sb.incl_records[2];
     out_t = $realtime;
@@ -518,6 +513,7 @@
         end
       end
     end
+
     // Each outage's losses against the growth of LOST_COUNT over it, since
     // no other port loses anything
     foreach (off_ns[k]) begin
