@@ -440,6 +440,8 @@
     int      mark       [24];
     int      early_events;
     int      targeted;
+    int      rx_near;
+    int      rx_lost;
     tag = "probe_enable_burst";
     beats_min = 8;
     beats_max = 12;
@@ -463,6 +465,8 @@
     wait_ns(4000.0);
     probe_measure_apb_lag();
     targeted = 0;
+    rx_near = 0;
+    rx_lost = 0;
 
     foreach (off_ns[k]) begin
       int included;
@@ -534,6 +538,27 @@
             either_way
             ));
     end
+    // RX events whose sequenceId beat was also taken before the port can
+    // have seen the disable
+    foreach (ptp.rx_frames[i]) begin
+      foreach (disable_t[k]) begin
+        realtime sent_t;
+        sent_t = ptp.rx_frames[i].t + (ptp.rx_frames[i].info.udp ? 9.0 : 5.0) * PortPeriodNs;
+        if (ptp.rx_frames[i].port == 2 && ptp.rx_frames[i].event_expected &&
+            !ptp.rx_frames[i].event_uncertain && sent_t < disable_t[k] + EnableEarliestNs &&
+            sent_t >= disable_t[k] - 60.0) begin
+          rx_near++;
+          if (!ptp.rx_frames[i].matched) begin
+            rx_lost++;
+            $display("%s: round %0d, RX event sent %.2f ns after the disable, frame from %.2f ns, not logged",
+                     tag, k, sent_t - disable_t[k], ptp.rx_frames[i].t - disable_t[k]);
+          end
+        end
+      end
+    end
+    figure($sformatf("%s.rx_events_near_disable", tag), $sformatf("%0d", rx_near));
+    check(rx_lost == 0, $sformatf(
+          "%s: %0d RX events of frames started under the old enable were not logged", tag, rx_lost));
     figure($sformatf("%s.events_after_disable_write", tag), $sformatf("%0d", early_events));
     figure($sformatf("%s.targeted_decisions", tag), $sformatf("%0d", targeted));
     check(targeted >= 12, $sformatf(
