@@ -43,6 +43,27 @@
           "%s: %0d records out of order", tag, sb.order_violations));
   endtask
 
+  // Events of a port missing from the log in a window, certain and not
+  function automatic void probe_missing_in(int p, realtime from_t, realtime to_t,
+                                           output int certain, output int either_way);
+    certain = 0;
+    either_way = 0;
+    foreach (sb.events[i]) begin
+      if (sb.events[i].port != p || sb.events[i].matched || sb.events[i].t < from_t ||
+          sb.events[i].t >= to_t)
+        continue;
+      if (sb.events[i].uncertain) either_way++;
+      else certain++;
+    end
+    foreach (ptp.rx_frames[i]) begin
+      if (ptp.rx_frames[i].port != p || !ptp.rx_frames[i].event_expected ||
+          ptp.rx_frames[i].matched || ptp.rx_frames[i].t < from_t || ptp.rx_frames[i].t >= to_t)
+        continue;
+      if (ptp.rx_frames[i].event_uncertain) either_way++;
+      else certain++;
+    end
+  endfunction
+
   // A port reset ends the RX frame in flight, which keeps its event only if
   // its sequenceId beat was taken before the reset fell
   function automatic void probe_settle_cut_rx(int p, int in_flight[$], int beats_taken);
@@ -193,16 +214,21 @@
   // so that each writer gets more events than one a cycle and drops the
   // held and second events of a cycle. Then every RX frame is an event
   // message on four ports of minimum-size frames, so every TX and RX FIFO
-  // runs full, and the host stops reading its 16 KB ring twice for 15 us,
-  // so the ring and then the log buffer fill as well. Port 2 is reset once
-  // the log has caught up, so that its exclusion and inclusion records find
-  // room. Losses at the writers, the FIFOs and the log buffer share the gap
-  // records, which must count every missing event exactly.
+  // runs full, and the host stops reading its 64 KB ring twice for 30 us,
+  // so the ring and then the log buffer fill as well. Port 2 is reset in
+  // the flood, where its exclusion and inclusion records may find the log
+  // buffer full and be dropped. Port 1 is reset after the RX share has gone
+  // back to one frame in four and the log has caught up, where nothing may
+  // be dropped. Losses at the writers, the FIFOs and the log buffer share
+  // the gap records, which must count every missing event exactly.
   task automatic test_probe_flood_reset();
     string   tag;
+    realtime start_t;
     realtime out_t;
     realtime acquired_t;
+    realtime flood_t;
     int      mark;
+    int      mark_flood;
     int      excl_count;
     int      incl_count;
     int      excl;
@@ -214,7 +240,7 @@
     beats_min = 2;
     beats_max = 2;
     for (int p = 0; p < NumPorts; p++) ifg_mode[p] = 0;
-    bring_up(100.0, 60.0, 14);
+    bring_up(100.0, 60.0, 16);
     traffic('1, 1);
     wait_ns(8000.0);
 
@@ -230,45 +256,77 @@
 
     // Host stalled
     host_on = 0;
-    wait_ns(15_000.0);
+    wait_ns(30_000.0);
     host_on = 1;
-    wait_ns(40_000.0);
+    wait_ns(10_000.0);
 
     // Port 2 reset just after a SOF, FIFOs full
     probe_after_sof(2);
-    mark  = sb.logged.size();
-    included = sb.incl_records[2];
+    mark_flood = sb.logged.size();
     out_t = $realtime;
     probe_port_reset(2, 60.0);
     $display("%s: port 2 reset at %.1f ns", tag, out_t);
     wait_acquired(2, acquired_t);
     wait_included(has_rx ? 8'hFF : 8'h55);
-    probe_wait_incl_record(2, included + 1);
-    wait_ns(2000.0);
+    wait_ns(3000.0);
 
-    // Host stalled again, then drained
+    // Port 1 reset inside the envelope, once the log has caught up
+    set_rx_ptp(4, 0, 1);
+    wait_ns(40_000.0);
+    start_t = $realtime;
+    probe_after_sof(1);
+    mark = sb.logged.size();
+    included = sb.incl_records[1];
+    out_t = $realtime;
+    probe_port_reset(1, 60.0);
+    $display("%s: port 1 reset at %.1f ns", tag, out_t);
+    wait_acquired(1, acquired_t);
+    wait_included(has_rx ? 8'hFF : 8'h55);
+    probe_wait_incl_record(1, included + 1);
+    wait_ns(3000.0);
+    flood_t = $realtime;
+
+    // Flood and host stalled again, then drained
+    set_rx_ptp(1, 0, 1);
     host_on = 0;
-    wait_ns(15_000.0);
+    wait_ns(30_000.0);
     host_on = 1;
     wait_ns(3000.0);
     drain();
 
-    excl_count = count_records(KindExcl, 2, 0, mark, sb.logged.size());
-    incl_count = count_records(KindIncl, 2, 0, mark, sb.logged.size());
-    check(excl_count == 1 && incl_count == 1, $sformatf(
+    excl_count = count_records(KindExcl, 2, 0, mark_flood, mark);
+    incl_count = count_records(KindIncl, 2, 0, mark_flood, mark);
+    figure($sformatf("%s.port2_exclusion_records", tag), $sformatf("%0d", excl_count));
+    figure($sformatf("%s.port2_inclusion_records", tag), $sformatf("%0d", incl_count));
+    check(excl_count <= 1 && incl_count <= 1, $sformatf(
           "%s: port 2 has %0d exclusion and %0d inclusion records after its reset",
           tag,
           excl_count,
           incl_count
           ));
-    excl = find_record(KindExcl, 2, 0, mark);
-    if (excl >= 0)
+    excl = find_record(KindExcl, 2, 0, mark_flood);
+    if (excl >= 0 && excl < mark)
       check(sb.logged[excl].rec.payload[3:1] == ReasonPortReset, $sformatf(
             "%s: port 2 excluded with reason %0d after a port reset",
             tag,
             sb.logged[excl].rec.payload[3:1]
             ));
-    check_none_excluded(tag, 2);
+    check_drained_first(tag, 1, start_t, out_t, mark, ReasonPortReset);
+    check_rejoined(tag, 1, mark, acquired_t, -1, flood_t);
+    for (int p = 0; p < NumPorts; p++) begin
+      int certain;
+      int either_way;
+      if (p == 1) continue;
+      probe_missing_in(p, start_t, flood_t, certain, either_way);
+      check(certain + either_way == 0, $sformatf(
+            "%s: port %0d lost %0d events while port 1 was reset inside the envelope",
+            tag,
+            p,
+            certain + either_way
+            ));
+    end
+    check(sb.excl_records[0] == 0 && sb.excl_records[3] == 0, $sformatf(
+          "%s: ports 0 and 3 excluded", tag));
     check(sb.gap_records > 1, $sformatf("%s: only %0d gap records", tag, sb.gap_records));
     probe_count_check(tag, 1);
     closing_checks(0, tag);
@@ -370,27 +428,6 @@
     probe_apb_lag_ns = sb.enabled_at[2] - started;
     figure("probe_enable_burst.apb_write_lag_ns", $sformatf("%.2f", probe_apb_lag_ns));
   endtask
-
-  // Events of a port missing from the log in a window, certain and not
-  function automatic void probe_missing_in(int p, realtime from_t, realtime to_t,
-                                           output int certain, output int either_way);
-    certain = 0;
-    either_way = 0;
-    foreach (sb.events[i]) begin
-      if (sb.events[i].port != p || sb.events[i].matched || sb.events[i].t < from_t ||
-          sb.events[i].t >= to_t)
-        continue;
-      if (sb.events[i].uncertain) either_way++;
-      else certain++;
-    end
-    foreach (ptp.rx_frames[i]) begin
-      if (ptp.rx_frames[i].port != p || !ptp.rx_frames[i].event_expected ||
-          ptp.rx_frames[i].matched || ptp.rx_frames[i].t < from_t || ptp.rx_frames[i].t >= to_t)
-        continue;
-      if (ptp.rx_frames[i].event_uncertain) either_way++;
-      else certain++;
-    end
-  endfunction
 
   // Disables port 2 so that the write takes effect up to offset_ns before
   // the edge that samples its next decision. Returns that edge's time.
