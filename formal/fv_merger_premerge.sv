@@ -60,7 +60,8 @@ module fv_merger_premerge
   elt_merger_premerge #(
       .HasRx       (1'b1),
       .SettleCycles(2),
-      .DrainCycles (3)
+      .DrainCycles (3),
+      .LateCycles  (1)
   ) u_premerge (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -12,7 +12,8 @@ module elt_merger_premerge
 #(
     parameter bit HasRx = 1'b1,
     parameter int unsigned SettleCycles = 16,
-    parameter int unsigned DrainCycles = 256
+    parameter int unsigned DrainCycles = 256,
+    parameter int unsigned LateCycles = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -130,12 +131,20 @@ module elt_merger_premerge
   logic tx_undrained;
   logic rx_undrained;
 
+  // A port that lost acquisition or was disabled still stamps for up to 32.5 ns after the
+  // close, and its last entries reach the FIFOs a few cycles later, so its streams count as
+  // undrained for the first LateCycles cycles of the drain even while they are empty.
+  logic late;
+
+  assign late = reason_q == ReasonAcquired && drain_q < LateCycles[DrainWidth-1:0];
+
   assign tx_drained = !tx_fifo_valid || tx_restart_waiting;
   assign rx_drained = !rx_fifo_valid || rx_restart_waiting || !HasRx;
   assign draining = state_q == StateDraining && !hold;
-  assign tx_undrained = draining && !tx_done_q && tx_next_valid && (tx_head_valid || !tx_drained);
-  assign rx_undrained = draining && !rx_done_q && rx_next_valid && (rx_head_valid || !rx_drained) &&
-                        HasRx;
+  assign tx_undrained = draining && !tx_done_q && tx_next_valid &&
+                        (tx_head_valid || !tx_drained || late);
+  assign rx_undrained = draining && !rx_done_q && rx_next_valid &&
+                        (rx_head_valid || !rx_drained || late) && HasRx;
 
   // Stream choice. Ties go to TX. While a closing port still holds release back, only its
   // undrained streams move, merged as if the port were open.
@@ -178,7 +187,7 @@ module elt_merger_premerge
 
   assign settled = settle_q == SettleCycles[SettleWidth-1:0];
   assign drained = !tx_head_valid && !rx_head_valid &&
-                   (drain_q == DrainCycles[DrainWidth-1:0] || (tx_drained && rx_drained));
+                   (drain_q == DrainCycles[DrainWidth-1:0] || (tx_drained && rx_drained && !late));
 
   assign insert_incl = state_q == StateJoining && settled && port_ok && !restart_waiting &&
                        succ_free;

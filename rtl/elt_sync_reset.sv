@@ -49,8 +49,15 @@ module elt_sync_reset #(
     assert property (@(posedge clk) 1'b1 ##1 !rst_n_in |-> !rst_n_out)
     else $error("reset output not asserted with its input");
 
+    // A reset pulse between two edges of a stopped clock clears the flops
+    // without any edge seeing the input low, so the falls are counted
+    int unsigned falls;
+
+    initial falls = 0;
+    always @(negedge rst_n_in) falls <= falls + 1;
+
     a_release_follows :
-    assert property (@(posedge clk) rst_n_in [* Stages + 1] |-> rst_n_out)
+    assert property (@(posedge clk) (rst_n_in && $stable(falls)) [* Stages + 1] |-> rst_n_out)
     else $error("reset input released but output not released");
   end
 `endif
