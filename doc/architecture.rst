@@ -660,7 +660,13 @@ port. An empty head then stands for the stream's next time, so a TX event
 never goes ahead of an older RX event that is still on its way from the
 register file. An earlier version let the other stream go after a fixed
 wait of three cycles instead, which lost such an event whenever the read
-took longer.
+took longer. A port closed for a lost acquisition or a disable keeps both
+streams undrained for the first 32 cycles of its drain (``LateCycles``),
+even while they are empty. The merger sees a disable up to 32.5 ns before
+the port does, so an event stamped in that window reached an empty FIFO
+after the stream had been seen empty, was released after a later record of
+another port and was dropped below it. A timed-out or reset port stamps
+nothing more and drains as before.
 
 The four port sources then meet in a registered precedence matrix, one bit
 per pair of port heads. The smallest head is the one whose row is all set,

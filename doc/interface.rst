@@ -1055,7 +1055,11 @@ port is closed it is used whatever its time, because it is what makes the
 stream's time valid after a reset.
 
 While a port drains after its exclusion, a stream counts as undrained until
-its head and its FIFO are seen empty together for the first time. The two
+its head and its FIFO are seen empty together for the first time. A port
+closed because it lost acquisition or was disabled keeps its streams
+undrained for at least the first 32 core cycles of the drain, even while
+they are empty, because the port still stamps events for up to 32.5 ns
+after the close and they reach its FIFOs a few cycles later. The two
 undrained streams are merged as in an open port, with an empty head standing
 for the stream's next possible time, so an entry still on its way from the
 register file is never passed by a later entry of the other stream. Once a
