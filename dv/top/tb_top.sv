@@ -1229,7 +1229,8 @@ module tb_top;
                                    "ring_full"} || servo_test_known(test_name) ||
                                    merger_test(test_name) ||
                                    ptp_test(test_name) || ports_test(test_name) ||
-                                   closure_test(test_name) || hist_test(test_name);
+                                   closure_test(test_name) || hist_test(test_name) ||
+                                   probe_req_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
@@ -1376,5 +1377,6 @@ module tb_top;
   end
 
   `include "tests_servo.svh"
+  `include "tests_probe_req.svh"
 
 endmodule
