@@ -15,11 +15,11 @@
   // Periodic output monitor
   // ---------------------------------------------------------------------------
 
-  // The PHC time of a cycle belongs to the edge that ends it. At each rising
-  // edge the model still holds its value for that cycle, and pps_out shows its
-  // new level just after the edge. The model is taken onto the design's PHC by
-  // the offset of a TIME_NS read, which returns the PHC time of the edge that
-  // ends its setup phase.
+  // The PHC time of a cycle belongs to the edge that ends it, and pps_out
+  // shows its new level just after that edge. At a rising edge the model
+  // still holds the PHC time of the edge before, so the monitor adds the
+  // offset that a TIME_NS read gives: the read returns the PHC time of the
+  // edge that ends its setup phase.
   bit     pps_level;
   real    pps_offset;
   real    pps_edge_real  [$];
@@ -537,6 +537,12 @@
     figure("probe_ref_freerun.offsets_checked", $sformatf("%0d", probe_ref_checked));
     figure("probe_ref_freerun.worst_offset_error_ns", $sformatf("%.3f", probe_ref_worst));
     if (minimal_build) begin
+      write_reg(RegServoCtrl, 32'h1);
+      write_reg(RegServoOffset, 32'h0001_0000);
+      wait_ns(1000.0);
+      probe_no_discards("servo enabled in the minimal build");
+      read_reg(RegStatus, value);
+      check(!value[StatusServoState], $sformatf("STATUS %08h in the minimal build", value));
       probe_active = 0;
       return;
     end
@@ -866,6 +872,26 @@
           "RING_WRPTR %08h behind the written-back pointer %08h", value, memory_pointer));
     write_reg(RegDmaCtrl, 1);
     wait_ns(10_000.0);
+    drain();
+
+    // Write-back to the last word of its beat: only the four bytes at WB_ADDR
+    // may be written, which the memory's window checks. The host then takes the
+    // pointer from there.
+    host_on = 0;
+    memory_pointer = u_mem.read32(WbAddr);
+    u_mem.set_window(1, WbAddr + 12, WbAddr + 15);
+    write_reg(RegWbAddrLo, WbAddr[31:0] + 12);
+    traffic('1, 1);
+    wait_ns(3000.0);
+    traffic('0, 0);
+    wait_ns(5000.0);
+    read_reg(RegRingWrptr, value);
+    check(u_mem.read32(WbAddr + 12) == value, $sformatf(
+          "pointer %08h at WB_ADDR + 12, RING_WRPTR %08h", u_mem.read32(WbAddr + 12), value));
+    check(u_mem.read32(WbAddr) == memory_pointer, "the old write-back word was written");
+    check(value != memory_pointer, "no records written after the WB_ADDR change");
+    for (int i = 0; i < 4; i++) u_mem.write8(WbAddr + i, u_mem.read8(WbAddr + 12 + i));
+    host_on = 1;
     drain();
     closing_checks(1, "probe_dma_irq");
     report_figures("probe_dma_irq");
