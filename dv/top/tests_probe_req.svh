@@ -240,6 +240,13 @@
     calibrate_time();
     pps_anchor();
     pps_clear();
+
+    // OUT_START_NS is read at the second boundary, so a write just after it
+    // moves the rise of the next second only
+    wait_phc(1501.0e9 + 20.0);
+    write_reg(RegOutStartNs, 5_000);
+    check(phc_now_ns() < 1501.0e9 + PpsStart - 30.0, $sformatf(
+          "OUT_START_NS written at PHC %.3f, too late for the test", phc_now_ns()));
     wait_phc(1501.0e9 + 40_000.0);
     count = pps_rise_phc.size();
     check(count == 1, $sformatf("%0d rises across a second with OUT_PERIOD 0", count));
@@ -259,10 +266,11 @@
 
   bit [31:0] probe_word;
 
-  task automatic probe_sample(string what, int offset);
+  task automatic probe_sample(string what, int offset, bit timed = 0);
     servo_result_e result;
     bit [31:0] value;
-    write_reg(RegServoOffset, offset);
+    if (timed) probe_timed_sample(offset);
+    else write_reg(RegServoOffset, offset);
     result = servo_model.sample(longint'(offset), 1, 0);
     wait_ns(1000.0);
     read_reg(RegServoLastOffset, value);
@@ -274,6 +282,39 @@
     check(value[1:0] == servo_model.state, $sformatf("%s: SERVO_STATE %0d, model %s", what,
                                                      value[1:0], servo_model.state.name()));
     if (result == ServoUpdated && phc.anchored) follow_servo_word(probe_word);
+  endtask
+
+  // An update's word reaches SERVO_FREQ within 100 core cycles of the sample
+  // and the PHC's addend within 100 more. The polls add a read of two cycles.
+  task automatic probe_timed_sample(int offset);
+    bit [31:0] value;
+    bit [31:0] start_word;
+    bit [31:0] start_addend;
+    longint    written;
+    longint    word_cycles;
+    longint    addend_cycles;
+    read_reg(RegServoFreq, start_word);
+    read_reg(RegAddendCurFrac, start_addend);
+    write_reg(RegServoOffset, offset);
+    written = core_cycle;
+    word_cycles = -1;
+    addend_cycles = -1;
+    while (core_cycle - written < 400 && (word_cycles < 0 || addend_cycles < 0)) begin
+      if (word_cycles < 0) begin
+        read_reg(RegServoFreq, value);
+        if (value != start_word) word_cycles = core_cycle - written;
+      end
+      if (addend_cycles < 0) begin
+        read_reg(RegAddendCurFrac, value);
+        if (value != start_addend) addend_cycles = core_cycle - written;
+      end
+    end
+    figure("probe_servo_entry.word_cycles", $sformatf("%0d", word_cycles));
+    figure("probe_servo_entry.addend_cycles", $sformatf("%0d", addend_cycles));
+    check(word_cycles >= 0 && word_cycles <= 106, $sformatf(
+          "SERVO_FREQ changed %0d cycles after the sample", word_cycles));
+    check(addend_cycles >= 0 && addend_cycles <= 206, $sformatf(
+          "ADDEND_CUR changed %0d cycles after the sample", addend_cycles));
   endtask
 
   // STATUS.SERVO_STATE set exactly when the state moved
@@ -301,8 +342,15 @@
     bit [ 3:0] after;
     bit [31:0] value;
     real       moved;
+    longint    written;
     probe_epoch(epoch_start);
     write_reg(RegServoOffset, offset);
+    written = core_cycle;
+    do read_reg(RegPhcStatus, value); while (!value[4] && core_cycle - written < 100);
+    figure($sformatf("probe_servo_entry.%s_request_cycles", what), $sformatf(
+           "%0d", core_cycle - written));
+    check(value[4] && core_cycle - written <= 20, $sformatf(
+          "%s: step pending %0d cycles after the sample", what, core_cycle - written));
     check(servo_model.sample(longint'(offset), 1, 0) == ServoStepped, $sformatf(
           "%s: the model took no step", what));
     wait_ns(3000.0);
@@ -355,7 +403,7 @@
     check(value == ProbeHostWord, $sformatf("SERVO_FREQ %0d on entry to acquire, FREQ_ADJ %0d",
                                             int'(value), ProbeHostWord));
     servo_check_addend(value);
-    probe_sample("first update", 768);
+    probe_sample("first update", 768, 1);
 
     // A sample while a host step is pending is ignored
     held = probe_word;
