@@ -584,3 +584,29 @@ a test that does not pass yet is listed in the README's known issues.
      - The assertion now requires that the PHC refuse a servo request that
        meets a pending step. The servo takes its next sample normally.
      - top tests ``probe_step_meet`` and ``probe_step_meet_minimal``
+   * - 59
+     - Port 2 carries light traffic and is disabled. It takes a decision
+       6.7 ns after the ``PORT_CTRL`` write, before it can see the new
+       enable, so the event is stamped under the old one. The merger had
+       closed the port at once and seen both of its streams empty, so the
+       port stopped holding release back and wrote its exclusion record.
+       The entry reached the FIFO a few cycles later, below a record
+       another port had released meanwhile, and was counted as lost
+       although the specification has the merger drain it.
+     - medium
+     - A port closed for a lost acquisition or a disable keeps both streams
+       undrained for the first 32 cycles of its drain, even while they are
+       empty. A timed-out or reset port stamps nothing more and drains as
+       before.
+     - top test ``probe_enable_burst`` (24 disables timed 1 to 9 ns before
+       a decision)
+   * - 60
+     - A port's reset falls and rises while its clock is stopped. The reset
+       synchronizer clears its flops asynchronously and releases two edges
+       after the clock runs again, as intended, but its release check saw
+       the input high at every edge and required the output high at once.
+     - low
+     - The check counts the input's falling edges and starts its window
+       again after one.
+     - top test ``probe_restart`` (a reset pulse inside a clock stop on
+       three ports under load)
