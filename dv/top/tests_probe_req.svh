@@ -734,7 +734,7 @@
   bit       [31:0] probe_high_base;
   longint          probe_due_cycle;
   int              probe_fires;
-  int              probe_bursts;
+  int              irq_probe_bursts;
   longint          probe_worst_latency;
   longint          probe_timer_min;
   longint          probe_timer_max;
@@ -742,7 +742,6 @@
 
   // A write-back is the beat with strobes on the four bytes at WB_ADDR, and
   // the bench's WB_ADDR is 16-byte aligned
-  localparam longint unsigned ProbeWbBeat = {WbAddr[63:4], 4'h0};
 
   // Last answered write-back at or before a cycle, 0 when none is known
   function automatic bit [31:0] probe_answered_at(longint limit);
@@ -766,7 +765,7 @@
       probe_irq_level = 0;
     end else if (probe_active) begin
       if (axi_req.aw_valid && axi_rsp.aw_ready) begin
-        probe_bursts++;
+        irq_probe_bursts++;
         probe_aw_queue.push_back(axi_req.aw.addr);
         check(axi_req.aw.cache == 4'b0010, $sformatf(
               "burst at %h with AWCACHE %04b", axi_req.aw.addr, axi_req.aw.cache));
@@ -909,11 +908,11 @@
     // Channel disabled under traffic: issued bursts finish, then nothing
     write_reg(RegDmaCtrl, 0);
     wait_ns(300.0);
-    bursts = probe_bursts;
+    bursts = irq_probe_bursts;
     memory_pointer = u_mem.read32(WbAddr);
     wait_ns(5000.0);
-    check(probe_bursts == bursts, $sformatf("%0d bursts issued with DMA_CTRL.enable 0",
-                                            probe_bursts - bursts));
+    check(irq_probe_bursts == bursts, $sformatf("%0d bursts issued with DMA_CTRL.enable 0",
+                                            irq_probe_bursts - bursts));
     check(u_mem.read32(WbAddr) == memory_pointer, "the pointer in host memory moved while disabled");
     read_reg(RegRingWrptr, value);
     check(value - memory_pointer < 32'h8000_0000, $sformatf(
@@ -943,7 +942,7 @@
     drain();
     closing_checks(1, "probe_dma_irq");
     report_figures("probe_dma_irq");
-    figure("probe_dma_irq.bursts", $sformatf("%0d", probe_bursts));
+    figure("probe_dma_irq.bursts", $sformatf("%0d", irq_probe_bursts));
     probe_active = 0;
   endtask
 
