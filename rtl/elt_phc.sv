@@ -139,8 +139,6 @@ module elt_phc
   logic                                   slew_tail;
   logic        [      SlewExtraWidth-1:0] slew_rate_bits;
   logic                                   slew_rate_sign;
-  logic        [      SlewExtraWidth-1:0] slew_applied;
-  logic                                   slew_applied_sign;
   logic        [      OffsetSumWidth-1:0] slew_rate_wide;
   logic        [         AddendWidth-1:0] addend_next_q;
   logic        [         AddendWidth-1:0] addend_q;
@@ -281,8 +279,6 @@ module elt_phc
         // because a port adopts a new trim one to two markers later. The
         // offset is at least 1 ns and the extra below 1 ns, so the first
         // cycle of the run is never the last.
-        slew_bits_q <= slew_extra ^ {SlewExtraWidth{slew_negative_q}};
-        slew_sign_q <= slew_negative_q;
         slew_hold_q <= 1'b1;
         if (&slew_lead_count_q) begin
           slew_lead_q <= 1'b0;
@@ -342,12 +338,10 @@ module elt_phc
   // Addend and rate offset, one stage after the slew extra. The addend sum
   // is carry-selected at bit SplitLow, because a 40-bit ripple add does not
   // fit in a core cycle.
-  assign slew_applied = slew_bits_q & {SlewExtraWidth{!slew_hold_q}};
-  assign slew_applied_sign = slew_sign_q && !slew_hold_q;
-  assign slew_wide = {{(AddendWidth - SlewExtraWidth) {slew_applied_sign}}, slew_applied};
+  assign slew_wide = {{(AddendWidth - SlewExtraWidth) {slew_sign_q}}, slew_bits_q};
   assign {addend_low_carry, addend_sum[SplitLow-1:0]} =
       (SplitLow + 1)'(freq_addend[SplitLow-1:0]) + (SplitLow + 1)'(slew_wide[SplitLow-1:0])
-      + (SplitLow + 1)'(slew_applied_sign);
+      + (SplitLow + 1)'(slew_sign_q);
   assign addend_high0 = freq_addend[AddendWidth-1:SplitLow] + slew_wide[AddendWidth-1:SplitLow];
   assign addend_high1 = freq_addend[AddendWidth-1:SplitLow] + slew_wide[AddendWidth-1:SplitLow]
                       + 1'b1;
@@ -390,8 +384,11 @@ module elt_phc
   endfunction
 
   assign offset_wide = OffsetSumWidth'(freq_offset);
-  assign slew_rate_bits = slew_bits_q & {SlewExtraWidth{!slew_told_q}};
-  assign slew_rate_sign = slew_sign_q && !slew_told_q;
+  // During the lead the ports take the extra straight from its register,
+  // which keeps a gate out of the addend's carry path
+  assign slew_rate_bits = slew_hold_q ? slew_extra ^ {SlewExtraWidth{slew_negative_q}}
+                                      : slew_bits_q & {SlewExtraWidth{!slew_told_q}};
+  assign slew_rate_sign = slew_hold_q ? slew_negative_q : slew_sign_q && !slew_told_q;
   assign slew_rate_wide = {{(OffsetSumWidth - SlewExtraWidth) {slew_rate_sign}}, slew_rate_bits};
   assign offset_sum = add_lookahead(offset_wide, slew_rate_wide, slew_rate_sign);
 
@@ -592,7 +589,7 @@ module elt_phc
       freq_q       <= CoreAddendNominal;
     end else begin
       past_valid_q <= 1'b1;
-      slew_q       <= $signed({slew_applied_sign, slew_applied}) + SlewWidth'(slew_applied_sign);
+      slew_q       <= $signed({slew_sign_q, slew_bits_q}) + SlewWidth'(slew_sign_q);
       freq_q       <= freq_addend;
     end
   end
