@@ -31,6 +31,11 @@ module tb_phc;
   localparam wide_t RampLead = 64'sd1_638_400;
   localparam int unsigned StartSec = 1_700_000_000;
 
+  // Limits after the register write, which comes at or before the load here
+  localparam int unsigned IdleFirstStepCycles = 83;
+  localparam int unsigned IdleSlewStartCycles = 338;
+  localparam int unsigned SlewJobCycles = 78;
+
   typedef enum int {
     ReqStep,
     ReqSet,
@@ -186,6 +191,12 @@ module tb_phc;
   wide_t                             base_trail;
   wide_t                             applied_base;
   logic signed     [  RateWidth-1:0] prev_rate_offset;
+  bit                                m_idle_load;
+  int                                m_idle_first_step;
+  bit                                m_slew_between;
+  longint unsigned                   m_slew_gap;
+  longint unsigned                   m_ramp_end_cycle;
+  bit                                m_ramp_ended;
 
   // Slew
   slew_state_e                       m_slew;
@@ -204,6 +215,8 @@ module tb_phc;
   int                                m_tail_sign;
   wide_t                             m_tail_left;
   wide_t                             m_tail_step;
+  bit                                m_slew_idle;
+  int                                m_idle_slew_start;
 
   // Step
   bit                                m_pending;
@@ -224,6 +237,8 @@ module tb_phc;
   bit                                echo_armed       [NumPorts];
 
   bit                                model_live;
+  // Exact slew timing, a test of its own while the design differs by a few cycles
+  bit                                text_timing;
 
   // Exact addend: base + base x word / (2^16 x 10^6)
   task automatic check_addend(input wide_t base, input wide_t word, input wide_t addend);
@@ -298,6 +313,47 @@ module tb_phc;
     m_ramp_steps++;
   endtask
 
+  // With the rate unit idle the first step and the slew start come a fixed
+  // number of cycles after the write, so they must match between loads
+  task automatic check_idle_delay(input string what, input longint unsigned delay,
+                                  inout int first);
+    if (first < 0) begin
+      first = int'(delay);
+      $display("tb_phc: %s %0d cycles after the load", what, delay);
+    end
+    check(delay == first, $sformatf("%s %0d cycles after an idle load, %0d before", what, delay,
+                                    first));
+  endtask
+
+  task automatic check_idle_slew(input longint unsigned delay, input longint unsigned ready);
+    if (text_timing) begin
+      check(delay <= IdleSlewStartCycles, $sformatf("slew started %0d cycles after an idle load",
+                                                    delay));
+    end
+    check(ready <= RateLimitCycles, $sformatf("slew extra ready %0d cycles after an idle load",
+                                              ready));
+    check_idle_delay("idle slew start", delay, m_idle_slew_start);
+  endtask
+
+  // The slew job may come after the step that is being computed, so the two
+  // intervals after a slew between steps together hold exactly one job
+  task automatic check_slew_between(input longint unsigned interval);
+    if (m_slew_gap == 0) begin
+      m_slew_gap = interval;
+      return;
+    end
+    if (text_timing) begin
+      check(m_slew_gap + interval == 2 * RampCycles + SlewJobCycles, $sformatf(
+            "ramp steps %0d and %0d cycles apart with a slew between", m_slew_gap, interval));
+    end else begin
+      check(m_slew_gap + interval <= 2 * RampCycles + RateLimitCycles, $sformatf(
+            "ramp steps %0d and %0d cycles apart with a slew between", m_slew_gap, interval));
+    end
+    m_slew_between = 1'b0;
+    m_ramp_slew    = 1'b0;
+    m_slew_gap     = 0;
+  endtask
+
   // Slew extra for one cycle, from the model schedule
   function automatic wide_t slew_expected(input wide_t left, input wide_t step, input int sign);
     return wide_t'(sign) * ((left < step) ? left : step);
@@ -359,6 +415,9 @@ module tb_phc;
             check(advance == m_announce && cycle - m_announce_cycle == SlewLeadCycles,
                   $sformatf("slew extra %0d applied %0d cycles after the ports had %0d", advance,
                             cycle - m_announce_cycle, m_announce));
+            if (m_slew_idle) begin
+              check_idle_slew(cycle - m_slew_cycle, m_announce_cycle - m_slew_cycle);
+            end
             m_announce  = 0;
             m_slew_step = abs_wide(advance);
             m_slew_left = m_slew_left - m_slew_step;
@@ -530,7 +589,17 @@ module tb_phc;
       int unsigned steps;
       check(m_freq_wait, "addend changed without a frequency load");
       check_ramp_step(wide_t'(addend_current), steps);
-      if (m_first_step || m_ramp_slew) begin
+      if (m_first_step && m_idle_load && steps == 1) begin
+        check(cycle - m_freq_cycle <= IdleFirstStepCycles, $sformatf(
+              "first step %0d cycles after an idle load", cycle - m_freq_cycle));
+        check_idle_delay("idle first step", cycle - m_freq_cycle, m_idle_first_step);
+      end
+      if (m_slew_between && steps == 1) begin
+        check_slew_between(cycle - m_freq_cycle);
+      end else if (m_first_step && !m_ramp_slew) begin
+        check(cycle - m_freq_cycle <= (steps - 1) * RampCycles + RateLimitCycles, $sformatf(
+              "first ramp step %0d cycles after the load, %0d steps", cycle - m_freq_cycle, steps));
+      end else if (m_first_step || m_ramp_slew) begin
         busy_limit = (steps - 1) * RampCycles + RateLimitCycles + FreqApplyLimit;
         if (m_ramp_slew) begin
           busy_limit += RateLimitCycles;
@@ -543,14 +612,29 @@ module tb_phc;
       m_base_applied = m_base;
       m_freq_cycle   = cycle;
       m_first_step   = 1'b0;
-      m_ramp_slew    = m_ramp_slew && m_slew == SlewWait;
+      m_ramp_slew    = m_ramp_slew && (m_slew == SlewWait || m_slew_between);
       m_freq_wait    = m_ramp != m_word;
+      m_ramp_ended   = !m_freq_wait;
+      m_ramp_end_cycle = cycle;
     end else if (m_freq_wait && m_freq_idle > FreqApplyLimit) begin
       check(addend_current == prev_addend, "addend moved");
       check(addend_near(m_base, m_word, wide_t'(addend_current)), "ramp stopped short");
       m_ramp       = m_word;
       lead_current = 0;
       m_freq_wait  = 1'b0;
+    end
+
+    // Busy through the ramp
+    if (model_live && m_freq_wait && !m_first_step && !saturates(m_base, m_word) &&
+        !saturates(m_base, m_ramp)) begin
+      check(rate_busy, $sformatf("rate unit idle between steps, word %0d of %0d", m_ramp, m_word));
+    end
+    if (model_live && m_ramp_ended && !m_freq_wait && m_slew != SlewWait) begin
+      if (cycle - m_ramp_end_cycle > FreqApplyLimit) begin
+        check(!rate_busy, $sformatf("rate unit busy %0d cycles after the ramp ended",
+                                    cycle - m_ramp_end_cycle));
+        m_ramp_ended = 1'b0;
+      end
     end
 
     lead_applied     = lead_trail;
@@ -606,6 +690,11 @@ module tb_phc;
 
   // Stimulus
   task automatic load_freq(input wide_t base, input wide_t word);
+    m_idle_load  = !rate_busy && !m_freq_wait && m_slew != SlewWait;
+    m_ramp_ended = 1'b0;
+    m_slew_between = 1'b0;
+    m_slew_gap   = 0;
+    m_slew_idle  = 1'b0;
     addend_base  = AddendWidth'(base);
     freq_adj     = FreqWidth'(word);
     freq_load    = 1'b1;
@@ -732,8 +821,12 @@ module tb_phc;
     slew_rate   = 10'(rate);
     slew_load   = 1'b1;
     clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
+    m_slew_idle = !rate_busy && !m_freq_wait && m_slew != SlewWait;
     if (m_freq_wait) begin
       m_ramp_slew = 1'b1;
+      // Mid-way between two steps the slew job holds the next one back
+      m_slew_between = !m_first_step && offset_ns != 0 &&
+          cycle - m_freq_cycle >= 8 && cycle - m_freq_cycle + 8 <= RampCycles;
     end
     if (m_slew == SlewRun) begin
       m_tail      = ReplaceTail;
@@ -847,6 +940,22 @@ module tb_phc;
     load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400);
     settle_freq();
     check(m_ramp_steps - steps == 2, "a step of 2^21 not taken at once");
+
+    // Bits 26:21 compare as signed numbers across zero
+    load_freq(wide_t'(CoreAddendNominal), -RampStep + 100_000);
+    settle_freq();
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), RampStep + 1_000_000);
+    settle_freq();
+    check(m_ramp_steps - steps == 2, $sformatf("-1 to 1 in bits 26:21 in %0d steps",
+                                               m_ramp_steps - steps));
+    load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
+    settle_freq();
+    steps = m_ramp_steps;
+    load_freq(wide_t'(CoreAddendNominal), -64'sd1_000_000);
+    settle_freq();
+    check(m_ramp_steps - steps == 29, $sformatf("28 to -1 in bits 26:21 in %0d steps",
+                                                m_ramp_steps - steps));
 
     // Turned half way, then a new base under the ramp
     load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
@@ -1021,6 +1130,7 @@ module tb_phc;
       seed = 1;
     end
     void'($urandom(seed));
+    text_timing = $test$plusargs("text_timing");
 
     passed                   = 0;
     failed                   = 0;
@@ -1084,6 +1194,14 @@ module tb_phc;
     base_trail               = wide_t'(CoreAddendNominal);
     applied_base             = wide_t'(CoreAddendNominal);
     prev_rate_offset         = '0;
+    m_idle_load              = 1'b0;
+    m_idle_first_step        = -1;
+    m_slew_between           = 1'b0;
+    m_slew_gap               = 0;
+    m_ramp_ended             = 1'b0;
+    m_ramp_end_cycle         = 0;
+    m_slew_idle              = 1'b0;
+    m_idle_slew_start        = -1;
 
     rst_n                    = 1'b0;
     repeat (3) @(negedge clk);
