@@ -1,0 +1,2 @@
+-f dv/phc/tb.f
+dv/phc_text/tb_phc_text.sv
