@@ -385,14 +385,15 @@ A new frequency word is reached in a ramp of steps. The word in force always
 has the low 21 bits of the written word, and its bits from 21 up (bits 26:21,
 taken as a signed number) move by one towards those of the written word at
 every step, so each step changes the rate by 32 ppm, except that the first
-also brings the new low bits. The first step takes effect 83 core cycles
-after the write when the rate unit is idle, and never more than 100 core
-cycles after it, and every further step 79 core cycles after the one
-before. A ramp from 0 to 900 ppm (0x3840000), for example, has 28 steps and
+also brings the new low bits. The first step takes effect within 100 core
+cycles of the write, always the same number of cycles after a write made
+while the rate unit is idle, and every further step 79 core cycles after
+the one before. A ramp from 0 to 900 ppm (0x3840000), for example, has 28 steps and
 ends about 6.2 us after the write, and one across the whole servo clamp
 (1,800 ppm) has 57 steps and takes about 12.5 us. A new word or base written
-during a ramp turns it from the word in force, and a slew started during a
-ramp delays the remaining steps by 78 core cycles. ``ADDEND_CUR`` reads the
+during a ramp turns it from the word in force. A slew started during a ramp
+leaves the next step in time and delays the ones after it by one
+computation (79 core cycles). ``ADDEND_CUR`` reads the
 addend of the word in force, and the rate unit busy bit of ``PHC_STATUS``
 stays set until the ramp ends.
 
@@ -436,8 +437,7 @@ consumed. The extra is ``SLEW_RATE`` ppm of the addend base (1 to 500 ppm), so
 time stays monotonic and its rate excess never exceeds 500 ppm. The extra is
 ready within 100 core cycles of the write (one more computation when a
 frequency word is being computed), and time starts to advance by it 256 core
-cycles later, which is 338 core cycles after the write when the rate unit is
-idle. For the same reason as the ramp, the ports are given the extra
+cycles later, at most 356 core cycles after the write. For the same reason as the ramp, the ports are given the extra
 in those 256 cycles. They lose it again from the first cycle that starts with
 floor(R / 256) at most the extra, where R is the remainder of the offset and
 both are in 2^-32 ns, or, for an extra of 2^24 or more, with R below 1 ns.

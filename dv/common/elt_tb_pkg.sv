@@ -491,11 +491,11 @@ package elt_tb_pkg;
     // Frequency ramp: the word in force has the low 21 bits of FREQ_ADJ, and
     // its bits from 21 up move by one towards those of FREQ_ADJ every 79
     // cycles. A slew started during a ramp holds the remaining steps back by
-    // 78 cycles. The first step comes 83 cycles after the write when the
-    // rate unit is idle.
+    // 79 cycles. The first step may come up to 100 cycles after the write,
+    // and we take 83.
     localparam int RampShift = 21;
     localparam int RampCycles = 79;
-    localparam int SlewJobCycles = 78;
+    localparam int SlewJobCycles = 79;
     localparam int LoadCycles = 83;
 
     function int ramp_next(int from, int to);
@@ -516,7 +516,7 @@ package elt_tb_pkg;
       addend_wait = LoadCycles;
     endfunction
 
-    // A slew changes time 338 cycles after its write when the rate unit is idle
+    // A slew changes time at most 356 cycles after its write, and we take 338
     localparam int SlewStartCycles = 338;
 
     function longint slew_extra();

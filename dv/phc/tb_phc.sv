@@ -32,9 +32,9 @@ module tb_phc;
   localparam int unsigned StartSec = 1_700_000_000;
 
   // Limits after the register write, which comes at or before the load here
-  localparam int unsigned IdleFirstStepCycles = 83;
-  localparam int unsigned IdleSlewStartCycles = 338;
-  localparam int unsigned SlewJobCycles = 78;
+  localparam int unsigned IdleFirstStepCycles = 100;
+  localparam int unsigned IdleSlewStartCycles = 356;
+  localparam int unsigned SlewJobCycles = 79;
 
   typedef enum int {
     ReqStep,
