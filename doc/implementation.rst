@@ -276,9 +276,15 @@ no endpoint of any build has less than 100 ps
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make pnr`` was last run on commit 31b0eb2, and every unit passed. The
+``make pnr`` was run on commit 31b0eb2, and every unit passed. The
 units were run as ``make pnr-UNIT PNR_CORES=1``, three at a time, followed by
-``make gate``, which is what ``make pnr`` does one unit after another.
+``make gate``, which is what ``make pnr`` does one unit after another. The
+frequency ramp and the disabled port's drain window changed ``elt_phc`` and
+``elt_merger`` after that, so both were laid out again on commit 1f1059b
+(``make pnr-elt_phc PNR_CORES=2`` and ``make pnr-elt_merger PNR_CORES=2``),
+and their rows below are from that run. The other units' synthesized logic
+has not changed since 31b0eb2, because the later changes to the servo and the
+reset synchronizer are in assertions only.
 Slacks are in picoseconds after detailed routing, with extracted parasitics
 and propagated clocks. Cells are the standard cells of the unit's own
 synthesis, and macros are counted apart. Utilization is the area of the
@@ -290,13 +296,13 @@ is the number of nets that the router still finds in violation.
 Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Antenna  Equivalence
 ========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
 ``elt_regs``              3,844   2       2,632      54%    1,355.2   34.4     1,559.8   5.4      0         0    0        proved
-``elt_phc``               4,691   0       1,884      50%    147.6     48.5     1,057.0   13.4     0         0    0        proved
+``elt_phc``               4,921   0       1,959      50%    156.0     54.0     1,064.7   13.4     0         0    0        proved
 ``elt_ref_io``            1,794   0       751        49%    261.4     35.1     1,126.6   15.4     0         0    0        proved
 ``elt_servo``             1,743   0       786        50%    808.6     53.1     1,015.3   17.7     0         0    0        proved
 ``elt_port_time_core``    4,824   1       2,167      46%    300.7     47.4     849.9     15.7     0         0    0        proved
 ``elt_port``              3,034   0       1,245      55%    519.9     40.3     787.1     14.0     0         0    0        proved
 ``elt_log_dma``           4,301   2       16,067     42%    275.1     60.3     1,145.2   22.8     0         0    0        proved
-``elt_merger``            17,689  16      11,177     45%    634.9     25.8     978.1     20.0     0         0    0        proved
+``elt_merger``            17,684  16      11,189     45%    612.5     25.5     999.8     20.0     0         0    0        proved
 ========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
 
 Against the run on commit 29cde84, three units moved. The servo grew by 20
@@ -309,7 +315,9 @@ created ``port_clk0`` on the pin ``port_clk[3]``, ``port_clk1`` on
 ``port_clk[2]`` and so on, so the input and output delays of port 0's
 streams were set against port 3's clock tree. Each stream now uses the
 clock of its own port. The other five units gave the same figures as
-before.
+before. On commit 1f1059b the PHC grew from 4,691 to 4,921 cells with the
+ramp and the slew's lead and its setup slack rose to 156.0 ps, and the
+merger gave 17,684 cells and 612.5 ps.
 
 Every equivalence check was decided, the merger's in about 90 s and each of
 the others in under 20 s, with the register files of ``elt_regs``,

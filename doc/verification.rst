@@ -93,7 +93,11 @@ coverage models but without coverage. An optimized top-level model took over
 an hour to compile on the shared machine and had not finished when we
 stopped it, while the unoptimized one takes about five minutes of CPU time.
 With ``VTEST_UNOPTIMIZED=1`` the unit models are built without optimization
-as well. A single test runs with its own result file, for example::
+as well. Each run has a limit of one hour of wall-clock time
+(``VTEST_TIMEOUT``), because the servo tests at the 100 us reference take up
+to 17 minutes of CPU time in an unoptimized model and a shared machine can
+stretch that several times. A single test runs with its own result file, for
+example::
 
    make -j3 build/vtest/top.accuracy.result
 
