@@ -336,13 +336,13 @@ kept instances as black boxes. The layout met timing with 430.9 ps of setup
 slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
 same commit as well, so ``make pnr`` checks the merger whole.
 
-The gate-level runs of the same ``make pnr`` gave:
+``make gate`` on the netlist of ``make synth`` at commit 1f1059b gave:
 
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           80 s
-``gate.reset``     pass, 62,002 checks, no failure            10 s
+``gate.main``      pass, 197,412 checks, no failure           178 s
+``gate.reset``     pass, 62,002 checks, no failure            13 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and
