@@ -146,110 +146,150 @@ and 205 (``top.rx_reset_edges_205``).
 Results on the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were taken on the RTL and benches of commit 7327409, to which
-later commits of this round added only the servo test ``top.servo_moves``
-and changes outside ``rtl/``. The register files were not yet used by any
-unit. The machine was shared, with a load between 10 and 45 on eight cores,
-so wall-clock times are up to four times the CPU times.
+The runs below were taken with ``make vtest`` on the RTL of commit 1f1059b,
+which is the RTL of this release, and its benches. Later commits changed
+only benches and documents: the PHC bench's checks of the ramp and one
+constant of the top-level PHC model (the delay a slew gives a ramp step, 78
+to 79 cycles), which the top-level tests of the frequency word and the
+ramp passed with in the simulator. The machine was shared
+with the CI run for most of the time, with a load between 8 and 45 on
+eight cores, so wall-clock times are up to three times the CPU times that
+Verilator reports.
 
-The 36 unit tests ran in the optimized models of ``make vtest``. All pass
-but ``rx_stamp.time_cleared``, which fails at 226.7 us with a held RX
-frontier near zero, as the known issue in the README describes.
+All 55 unit tests pass in the optimized models. ``phc_text.timing``, added
+later, and ``phc`` with the PHC bench's later checks were run on their own
+in the same way (``make build/vtest/phc_text.timing.result``) and pass.
 
-The top-level tests ran in unoptimized models. Most ran in those of ``make
-vtest`` (``vtest`` below). A few were started by hand, with their seeds and
-plusargs, in the top-level coverage model of the default build while that
-model was the only one built (``coverage`` below). The two models are built
-from the same sources with the same options, but for coverage counting.
+All 117 top-level tests pass in the unoptimized models: 82 in the default
+build, 20 in the minimal build, 12 in the extended build and 3 in the
+default build on the register files' macro models. No test is left out.
+The servo tests at the 100 us reference are the longest, up to 1,894 s of
+wall-clock time (``servo_host``, 1,054 s of CPU time), which is why
+``make vtest`` has its own one-hour limit. ``top.reset_random`` took 307 s
+and ``top.sync_core_reset`` 613 s, inside the 20-minute limit of ``make
+test`` as well.
 
-==========================  ========  ======  ========  =========
-Test                        Build     Result  Wall (s)  Model
-==========================  ========  ======  ========  =========
-``main``                    default   pass          78  vtest
-``main_minimal``            minimal   pass         111  vtest
-``main_macro``              macro     pass          73  vtest
-``audit``                   default   pass         159  vtest
-``accuracy``                default   pass         135  vtest
-``rollover``                default   pass          58  vtest
-``neg_step``                default   pass          70  vtest
-``clock_stop``              default   pass         124  vtest
-``resets``                  default   pass         275  vtest
-``axi_error``               default   pass          89  vtest
-``regs``                    default   pass          87  vtest
-``regs_minimal``            minimal   pass         116  vtest
-``overload``                default   pass          51  vtest
-``ring_full``               default   pass          82  vtest
-``servo_step``              default   pass         772  coverage
-``servo_holdover``          default   pass        1568  coverage
-``servo_return``            default   pass        1141  coverage
-``servo_fast``              default   pass         102  vtest
-``servo_moves``             default   pass         549  coverage
-``servo_minimal``           minimal   pass           7  vtest
-``timeout_300``             default   pass         104  vtest
-``timeout_2000``            default   pass         116  vtest
-``envelope_edge``           default   pass          92  vtest
-``past_edge``               default   pass          74  vtest
-``join_leave``              default   pass          99  vtest
-``step_reacq``              default   pass         229  vtest
-``stop_queued``             default   pass         173  vtest
-``core_reset_incl``         default   pass         141  vtest
-``neg_step_full``           default   pass          84  vtest
-``onestep``                 default   pass          85  vtest
-``onestep_minimal``         minimal   pass          54  vtest
-``onestep_stall``           default   pass          74  vtest
-``onestep_rollover``        default   pass          75  vtest
-``onestep_disable``         default   pass          60  vtest
-``rx_stamps``               default   pass         126  vtest
-``rx_short``                default   pass          94  vtest
-``audit_rx``                default   fail         262  vtest
-``rx_flood``                default   pass         144  vtest
-``ptp_resets``              default   pass         308  vtest
-``ptp_core_reset``          default   pass         163  vtest
-``stop_lossless``           default   pass         101  vtest
-``stop_restart``            default   pass          72  vtest
-``pause_short``             default   pass         151  vtest
-``pause_short_shift``       default   pass         149  vtest
-``clock_bursty``            default   pass          94  vtest
-``stop_step``               default   pass          66  vtest
-``sync_core_reset``         default   fail        1200  vtest
-``sync_port_reset``         default   pass         122  vtest
-``rx_reset_edges``          default   pass          82  vtest
-``rx_reset_edges_205``      default   pass         318  coverage
-``ts_rate_ok``              default   pass         102  vtest
-``ts_rate_over``            default   pass         104  vtest
-``ts_read_race``            default   pass         143  vtest
-``comp_rewrite``            default   pass         226  vtest
-``enable_stopped``          default   pass         392  coverage
-``enable_latency``          default   pass         101  vtest
-``stop_lossless_minimal``   minimal   pass          81  vtest
-``clock_bursty_minimal``    minimal   pass          90  vtest
-``ts_rate_ok_minimal``      minimal   pass          83  vtest
-``ts_read_race_minimal``    minimal   pass          50  vtest
-``comp_rewrite_minimal``    minimal   pass         101  vtest
-``enable_stopped_minimal``  minimal   pass          79  vtest
-``wb_error``                default   pass         138  vtest
-``wb_error_minimal``        minimal   pass          46  vtest
-``abort_epoch``             default   pass         156  vtest
-``abort_epoch_minimal``     minimal   pass          36  vtest
-``reset_random``            default   pass         774  coverage
-``reset_random_minimal``    minimal   pass         226  vtest
-==========================  ========  ======  ========  =========
-
-``top.audit_rx`` fails as in the simulator (4 events lost here) and is a
-known failure. ``top.sync_core_reset`` was stopped by the 20-minute test
-limit on the loaded machine. It took 813 s (665 s of CPU time) in the
-previous round and passes in the simulator, so it must be run again on a
-quiet machine before its result counts. ``top.reset_random`` passed in 774 s
-(408 s of CPU time) and ``top.reset_random_minimal`` in 226 s, both inside
-the 20-minute test limit. The servo tests at the 100 us reference take seven
-to seventeen minutes of CPU time each in the unoptimized model
-(``top.servo_step`` 425 s, ``top.servo_return`` 701 s and
-``top.servo_holdover`` 1,040 s).
-
-Not run in Verilator in this round: ``servo_lock``, ``servo_lock_phase``,
-``servo_host``, ``servo_glitch``, ``servo_period``, ``ref_output`` and
-``servo_core_reset``. They were stopped or still queued when the results
-were taken, and pass in the simulator.
+==============================  ========  ======  ========  =======
+Test                            Build     Result  Wall (s)  CPU (s)
+==============================  ========  ======  ========  =======
+``main``                        default   pass         149       49
+``main_minimal``                minimal   pass         132       46
+``main_macro``                  macro     pass         176       61
+``audit``                       default   pass         301      101
+``accuracy``                    default   pass         262       88
+``rollover``                    default   pass         122       42
+``neg_step``                    default   pass         129       44
+``clock_stop``                  default   pass         187       64
+``resets``                      default   pass         540      183
+``axi_error``                   default   pass         135       45
+``regs``                        default   pass         192       66
+``regs_minimal``                minimal   pass         172       58
+``overload``                    default   pass         104       35
+``ring_full``                   default   pass         164       55
+``servo_lock``                  default   pass        1566      704
+``servo_lock_phase``            default   pass        1514      657
+``servo_step``                  default   pass        1038      383
+``servo_host``                  default   pass        1894     1054
+``servo_holdover``              default   pass        1759      959
+``servo_return``                default   pass        1414      623
+``servo_glitch``                default   pass        1598      829
+``servo_period``                default   pass        1396      801
+``ref_output``                  default   pass         587      396
+``servo_core_reset``            default   pass         662      650
+``servo_fast``                  default   pass          91       90
+``servo_moves``                 default   pass          90       89
+``servo_minimal``               minimal   pass           8        8
+``trim_edge_up``                default   pass          99       97
+``trim_edge_down``              default   pass          98       98
+``freq_edge_up``                default   pass          98       98
+``freq_edge_down``              default   pass         101      100
+``freq_edge_minimal``           minimal   pass          92       91
+``freq_step_slew``              default   pass          81       80
+``timeout_300``                 default   pass          60       60
+``timeout_2000``                default   pass          58       57
+``envelope_edge``               default   pass          45       43
+``past_edge``                   default   pass          45       44
+``join_leave``                  default   pass          71       69
+``step_reacq``                  default   pass         132      126
+``stop_queued``                 default   pass          94       89
+``core_reset_incl``             default   pass          66       63
+``neg_step_full``               default   pass          50       49
+``onestep``                     default   pass          56       52
+``onestep_minimal``             minimal   pass          49       46
+``onestep_stall``               default   pass          44       41
+``onestep_rollover``            default   pass          63       59
+``onestep_disable``             default   pass          53       50
+``rx_stamps``                   default   pass          76       72
+``rx_short``                    default   pass          44       43
+``audit_rx``                    default   pass         111      107
+``rx_flood``                    default   pass          66       64
+``ptp_resets``                  default   pass         159      155
+``ptp_core_reset``              default   pass          89       84
+``stop_lossless``               default   pass          62       60
+``stop_restart``                default   pass          53       52
+``pause_short``                 default   pass         109      108
+``pause_short_shift``           default   pass         111      110
+``clock_bursty``                default   pass          72       72
+``stop_step``                   default   pass          59       59
+``sync_core_reset``             default   pass         613      599
+``sync_port_reset``             default   pass          99       96
+``rx_reset_edges``              default   pass          61       60
+``rx_reset_edges_205``          default   pass          60       60
+``ts_rate_ok``                  default   pass          45       44
+``ts_rate_over``                default   pass          44       44
+``ts_read_race``                default   pass          54       52
+``ts_read_race_macro``          macro     pass          63       62
+``regs_macro``                  macro     pass          83       82
+``comp_rewrite``                default   pass          80       80
+``enable_stopped``              default   pass          74       73
+``enable_latency``              default   pass          37       36
+``stop_lossless_minimal``       minimal   pass          53       52
+``clock_bursty_minimal``        minimal   pass          61       60
+``ts_rate_ok_minimal``          minimal   pass          38       37
+``ts_read_race_minimal``        minimal   pass          44       44
+``comp_rewrite_minimal``        minimal   pass          81       80
+``enable_stopped_minimal``      minimal   pass          78       77
+``wb_error``                    default   pass          37       37
+``wb_error_minimal``            minimal   pass          34       33
+``abort_epoch``                 default   pass          41       40
+``abort_epoch_minimal``         minimal   pass          33       32
+``reset_random``                default   pass         307      306
+``reset_random_minimal``        minimal   pass         260      259
+``core_reset_state``            default   pass          74       73
+``main_extended``               extended  pass          51       50
+``hist_line_rate``              extended  pass          49       49
+``hist_swaps``                  extended  pass          60       60
+``hist_edges``                  extended  pass         104      104
+``hist_early``                  extended  pass          38       38
+``hist_causes``                 extended  pass          68       68
+``hist_same_bin``               extended  pass          62       61
+``hist_host``                   extended  pass          51       51
+``hist_resets``                 extended  pass         179      178
+``hist_random``                 extended  pass          45       45
+``hist_rapid``                  extended  pass          65       65
+``hist_port_enable``            extended  pass          60       60
+``probe_regs``                  default   pass          63       63
+``probe_regs_minimal``          minimal   pass          55       55
+``probe_step_meet``             default   pass          48       48
+``probe_step_meet_minimal``     minimal   pass          42       42
+``probe_ts_fifo``               default   pass          86       85
+``probe_steps``                 default   pass         212      210
+``probe_stop_deep``             default   pass          69       69
+``probe_flood_reset``           default   pass         135      134
+``probe_restart``               default   pass          60       60
+``probe_enable_burst``          default   pass         161      160
+``probe_ties_epoch``            default   pass          34       35
+``probe_moderation``            default   pass         191      190
+``probe_pps``                   default   pass          53       52
+``probe_pps_minimal``           minimal   pass          46       45
+``probe_servo_entry``           default   pass           9        9
+``probe_ref_freerun``           default   pass          77       77
+``probe_ref_freerun_minimal``   minimal   pass          31       31
+``probe_status``                default   pass          87       87
+``probe_dma_irq``               default   pass          87       87
+``probe_enable_burst_minimal``  minimal   pass         148      147
+``probe_enable_burst_early``    minimal   pass         160      159
+==============================  ========  ======  ========  =======
 
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
