@@ -60,9 +60,10 @@ alive bit runs on the stamp units' reset, its time counter on the writer's,
 and the TX stream gate is the RX gate delayed by one flip-flop, which gives
 the three-cycle release it had with a synchronizer of its own.
 
-Only four primitives cross clocks, each behind a wrapper: a bit synchronizer,
-a toggle synchronizer for pulses, a handshake register for quasi-static
-bundles and the asynchronous FIFO with Gray pointers.
+Only three primitives cross clocks, each behind a wrapper: a bit
+synchronizer, a handshake register for quasi-static bundles and markers, and
+the asynchronous FIFO with Gray pointers. Resets enter each domain through a
+reset synchronizer.
 
 The handshake register keeps its bundle in a source register and, by
 default, a copy on the destination side that changes only with an update.
@@ -212,8 +213,8 @@ Port time transfer
 The port half counts local time with 10-bit seconds, 30-bit nanoseconds and a
 24-bit fraction, advanced by 2.56 ns plus a signed trim every MAC cycle. Its
 high seconds come with each step and increment whenever the 10-bit seconds
-wrap. Every 256 MAC cycles it toggles a marker, which crosses to the core
-through the toggle synchronizer, together with an echo of the trim it has
+wrap. Every 256 MAC cycles it sends a marker, which crosses to the core
+through a handshake register, together with an echo of the trim it has
 applied.
 
 The trim is a signed 17-bit count of 2^-24 ns, so it is limited to about

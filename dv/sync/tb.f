@@ -1,7 +1,6 @@
 rtl/elt_pkg.sv
 rtl/elt_sync_bit.sv
 rtl/elt_clock_gate.sv
-rtl/elt_sync_pulse.sv
 rtl/elt_sync_handshake.sv
 rtl/elt_sync_reset.sv
 dv/sync/sync_handshake_props.sv

@@ -1,10 +1,9 @@
-// Synchronizer wrappers: bit, toggle pulse, handshake register and reset
+// Synchronizer wrappers: bit, handshake register and reset
 module tb_sync;
   timeunit 1ps; timeprecision 1ps;
 
   localparam int Stages = 2;
   localparam int NumPhases = 5;
-  localparam int PulsesPerPhase = 60;
   localparam int LoadsPerPhase = 60;
 
   // Source period, destination period, destination phase shift (ps)
@@ -48,8 +47,6 @@ module tb_sync;
 
   logic src_rst_n = 1'b1;
   logic dst_rst_n = 1'b1;
-  logic src_pulse;
-  logic dst_pulse;
   logic src_load;
   word_t src_data;
   logic src_busy;
@@ -60,17 +57,6 @@ module tb_sync;
   logic reset_sync_n;
   logic [7:0] bit_in;
   logic [7:0] bit_out;
-
-  elt_sync_pulse #(
-    .Stages(Stages)
-  ) u_pulse (
-    .src_clk  (src_clk),
-    .src_rst_n(src_rst_n),
-    .src_pulse(src_pulse),
-    .dst_clk  (dst_clk),
-    .dst_rst_n(dst_rst_n),
-    .dst_pulse(dst_pulse)
-  );
 
   // Both instances write their bundle registers through clock gates, as the
   // ports do. The proof covers the enabled registers.
@@ -154,25 +140,6 @@ module tb_sync;
     end
   endtask
 
-  // Pulse monitor: one destination pulse per source pulse, one cycle long
-  int  pulses_sent;
-  int  pulses_seen;
-  bit  dst_pulse_last;
-  time pulse_sent_at;
-
-  always @(posedge dst_clk) begin
-    if (dst_rst_n === 1'b1) begin
-      if (dst_pulse) begin
-        pulses_seen++;
-        check(!dst_pulse_last, "destination pulse longer than one cycle");
-        check(pulses_seen <= pulses_sent, "destination pulse without a source pulse");
-        check($time - pulse_sent_at <= (Stages + 2) * 2 * dst_half + 2 * src_half,
-              "destination pulse late");
-      end
-      dst_pulse_last = dst_pulse;
-    end
-  end
-
   // Handshake monitor: every load arrives once, in order, with its data
   word_t expected[$];
   word_t last_loaded;
@@ -241,17 +208,6 @@ module tb_sync;
     repeat (count) @(posedge dst_clk);
   endtask
 
-  // One pulse, then wait for it and for its echo
-  task automatic send_pulse();
-    src_pulse <= 1'b1;
-    pulses_sent++;
-    @(posedge src_clk);
-    pulse_sent_at = $time;
-    src_pulse <= 1'b0;
-    wait (pulses_seen == pulses_sent);
-    src_cycles(Stages + 3 + $urandom_range(0, 4));
-  endtask
-
   // src_busy rises in the cycle after a load, so it is read just past the edge
   task automatic wait_idle();
     #1;
@@ -303,7 +259,6 @@ module tb_sync;
 
   initial begin
     int updates_reset;
-    src_pulse = 1'b0;
     src_load  = 1'b0;
     src_data  = '0;
     bit_in    = '0;
@@ -332,12 +287,6 @@ module tb_sync;
       check(dst_data == ResetWord && updates_seen == updates_reset, "priming gave an update");
       expected.delete();
       pass_seen.delete();
-
-      // Pulses at random spacing
-      for (int i = 0; i < PulsesPerPhase; i++) begin
-        send_pulse();
-      end
-      check(pulses_seen == pulses_sent, "pulse count");
 
       // Loads, back to back as soon as free
       for (int i = 0; i < LoadsPerPhase; i++) begin
@@ -400,8 +349,8 @@ module tb_sync;
       check_reset_edges(1'b1);
     end
 
-    check(pulses_sent > 0 && updates_seen > 0, "nothing sent");
-    $display("%0d pulses, %0d updates", pulses_seen, updates_seen);
+    check(updates_seen > 0, "nothing sent");
+    $display("%0d updates", updates_seen);
     $display("%0d passed, %0d failed", passes, fails);
     if (fails != 0) begin
       $fatal(1, "synchronizer test failed");
