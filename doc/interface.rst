@@ -418,10 +418,11 @@ written time minus the PHC time when the request takes effect, so the PHC
 reads as the written time plus the time elapsed since then once the step
 applies.
 
-The request takes effect two core cycles after the access phase of the
-write to STEP_SEC_HI or SET_SEC_HI. T is the PHC's seconds and nanoseconds in
-that cycle (the fraction dropped) plus 2,000 ns, and a time write subtracts
-the PHC time of that same cycle. A time write therefore reads, once the step
+The request takes effect in the cycle after the access phase of the write
+to STEP_SEC_HI or SET_SEC_HI. T is the PHC time of that cycle, the value that
+belongs to the first rising edge after the one that completes the transfer,
+in seconds and nanoseconds (the fraction dropped) plus 2,000 ns. A time write
+subtracts the PHC time of that same cycle. A time write therefore reads, once the step
 has applied, as the written time plus the time elapsed since that cycle.
 
 Only one step is pending at a time. A step or time write requested while one
