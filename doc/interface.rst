@@ -457,7 +457,8 @@ loses lock                filtered error above 1.25 ns, or the port's clock
 loses acquisition         a timeout (below), an error over 100 ns, a port
                           reset, or ``PORT_CTRL.enable`` at 0
 marker period             256 MAC cycles
-stamp accuracy target     1.5 ns from the true line time, after lock
+stamp accuracy target     1.5 ns from the true line time, after lock, while the
+                          port's clock runs without pauses
 PHC rate followed         \|PHC rate offset\| + 100 ppm up to 1,526 ppm
 ========================  ======================================================
 
@@ -562,7 +563,11 @@ behind the PHC, for any pattern of pauses.
 
 A pause of 21 ns or more clears the lock within 11 cycles of its start. A
 shorter pause is seen only at the port's next marker, as an error of the
-pause's length. A pause longer than (B + 3) x 2.78 ns - 10.24 ns times the
+pause's length. The loop takes that error out within about 100 us and
+overshoots on the way, and the port can lose and regain lock meanwhile.
+After a pause of d ns a stamp marked locked can be up to 1.5 ns + d from the
+true line time in the first 10 us, and up to 1.5 ns + d / 2 until 100 us
+after the pause. A pause longer than (B + 3) x 2.78 ns - 10.24 ns times the
 port out. A clock that runs in bursts is judged on its changes per window,
 which can differ by two from the share of time it runs, one for the phase of
 the bursts and one for the synchronizer. One that runs under 63% of the time
