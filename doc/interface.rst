@@ -1742,6 +1742,11 @@ has no reset value, and these three registers are undefined until the first
 TIME_NS read. Writing
 ADDEND_INT also makes the PHC recompute the effective addend.
 
+After a core reset the rate unit computes the effective addend once, so
+``PHC_STATUS`` bit 6 reads 1 in a read whose setup phase ends at one of the
+first 81 rising edges of ``clk`` at which ``rst_n`` is high, and 0 from the
+82nd edge on until the rate unit is given new work.
+
 Ports
 ~~~~~
 
