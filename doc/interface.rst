@@ -1076,7 +1076,9 @@ Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The two streams of a port are excluded and included together, and
-``STREAM_INCL`` shows both bits of a port alike. A port is excluded when the
+``STREAM_INCL`` shows both bits of a port alike. In a build without RX
+stamping the RX bits of ``STREAM_INCL`` and ``PORT_STATUS`` bit 5 read 0.
+A port is excluded when the
 clock-alive detector times it out, when it is in reset, and when it is no
 longer acquired or has been disabled.
 
