@@ -1348,10 +1348,12 @@ even a write-back, so the pointer in host memory can lag ``RING_WRPTR`` until
 the channel is enabled again.
 
 An SLVERR or DECERR response halts the channel. The engine records the
-failing burst's address and response, sets ``STATUS.DMA_ERROR``, collects the
-responses of the bursts still outstanding and does not move ``RING_WRPTR``
-past the failing burst. A write of ``DMA_CTRL.RESTART`` resumes from the
-failing burst. No log data is lost.
+failing burst's address and response, sets ``STATUS.DMA_ERROR`` and collects
+the responses of the bursts still outstanding. ``RING_WRPTR`` stays where it
+was when the response arrived. A write of ``DMA_CTRL.RESTART`` sends the
+write-back again if it failed, and resends every data burst from
+``RING_WRPTR`` on with the same bytes, also those already answered OKAY. No
+log data is lost.
 
 Interrupt moderation raises ``STATUS.DMA_IRQ`` when the written-back pointer
 has advanced by at least ``MOD_COUNT`` x 8 bytes since the last interrupt, or
