@@ -324,12 +324,13 @@ a frame whose start it did not pass. The same holds without RX stamping.
 
 A port reset closes the stream at once: ``rx_client.tvalid`` is low from the
 cycle ``port_rst_n[p]`` falls. Beats at ``rx_mac`` are dropped until the third
-rising edge of ``port_clk[p]`` after ``port_rst_n[p]`` rises (the stream opens
-at that edge). From then on a frame is passed if its first beat, the first
-beat after a beat with tlast, arrives while the stream is open. Any other
-frame is dropped up to and including its tlast. Note that ``rx_mac`` is taken
-to be still inside a frame that it left without tlast when the reset started.
-A MAC that abandons such a frame therefore loses its next frame as well.
+rising edge of ``port_clk[p]`` after ``port_rst_n[p]`` rises (a frame whose
+first beat is taken at that edge passes). From then on a frame is passed if
+its first beat, the first beat after a beat with tlast, arrives while the
+stream is open. Any other frame is dropped up to and including its tlast.
+Note that ``rx_mac`` is taken to be still inside a frame that it left without
+tlast when the reset started. A MAC that abandons such a frame therefore
+loses its next frame as well.
 
 The core reset does not touch the stream, and frame boundaries are tracked
 through it. It clears ``PORT_CTRL.enable`` at once, so frames whose SOF
