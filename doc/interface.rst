@@ -873,11 +873,12 @@ A glitch sets ``STATUS.REF_GLITCH`` and a missing pulse sets
 discards come in a row, with no sample between them, the reference is lost
 and the servo goes to holdover. A limit of 0 never reports the reference lost.
 
-A lost reference returns when ``REF_DISCARD_LIMIT`` valid pulses in a row
-arrive at the right spacing, each one with its nearest expected edge the one
-after the previous pulse's and with its Xn within W of the previous pulse's
-Xn. The offsets themselves may be outside the window, so a reference that has
-moved (after a host step, for example) brings the servo back to acquire,
+A lost reference returns when a valid pulse is followed by
+``REF_DISCARD_LIMIT`` more in a row at the right spacing (four pulses for a
+limit of 3), each one with its nearest expected edge the one after the
+previous pulse's and with its Xn within W of the previous pulse's Xn. The
+offsets themselves may be outside the window, so a reference that has moved
+(after a host step, for example) brings the servo back to acquire,
 where the next valid pulse is taken to the nearest expected edge and the
 servo steps to it. The discard count and the lost state are cleared while
 the servo is in free-run or acquire and while the reference is disabled.
