@@ -913,7 +913,8 @@ write therefore takes effect at a period boundary and never shortens or splits
 a pulse in progress. While ``REF_CTRL`` bit 1 is 0 the output is held low and
 the rise and fall times are still followed, so an enable in the middle of a
 pulse shows the rest of that pulse. After a PHC step the output goes low and
-the rise times are found again from the start of the second, one period per
+the rise times are found again from the start of the second, using
+``OUT_START_NS`` and ``OUT_PERIOD`` as they are at the step, one period per
 core cycle, and the output resumes at the next rise after that.
 
 For example, ``OUT_START_NS`` 0, ``OUT_PERIOD`` 0 and ``OUT_WIDTH``
