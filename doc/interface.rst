@@ -613,9 +613,11 @@ The servo disciplines the PHC frequency from offset samples. A sample X is
 the PHC time minus the reference time, signed, in units of 2^-8 ns. With
 ``SERVO_CTRL.source`` 0 the samples come from the reference input (next
 section). With ``source`` 1 every write of ``SERVO_OFFSET`` is one sample,
-sign-extended. For every sample the servo either requests a step or runs one
-update of a PI loop, and the frequency word it computes is written into the
-PHC through the same path as a ``FREQ_ADJ`` write. While the servo is enabled,
+sign-extended. With source 0 a ``SERVO_OFFSET`` write feeds nothing, and with
+source 1 reference pulses feed nothing (``REF_OFFSET`` still shows them). For
+every sample the servo either requests a step or runs one update of a PI
+loop, and the frequency word it computes is written into the PHC through
+the same path as a ``FREQ_ADJ`` write. While the servo is enabled,
 ``FREQ_ADJ`` writes are stored but not applied.
 
 Loop equations
@@ -1958,9 +1960,10 @@ Addr    Name               Access  Reset  Vol   Fields
 0x428   SERVO_LAST_OFFSET  RO      0      yes   last sample taken, signed 2^-8 ns
 ======  =================  ======  =====  ====  ========================================
 
-A write to SERVO_OFFSET feeds one sample, the merged word, to the servo in the
-next cycle, whatever the strobes. Every servo setting resets to 0, so
-software sets the gains, thresholds and clamp before it enables the servo.
+With ``SERVO_CTRL.source`` 1, a write to SERVO_OFFSET feeds one sample, the
+merged word, to the servo in the next cycle, whatever the strobes. Every
+servo setting resets to 0, so software sets the gains, thresholds and clamp
+before it enables the servo.
 
 Reference I/O
 ~~~~~~~~~~~~~
