@@ -772,9 +772,13 @@ most 100 core cycles after the sample, and the PHC ramps to it as to a
 A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
-must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles. An
-ignored sample changes nothing in the servo, so ``SERVO_LAST_OFFSET`` keeps
-the last sample that stepped or updated the loop. The reference unit's
+must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles.
+A ``SERVO_OFFSET`` write whose access phase ends 5 or more core cycles after
+that of the write that sets ``SERVO_CTRL.enable`` can be taken, and an earlier
+one is ignored, so a driver that enables the servo and writes its first
+sample right after loses that sample. An ignored sample changes nothing in
+the servo, so ``SERVO_LAST_OFFSET`` keeps the last sample that stepped or
+updated the loop. The reference unit's
 ``REF_OFFSET`` shows every valid pulse, taken or not.
 
 Reference input and periodic output
