@@ -324,12 +324,13 @@ a frame whose start it did not pass. The same holds without RX stamping.
 
 A port reset closes the stream at once: ``rx_client.tvalid`` is low from the
 cycle ``port_rst_n[p]`` falls. Beats at ``rx_mac`` are dropped until the third
-rising edge of ``port_clk[p]`` after ``port_rst_n[p]`` rises (the stream opens
-at that edge). From then on a frame is passed if its first beat, the first
-beat after a beat with tlast, arrives while the stream is open. Any other
-frame is dropped up to and including its tlast. Note that ``rx_mac`` is taken
-to be still inside a frame that it left without tlast when the reset started.
-A MAC that abandons such a frame therefore loses its next frame as well.
+rising edge of ``port_clk[p]`` after ``port_rst_n[p]`` rises (a frame whose
+first beat is taken at that edge passes). From then on a frame is passed if
+its first beat, the first beat after a beat with tlast, arrives while the
+stream is open. Any other frame is dropped up to and including its tlast.
+Note that ``rx_mac`` is taken to be still inside a frame that it left without
+tlast when the reset started. A MAC that abandons such a frame therefore
+loses its next frame as well.
 
 The core reset does not touch the stream, and frame boundaries are tracked
 through it. It clears ``PORT_CTRL.enable`` at once, so frames whose SOF
@@ -418,10 +419,11 @@ written time minus the PHC time when the request takes effect, so the PHC
 reads as the written time plus the time elapsed since then once the step
 applies.
 
-The request takes effect two core cycles after the access phase of the
-write to STEP_SEC_HI or SET_SEC_HI. T is the PHC's seconds and nanoseconds in
-that cycle (the fraction dropped) plus 2,000 ns, and a time write subtracts
-the PHC time of that same cycle. A time write therefore reads, once the step
+The request takes effect in the cycle after the access phase of the write
+to STEP_SEC_HI or SET_SEC_HI. T is the PHC time of that cycle, the value that
+belongs to the first rising edge after the one that completes the transfer,
+in seconds and nanoseconds (the fraction dropped) plus 2,000 ns. A time write
+subtracts the PHC time of that same cycle. A time write therefore reads, once the step
 has applied, as the written time plus the time elapsed since that cycle.
 
 Only one step is pending at a time. A step or time write requested while one
@@ -456,7 +458,8 @@ loses lock                filtered error above 1.25 ns, or the port's clock
 loses acquisition         a timeout (below), an error over 100 ns, a port
                           reset, or ``PORT_CTRL.enable`` at 0
 marker period             256 MAC cycles
-stamp accuracy target     1.5 ns from the true line time, after lock
+stamp accuracy target     1.5 ns from the true line time, after lock, while the
+                          port's clock runs without pauses
 PHC rate followed         \|PHC rate offset\| + 100 ppm up to 1,526 ppm
 ========================  ======================================================
 
@@ -561,7 +564,11 @@ behind the PHC, for any pattern of pauses.
 
 A pause of 21 ns or more clears the lock within 11 cycles of its start. A
 shorter pause is seen only at the port's next marker, as an error of the
-pause's length. A pause longer than (B + 3) x 2.78 ns - 10.24 ns times the
+pause's length. The loop takes that error out within about 100 us and
+overshoots on the way, and the port can lose and regain lock meanwhile.
+After a pause of d ns a stamp marked locked can be up to 1.5 ns + d from the
+true line time in the first 10 us, and up to 1.5 ns + d / 2 until 100 us
+after the pause. A pause longer than (B + 3) x 2.78 ns - 10.24 ns times the
 port out. A clock that runs in bursts is judged on its changes per window,
 which can differ by two from the share of time it runs, one for the phase of
 the bursts and one for the synchronizer. One that runs under 63% of the time
@@ -606,9 +613,11 @@ The servo disciplines the PHC frequency from offset samples. A sample X is
 the PHC time minus the reference time, signed, in units of 2^-8 ns. With
 ``SERVO_CTRL.source`` 0 the samples come from the reference input (next
 section). With ``source`` 1 every write of ``SERVO_OFFSET`` is one sample,
-sign-extended. For every sample the servo either requests a step or runs one
-update of a PI loop, and the frequency word it computes is written into the
-PHC through the same path as a ``FREQ_ADJ`` write. While the servo is enabled,
+sign-extended. With source 0 a ``SERVO_OFFSET`` write feeds nothing, and with
+source 1 reference pulses feed nothing (``REF_OFFSET`` still shows them). For
+every sample the servo either requests a step or runs one update of a PI
+loop, and the frequency word it computes is written into the PHC through
+the same path as a ``FREQ_ADJ`` write. While the servo is enabled,
 ``FREQ_ADJ`` writes are stored but not applied.
 
 Loop equations
@@ -763,9 +772,13 @@ most 100 core cycles after the sample, and the PHC ramps to it as to a
 A step request leaves at most 10 core cycles after the sample. A sample is
 ignored when it arrives while the previous sample is still being processed,
 while any step is pending in the PHC, in free-run and in holdover. The host
-must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles. An
-ignored sample changes nothing in the servo, so ``SERVO_LAST_OFFSET`` keeps
-the last sample that stepped or updated the loop. The reference unit's
+must therefore space ``SERVO_OFFSET`` writes by at least 100 core cycles.
+A ``SERVO_OFFSET`` write whose access phase ends 5 or more core cycles after
+that of the write that sets ``SERVO_CTRL.enable`` can be taken, and an earlier
+one is ignored, so a driver that enables the servo and writes its first
+sample right after loses that sample. An ignored sample changes nothing in
+the servo, so ``SERVO_LAST_OFFSET`` keeps the last sample that stepped or
+updated the loop. The reference unit's
 ``REF_OFFSET`` shows every valid pulse, taken or not.
 
 Reference input and periodic output
@@ -866,11 +879,12 @@ A glitch sets ``STATUS.REF_GLITCH`` and a missing pulse sets
 discards come in a row, with no sample between them, the reference is lost
 and the servo goes to holdover. A limit of 0 never reports the reference lost.
 
-A lost reference returns when ``REF_DISCARD_LIMIT`` valid pulses in a row
-arrive at the right spacing, each one with its nearest expected edge the one
-after the previous pulse's and with its Xn within W of the previous pulse's
-Xn. The offsets themselves may be outside the window, so a reference that has
-moved (after a host step, for example) brings the servo back to acquire,
+A lost reference returns when a valid pulse is followed by
+``REF_DISCARD_LIMIT`` more in a row at the right spacing (four pulses for a
+limit of 3), each one with its nearest expected edge the one after the
+previous pulse's and with its Xn within W of the previous pulse's Xn. The
+offsets themselves may be outside the window, so a reference that has moved
+(after a host step, for example) brings the servo back to acquire,
 where the next valid pulse is taken to the nearest expected edge and the
 servo steps to it. The discard count and the lost state are cleared while
 the servo is in free-run or acquire and while the reference is disabled.
@@ -905,7 +919,8 @@ write therefore takes effect at a period boundary and never shortens or splits
 a pulse in progress. While ``REF_CTRL`` bit 1 is 0 the output is held low and
 the rise and fall times are still followed, so an enable in the middle of a
 pulse shows the rest of that pulse. After a PHC step the output goes low and
-the rise times are found again from the start of the second, one period per
+the rise times are found again from the start of the second, using
+``OUT_START_NS`` and ``OUT_PERIOD`` as they are at the step, one period per
 core cycle, and the output resumes at the next rise after that.
 
 For example, ``OUT_START_NS`` 0, ``OUT_PERIOD`` 0 and ``OUT_WIDTH``
@@ -1070,7 +1085,9 @@ Exclusion and inclusion
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The two streams of a port are excluded and included together, and
-``STREAM_INCL`` shows both bits of a port alike. A port is excluded when the
+``STREAM_INCL`` shows both bits of a port alike. In a build without RX
+stamping the RX bits of ``STREAM_INCL`` and ``PORT_STATUS`` bit 5 read 0.
+A port is excluded when the
 clock-alive detector times it out, when it is in reset, and when it is no
 longer acquired or has been disabled.
 
@@ -1340,10 +1357,12 @@ even a write-back, so the pointer in host memory can lag ``RING_WRPTR`` until
 the channel is enabled again.
 
 An SLVERR or DECERR response halts the channel. The engine records the
-failing burst's address and response, sets ``STATUS.DMA_ERROR``, collects the
-responses of the bursts still outstanding and does not move ``RING_WRPTR``
-past the failing burst. A write of ``DMA_CTRL.RESTART`` resumes from the
-failing burst. No log data is lost.
+failing burst's address and response, sets ``STATUS.DMA_ERROR`` and collects
+the responses of the bursts still outstanding. ``RING_WRPTR`` stays where it
+was when the response arrived. A write of ``DMA_CTRL.RESTART`` sends the
+write-back again if it failed, and resends every data burst from
+``RING_WRPTR`` on with the same bytes, also those already answered OKAY. No
+log data is lost.
 
 Interrupt moderation raises ``STATUS.DMA_IRQ`` when the written-back pointer
 has advanced by at least ``MOD_COUNT`` x 8 bytes since the last interrupt, or
@@ -1736,6 +1755,11 @@ has no reset value, and these three registers are undefined until the first
 TIME_NS read. Writing
 ADDEND_INT also makes the PHC recompute the effective addend.
 
+After a core reset the rate unit computes the effective addend once, so
+``PHC_STATUS`` bit 6 reads 1 in a read whose setup phase ends at one of the
+first 81 rising edges of ``clk`` at which ``rst_n`` is high, and 0 from the
+82nd edge on until the rate unit is given new work.
+
 Ports
 ~~~~~
 
@@ -1940,9 +1964,10 @@ Addr    Name               Access  Reset  Vol   Fields
 0x428   SERVO_LAST_OFFSET  RO      0      yes   last sample taken, signed 2^-8 ns
 ======  =================  ======  =====  ====  ========================================
 
-A write to SERVO_OFFSET feeds one sample, the merged word, to the servo in the
-next cycle, whatever the strobes. Every servo setting resets to 0, so
-software sets the gains, thresholds and clamp before it enables the servo.
+With ``SERVO_CTRL.source`` 1, a write to SERVO_OFFSET feeds one sample, the
+merged word, to the servo in the next cycle, whatever the strobes. Every
+servo setting resets to 0, so software sets the gains, thresholds and clamp
+before it enables the servo.
 
 Reference I/O
 ~~~~~~~~~~~~~
