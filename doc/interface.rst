@@ -422,9 +422,10 @@ applies.
 The request takes effect in the cycle after the access phase of the write
 to STEP_SEC_HI or SET_SEC_HI. T is the PHC time of that cycle, the value that
 belongs to the first rising edge after the one that completes the transfer,
-in seconds and nanoseconds (the fraction dropped) plus 2,000 ns. A time write
-subtracts the PHC time of that same cycle. A time write therefore reads, once the step
-has applied, as the written time plus the time elapsed since that cycle.
+in seconds and nanoseconds (the fraction dropped) plus 2,000 ns. A time
+write subtracts the PHC time of that same cycle. A time write therefore reads,
+once the step has applied, as the written time plus the time elapsed since
+that cycle.
 
 Only one step is pending at a time. A step or time write requested while one
 is pending is refused and sets ``STATUS.STEP_REFUSED``. When requests meet in
@@ -778,8 +779,8 @@ that of the write that sets ``SERVO_CTRL.enable`` can be taken, and an earlier
 one is ignored, so a driver that enables the servo and writes its first
 sample right after loses that sample. An ignored sample changes nothing in
 the servo, so ``SERVO_LAST_OFFSET`` keeps the last sample that stepped or
-updated the loop. The reference unit's
-``REF_OFFSET`` shows every valid pulse, taken or not.
+updated the loop. The reference unit's ``REF_OFFSET`` shows every valid
+pulse, taken or not.
 
 Reference input and periodic output
 -----------------------------------
@@ -1087,9 +1088,8 @@ Exclusion and inclusion
 The two streams of a port are excluded and included together, and
 ``STREAM_INCL`` shows both bits of a port alike. In a build without RX
 stamping the RX bits of ``STREAM_INCL`` and ``PORT_STATUS`` bit 5 read 0.
-A port is excluded when the
-clock-alive detector times it out, when it is in reset, and when it is no
-longer acquired or has been disabled.
+A port is excluded when the clock-alive detector times it out, when it is in
+reset, and when it is no longer acquired or has been disabled.
 
 Exclusion closes both streams at once. The entries already in the two FIFOs
 are released in order with the other ports. Each stream's watermark keeps
