@@ -14,7 +14,6 @@ set port_stream_names {
 }
 
 # Asynchronous inputs, which get delays like the others and are then cut
-set reset_names {rst_n port_rst_n}
 set async_names {ref_in}
 
 # Clocks. The top and the merger have a bus of port clocks, a port has one.
@@ -103,9 +102,16 @@ for {set p 0} {$p < $num_ports} {incr p} {
   port_delays port_clk$p $port_period $inputs $outputs
 }
 
-# Resets are asserted asynchronously and released through a reset
-# synchronizer in each domain, so only the synchronizer outputs are timed.
-foreach name $reset_names {
+# Chip reset pins, each into a reset synchronizer, are cut. Only the top
+# level has a bus of port resets, and there rst_n is a chip pin too. In a
+# unit rst_n comes from the core synchronizer and keeps its input delay, so
+# recovery and removal are timed. The port_rst_n of elt_port is the chip pin.
+set top_level [expr {[llength [get_ports -quiet {port_rst_n[*]}]] > 0}]
+set chip_reset_names port_rst_n
+if {$top_level} {
+  lappend chip_reset_names rst_n
+}
+foreach name $chip_reset_names {
   set bits [concat [get_ports -quiet $name] [get_ports -quiet "$name\[*\]"]]
   if {[llength $bits] > 0} {
     set_false_path -from $bits
@@ -120,17 +126,17 @@ foreach name $async_names {
   }
 }
 
-# Crossings between the core and each port. Every crossing goes through a
-# synchronizer, a Gray pointer or a handshake register, so hold between the
-# asynchronous clocks is meaningless and is cut. Setup is bounded to one
-# period of the receiving clock instead of cut, so that the bits of a Gray
-# pointer arrive within one sample of each other and FIFO or handshake data
-# settles before the pointer or acknowledge that guards it.
+# Crossings between the core and each port go through a synchronizer, a Gray
+# pointer or a handshake register, so hold between the clocks is cut. Setup
+# is bounded by the shorter period both ways, so the bits of a Gray pointer
+# land within one source cycle, in the order they changed, and guarded data
+# settles before its pointer or acknowledge.
+set crossing_bound [expr {min($core_period, $port_period)}]
 for {set p 0} {$p < $num_ports} {incr p} {
   set_max_delay -ignore_clock_latency -from [get_clocks clk] \
-    -to [get_clocks port_clk$p] $port_period
+    -to [get_clocks port_clk$p] $crossing_bound
   set_max_delay -ignore_clock_latency -from [get_clocks port_clk$p] \
-    -to [get_clocks clk] $core_period
+    -to [get_clocks clk] $crossing_bound
   set_false_path -hold -from [get_clocks clk] -to [get_clocks port_clk$p]
   set_false_path -hold -from [get_clocks port_clk$p] -to [get_clocks clk]
 }
