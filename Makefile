@@ -284,6 +284,7 @@ pnr-%: FORCE
 	  > $(PNR_DIR)/$*/check.log 2>&1; echo "timing $$?" >> $(PNR_DIR)/$*/steps.txt
 	@cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_check.txt $(PNR_DIR)/$*/ 2>/dev/null; \
 	  cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_paths.txt $(PNR_DIR)/$*/ 2>/dev/null; \
+	  cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_reset.txt $(PNR_DIR)/$*/ 2>/dev/null; \
 	  cp $(PNR_DIR)/$*/flow/logs/asap7/$*/base/5_2_route.json $(PNR_DIR)/$*/route.json 2>/dev/null; \
 	  cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v 2>/dev/null; true
 	@$(call pnr_eq_$(if $(call pnr_parts,$*),parts,whole),$*) > $(PNR_DIR)/$*/eq/run.log 2>&1; \

@@ -8,8 +8,17 @@ shift
 corners="WC BC"
 status=0
 
-printf '%-20s %-9s %9s %9s %9s %9s %8s %5s %s\n' unit commit "WC setup" "WC hold" \
-  "BC setup" "BC hold" unrouted DRC equivalence
+checks="setup hold recovery removal"
+columns=()
+for corner in $corners; do
+  for check_kind in $checks; do
+    columns+=("$corner $check_kind")
+  done
+done
+
+printf '%-20s %-9s' unit commit
+printf ' %12s' "${columns[@]}"
+printf ' %8s %5s %s\n' unrouted DRC equivalence
 for unit in "$@"; do
   unit_dir=$dir/$unit
   problems=()
@@ -45,7 +54,8 @@ for unit in "$@"; do
         parasitics)
           [ "$a" = extracted ] || problems+=("parasitics $a, not extracted") ;;
         slack)
-          if [[ $c =~ ^-?[0-9]+(\.[0-9]+)?$ ]] && [[ $d =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+          if [[ " $corners " == *" $a "* ]] && [[ " $checks " == *" $b "* ]] &&
+            [[ $c =~ ^-?[0-9]+(\.[0-9]+)?$ ]] && [[ $d =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
             slack[$a.$b]=$c
           else
             problems+=("unparsed slack line: $a $b $c $d")
@@ -60,7 +70,7 @@ for unit in "$@"; do
     problems+=("no timing report")
   fi
   for corner in $corners; do
-    for check_kind in setup hold; do
+    for check_kind in $checks; do
       value=${slack[$corner.$check_kind]:-}
       if [ -z "$value" ]; then
         problems+=("no $check_kind slack at $corner")
@@ -94,9 +104,13 @@ for unit in "$@"; do
   esac
   commit=$(cut -d' ' -f1 "$unit_dir/rtl_commit.txt" 2>/dev/null)
   [ "$(cut -d' ' -f2 "$unit_dir/rtl_commit.txt" 2>/dev/null)" = 0 ] || commit="${commit:-?}+"
-  printf '%-20s %-9s %9s %9s %9s %9s %8s %5s %s\n' "$unit" "${commit:-?}" \
-    "${slack[WC.setup]:--}" "${slack[WC.hold]:--}" "${slack[BC.setup]:--}" \
-    "${slack[BC.hold]:--}" "${unrouted:--}" "${drc:--}" "$equivalence"
+  printf '%-20s %-9s' "$unit" "${commit:-?}"
+  for corner in $corners; do
+    for check_kind in $checks; do
+      printf ' %12s' "${slack[$corner.$check_kind]:--}"
+    done
+  done
+  printf ' %8s %5s %s\n' "${unrouted:--}" "${drc:--}" "$equivalence"
   for problem in "${problems[@]}"; do
     echo "  $problem"
     status=1
