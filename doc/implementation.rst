@@ -104,7 +104,11 @@ tree, global and detailed routing and the final report. A check script
 (``syn/pnr_check.tcl``) loads the final database with the extracted
 parasitics and writes the worst and total negative slack for setup and hold
 at each corner, and the number of nets with two or more pins and no routed
-wire. It also writes the failing paths of each corner, if any, to
+wire. The setup and hold figures take in every check. Recovery and removal,
+the checks at the asynchronous clears, are also written apart for each
+corner, and the worst path of each goes to ``pnr_reset.txt``. Every unit has
+clears driven by its timed reset input, so a unit or corner without these
+checks fails. The failing paths of each corner, if any, go to
 ``pnr_paths.txt``. Last, the routed netlist is proved equal to the unit's
 RTL. ``scripts/pnr_summary.sh`` reads these reports, the router's DRC count
 and the exit status of every step, and fails on a missing report, a line it
@@ -158,20 +162,39 @@ input delay                          30% of the period at the latest, 5% at
 output delay                         30% of the period at the latest, -5% at
                                      the earliest, on every data output
 port streams                         timed against their own port's clock
-resets (``rst_n``, ``port_rst_n``)   false path, because each is released
-                                     through a reset synchronizer and only
-                                     the synchronizer's output is timed
+chip resets                          false path, because each enters a
+                                     reset synchronizer (``port_rst_n``
+                                     everywhere, ``rst_n`` at the top level)
+``rst_n`` of a unit                  core input delay, because it is the
+                                     core reset synchronizer's output
 ``ref_in``                           false path, because it is asynchronous
                                      and enters through a bit synchronizer
-core to port, port to core           setup bounded to one period of the
-                                     receiving clock, hold cut
+core to port, port to core           setup bounded to 2,560 ps, the shorter
+                                     of the two periods, hold cut
 ===================================  ==========================================
+
+The core reset synchronizer sits in the top level, which is not laid out,
+and drives the ``rst_n`` pin of every unit. Inside a unit that pin clears
+registers asynchronously, so it is timed like any core input and the layout
+checks the recovery and removal of each clear it reaches. The chip pins
+themselves are cut. The top level is the only design with a bus of port
+resets, and the SDC takes that as the sign that ``rst_n`` is a chip pin.
+``elt_port`` takes its port's reset straight from the chip pin, so it is cut
+there as well. The merger's ``event_rst_n`` comes from a synchronizer in the
+port and is timed as part of its port's stream.
 
 Every crossing between the core and a port goes through a synchronizer, a
 Gray-coded pointer or a handshake register, so hold between the two
-asynchronous clocks means nothing. Setup is bounded rather than cut, so the
-bits of a Gray pointer arrive within one sample of each other, and FIFO or
-handshake data settles before the pointer or acknowledge that guards it.
+asynchronous clocks means nothing. Setup is bounded rather than cut, and the
+bound is the shorter period (the port's 2,560 ps) in both directions. A
+pointer steps at most once per cycle of its source clock. With every bit
+settled within one source cycle, a bit that changes at one edge arrives
+before a bit that changes at the next, so a sample can only see a value that
+the pointer really held. For example a port write pointer that goes from 0
+through 1 to 2 (Gray 000, 001, 011) on two port edges can be sampled as 000,
+001 or 011, never as 010, which is Gray for 3 and a row ahead. The same
+bound lets FIFO or handshake data settle before the pointer or acknowledge
+that guards it.
 
 A unit's inputs and outputs get the same budget as the block's ports, which
 leaves 40% of the period for a path that crosses from one unit into the
