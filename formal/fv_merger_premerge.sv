@@ -138,11 +138,12 @@ module fv_merger_premerge
     end
   end
 
-  // Streams as the readers present them: the frontier stays valid once set and is
-  // valid under a head, a head holds until it is taken or dropped, and the next
-  // possible time of a stream never falls while the port gates or the stream still
-  // drains after the close (a new port life starts only while the port is excluded).
-  // Whether a stream still drains is read from the pre-merge itself.
+  // Streams as the readers present them: the frontier stays valid while the port is open
+  // or acquired and is valid under a head, a head holds until it is taken or dropped, and
+  // the next possible time of a stream never falls while the port gates or the stream
+  // still drains after the close (a new port life starts only while the port is excluded).
+  // Whether a stream still drains is read from the pre-merge itself. As in the merger, a
+  // port is ok only while it is acquired.
   logic [1:0] undrained;
 
   assign undrained = {u_premerge.rx_undrained, u_premerge.tx_undrained};
@@ -164,6 +165,7 @@ module fv_merger_premerge
 
   // Stream and output state of the previous cycle
   logic            [1:0] frontier_valid_q;
+  logic                  frontier_kept_q;
   logic            [1:0] head_valid_q;
   logic            [1:0] head_kept_q;
   elt_merger_rec_t [1:0] head_q;
@@ -175,6 +177,7 @@ module fv_merger_premerge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frontier_valid_q <= '0;
+      frontier_kept_q  <= 1'b0;
       head_valid_q     <= '0;
       head_kept_q      <= '0;
       head_q           <= '0;
@@ -184,6 +187,7 @@ module fv_merger_premerge
       last_key_q       <= '0;
     end else begin
       frontier_valid_q <= stream_frontier_valid;
+      frontier_kept_q  <= open || port_acquired;
       head_valid_q     <= head_valid;
       head_q           <= head;
       next_valid_q     <= next_valid;
@@ -199,7 +203,7 @@ module fv_merger_premerge
   always @* begin
     if (rst_n) begin
       for (int s = 0; s < 2; s++) begin
-        assume (!frontier_valid_q[s] || stream_frontier_valid[s]);
+        assume (!frontier_valid_q[s] || !frontier_kept_q || stream_frontier_valid[s]);
         assume (!head_valid[s] || stream_frontier_valid[s]);
         if (head_kept_q[s]) begin
           assume (head_valid[s] && head[s] == head_q[s]);
@@ -208,6 +212,7 @@ module fv_merger_premerge
           assume (next_valid[s] && !key_before(next[s], next_q[s]));
         end
       end
+      assume (!port_ok || port_acquired);
       assume (!last_valid_q || last_valid);
       if (last_valid_q) assume (!key_before(last_key, last_key_q));
       if (kept_valid_q) assume (last_valid && !key_before(last_key, kept_key_q));

@@ -5,7 +5,8 @@
 // per stream and request each stream's next row ahead, choosing the stream whose head will
 // be empty, else the one the pre-merge will take first. Marks move the next time, loss
 // entries are counted, and events from a dead epoch or for a closed port are dropped here,
-// before they meet a comparator.
+// before they meet a comparator. After a restart the next time is rebuilt from live entries
+// before the pre-merge may include the port.
 module elt_merger_reader
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -80,6 +81,7 @@ module elt_merger_reader
   // Stream state
   logic            [1:0] head_valid_q;
   logic            [1:0] base_valid_q;
+  logic            [1:0] empty_seen_q;
   logic            [1:0] restart_seen_q;
   elt_capture_t    [1:0] next_q;
   elt_tx_payload_t       tx_payload_q;
@@ -146,8 +148,8 @@ module elt_merger_reader
   assign entry_restart_open = rd_data.tag == TagRestart && open;
 
   // A watermark below the next time is read but not used, so that a stream's next time
-  // never goes back. A restart waits while the port is open and is then used whatever its
-  // time, because it is what makes the next time valid after a reset.
+  // never goes back. Without a base every live entry is used, because the old next time
+  // may be restarted local time, which does not compare with PHC time.
   assign entry_behind = base_valid_q[stream] && rd_data.tag == TagMark && capture_before(
       rd_data.capture, stream_next
   );
@@ -159,9 +161,8 @@ module elt_merger_reader
                      (rd_data.tag == TagMark || rd_data.tag == TagRestart);
   assign take_loss = entry_used && rd_data.tag == TagLoss;
 
-  assign next_load = take_event ||
-                     (drop_event && entry_live && base_valid_q[stream]) ||
-                     (take_mark && (rd_data.tag == TagRestart || (entry_live && !entry_behind)));
+  assign next_load = entry_live && (take_event || drop_event ||
+                                    (take_mark && rd_data.tag == TagMark && !entry_behind));
 
   for (genvar s = 0; s < 2; s++) begin : g_pop
     assign pop[s] = stream == 1'(s) && (take_event || drop_event || take_mark || take_loss);
@@ -194,11 +195,26 @@ module elt_merger_reader
   assign rd_req        = useful[StreamTx] || useful[StreamRx];
   assign rd_req_stream = pick_rx;
 
+  // Stream bases. A restart, or a closed port that is no longer acquired, drops the base,
+  // so the restart's time or an old life's time never stands as the frontier of an open
+  // port. The base is taken again from the first live entry read after the stream's FIFO
+  // was seen empty while the port was acquired. Acquisition follows the port-only step by
+  // the marker's crossing and the error sequence, longer than an entry written before the
+  // step takes to show in the FIFO, so every entry read after that empty FIFO carries PHC
+  // time.
+  logic [1:0] base_drop;
+
+  for (genvar s = 0; s < 2; s++) begin : g_base_drop
+    assign base_drop[s] = !open && (!port_acquired ||
+                                    (take_mark && rd_data.tag == TagRestart && stream == 1'(s)));
+  end
+
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q   <= '0;
       base_valid_q   <= '0;
+      empty_seen_q   <= '0;
       restart_seen_q <= '0;
       alternate_q    <= 1'b0;
     end else begin
@@ -213,8 +229,16 @@ module elt_merger_reader
           head_valid_q[s] <= 1'b0;
         end
 
-        if (take_mark && next_load && stream == 1'(s)) begin
-          base_valid_q[s] <= 1'b1;
+        if (base_drop[s]) begin
+          base_valid_q[s] <= 1'b0;
+          empty_seen_q[s] <= 1'b0;
+        end else begin
+          if (next_load && stream == 1'(s) && empty_seen_q[s]) begin
+            base_valid_q[s] <= 1'b1;
+          end
+          if (port_acquired && !fifo_valid[s]) begin
+            empty_seen_q[s] <= 1'b1;
+          end
         end
 
         if (pop[s]) begin
@@ -380,6 +404,17 @@ module elt_merger_reader
 
     a_restart_kept_open :
     assert property (@(posedge clk) disable iff (!rst_n) restart_waiting[s] |-> !pop[s]);
+
+    // A restart is read long before the port can be acquired again, so an open port always
+    // has its bases
+    a_restart_not_acquired :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take_mark && rd_data.tag == TagRestart && stream == 1'(s) |-> !port_acquired);
+
+    if (s == StreamTx || HasRx) begin : g_open_base
+      a_open_has_base :
+      assert property (@(posedge clk) disable iff (!rst_n) open |-> base_valid_q[s]);
+    end
 
     // Within an epoch the next time of an open stream only moves forward, and it never
     // moves into a dead epoch

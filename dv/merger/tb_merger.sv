@@ -777,6 +777,74 @@ module tb_merger;
     end
   endtask
 
+  // Port 2 reset in mid-traffic, with its RX stream writing watermarks only. Its local time
+  // runs from epoch 0 and second 0 until the port-only step lands, which is never comparable
+  // with the PHC in epoch 8, nor in epoch 0 at second 597 modulo 1,024. The port must come
+  // back exactly once and hold release back with its live times from then on.
+  task automatic far_reset(string what);
+    int unsigned full_incl;
+    int unsigned min_incl;
+    full_incl = sb_full.markers(1'b1, 2);
+    min_incl = sb_min.markers(1'b1, 2);
+    may_lose[2] = 1'b1;
+    @(posedge port_clk[2]);
+    event_rst_n[2] <= 1'b0;
+    @(posedge clk);
+    port_in_reset[2] <= 1'b1;
+    set_port_ok(2, 1'b0);
+    wait_ns(25);
+
+    // Local time starts again from zero with the writer
+    @(posedge port_clk[2]);
+    garbage_since[2] = longint'($realtime);
+    garbage[2] = 1'b1;
+    g_port[2].tx_last.epoch = 99;
+    g_port[2].rx_last.epoch = 99;
+    event_rst_n[2] <= 1'b1;
+    wait_ns(200);
+    @(posedge clk);
+    port_in_reset[2] <= 1'b0;
+    wait_ns(2000);
+
+    // The port-only step lands, and the port is acquired on the next marker
+    @(posedge port_clk[2]);
+    garbage[2] = 1'b0;
+    wait_ns(40);
+    set_port_ok(2, 1'b1);
+    may_lose[2] = 1'b0;
+    wait_ns(6000);
+    if (sb_full.markers(1'b1, 2) != full_incl + 1 || sb_min.markers(1'b1, 2) != min_incl + 1 ||
+        !full_port_included[2] || !min_port_included[2]) begin
+      sb_full.fail($sformatf("port 2 reset in %s: not included again exactly once", what));
+    end else begin
+      sb_full.passed++;
+    end
+  endtask
+
+  task automatic far_resets();
+    longint low_sec;
+    mode = ModeRate;
+    quiet_rx[2] = 1'b1;
+    wait_ns(3000);
+    while (((FirstEpoch + step_count) & 4'hf) != 8) do_step(100 * NsFine);
+    wait_ns(3000);
+    far_reset("epoch 8");
+    wait_ns(3000);
+
+    // On to epoch 0, the last step taking the low seconds to 597
+    while (((FirstEpoch + step_count) & 4'hf) != 15) do_step(100 * NsFine);
+    low_sec = longint'(phc_sec[9:0]);
+    do_step(((597 + 1024 - low_sec) % 1024) * FinePerSecond);
+    wait_ns(3000);
+    if (phc_epoch != 0 || phc_sec[9:0] != 10'd597) begin
+      sb_full.fail($sformatf("PHC in epoch %0d second %0d", phc_epoch, phc_sec[9:0]));
+    end
+    far_reset("epoch 0 at second 597");
+    wait_ns(3000);
+    mode = ModeIdle;
+    wait_ns(3000);
+  endtask
+
   task automatic finish_run();
     int unsigned passes;
     int unsigned failures;
@@ -880,6 +948,13 @@ module tb_merger;
 
     if ($test$plusargs("drain_race")) begin
       drain_race();
+      sb_full.finish(full_lost, 0);
+      sb_min.finish(min_lost, 0);
+      finish_run();
+    end
+
+    if ($test$plusargs("far_reset")) begin
+      far_resets();
       sb_full.finish(full_lost, 0);
       sb_min.finish(min_lost, 0);
       finish_run();
