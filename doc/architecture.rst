@@ -645,6 +645,23 @@ never goes back even if a watermark does. Because only one entry arrives a
 cycle, the reader needs one decoder, one epoch check and one such compare
 for both streams.
 
+That compare is only meaningful within 8 epochs and 512 s, and a stream
+that restarts counts local time from epoch 0 and second 0 until the
+port-only step lands. With the PHC in epochs 8 to 15, or in epoch 0 at low
+seconds of 513 or more, every later watermark would be judged below the
+restart's time, and the stale time would stand as the frontier of the
+included port. So each stream keeps a base flag, which a restart clears, as
+does a closed port that is not acquired. Without a base the reader loads
+every live entry into the next-time register whatever it compares as, and
+the pre-merge does not include the port. The base is set by the first live
+entry the reader uses after it has seen the stream's FIFO empty while the
+port was acquired, which a second flag per stream records. The acquisition
+comes from a marker sent after the step, and its handshake and error
+sequence take longer than an entry written before the step takes to show in
+the FIFO, so that entry carries PHC time even when the reader was behind
+as the port was acquired. Taking the first live entry after the acquisition
+alone is not enough, because it can still be one written before the step.
+
 A per-port pre-merge moves the smaller of the TX and RX heads into the
 port's successor slot once it is not above the other stream's next possible
 time, which is that stream's head, or its frontier when it has no head. So a

@@ -610,3 +610,19 @@ a test that does not pass yet is listed in the README's known issues.
        again after one.
      - top test ``probe_restart`` (a reset pulse inside a clock stop on
        three ports under load)
+   * - 61
+     - A port is reset with the PHC in epoch 8, its RX stream carrying
+       watermarks only. The reader took the restart's time (epoch 0, second
+       0) as the stream's next possible time and compared every later
+       watermark with it, eight epochs apart, so each was judged below it
+       and never used. The stale time stayed the frontier of the included
+       port, and release either stopped for good or passed records above
+       the port's real frontier. The same held in epoch 0 at low seconds of
+       513 or more.
+     - high
+     - A restart, or a closed port that is not acquired, clears the
+       stream's base. Without a base every live entry is used whatever it
+       compares as, and the base is set again only by a live entry read
+       after the stream's FIFO was seen empty while the port was acquired.
+       The pre-merge includes a port only on both bases.
+     - merger test ``far_reset`` (epoch 8, and epoch 0 at second 597)

@@ -1038,8 +1038,9 @@ Reader
 The port's two streams also share one read port, which returns a row in the
 core cycle after its request, and one reader keeps both stream heads and the
 pre-merge. Each core cycle the reader uses the entry on the read data, if
-any: a mark or restart moves the stream's next possible time, a loss entry
-is counted, and an event moves into the stream's head once the head is free.
+any: a mark moves the stream's next possible time, a restart clears it, a
+loss entry is counted, and an event moves into the stream's head once the
+head is free.
 It then requests the next row of the stream whose head will be empty (the
 two streams take turns when both are), or else of the stream that the
 pre-merge takes next. A stream whose head is taken in every cycle is
@@ -1050,9 +1051,27 @@ reads it, a cycle or more after it is in the FIFO.
 
 A mark whose time is below the stream's next possible time is read but not
 used, so that a stream's next possible time never goes back while its port
-is open. A restart waits in its FIFO while the port is open, and once the
-port is closed it is used whatever its time, because it is what makes the
-stream's time valid after a reset.
+is open. A restart waits in its FIFO while the port is open. Once the port is
+closed the restart is read, and it clears the stream's next possible time
+without giving it a value. A stream that restarts counts local time from
+zero (epoch 0 and second 0, or second 1,023 for the RX stream once the
+ingress latency has borrowed from zero) until a step makes its time valid,
+and such a time cannot be compared with PHC time. The next possible time is
+also cleared whenever the port is closed and not acquired.
+
+While it is cleared, every entry of a live epoch that the reader uses moves
+the stream's time whatever the two times compare as, but that time is not
+yet the stream's next possible time. It becomes so with the first such entry
+that the reader uses after it has seen the stream's FIFO empty while the
+port was acquired. A port is acquired only on a marker sent once its time
+is valid, and that marker reaches the merger several cycles later than an
+entry written before then reaches the FIFO, so the entry carries PHC time.
+For example, a port reset with the PHC in epoch 8 leaves the restart's time
+in epoch 0 and the port's later watermarks in epoch 8, eight epochs apart,
+where the order of two times is not defined. The restart clears the RX
+stream's time, the first watermark read after the port is acquired and its
+FIFO was seen empty sets it, and later watermarks are compared with that
+one.
 
 While a port drains after its exclusion, a stream counts as undrained until
 its head and its FIFO are seen empty together for the first time. A port
@@ -1091,8 +1110,9 @@ drained for at most 256 core cycles before its exclusion record.
 A port is included again only on an acquisition that starts after its
 exclusion. The merger waits for the port's acquired flag to be low at least
 once after the exclusion, so a flag that stayed set through a timeout or a
-disable does not count. The port must also have a watermark on each stream,
-and no step may be pending. From then on its watermark holds back release.
+disable does not count. Each of its streams must also have a next possible
+time set since the port was acquired (see Reader), and no step may be
+pending. From then on its watermark holds back release.
 Sixteen core cycles later its inclusion record is put in line at the time of
 the last released record, and it is written once the port's watermark has
 passed that time, with the epoch and time of the last released record at
@@ -1147,8 +1167,8 @@ event                  dropped when the reader uses it, once the stream head
                        is free, and counted in a gap record (a two-step
                        capture is not counted)
 mark                   read, but not used as a watermark
-restart                used as usual, because the port is closed while it is
-                       read
+restart                read while the port is closed, and clears the stream's
+                       next possible time whatever its epoch
 =====================  ======================================================
 
 A stream's watermark therefore never takes a dead epoch. It keeps its last
