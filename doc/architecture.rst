@@ -651,16 +651,25 @@ port-only step lands. With the PHC in epochs 8 to 15, or in epoch 0 at low
 seconds of 513 or more, every later watermark would be judged below the
 restart's time, and the stale time would stand as the frontier of the
 included port. So each stream keeps a base flag, which a restart clears, as
-does a closed port that is not acquired. Without a base the reader loads
-every live entry into the next-time register whatever it compares as, and
-the pre-merge does not include the port. The base is set by the first live
-entry the reader uses after it has seen the stream's FIFO empty while the
-port was acquired, which a second flag per stream records. The acquisition
-comes from a marker sent after the step, and its handshake and error
-sequence take longer than an entry written before the step takes to show in
-the FIFO, so that entry carries PHC time even when the reader was behind
-as the port was acquired. Taking the first live entry after the acquisition
-alone is not enough, because it can still be one written before the step.
+does a closed port that is not acquired (it may have missed steps, or have
+been stopped for minutes). Without a base the reader loads every live entry
+into the next-time register whatever it compares as, and the pre-merge does
+not include the port. The first live entry used while the port is acquired
+sets the base. After a restart a guard flag per stream also asks for the
+stream's FIFO to have been seen empty while the port was acquired, because
+entries written before the step carry local time and can still be queued
+when the acquisition arrives. The acquisition comes from a marker sent after
+the step, and its handshake and error sequence take longer than such an
+entry takes to show in the FIFO, so the entry after the empty FIFO carries
+PHC time.
+
+Rebuilding the bases delays the inclusion by a few cycles, and an event
+read in that time would be dropped although it was stamped after the
+acquisition. So while the port is acquired, no step is pending and a base
+is missing or was set in the previous cycle, a live event stays in its
+FIFO and is read again. One flag per port covers the cycle in which the
+pre-merge sees the second base and moves to joining. An event still there
+once the port has its bases and is not included is dropped as before.
 
 A per-port pre-merge moves the smaller of the TX and RX heads into the
 port's successor slot once it is not above the other stream's next possible

@@ -622,7 +622,8 @@ a test that does not pass yet is listed in the README's known issues.
      - high
      - A restart, or a closed port that is not acquired, clears the
        stream's base. Without a base every live entry is used whatever it
-       compares as, and the base is set again only by a live entry read
-       after the stream's FIFO was seen empty while the port was acquired.
-       The pre-merge includes a port only on both bases.
+       compares as, and the base is set again by the first live entry used
+       while the port is acquired (after a restart, once the stream's FIFO
+       has been seen empty). The pre-merge includes a port only on both
+       bases, and an event that arrives meanwhile waits in its FIFO.
      - merger test ``far_reset`` (epoch 8, and epoch 0 at second 597)

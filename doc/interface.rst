@@ -1057,21 +1057,32 @@ without giving it a value. A stream that restarts counts local time from
 zero (epoch 0 and second 0, or second 1,023 for the RX stream once the
 ingress latency has borrowed from zero) until a step makes its time valid,
 and such a time cannot be compared with PHC time. The next possible time is
-also cleared whenever the port is closed and not acquired.
+also cleared whenever the port is closed and not acquired, because the port
+may have missed steps or been stopped for longer than the order of two times
+can tell.
 
 While it is cleared, every entry of a live epoch that the reader uses moves
 the stream's time whatever the two times compare as, but that time is not
 yet the stream's next possible time. It becomes so with the first such entry
-that the reader uses after it has seen the stream's FIFO empty while the
-port was acquired. A port is acquired only on a marker sent once its time
-is valid, and that marker reaches the merger several cycles later than an
-entry written before then reaches the FIFO, so the entry carries PHC time.
-For example, a port reset with the PHC in epoch 8 leaves the restart's time
-in epoch 0 and the port's later watermarks in epoch 8, eight epochs apart,
-where the order of two times is not defined. The restart clears the RX
-stream's time, the first watermark read after the port is acquired and its
-FIFO was seen empty sets it, and later watermarks are compared with that
-one.
+that the reader uses while the port is acquired. After a restart the entry
+must also come after the reader has seen the stream's FIFO empty while the
+port was acquired, because entries written before the port-only step carry
+local time. A port is acquired only on a marker sent once its time is
+valid, and that marker reaches the merger several cycles later than an
+entry written before then reaches the FIFO. For example, a port reset with
+the PHC in epoch 8 leaves the restart's time in epoch 0 and the port's later
+watermarks in epoch 8, eight epochs apart, where the order of two times is
+not defined. The restart clears the RX stream's time, the first watermark
+read after the port is acquired and its FIFO was seen empty sets it, and
+later watermarks are compared with that one.
+
+An event of a live epoch that the reader reads while its port is excluded,
+acquired and not waiting for a step, and while a stream of the port has no
+next possible time or has just got one, waits in its FIFO instead of being
+dropped (after a restart, once its stream's FIFO has been seen empty). It is
+used once the port is included, so an event stamped after the acquisition
+is logged, and it is dropped and counted if the port is still excluded when
+both streams have their time.
 
 While a port drains after its exclusion, a stream counts as undrained until
 its head and its FIFO are seen empty together for the first time. A port

@@ -81,7 +81,8 @@ module elt_merger_reader
   // Stream state
   logic            [1:0] head_valid_q;
   logic            [1:0] base_valid_q;
-  logic            [1:0] empty_seen_q;
+  logic            [1:0] guard_q;
+  logic                  join_wait_q;
   logic            [1:0] restart_seen_q;
   elt_capture_t    [1:0] next_q;
   elt_tx_payload_t       tx_payload_q;
@@ -133,6 +134,7 @@ module elt_merger_reader
   logic            entry_free;
   logic            entry_restart_open;
   logic            take_event;
+  logic            hold_event;
   logic            drop_event;
   logic            take_mark;
   logic            take_loss;
@@ -156,12 +158,13 @@ module elt_merger_reader
 
   assign take_event = entry_used && entry_free && rd_data.tag == TagEvent && open &&
                       entry_live && base_valid_q[stream];
-  assign drop_event = entry_used && entry_free && rd_data.tag == TagEvent && !take_event;
+  assign drop_event = entry_used && entry_free && rd_data.tag == TagEvent && !take_event &&
+                      !hold_event;
   assign take_mark = entry_used && entry_free && !entry_restart_open &&
                      (rd_data.tag == TagMark || rd_data.tag == TagRestart);
   assign take_loss = entry_used && rd_data.tag == TagLoss;
 
-  assign next_load = entry_live && (take_event || drop_event ||
+  assign next_load = entry_live && (take_event || drop_event || hold_event ||
                                     (take_mark && rd_data.tag == TagMark && !entry_behind));
 
   for (genvar s = 0; s < 2; s++) begin : g_pop
@@ -195,32 +198,48 @@ module elt_merger_reader
   assign rd_req        = useful[StreamTx] || useful[StreamRx];
   assign rd_req_stream = pick_rx;
 
-  // Stream bases. A restart, or a closed port that is no longer acquired, drops the base,
-  // so the restart's time or an old life's time never stands as the frontier of an open
-  // port. The base is taken again from the first live entry read after the stream's FIFO
-  // was seen empty while the port was acquired. Acquisition follows the port-only step by
-  // the marker's crossing and the error sequence, longer than an entry written before the
-  // step takes to show in the FIFO, so every entry read after that empty FIFO carries PHC
-  // time.
+  // Stream bases. A closed port that is not acquired drops them, and so does a restart,
+  // so an old life's time or the restart's local time never stands as the frontier of an
+  // open port. A base is taken again from the first live entry used while the port is
+  // acquired. After a restart the stream is also guarded until its FIFO has been seen empty
+  // while the port was acquired, because entries written before the port-only step carry
+  // local time. Acquisition follows that step by the marker's crossing and the error
+  // sequence, longer than such an entry takes to show in the FIFO.
   logic [1:0] base_drop;
+  logic [1:0] base_set;
+  logic       unbased;
 
-  for (genvar s = 0; s < 2; s++) begin : g_base_drop
+  for (genvar s = 0; s < 2; s++) begin : g_base
     assign base_drop[s] = !open && (!port_acquired ||
                                     (take_mark && rd_data.tag == TagRestart && stream == 1'(s)));
+    assign base_set[s] = next_load && stream == 1'(s) && port_acquired && !guard_q[s] &&
+                         !base_valid_q[s];
   end
+
+  assign unbased = !base_valid_q[StreamTx] || (HasRx && !base_valid_q[StreamRx]);
+
+  // A live event that comes while the port is about to be included waits in its FIFO
+  // rather than being dropped, until the pre-merge has seen both bases, so that an event
+  // stamped after the acquisition is logged.
+  assign hold_event = entry_used && entry_free && rd_data.tag == TagEvent && entry_live &&
+                      !open && port_ok && !step_pending && !guard_q[stream] &&
+                      (unbased || join_wait_q);
 
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q   <= '0;
       base_valid_q   <= '0;
-      empty_seen_q   <= '0;
+      guard_q        <= '0;
+      join_wait_q    <= 1'b0;
       restart_seen_q <= '0;
       alternate_q    <= 1'b0;
     end else begin
       if (needy[StreamTx] && needy[StreamRx]) begin
         alternate_q <= !alternate_q;
       end
+
+      join_wait_q <= base_set != '0 && !open;
 
       for (int s = 0; s < 2; s++) begin
         if (take_event && stream == 1'(s)) begin
@@ -231,14 +250,14 @@ module elt_merger_reader
 
         if (base_drop[s]) begin
           base_valid_q[s] <= 1'b0;
-          empty_seen_q[s] <= 1'b0;
-        end else begin
-          if (next_load && stream == 1'(s) && empty_seen_q[s]) begin
-            base_valid_q[s] <= 1'b1;
-          end
-          if (port_acquired && !fifo_valid[s]) begin
-            empty_seen_q[s] <= 1'b1;
-          end
+        end else if (base_set[s]) begin
+          base_valid_q[s] <= 1'b1;
+        end
+
+        if (take_mark && rd_data.tag == TagRestart && stream == 1'(s)) begin
+          guard_q[s] <= 1'b1;
+        end else if (port_acquired && !fifo_valid[s]) begin
+          guard_q[s] <= 1'b0;
         end
 
         if (pop[s]) begin
