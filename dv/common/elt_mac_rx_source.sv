@@ -77,6 +77,8 @@ module elt_mac_rx_source
     frame_count++;
     if (every > 0 && frame_count % every == 0) begin
       recipe = elt_tb_pkg::ptp_rx_recipe(1, sequence_id);
+      if (elt_tb_pkg::rx_event_bytes[Port] > 0)
+        recipe.truncate_to = elt_tb_pkg::rx_event_bytes[Port];
       sequence_id++;
     end else if (elt_tb_pkg::rx_other_pct > 0 && int'($urandom % 100) < elt_tb_pkg::rx_other_pct)
     begin
@@ -163,6 +165,8 @@ module elt_mac_rx_source
         if (elt_tb_pkg::rx_ifg_mode[Port]) begin
           ifg_long = !ifg_long;
           gap_left = ifg_long ? 3 : 2;
+        end else if (elt_tb_pkg::rx_tight_gaps[Port]) begin
+          gap_left = int'($urandom % 2);
         end else begin
           gap_left = 1 + int'($urandom % 4);
         end

@@ -235,6 +235,11 @@
   int rx_first_edge[MaxPorts] = '{default: 0};
   bit rx_mac_free[MaxPorts] = '{default: 0};
 
+  // RX event messages cut to this many bytes, and 0 or 1 idle cycles between
+  // RX frames, for a port whose knob is set
+  int rx_event_bytes[MaxPorts] = '{default: 0};
+  bit rx_tight_gaps[MaxPorts] = '{default: 0};
+
   // Sync encapsulation on TX: -1 either, 0 Ethernet II, 1 UDP
   int sync_encap = -1;
 
