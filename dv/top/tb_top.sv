@@ -1223,6 +1223,7 @@ module tb_top;
   `include "tests_hist.svh"
   `include "tests_probe_ptp.svh"
   `include "tests_probe_log.svh"
+  `include "tests_restart.svh"
 
   initial begin
     wait (test_started);
@@ -1233,7 +1234,7 @@ module tb_top;
                                    ptp_test(test_name) || ports_test(test_name) ||
                                    closure_test(test_name) || hist_test(test_name) ||
                                    probe_ptp_test(test_name) || probe_log_test(test_name) ||
-                                   probe_req_test(test_name);
+                                   probe_req_test(test_name) || restart_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
