@@ -460,6 +460,12 @@ stamp accuracy target     1.5 ns from the true line time, after lock
 PHC rate followed         \|PHC rate offset\| + 100 ppm up to 1,526 ppm
 ========================  ======================================================
 
+The stamp units take the lock flag from the core. A loss of lock reaches
+them at once, even while the port's clock is stopped, so every stamp taken
+after it is marked unlocked, including those of the first cycles after a
+stopped clock runs again. A new lock reaches them two to three port cycles
+after the core sets it.
+
 The ports follow the PHC rate through a trim of at most 1,526 ppm, which must
 also cover their own oscillator (100 ppm). The register block therefore
 bounds every register that sets the PHC rate, instead of the trim being

@@ -148,14 +148,16 @@ module elt_port_time_port
     .q    (in_reset)
   );
 
-  elt_sync_bit #(
-    .Width     (1),
-    .ResetValue(1'b0)
-  ) u_locked (
-    .clk  (port_clk),
-    .rst_n(local_rst_n),
-    .d    (locked_core),
-    .q    (local_locked)
+  // Lock, cleared as soon as the core drops it and set through two flops. A
+  // plain synchronizer keeps the lock through a clock stop, so the first two
+  // edges after the clock runs again would stamp as locked a port the core
+  // has dropped. The core's lock register therefore drives the clears of a
+  // reset synchronizer, and a stamp taken at the edge where the lock falls
+  // may see either value.
+  elt_sync_reset u_locked (
+    .clk      (port_clk),
+    .rst_n_in (locked_core & local_rst_n),
+    .rst_n_out(local_locked)
   );
 
   // Words from the core half
