@@ -1045,6 +1045,59 @@ module tb_port_time;
     measuring = 1'b1;
   endtask
 
+  // Lock flag at the port across a clock stop. The stamp units take the flag
+  // at every port edge, so from the first edge after the clock runs again
+  // none may see it set before the core has locked the port again.
+  bit lock_watch = 1'b0;
+  bit lock_back;
+  int lock_edges;
+  int lock_stale;
+
+  always @(posedge port_clk[StopPort]) begin
+    if (lock_watch) begin
+      lock_edges++;
+      if (local_locked[StopPort] && !lock_back) begin
+        if (lock_stale == 0) begin
+          $display("%0t: port %0d edge %0d after the restart sees the lock set", $realtime,
+                   StopPort, lock_edges);
+        end
+        lock_stale++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lock_watch && port_locked[StopPort]) lock_back = 1'b1;
+  end
+
+  task automatic lock_after_stop(input real stop_ns);
+    bit  locked_ok;
+    real took_us;
+
+    lock_back  = 1'b0;
+    lock_edges = 0;
+    lock_stale = 0;
+    @(negedge port_clk[StopPort]);
+    port_run[StopPort] = 1'b0;
+    #(stop_ns);
+    check(!port_locked[StopPort], $sformatf(
+          "stop of %0.0f ns: lock lost at the core before the restart", stop_ns));
+    check(!local_locked[StopPort], $sformatf(
+          "stop of %0.0f ns: lock flag cleared at the stopped port", stop_ns));
+    lock_watch = 1'b1;
+    port_run[StopPort] = 1'b1;
+    wait_locked('1, 300.0, locked_ok, took_us);
+    repeat (4) @(posedge port_clk[StopPort]);
+    lock_watch = 1'b0;
+    check(lock_stale == 0, $sformatf(
+          "stop of %0.0f ns: %0d edges after the restart see the lock before it is regained",
+          stop_ns, lock_stale));
+    check(locked_ok && local_locked[StopPort], $sformatf(
+          "stop of %0.0f ns: port relocks and sees its lock", stop_ns));
+    $display("stop of %0.0f ns: relocked %0.1f us after the restart, %0d port edges", stop_ns,
+             took_us, lock_edges);
+  endtask
+
   // Detector cases, run alone under +test=alive
   task automatic alive_cases();
     clear_worst();
@@ -1157,6 +1210,18 @@ module tb_port_time;
     if ($value$plusargs("test=%s", test_name) && test_name == "alive") begin
       measuring = 1'b1;
       alive_cases();
+      finish_test();
+    end
+
+    // Lock flag across clock stops alone
+    if (test_name == "lock_stop") begin
+      measuring = 1'b1;
+      clear_worst();
+      lock_after_stop(2200.0);
+      wait_us(20.0);
+      lock_after_stop(40.0);
+      wait_us(20.0);
+      report_phase("lock across clock stops");
       finish_test();
     end
 
