@@ -610,3 +610,15 @@ a test that does not pass yet is listed in the README's known issues.
        again after one.
      - top test ``probe_restart`` (a reset pulse inside a clock stop on
        three ports under load)
+   * - 61
+     - Port 1's clock stops for 2.2 us and the core drops its lock and
+       times it out. The lock flag crossed into the port clock through a
+       plain two-flop synchronizer, which held the lock while the clock was
+       stopped. An RX frame whose SOF came at the second edge after the
+       clock ran again was given a sideband marked locked, 2,241 ns behind
+       the line time. TX events and latency samples took the same flag.
+     - high
+     - The lock flag goes through a reset synchronizer whose clears the
+       core's lock drives, so it falls at once, also on a stopped clock,
+       and rises through the two flops.
+     - port time unit test ``lock_stop`` (stops of 2.2 us and 40 ns)
