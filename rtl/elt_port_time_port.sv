@@ -311,9 +311,13 @@ module elt_port_time_port
 
   // Local counter
   logic [HighSecWidth-1:0] high_base;
+  logic [HighSecWidth-1:0] high_up;
   logic                    high_inc;
 
+  // The increment is taken from the registers alone and the late rollover
+  // only selects it, so the carry chain does not start at the rollover
   assign high_base = step_apply ? step.new_high_sec : time_high;
+  assign high_up   = high_base + HighSecWidth'(1);
   assign high_inc  = step_apply ? land_high_inc : plain_high_inc;
 
   always_ff @(posedge port_clk or negedge event_rst_n) begin
@@ -331,7 +335,7 @@ module elt_port_time_port
       time_frac  <= frac_ahead;
       frac_ahead <= frac_ahead_sum;
       carry      <= carry_next;
-      time_high <= high_base + HighSecWidth'(high_inc);
+      time_high <= high_inc ? high_up : high_base;
       if (step_apply) begin
         time_sec <= land_sec;
         time_ns  <= land_ns;
