@@ -148,14 +148,16 @@ module elt_port_time_port
     .q    (in_reset)
   );
 
-  elt_sync_bit #(
-    .Width     (1),
-    .ResetValue(1'b0)
-  ) u_locked (
-    .clk  (port_clk),
-    .rst_n(local_rst_n),
-    .d    (locked_core),
-    .q    (local_locked)
+  // Lock, cleared as soon as the core drops it and set through two flops. A
+  // plain synchronizer keeps the lock through a clock stop, so the first two
+  // edges after the clock runs again would stamp as locked a port the core
+  // has dropped. The core's lock register therefore drives the clears of a
+  // reset synchronizer, and a stamp taken at the edge where the lock falls
+  // may see either value.
+  elt_sync_reset u_locked (
+    .clk      (port_clk),
+    .rst_n_in (locked_core & local_rst_n),
+    .rst_n_out(local_locked)
   );
 
   // Words from the core half
@@ -309,9 +311,13 @@ module elt_port_time_port
 
   // Local counter
   logic [HighSecWidth-1:0] high_base;
+  logic [HighSecWidth-1:0] high_up;
   logic                    high_inc;
 
+  // The increment is taken from the registers alone and the late rollover
+  // only selects it, so the carry chain does not start at the rollover
   assign high_base = step_apply ? step.new_high_sec : time_high;
+  assign high_up   = high_base + HighSecWidth'(1);
   assign high_inc  = step_apply ? land_high_inc : plain_high_inc;
 
   always_ff @(posedge port_clk or negedge event_rst_n) begin
@@ -329,7 +335,7 @@ module elt_port_time_port
       time_frac  <= frac_ahead;
       frac_ahead <= frac_ahead_sum;
       carry      <= carry_next;
-      time_high <= high_base + HighSecWidth'(high_inc);
+      time_high <= high_inc ? high_up : high_base;
       if (step_apply) begin
         time_sec <= land_sec;
         time_ns  <= land_ns;
