@@ -80,12 +80,20 @@ package elt_tb_pkg;
     return tb_norm(a.sec, a.nf + nf);
   endfunction
 
+  // Seconds apart, modulo the PHC's 48-bit wrap
+  function automatic longint tb_sec_diff(tb_time_t a, tb_time_t b);
+    longint difference;
+    difference = (a.sec - b.sec) & 64'h0000_FFFF_FFFF_FFFF;
+    return (difference >= 64'sh0000_8000_0000_0000) ? difference - 64'sh0001_0000_0000_0000 :
+        difference;
+  endfunction
+
   function automatic real tb_diff_ns(tb_time_t a, tb_time_t b);
-    return real'(a.sec - b.sec) * 1.0e9 + real'(a.nf - b.nf) / NfPerNsReal;
+    return real'(tb_sec_diff(a, b)) * 1.0e9 + real'(a.nf - b.nf) / NfPerNsReal;
   endfunction
 
   function automatic bit tb_ge(tb_time_t a, tb_time_t b);
-    return (a.sec > b.sec) || ((a.sec == b.sec) && (a.nf >= b.nf));
+    return (tb_sec_diff(a, b) > 0) || ((tb_sec_diff(a, b) == 0) && (a.nf >= b.nf));
   endfunction
 
   function automatic string tb_str(tb_time_t t);
@@ -928,12 +936,14 @@ package elt_tb_pkg;
         abs_epoch = prev_epoch;
       end else begin
         abs_epoch = epoch_nearest(have_prev ? prev_epoch : phc.epoch, rec.epoch4);
+        // Whether the 8-byte delta is taken modulo the 48-bit wrap is left open,
+        // so a record across the wrap may take either form
         if (have_prev && rec.kind inside {KindTxSof, KindCommit, KindAbort, KindRxPtp} &&
             abs_epoch == prev_epoch && tb_ge(
                 rec.time_value, prev_time
-            )) begin
+            ) && rec.time_value.sec >= prev_time.sec) begin
           longint delta16;
-          delta16 = (rec.time_value.sec - prev_time.sec) * 64'sd16_000_000_000 +
+          delta16 = tb_sec_diff(rec.time_value, prev_time) * 64'sd16_000_000_000 +
               ((rec.time_value.nf - prev_time.nf) >>> 28);
           check(delta16 >= (64'sd1 << 24), $sformatf(
                 "16-byte record that fits in 8 bytes (delta %0d sixteenths)", delta16));

@@ -26,6 +26,8 @@ module elt_merger_props
     input logic          [        31:0]      lost_count
 );
   localparam longint FinePerSecond = 64'd16_000_000_000;
+  localparam longint SecondsMask = 64'h0000_FFFF_FFFF_FFFF;
+  localparam longint SecondsHalf = 64'h0000_8000_0000_0000;
 
   // Records as the log takes them
   logic          taken;
@@ -39,9 +41,10 @@ module elt_merger_props
   longint        last_seconds;
   longint        last_fine;
   logic   [15:0] epoch_seen;
-  longint        epoch_seconds[16];
-  longint        epoch_fine   [16];
+  longint        epoch_seconds [16];
+  longint        epoch_fine    [16];
   logic          in_order;
+  longint        seconds_ahead;
 
   assign taken = log_rec.valid && log_ready;
   assign kind = log_rec.data[2:0];
@@ -58,11 +61,15 @@ module elt_merger_props
       fine    = last_fine + longint'(log_rec.data[31:8]);
       if (fine >= FinePerSecond) begin
         fine    = fine - FinePerSecond;
-        seconds = seconds + 1;
+        seconds = (seconds + 1) & SecondsMask;
       end
     end
-    in_order = !epoch_seen[epoch] || seconds > epoch_seconds[epoch] ||
-        (seconds == epoch_seconds[epoch] && fine >= epoch_fine[epoch]);
+
+    // Seconds compared modulo the 48-bit wrap
+    seconds_ahead = (seconds - epoch_seconds[epoch]) & SecondsMask;
+    if (seconds_ahead >= SecondsHalf) seconds_ahead = seconds_ahead - (SecondsMask + 1);
+    in_order = !epoch_seen[epoch] || seconds_ahead > 0 ||
+        (seconds_ahead == 0 && fine >= epoch_fine[epoch]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
