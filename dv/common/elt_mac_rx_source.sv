@@ -106,6 +106,21 @@ module elt_mac_rx_source
     return beat;
   endfunction
 
+  // With the clock stopped and the source idle: the next frame's first beat
+  // is sampled at the given edge once the clock runs again
+  function automatic void first_beat_at(int edge_count);
+    frame_beats = 0;
+    if (edge_count == 1) begin
+      new_ptp_mode_frame();
+      rx_mac = ptp_mode_beat();
+      mac_first = 1'b1;
+      beat_index = 1;
+      gap_left = 0;
+    end else begin
+      gap_left = edge_count - 2;
+    end
+  endfunction
+
   // Frames, with no ready
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

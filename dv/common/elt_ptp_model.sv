@@ -234,6 +234,8 @@
   bit rx_ifg_mode[MaxPorts] = '{default: 0};
   int rx_first_edge[MaxPorts] = '{default: 0};
   bit rx_mac_free[MaxPorts] = '{default: 0};
+  // Sidebands flagged locked are checked even while the bench has the port unlocked
+  bit rx_lock_checked[MaxPorts] = '{default: 0};
 
   // Sync encapsulation on TX: -1 either, 0 Ethernet II, 1 UDP
   int sync_encap = -1;
@@ -1221,7 +1223,7 @@
               rx_frames[i].epoch
               ));
       end
-      if (!port_locked[port] || !rx_frames[i].time_valid) return;
+      if ((!port_locked[port] && !rx_lock_checked[port]) || !rx_frames[i].time_valid) return;
       if (!phc.epoch_offset(rx_frames[i].epoch, abs_epoch, offset)) return;
       error_ns = tb_diff_ns(seen, tb_add(rx_frames[i].line_time, offset));
       rx_stamps_checked++;
