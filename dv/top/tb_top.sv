@@ -1233,7 +1233,7 @@ module tb_top;
                                    ptp_test(test_name) || ports_test(test_name) ||
                                    closure_test(test_name) || hist_test(test_name) ||
                                    probe_ptp_test(test_name) || probe_log_test(test_name) ||
-                                   probe_req_test(test_name);
+                                   probe_req_test(test_name) || time_edges_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
@@ -1381,5 +1381,6 @@ module tb_top;
 
   `include "tests_servo.svh"
   `include "tests_probe_req.svh"
+  `include "tests_time_edges.svh"
 
 endmodule
