@@ -573,9 +573,21 @@ module elt_phc
 `ifndef SYNTHESIS
   localparam int unsigned LinearWidth = 128;
 
+  // Time as one number modulo the 48-bit seconds' span, so that the checks
+  // below hold across the wrap to second 0
+  localparam logic [LinearWidth-1:0] LinearSpan =
+      ((LinearWidth'(1) << SecWidth) * LinearWidth'(NsPerSec)) << FracWidth;
+
   function automatic logic [LinearWidth-1:0] linear(elt_time_t value);
     return ((LinearWidth'(value.sec) * LinearWidth'(NsPerSec)) + LinearWidth'(value.ns)) << FracWidth
            | LinearWidth'(value.frac);
+  endfunction
+
+  function automatic logic [LinearWidth-1:0] linear_add(input logic [LinearWidth-1:0] value,
+                                                        input logic [LinearWidth-1:0] amount);
+    logic [LinearWidth-1:0] sum;
+    sum = value + amount;
+    return (sum >= LinearSpan) ? sum - LinearSpan : sum;
   endfunction
 
   logic                          past_valid_q;
@@ -611,18 +623,17 @@ module elt_phc
   a_advance :
   assert property (@(posedge clk) disable iff (!rst_n) !swap |-> linear(
       time_next
-  ) == linear(
-      time_now
-  ) + LinearWidth'(addend_q));
+  ) == linear_add(
+      linear(time_now), LinearWidth'(addend_q)
+  ));
 
+  // Forward by less than half the span
   a_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid_q && (epoch == $past(
       epoch
-  )) |-> linear(
-      time_now
-  ) >= $past(
-      linear(time_now)
-  ));
+  )) |-> linear_add(
+      linear(time_now), LinearSpan - $past(linear(time_now))
+  ) < (LinearSpan >> 1));
 
   a_addend_sum :
   assert property (@(posedge clk) disable iff (!rst_n) $signed(

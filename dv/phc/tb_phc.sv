@@ -10,6 +10,7 @@ module tb_phc;
   localparam wide_t NsPerSecWide = 1_000_000_000;
   localparam wide_t FracScale = wide_t'(1) << FracWidth;
   localparam wide_t SecScale = NsPerSecWide << FracWidth;
+  localparam wide_t WrapSpan = SecScale << SecWidth;
   localparam wide_t RateDenominator = 64'd65_536_000_000;
   localparam wide_t LeadNs = 2000;
   localparam wide_t AddSpan = NsPerSecWide * 1024;
@@ -383,6 +384,11 @@ module tb_phc;
 
       // Slew part, from the schedule or, at a slew start, from the DUT
       advance = observed_next - m_next - wide_t'(applied_addend);
+      if (advance >= WrapSpan / 2) begin
+        advance = advance - WrapSpan;
+      end else if (advance <= -WrapSpan / 2) begin
+        advance = advance + WrapSpan;
+      end
       if (m_armed && (m_next + wide_t'(applied_addend) >= m_target - FracScale * 512)) begin
         // Near a step, take the slew part from the model alone
         advance = 0;
@@ -495,6 +501,9 @@ module tb_phc;
           steps_stepped_rollover++;
         end
       end
+      if (expected_next >= WrapSpan) begin
+        expected_next = expected_next - WrapSpan;
+      end
       m_now  = m_next;
       m_next = expected_next;
       if (m_epoch_bump) begin
@@ -526,7 +535,8 @@ module tb_phc;
       check(observed_now == m_now, "time_now");
       check(epoch == m_epoch, "epoch");
       check(prev_sec_offset == SecWidth'(m_prev_offset), "prev_sec_offset");
-      check(observed_next >= observed_now || m_epoch_bump, "time went backwards");
+      check(observed_next >= observed_now || m_epoch_bump ||
+                observed_now - observed_next > WrapSpan / 2, "time went backwards");
 
       // Step status
       check(step_refused == m_refuse_next, "step_refused");
@@ -992,6 +1002,23 @@ module tb_phc;
     settle_freq();
   endtask
 
+  // Time written just below the 48-bit seconds' wrap, then run across it
+  task automatic test_sec_wrap();
+    int unsigned guard;
+    set_time((wide_t'(1) << SecWidth) - 1, NsPerSecWide - 10_000);
+    check(time_now.sec == '1, "seconds not at the top after the time write");
+    guard = 0;
+    while (time_now.sec != '0 && guard < 10_000) begin
+      tick();
+      guard++;
+    end
+    check(time_now.sec == '0 && time_now.ns < 3, $sformatf(
+          "time %0d.%09d after the seconds' wrap", time_now.sec, time_now.ns));
+    ticks(100);
+    check(time_now.sec == '0, "seconds left zero after the wrap");
+    set_time(StartSec, 0);
+  endtask
+
   task automatic test_steps();
     wide_t now_ns;
     wide_t target_ns;
@@ -1213,7 +1240,7 @@ module tb_phc;
     tick();
     check(time_now == '0, "time_now after reset");
     settle_freq();
-    set_time(StartSec, 0);
+    test_sec_wrap();
 
     test_ramp();
     test_addend_accuracy();
