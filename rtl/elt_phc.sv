@@ -117,6 +117,9 @@ module elt_phc
   // Slew
   logic                                   slew_wait_q;
   logic                                   slew_lead_q;
+  logic                                   slew_stop_q;
+  logic                                   slew_stop_next;
+  logic                                   slew_apply;
   logic        [       SlewLeadWidth-1:0] slew_lead_count_q;
   logic                                   slew_run_q;
   logic                                   slew_last_q;
@@ -207,8 +210,17 @@ module elt_phc
     end
   end
 
+  // A write during a slew's lead or run is held back while the ports lose
+  // the old extra ahead of the PHC, as they got it ahead at the start. The
+  // PHC keeps the old extra for as many cycles as the ports had it in the
+  // lead, or 256 cycles once it runs, and the write then takes effect. The
+  // register keeps the written offset, so it is read again at that point.
+  assign slew_stop_next = slew_stop_q ? !(&slew_lead_count_q)
+                                      : slew_load && (slew_lead_q || slew_run_q);
+  assign slew_apply     = slew_stop_q ? &slew_lead_count_q
+                                      : slew_load && !slew_lead_q && !slew_run_q;
   assign slew_magnitude = slew_offset[SlewOffsetWidth-1] ? -slew_offset : slew_offset;
-  assign slew_start     = slew_load && (slew_offset != '0);
+  assign slew_start     = slew_apply && (slew_offset != '0);
 
   elt_phc_rate #(
     .SlewRateWidth (SlewRateWidth),
@@ -252,6 +264,7 @@ module elt_phc
       slew_rate_q     <= SlewRateWidth'(1);
       slew_wait_q     <= 1'b0;
       slew_lead_q     <= 1'b0;
+      slew_stop_q     <= 1'b0;
       slew_run_q      <= 1'b0;
       slew_last_q     <= 1'b0;
       slew_negative_q <= 1'b0;
@@ -264,13 +277,20 @@ module elt_phc
       slew_sign_q <= 1'b0;
       slew_hold_q <= 1'b0;
       slew_told_q <= 1'b0;
+      slew_stop_q <= slew_stop_next;
       if (slew_load) begin
-        // A new slew replaces the running one at once
-        slew_rate_q     <= slew_rate_clamped;
+        slew_rate_q <= slew_rate_clamped;
+      end
+      if (slew_apply) begin
         slew_wait_q     <= slew_start;
         slew_lead_q     <= 1'b0;
         slew_run_q      <= 1'b0;
         slew_negative_q <= slew_offset[SlewOffsetWidth-1];
+      end else if (slew_stop_next && slew_lead_q) begin
+        // Stopped in the lead, the PHC runs at once for the lead's cycles so far
+        slew_lead_q <= 1'b0;
+        slew_run_q  <= 1'b1;
+        slew_last_q <= 1'b0;
       end else if (slew_wait_q && slew_valid) begin
         slew_wait_q <= 1'b0;
         slew_lead_q <= 1'b1;
@@ -290,6 +310,9 @@ module elt_phc
         slew_sign_q <= slew_negative_q;
         slew_told_q <= slew_tail;
         slew_last_q <= slew_last_next;
+        if (slew_load || slew_stop_q) begin
+          slew_told_q <= 1'b1;
+        end
         if (slew_last_q) begin
           slew_run_q <= 1'b0;
         end
@@ -300,7 +323,9 @@ module elt_phc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_lead_count_q <= '0;
-    end else if (slew_lead_q) begin
+    end else if (slew_stop_next && !slew_stop_q) begin
+      slew_lead_count_q <= slew_lead_q ? ~slew_lead_count_q : '0;
+    end else if (slew_lead_q || slew_stop_q) begin
       slew_lead_count_q <= slew_lead_count_q + 1'b1;
     end else begin
       slew_lead_count_q <= '0;
@@ -312,13 +337,13 @@ module elt_phc
 
   elt_clock_gate u_slew_left_gate (
     .clk        (clk),
-    .enable     (slew_load | slew_run_q),
+    .enable     (slew_apply | slew_run_q),
     .test_enable(1'b0),
     .gated_clk  (slew_left_clk)
   );
 
   always_ff @(posedge slew_left_clk) begin
-    if (slew_load) begin
+    if (slew_apply) begin
       slew_whole_q  <= slew_magnitude;
       slew_frac_q   <= '0;
       slew_borrow_q <= 1'b0;
@@ -333,7 +358,7 @@ module elt_phc
     end
   end
 
-  assign slew_active = slew_wait_q || slew_lead_q || slew_run_q;
+  assign slew_active = slew_wait_q || slew_lead_q || slew_run_q || slew_stop_q;
 
   // Addend and rate offset, one stage after the slew extra. The addend sum
   // is carry-selected at bit SplitLow, because a 40-bit ripple add does not
@@ -645,6 +670,11 @@ module elt_phc
   a_slew_ceiling :
   assert property (@(posedge clk) disable iff (!rst_n)
     ((slew_q < 0 ? -64'(slew_q) : 64'(slew_q)) * 64'(2000)) <= 64'(addend_base));
+
+  // A replaced slew's remaining extras are kept from the ports
+  a_slew_stop_told :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slew_stop_q && slew_run_q && !slew_apply |=> slew_told_q);
 
   a_step_swap_once :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> step_pending ##1 !swap);

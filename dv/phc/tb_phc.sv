@@ -208,11 +208,18 @@ module tb_phc;
   wide_t                             m_slew_step;
   wide_t                             m_slew_rate;
   longint unsigned                   m_slew_cycle;
-  int                                m_tail;
+  bit                                m_stop;
+  bit                                m_stop_from_lead;
+  int                                m_stop_untold;
+  int                                m_stop_delay;
+  int                                m_stop_told;
+  int                                m_announce_count;
   wide_t                             m_announce;
   longint unsigned                   m_announce_cycle;
   int                                m_announce_tail;
   wide_t                             m_announce_old;
+  int                                stops_from_run;
+  int                                stops_from_lead;
   int                                m_tail_sign;
   wide_t                             m_tail_left;
   wide_t                             m_tail_step;
@@ -374,6 +381,8 @@ module tb_phc;
     wide_t old_sec;
     wide_t new_sec;
     bit    hit;
+    bit    near_step;
+    bit    stop_extra;
 
     observed_next = linear(time_next);
     observed_now  = linear(time_now);
@@ -389,27 +398,39 @@ module tb_phc;
       end else if (advance <= -WrapSpan / 2) begin
         advance = advance + WrapSpan;
       end
-      if (m_armed && (m_next + wide_t'(applied_addend) >= m_target - FracScale * 512)) begin
+      near_step = m_armed && (m_next + wide_t'(applied_addend) >= m_target - FracScale * 512);
+      if (near_step) begin
         // Near a step, take the slew part from the model alone
         advance = 0;
       end
       extra = 0;
       told  = 1'b0;
-      if (m_tail > 0) begin
-        if (advance == 0) begin
-          m_tail = 0;
+
+      // A replaced slew keeps its extra after the ports lost it, for as many
+      // extras as they had it ahead
+      if (m_stop && m_stop_delay > 0) begin
+        // From the lead, the first extra still has the addend pipeline to pass
+        if (advance == 0 && !near_step) begin
+          m_stop_delay--;
         end else begin
-          extra = slew_expected(m_tail_left, m_tail_step, m_tail_sign);
-          check(advance == extra, "slew extra after replacement");
-          m_tail_left = m_tail_left - abs_wide(extra);
-          m_tail--;
+          m_stop_delay = 0;
         end
+      end
+      stop_extra = m_stop && m_stop_delay == 0;
+      if (stop_extra) begin
+        extra = slew_expected(m_tail_left, m_tail_step, m_tail_sign);
+        if (!near_step) begin
+          check(advance == extra, $sformatf("slew extra %0d after replacement, expected %0d",
+                                            advance, extra));
+        end
+        m_tail_left = m_tail_left - abs_wide(extra);
+        told = 1'b1;
       end
       unique case (m_slew)
         SlewIdle: begin
         end
         SlewWait: begin
-          if (m_tail == 0 && advance != 0) begin
+          if (!m_stop && advance != 0) begin
             // First extra picks the per-cycle amount, which must lie at or one LSB below the
             // exact base x rate
             wide_t exact_floor;
@@ -456,7 +477,7 @@ module tb_phc;
       // the ramp's lead and a slew extra that the ports get ahead of time.
       // That extra first shows here, and must be one the slew may take.
       expected_rate = wide_t'(applied_addend) + (told ? 0 : extra) - applied_base + lead_applied;
-      if (m_slew == SlewWait && m_tail == 0 && m_announce == 0) begin
+      if (m_slew == SlewWait && !m_stop && m_announce == 0) begin
         wide_t exact_floor;
         wide_t ahead;
         exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
@@ -465,13 +486,43 @@ module tb_phc;
                            ahead == m_slew_sign * (exact_floor - 1))) begin
           m_announce       = ahead;
           m_announce_cycle = cycle;
+          m_announce_count = 0;
         end
       end
       expected_rate = expected_rate + m_announce;
+      if (m_announce != 0) begin
+        m_announce_count++;
+      end
       if (m_announce_tail > 0) begin
         m_announce_tail--;
         if (wide_t'(prev_rate_offset) == expected_rate + m_announce_old) begin
           expected_rate = expected_rate + m_announce_old;
+          m_announce_count++;
+        end
+      end
+
+      // The ports lose a replaced slew's extra within a few cycles of the
+      // write, and then the PHC takes the number of extras counted below
+      if (stop_extra) begin
+        if (m_stop_untold > 0 && wide_t'(prev_rate_offset) == expected_rate + extra) begin
+          expected_rate = expected_rate + extra;
+        end else begin
+          m_stop_untold = 0;
+          m_stop_told++;
+        end
+        if (m_stop_untold > 0) begin
+          m_stop_untold--;
+        end
+        if (m_tail_left == 0 || (m_announce_tail == 0 &&
+            m_stop_told == (m_stop_from_lead ? m_announce_count : SlewLeadCycles))) begin
+          check(m_tail_left == 0 || m_stop_told > 0, "replaced slew stopped without a lead");
+          m_stop       = 1'b0;
+          m_slew_cycle = cycle;
+          if (m_stop_from_lead) begin
+            stops_from_lead++;
+          end else begin
+            stops_from_run++;
+          end
         end
       end
       if (expected_rate > RateMax) begin
@@ -831,18 +882,31 @@ module tb_phc;
     slew_rate   = 10'(rate);
     slew_load   = 1'b1;
     clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
-    m_slew_idle = !rate_busy && !m_freq_wait && m_slew != SlewWait;
-    if (m_freq_wait) begin
+    m_slew_idle = !rate_busy && !m_freq_wait && m_slew != SlewWait && m_slew != SlewRun && !m_stop;
+    if (m_freq_wait && !m_stop && m_slew != SlewRun) begin
       m_ramp_slew = 1'b1;
       // Mid-way between two steps the slew job holds the next one back
       m_slew_between = !m_first_step && offset_ns != 0 &&
           cycle - m_freq_cycle >= 8 && cycle - m_freq_cycle + 8 <= RampCycles;
     end
-    if (m_slew == SlewRun) begin
-      m_tail      = ReplaceTail;
-      m_tail_left = m_slew_left;
-      m_tail_step = m_slew_step;
-      m_tail_sign = m_slew_sign;
+    if (!m_stop && m_slew == SlewRun) begin
+      m_stop           = 1'b1;
+      m_stop_from_lead = 1'b0;
+      m_stop_untold    = ReplaceTail;
+      m_stop_delay     = 0;
+      m_stop_told      = 0;
+      m_tail_left      = m_slew_left;
+      m_tail_step      = m_slew_step;
+      m_tail_sign      = m_slew_sign;
+    end else if (!m_stop && m_slew == SlewWait && m_announce != 0) begin
+      m_stop           = 1'b1;
+      m_stop_from_lead = 1'b1;
+      m_stop_untold    = 0;
+      m_stop_delay     = ReplaceTail;
+      m_stop_told      = 0;
+      m_tail_left      = m_slew_left;
+      m_tail_step      = abs_wide(m_announce);
+      m_tail_sign      = m_slew_sign;
     end
     if (m_announce != 0) begin
       m_announce_old  = m_announce;
@@ -860,6 +924,20 @@ module tb_phc;
       m_slew_rate  = clamped;
       m_slew_cycle = cycle;
     end
+  endtask
+
+  task automatic wait_slew_run(input int unsigned extra_cycles);
+    int unsigned guard;
+    guard = 0;
+    while (m_slew != SlewRun) begin
+      tick();
+      guard++;
+      if (guard > 2000) begin
+        check(1'b0, "slew never ran");
+        return;
+      end
+    end
+    ticks(extra_cycles);
   endtask
 
   task automatic wait_slew_done();
@@ -1128,6 +1206,26 @@ module tb_phc;
     ticks(20);
     check(!slew_active, "zero offset did not stop the slew");
 
+    // Reversals in the run and in the lead, and a zero offset in the run.
+    // Each time the ports lose the old extra first, and the PHC keeps it for
+    // as many cycles as the ports had it ahead.
+    load_slew(4, 500);
+    wait_slew_run(600);
+    load_slew(-4, 500);
+    wait_slew_run(200);
+    load_slew(0, 500);
+    ticks(SlewLeadCycles + 20);
+    check(!slew_active, "zero offset did not stop the slew after the lead");
+    load_slew(-3, 500);
+    while (m_announce == 0) begin
+      tick();
+    end
+    ticks(100);
+    load_slew(3, 500);
+    wait_slew_done();
+    check(stops_from_run >= 2 && stops_from_lead >= 1, $sformatf(
+          "replacements: %0d in the run, %0d in the lead", stops_from_run, stops_from_lead));
+
     // A frequency load while the slew extra is being computed restarts it
     // with the new base
     load_slew(2, 500);
@@ -1207,7 +1305,14 @@ module tb_phc;
     m_freq_cycle             = 0;
     m_freq_idle              = 0;
     m_slew                   = SlewIdle;
-    m_tail                   = 0;
+    m_stop                   = 1'b0;
+    m_stop_from_lead         = 1'b0;
+    m_stop_untold            = 0;
+    m_stop_delay             = 0;
+    m_stop_told              = 0;
+    m_announce_count         = 0;
+    stops_from_run           = 0;
+    stops_from_lead          = 0;
     m_announce               = 0;
     m_announce_cycle         = 0;
     m_announce_tail          = 0;
@@ -1268,6 +1373,8 @@ module tb_phc;
              rollovers, phases, steps_applied, slews_done, refusals);
     $display("tb_phc: %0d steps in a rollover cycle, %0d stepped times rolling over at T",
              steps_unstepped_rollover, steps_stepped_rollover);
+    $display("tb_phc: slews replaced %0d times in the run and %0d in the lead", stops_from_run,
+             stops_from_lead);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
