@@ -440,6 +440,8 @@ package elt_tb_pkg;
     int           word;
     longint       slew_left;
     int           slew_wait;
+    int           slew_stop;
+    longint       slew_next;
     longint       slew_rate;
     int           epoch;
     bit           step_pending;
@@ -471,6 +473,8 @@ package elt_tb_pkg;
       word = 0;
       slew_left = 0;
       slew_wait = 0;
+      slew_stop = 0;
+      slew_next = 0;
       slew_rate = 100;
       epoch = 0;
       step_pending = 0;
@@ -519,9 +523,23 @@ package elt_tb_pkg;
     // A slew changes time at most 356 cycles after its write, and we take 338
     localparam int SlewStartCycles = 338;
 
+    // A write during a slew's lead or run takes effect once the PHC has kept
+    // the old extra for as many cycles as the ports had it ahead (256 in the run)
+    localparam int SlewLeadCycles = 256;
+
+    function void start_slew();
+      slew_left = slew_next;
+      slew_wait = SlewStartCycles;
+      if (ramping()) addend_wait += SlewJobCycles;
+    endfunction
+
     function longint slew_extra();
       longint step_max;
       longint extra;
+      if (slew_stop > 0) begin
+        slew_stop--;
+        if (slew_stop == 0) start_slew();
+      end
       if (slew_wait > 0) begin
         slew_wait--;
         return 0;
@@ -619,9 +637,15 @@ package elt_tb_pkg;
           load_word(int'(regs.mirror_of(RegFreqAdj)));
         end
         RegSlewOffset: begin
-          slew_left = longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs;
-          slew_wait = SlewStartCycles;
-          if (ramping()) addend_wait += SlewJobCycles;
+          slew_next = longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs;
+          if (slew_stop == 0) begin
+            if (slew_left != 0 && slew_wait <= SlewLeadCycles) begin
+              slew_stop = SlewLeadCycles - slew_wait + 1;
+              slew_wait = 0;
+            end else begin
+              start_slew();
+            end
+          end
         end
         RegSlewRate: slew_rate = regs.mirror_of(RegSlewRate) & 32'h3FF;
         default: ;
