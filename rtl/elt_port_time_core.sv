@@ -64,7 +64,6 @@ module elt_port_time_core
   localparam int unsigned FilterShift = 4;
   localparam int unsigned IntWidth = PtTrimWidth + IntFracBits + 1;
   localparam int signed TrimLimit = 2 ** (PtTrimWidth - 1) - 1;
-  localparam logic signed [IntWidth-1:0] IntLimit = IntWidth'(TrimLimit) <<< IntFracBits;
 
   // Marker detection lags the port edge by SyncCycles whole core cycles
   // (the echo handshake's destination flops) plus, on average, half a cycle.
@@ -350,6 +349,28 @@ module elt_port_time_core
   logic signed [FilterWidth-1:0] loop_filter;
   logic signed [   IntWidth:0]   loop_int_sum;
   logic signed [ IntWidth-1:0]   loop_integral;
+  logic signed [PtTrimWidth:0]   feed_clip;
+  logic signed [PtTrimWidth:0]   feed_above;
+  logic signed [PtTrimWidth:0]   feed_below;
+  logic signed [   IntWidth:0]   int_high;
+  logic signed [   IntWidth:0]   int_low;
+
+  // Anti-windup. The integral alone never takes the trim past a limit, so
+  // it cannot wind up while the feed-forward holds the trim near one. The
+  // bounds come from registers, off the path through the sum.
+  always_comb begin
+    if (feed_forward > FeedWidth'(TrimLimit)) begin
+      feed_clip = (PtTrimWidth + 1)'(TrimLimit);
+    end else if (feed_forward < -FeedWidth'(TrimLimit)) begin
+      feed_clip = -(PtTrimWidth + 1)'(TrimLimit);
+    end else begin
+      feed_clip = (PtTrimWidth + 1)'(feed_forward);
+    end
+    feed_above = feed_clip[PtTrimWidth] ? '0 : feed_clip;
+    feed_below = feed_clip[PtTrimWidth] ? feed_clip : '0;
+    int_low = (IntWidth + 1)'(feed_above - (PtTrimWidth + 1)'(TrimLimit)) <<< IntFracBits;
+    int_high = (IntWidth + 1)'(feed_below + (PtTrimWidth + 1)'(TrimLimit)) <<< IntFracBits;
+  end
 
   always_comb begin
     loop_filter_diff = (FilterWidth + 1)'(loop_error) -
@@ -361,10 +382,10 @@ module elt_port_time_core
     end
     loop_int_sum = (IntWidth + 1)'($signed(row_integral)) +
         (IntWidth + 1)'(loop_error >>> (IntShift - IntFracBits));
-    if (loop_int_sum > (IntWidth + 1)'(IntLimit)) begin
-      loop_integral = IntLimit;
-    end else if (loop_int_sum < -(IntWidth + 1)'(IntLimit)) begin
-      loop_integral = -IntLimit;
+    if (loop_int_sum > int_high) begin
+      loop_integral = IntWidth'(int_high);
+    end else if (loop_int_sum < int_low) begin
+      loop_integral = IntWidth'(int_low);
     end else begin
       loop_integral = IntWidth'(loop_int_sum);
     end

@@ -1160,6 +1160,12 @@ module tb_port_time;
       finish_test();
     end
 
+    // Trim at its limit
+    if (test_name == "windup") begin
+      trim_limit_cases();
+      finish_test();
+    end
+
     // Tracking, across the 1,024 s wrap of the low seconds
     clear_worst();
     measuring = 1'b1;
@@ -1480,6 +1486,30 @@ module tb_port_time;
 
     finish_test();
   end
+
+  // The PHC at 1,410 ppm, where port 1 (-100 ppm) needs a trim 16 ppm inside
+  // its limit. Each jump up here comes without the PHC's lead, so port 1
+  // falls behind and catches up with its trim at the limit. The jump down
+  // that follows must not find an integral that wound up meanwhile.
+  task automatic trim_limit_cases();
+    longint high_rate;
+    longint low_rate;
+    high_rate = longint'(0.00141 * NominalAddend);
+    low_rate  = longint'(0.00091 * NominalAddend);
+    set_rate(low_rate);
+    wait_us(300.0);
+    clear_worst();
+    measuring = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      set_rate(high_rate);
+      wait_us(60.0);
+      set_rate(low_rate);
+      wait_us(30.0);
+    end
+    wait_us(100.0);
+    report_phase("trim at its limit");
+    check(all_locked(), "still locked with the trim at its limit");
+  endtask
 
   task automatic finish_test();
     measuring = 1'b0;
