@@ -106,8 +106,7 @@ marker, so it runs on the old rate for one to two marker periods after a
 change, 1.5 on average. A 900 ppm step therefore left a port about 1.2 ns
 behind. The port loop needs tens of microseconds to take that out, and it
 can hardly act when the trim is near its limit, as it is with the word at one
-bound and a slew on top. Meanwhile its integrator winds up and overshoots once
-the trim is free again. So the rate unit keeps the upper bits (26:21) of the
+bound and a slew on top. So the rate unit keeps the upper bits (26:21) of the
 word in force in a 6-bit register and moves them by one towards those of the
 written word with every job, one job every 79 cycles, taking the low 21 bits
 from the written word. A step is then 32 ppm, and the first at most 64 ppm.
@@ -139,8 +138,16 @@ extra, R being the remainder, so the ports stop about 256 cycles before the
 PHC does. A port then adopts the change between 0.5 marker periods early and
 0.5 late, which the loop model puts at 0.26 ns at most, against 0.59 ns
 before. The slew's delay needs an 8-bit counter, a flag that keeps the extra
-out of the addend and one that keeps it out of the rate. A slew replaced by a
-new one still stops at once.
+out of the addend and one that keeps it out of the rate.
+
+A slew that is replaced, reversed or stopped by a new write ends the same
+way. The rate for the ports drops the extra at once, the PHC keeps taking it
+for 256 more cycles, and only then is the write taken, from the register,
+which still holds the offset. A write in the lead, when the ports have had
+the extra for n cycles and the PHC not at all, starts the PHC's run at once
+for n cycles. The lead counter counts this stop too, so the replacement
+costs one flip-flop. A port then sees a reversal as two slew edges, each
+with the lead, and never has to recover a lag with the trim near its limit.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks
@@ -269,7 +276,18 @@ ports therefore acquire one after another, about 3 us apart.
 The trim is a feed-forward of the PHC rate offset scaled by 2.56 / 2.7778
 (0.9216, a shift-add) plus the output of a PI loop with power-of-two gains.
 A servo update or a slew edge then leaves the loop alone, and the loop only
-tracks the port oscillator. The trim crosses as one narrow word through the
+tracks the port oscillator.
+
+At the rate bounds the trim runs within about 16 ppm of its limit, and the
+proportional term alone swings by about 130 ppm with the quantization of the
+marker detection, so the trim is clamped at times. The integral is bounded so
+that the feed-forward less the integral stays within the trim's range. It
+therefore cannot wind up while the trim is clamped, and a later drop of the
+rate finds it where the oscillator needs it. We bound the integral rather
+than hold it while the trim is clamped, because the clamp follows the swing,
+and a hold would take errors of one sign only and pull the port off by
+several tenths of a nanosecond. The bounds come from the feed-forward
+register, so the integrator's own path keeps one compare against each bound. The trim crosses as one narrow word through the
 handshake register, which keeps no destination copy on this link. The port
 half takes a trim into its pending register and a step slice into its bank
 in the cycle the word's request is taken. The four core halves share one

@@ -20,7 +20,8 @@ After release 1.0 entry storage moved into register files and the latency
 histograms were added in an extended build. A reading of that plan found
 rows 43 to 51, rows 52 to 54 came from the trim range's limits, row 55 from a
 merger unit test in Verilator, and row 56 from an assertion in a top-level
-test.
+test. Rows 61 to 63 came from runs of the released block against the
+specification.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names
 a test that does not pass yet is listed in the README's known issues.
@@ -610,3 +611,32 @@ a test that does not pass yet is listed in the README's known issues.
        again after one.
      - top test ``probe_restart`` (a reset pulse inside a clock stop on
        three ports under load)
+   * - 61
+     - Addend base at +10 ppm, ``FREQ_ADJ`` at +900 ppm, every port at
+       -100 ppm, and slews of 10 to 29 ns at 500 ppm, each replaced by one
+       of the opposite sign. A replaced slew stopped its extra in the PHC at
+       once, while the ports kept it for one to two marker periods. After a
+       reversal upwards a port trailed by up to 0.5 ns with 16 ppm of trim
+       left to recover, and stamps marked locked reached 1.75 ns.
+     - high
+     - A write during a slew's lead or run takes the extra from the ports'
+       rate at once and lets the PHC keep it for as many cycles as the ports
+       had it ahead, 256 in the run. The write takes effect after that.
+     - PHC unit test (reversals in the run and in the lead, a zero offset
+       in the run)
+   * - 62
+     - In the case of row 61, while a port caught up with its trim clamped,
+       its integral kept growing, and the drop of the rate at the next
+       reversal found it wound up by up to 100 ppm, so the port ran ahead
+       by over 1 ns.
+     - high
+     - The integral is bounded so that the feed-forward less the integral
+       stays within the trim's range.
+     - port time unit test ``port_time.windup``
+   * - 63
+     - A time write just below second 2^48, then the seconds wrap. The
+       PHC's own checks of its advance and of monotonic time took the time
+       as a plain number and failed in the cycle of the wrap.
+     - low
+     - Both checks count time modulo the 48-bit seconds' span.
+     - PHC unit test (time written 10 us below the wrap)

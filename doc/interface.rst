@@ -442,6 +442,17 @@ in those 256 cycles. They lose it again from the first cycle that starts with
 floor(R / 256) at most the extra, where R is the remainder of the offset and
 both are in 2^-32 ns, or, for an extra of 2^24 or more, with R below 1 ns.
 
+A ``SLEW_OFFSET`` write while the ports already have the extra ends the slew
+in the same order. The ports lose the extra at once, and time keeps advancing
+by it for as many cycles as the ports had it before the write (256 once time
+advances by it), or until its offset is used up. Only then does the write
+take effect as above, with the offset that ``SLEW_OFFSET`` holds at that
+point and the rate that ``SLEW_RATE`` held at the last ``SLEW_OFFSET``
+write. A new slew's extra therefore reaches time at most 612 core cycles
+after the write. A write made while the extra is still being computed takes
+effect at once. The slew active bit of ``PHC_STATUS`` stays set while a
+replaced slew is being ended.
+
 Lock
 ~~~~
 
