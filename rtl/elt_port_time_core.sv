@@ -349,7 +349,7 @@ module elt_port_time_core
   logic signed [FilterWidth-1:0] loop_filter;
   logic signed [   IntWidth:0]   loop_int_sum;
   logic signed [ IntWidth-1:0]   loop_integral;
-  logic signed [PtTrimWidth:0]   feed_clip;
+  logic signed [PtTrimWidth:0]   feed_trim;
   logic signed [PtTrimWidth:0]   feed_above;
   logic signed [PtTrimWidth:0]   feed_below;
   logic signed [   IntWidth:0]   int_high;
@@ -357,19 +357,14 @@ module elt_port_time_core
 
   // Anti-windup. The integral alone never takes the trim past a limit, so
   // it cannot wind up while the feed-forward holds the trim near one. The
-  // bounds come from registers, off the path through the sum.
+  // register block keeps the feed-forward within the trim's range, and the
+  // bounds come from its register, off the path through the sum.
   always_comb begin
-    if (feed_forward > FeedWidth'(TrimLimit)) begin
-      feed_clip = (PtTrimWidth + 1)'(TrimLimit);
-    end else if (feed_forward < -FeedWidth'(TrimLimit)) begin
-      feed_clip = -(PtTrimWidth + 1)'(TrimLimit);
-    end else begin
-      feed_clip = (PtTrimWidth + 1)'(feed_forward);
-    end
-    feed_above = feed_clip[PtTrimWidth] ? '0 : feed_clip;
-    feed_below = feed_clip[PtTrimWidth] ? feed_clip : '0;
-    int_low = (IntWidth + 1)'(feed_above - (PtTrimWidth + 1)'(TrimLimit)) <<< IntFracBits;
-    int_high = (IntWidth + 1)'(feed_below + (PtTrimWidth + 1)'(TrimLimit)) <<< IntFracBits;
+    feed_trim  = (PtTrimWidth + 1)'(feed_forward);
+    feed_above = feed_trim[PtTrimWidth] ? '0 : feed_trim;
+    feed_below = feed_trim[PtTrimWidth] ? feed_trim : '0;
+    int_low    = (IntWidth + 1)'(feed_above - (PtTrimWidth + 1)'(TrimLimit)) <<< IntFracBits;
+    int_high   = (IntWidth + 1)'(feed_below + (PtTrimWidth + 1)'(TrimLimit)) <<< IntFracBits;
   end
 
   always_comb begin
@@ -1123,6 +1118,10 @@ module elt_port_time_core
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(out_valid & ~out_phc))
   else $error("more than one port-only step outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    feed_forward <= FeedWidth'(TrimLimit) && feed_forward >= -FeedWidth'(TrimLimit))
+  else $error("feed-forward outside the trim's range");
 `endif
 
 endmodule
