@@ -199,7 +199,7 @@ Storage                                               Flip-flops
 ====================================================  ==========
 time (seconds, nanoseconds, fraction)                        110
 addend, next and in force                                     80
-slew remainder, extra, rate, lead counter and state         122
+slew remainder, extra, rate, lead counter and state         123
 rate offset for the ports and its change flag                 33
 epoch, seconds offset of the last step                        52
 carry, rollover and seconds byte flags                        15
