@@ -165,9 +165,9 @@ module elt_merger_writer
   end
 
   assign write_tx_loss = !tx_slot && !rx_event_ready && loss_ready[StreamTx];
-  assign write_tx_mark = !tx_slot && !rx_event_ready && !loss_ready[StreamTx] &&
-                         mark_ready[StreamTx];
-  assign tx_busy = tx_slot || (!rx_event_ready && (loss_ready[StreamTx] || mark_ready[StreamTx]));
+  assign write_tx_mark = !tx_slot && !rx_event_ready && loss_ready == '0 && mark_ready[StreamTx];
+  assign tx_busy = tx_slot || (!rx_event_ready && (loss_ready[StreamTx] ||
+                                                   (loss_ready == '0 && mark_ready[StreamTx])));
 
   assign wr_en = tx_slot || rx_event_ready || loss_ready != '0 || mark_ready != '0;
   assign wr_flush = port_reset && wr_en;

@@ -93,11 +93,11 @@ module merger_writer_harness
     return capture;
   endfunction
 
-  // Model FIFOs: the entries written and not yet read, as tags
+  // Model FIFOs: the entries written and not yet read, as tags. A stream can also be
+  // shown full whatever it holds.
   elt_entry_tag_e fifo[2][$];
   int unsigned    read_percent = 100;
-
-
+  bit [1:0]       held_full = '0;
 
   // Scoreboards
   event_t      offered[2][$];
@@ -199,7 +199,7 @@ module merger_writer_harness
     check_write();
     for (int s = 0; s < 2; s++) begin
       if (fifo[s].size() != 0 && $urandom_range(99) < read_percent) void'(fifo[s].pop_front());
-      wr_full[s]  <= fifo[s].size() >= Depth;
+      wr_full[s]  <= fifo[s].size() >= Depth || held_full[s];
       wr_level[s] <= LevelWidth'(fifo[s].size());
     end
   end
@@ -327,6 +327,42 @@ module merger_writer_harness
     repeat (20) @(posedge clk);
   endtask
 
+  // An RX loss entry and a TX watermark ready in one cycle, with nothing above them. The
+  // RX stream is shown full while two RX events arrive, so the first waits in the writer
+  // and the second is counted. Once the stream has room the waiting event is written,
+  // then the loss entry into the RX FIFO, and the TX watermark in a later cycle.
+  task automatic rx_loss_tx_mark();
+    bit loss_seen;
+    bit mark_after;
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    held_full[1] = 1'b1;
+    repeat (3) @(negedge clk);
+    for (int i = 0; i < 2; i++) begin
+      rx_valid   = 1'b1;
+      rx_stamp   = capture_of(now_fine - 64'd960);
+      rx_payload = '{locked: 1'b1, msg_type: 4'd1, domain: 8'd0, sequence_id: 16'(sequence_id++)};
+      @(negedge clk);
+    end
+    rx_valid = 1'b0;
+    repeat (4) @(negedge clk);
+    held_full[1] = 1'b0;
+    loss_seen  = 1'b0;
+    mark_after = 1'b0;
+    repeat (12) begin
+      @(negedge clk);
+      if (wr_en && wr_data.tag == TagLoss) begin
+        check(wr_stream, "RX loss entry written into the TX FIFO");
+        check(u_dut.mark_ready[StreamTx], "no TX watermark ready beside the RX loss entry");
+        loss_seen = 1'b1;
+      end else if (loss_seen && wr_en && !wr_stream && wr_data.tag == TagMark) begin
+        mark_after = 1'b1;
+      end
+    end
+    check(loss_seen, "no loss entry written");
+    check(mark_after, "no TX watermark after the RX loss entry");
+  endtask
+
   string test_name;
 
   initial begin
@@ -342,6 +378,9 @@ module merger_writer_harness
     if (test_name == "decision_sof_rx") begin
       decision_sof_rx();
       drain_and_settle("decision, SOF and RX");
+    end else if (test_name == "rx_loss_tx_mark") begin
+      rx_loss_tx_mark();
+      drain_and_settle("RX loss and TX watermark");
     end else begin
       // Line rate: decisions and SOFs with some in one cycle, an RX event per frame at
       // most. Nothing is lost and an RX event waits at most two cycles.
