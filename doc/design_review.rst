@@ -610,3 +610,27 @@ a test that does not pass yet is listed in the README's known issues.
        again after one.
      - top test ``probe_restart`` (a reset pulse inside a clock stop on
        three ports under load)
+   * - 61
+     - The log drains and goes idle, one port is disabled, and the PHC makes
+       two steps with no traffic. When the port is included again, its
+       inclusion record takes the last released key, now two epochs behind
+       the PHC. The output found that key in neither the current nor the
+       previous epoch, dropped the record as stale and counted it as a lost
+       event, so the log showed one loss and no inclusion.
+     - high
+     - Only events are dropped as stale or counted as lost. An inclusion
+       record, and an exclusion record below the last released key, are
+       written at the epoch and time of the last record written, whose 48
+       bits of seconds the output already keeps, so no extension is needed
+       for them.
+     - merger test ``idle_two_steps``
+   * - 62
+     - On a port at the largest latencies, RX event frames back to back fill
+       the RX FIFO while the TX stream is idle. In a cycle with an RX loss
+       entry and a TX watermark both ready and nothing above them, the
+       writer's stream select took TX while its entry multiplexer took the
+       RX loss entry, so the RX loss count went into the TX FIFO.
+     - medium
+     - The TX watermark and the TX stream select also wait for the RX loss
+       entry, as the write order requires.
+     - event writer test ``rx_loss_tx_mark``

@@ -1081,9 +1081,11 @@ whose clock has stopped holds back nobody once its queued entries are out.
 For example, port 1 closes while its TX SOF at 1.300030075 s waits in its TX
 head behind its RX watermark, and port 0 has a record at 1.300030076 s that
 only port 1 holds back. Port 0's record is released after the SOF. Then one
-exclusion record is written. It carries the port's
-last watermark (the lower of the two streams' last watermarks), or the time
-of the last released record when that is later. Entries still arriving after
+exclusion record is written. It carries the port's last watermark (the lower
+of the two streams' last watermarks). When the last released record is later,
+or the watermark's epoch is neither the PHC's current nor its previous one,
+it carries the epoch and time of the last record written to the log instead,
+as an inclusion record does. Entries still arriving after
 the exclusion record, and every event of an excluded port, are counted as
 lost. A port that keeps writing after it is closed (a disabled port, say) is
 drained for at most 256 core cycles before its exclusion record.
@@ -1095,10 +1097,12 @@ disable does not count. The port must also have a watermark on each stream,
 and no step may be pending. From then on its watermark holds back release.
 Sixteen core cycles later its inclusion record is put in line at the time of
 the last released record, and it is written once the port's watermark has
-passed that time, with the epoch and time of the last released record at
-that moment. Events of the port below the last released record are counted
-as lost. A port whose acquisition ends before its inclusion record is put in
-line goes back to excluded without a record.
+passed that time. It carries the epoch and time of the last record written to
+the log before it, with all 48 bits of seconds, however many steps the PHC
+has made since. That is the last released record unless that record was
+lost. Events of the port below the last released record are counted as lost.
+A port whose acquisition ends before its inclusion record is put in line goes
+back to excluded without a record.
 
 Exclusion and inclusion records name the port, with the stream bit of the
 payload 0.
@@ -1175,9 +1179,10 @@ Gap records
 
 Every lost event, whether dropped at a full event FIFO, found late or
 excluded at the merger, or not written because the log buffer was full, is
-counted. Exclusion and inclusion records are not events, so one that finds
-the log buffer full is dropped without a count. Before the next record after a loss, one gap record is written with
-the count of lost events in its payload. A gap record carries the epoch and
+counted. Only events are counted. Exclusion and inclusion records are never
+dropped for their epoch or time, and one that finds the log buffer full is
+dropped without a count. Before the next record after a loss, one gap record
+is written with the count of lost events in its payload. A gap record carries the epoch and
 time of the last record written, so it never moves log time. Every captured
 event therefore appears in the log exactly once or is counted in exactly one
 gap record.

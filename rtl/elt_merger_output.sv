@@ -57,24 +57,15 @@ module elt_merger_output
   logic            check_drop;
   elt_merger_rec_t check_rec;
 
-  // An inclusion takes the last released time. Before any release that is the reset
-  // value, epoch 0 and time 0, which at_last carries on to the extension.
+  // An inclusion, and an exclusion below the last released key, keep at_last and are
+  // written at the time of the last record written. Their own key is not used for it.
   always_comb begin
     check_below = last_valid && capture_before(pop_rec.key, last_key);
     check_rec   = pop_rec;
     check_drop  = 1'b0;
-    if (pop_rec.at_last) begin
-      if (last_valid) begin
-        check_rec.key     = last_key;
-        check_rec.at_last = 1'b0;
-      end else begin
-        check_rec.key = '0;
-      end
-    end else if (pop_rec.kind == KindExcl) begin
-      if (check_below) begin
-        check_rec.key = last_key;
-      end
-    end else if (check_below) begin
+    if (pop_rec.kind == KindExcl) begin
+      check_rec.at_last = check_below;
+    end else if (!pop_rec.at_last && check_below) begin
       check_drop = 1'b1;
     end
   end
@@ -232,6 +223,7 @@ module elt_merger_output
   logic                               look_current;
   logic                               look_previous;
   logic                               look_stale;
+  logic                               look_last;
   logic                               look_completion;
   logic                               look_event;
   logic            [    SecWidth-1:0] ref_sec;
@@ -249,11 +241,14 @@ module elt_merger_output
                       !(step_pending && look.key.epoch == phc_epoch + 1'b1);
   assign look_current = look.key.epoch == phc_epoch;
   assign look_previous = look.key.epoch == phc_epoch - 1'b1;
-  assign look_stale = !look_current && !look_previous && !look.at_last;
-  // Only TX events set two_step, so no stream check is needed.
-  assign look_completion = !look_stale && look.two_step && look.kind == KindTxSof;
   assign look_event = look.kind == KindTxSof || look.kind == KindCommit ||
                       look.kind == KindAbort || look.kind == KindRxPtp;
+  // Only events are dropped as stale. An exclusion or inclusion record that is marked
+  // at_last, or whose epoch is too old to extend, takes the time of the last record written.
+  assign look_stale = look_event && !look_current && !look_previous;
+  assign look_last = !look_event && (look.at_last || (!look_current && !look_previous));
+  // Only TX events set two_step, so no stream check is needed.
+  assign look_completion = !look_stale && look.two_step && look.kind == KindTxSof;
   assign ref_sec = look_current ? phc_sec : prev_sec_q;
   assign ref_low = ref_sec[LowSecWidth-1:0];
   assign sec_step = look.key.sec - ref_low;
@@ -309,9 +304,7 @@ module elt_merger_output
   end
 
   always_comb begin
-    if (look.at_last) begin
-      sec_high = '0;
-    end else if (sec_up || sec_down) begin
+    if (sec_up || sec_down) begin
       sec_high = look_current ? current_next_q : previous_next_q;
     end else begin
       sec_high = ref_sec[SecWidth-1:LowSecWidth];
@@ -323,6 +316,7 @@ module elt_merger_output
   // registers. Through the head multiplexer that path kept too little slack.
   logic                               write_valid_q;
   logic                               write_gap_q;
+  logic                               write_last_q;
   logic                               write_log_q;
   logic                               write_completion_q;
   logic                               write_compact_q;
@@ -331,6 +325,7 @@ module elt_merger_output
   elt_capture_t                       write_key_q;
   elt_merger_rec_t                    head;
   elt_stamp_t                         head_stamp;
+  elt_stamp_t                         record_stamp;
 
   assign head = queue_q[queue_head_q];
   assign queue_free = write_take_q;
@@ -358,14 +353,17 @@ module elt_merger_output
   assign record_lost = write_log_q && !log_ready && head.kind != KindExcl && head.kind != KindIncl;
   assign gap_written = gap_taken;
 
-  // Previous written record. After a core reset it reads as epoch 0, time 0.
+  // Previous written record. After a core reset it reads as epoch 0, time 0. A record
+  // written at its time leaves it as it is.
   logic       prev_valid_q;
   elt_stamp_t prev_q;
   logic       prev_clk;
 
+  assign record_stamp = write_gap_q || write_last_q ? prev_q : head_stamp;
+
   elt_clock_gate u_prev_gate (
       .clk        (clk),
-      .enable     (written || !rst_n),
+      .enable     ((written && !write_last_q) || !rst_n),
       .test_enable(1'b0),
       .gated_clk  (prev_clk)
   );
@@ -515,16 +513,18 @@ module elt_merger_output
   logic                  look_compact;
   logic [DeltaWidth-1:0] look_delta;
 
-  // A gap in the write stage carries the previous record's time and makes it valid
+  // A gap or a record at the last time in the write stage carries the previous record's
+  // time and makes it valid
   always_comb begin
     after_head     = compact_against(look.key, sec_high, head_stamp);
     after_previous = compact_against(look.key, sec_high, prev_q);
-    if (written) begin
+    if (written && !write_last_q) begin
       look_compact = look_event && after_head[DeltaWidth];
       look_delta   = after_head[DeltaWidth-1:0];
     end else begin
-      look_compact = look_event && (gap_taken || prev_valid_q) && after_previous[DeltaWidth];
-      look_delta   = after_previous[DeltaWidth-1:0];
+      look_compact = look_event && (written || gap_taken || prev_valid_q) &&
+                     after_previous[DeltaWidth];
+      look_delta = after_previous[DeltaWidth-1:0];
     end
   end
 
@@ -550,28 +550,22 @@ module elt_merger_output
   elt_rec8_t  short_form;
 
   always_comb begin
-    long_form  = '0;
-    short_form = '0;
+    long_form          = '0;
+    short_form         = '0;
+    long_form.size     = 1'b1;
+    long_form.epoch    = record_stamp.epoch;
+    long_form.subns    = record_stamp.subns;
+    long_form.ns       = record_stamp.ns;
+    long_form.sec_high = record_stamp.sec[SecWidth-1:32];
+    long_form.sec_low  = record_stamp.sec[31:0];
     if (write_gap_q) begin
-      long_form.kind     = KindGap;
-      long_form.size     = 1'b1;
-      long_form.epoch    = prev_q.epoch;
-      long_form.subns    = prev_q.subns;
-      long_form.ns       = prev_q.ns;
-      long_form.sec_high = prev_q.sec[SecWidth-1:32];
-      long_form.sec_low  = prev_q.sec[31:0];
-      long_form.payload  = pending_q;
+      long_form.kind    = KindGap;
+      long_form.payload = pending_q;
     end else begin
       long_form.kind        = head.kind;
-      long_form.size        = 1'b1;
       long_form.port        = head.port;
       long_form.speculative = head.speculative;
       long_form.unlocked    = head.unlocked;
-      long_form.epoch       = head_stamp.epoch;
-      long_form.subns       = head_stamp.subns;
-      long_form.ns          = head_stamp.ns;
-      long_form.sec_high    = head_stamp.sec[SecWidth-1:32];
-      long_form.sec_low     = head_stamp.sec[31:0];
       long_form.payload     = head.payload;
     end
     short_form.kind        = head.kind;
@@ -595,6 +589,7 @@ module elt_merger_output
     if (!rst_n) begin
       write_valid_q      <= 1'b0;
       write_gap_q        <= 1'b0;
+      write_last_q       <= 1'b0;
       write_take_q       <= 1'b0;
       write_log_q        <= 1'b0;
       write_completion_q <= 1'b0;
@@ -605,6 +600,7 @@ module elt_merger_output
     end else begin
       write_valid_q      <= gap_due || look_take;
       write_gap_q        <= gap_due;
+      write_last_q       <= look_take && look_last;
       write_take_q       <= look_take;
       write_log_q        <= look_take && !look_stale && !look_completion;
       write_completion_q <= look_take && look_completion;
@@ -652,13 +648,13 @@ module elt_merger_output
   // The one neighbour kept per reference is on the side the capture wraps to
   a_neighbour_side :
   assert property (@(posedge clk) disable iff (!rst_n)
-    look_take && !look.at_last && !look_stale |->
+    look_take && !look_last && !look_stale |->
       !(sec_up && !ref_low[LowSecWidth-1]) && !(sec_down && ref_low[LowSecWidth-1]));
 
   // Log order: released keys never go back
   a_release_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_push && !check_rec.two_step && last_valid |-> !capture_before(
+    check_push && !check_rec.two_step && !check_rec.at_last && last_valid |-> !capture_before(
       check_rec.key, last_key
   ));
 

@@ -777,6 +777,62 @@ module tb_merger;
     end
   endtask
 
+  // The log drains and goes idle. Port 1 is disabled, the PHC steps back to back with no
+  // traffic, and port 1 is enabled and acquired again: its inclusion record carries the
+  // time of the last record, and no loss is counted. Port 2 then leaves and comes back
+  // after the steps, and traffic resumes on every port.
+  task automatic idle_steps(int unsigned steps);
+    logic [31:0] full_idle_lost;
+    logic [31:0] min_idle_lost;
+    mode = ModeRate;
+    wait_ns(3000);
+    mode = ModeIdle;
+    wait_ns(3000);
+    full_idle_lost = full_lost;
+    min_idle_lost  = min_lost;
+
+    mark_markers(1'b0, 1);
+    set_port_enable(1, 1'b0);
+    wait_ns(1000);
+    expect_markers(1'b0, 1, 1, "idle log: port 1 not excluded before the steps");
+    for (int i = 0; i < steps; i++) do_step(64'd40_000_000_000 + 64'd4_321);
+    wait_ns(1000);
+
+    for (int p = 1; p <= 2; p++) begin
+      if (p == 2) begin
+        mark_markers(1'b0, p);
+        set_port_enable(p, 1'b0);
+        wait_ns(1000);
+        expect_markers(1'b0, p, 1, $sformatf("idle log: port %0d not excluded after the steps", p));
+      end
+      mark_markers(1'b1, p);
+      set_port_enable(p, 1'b1);
+      set_port_ok(p, 1'b0);
+      wait_ns(100);
+      set_port_ok(p, 1'b1);
+      wait_ns(4000);
+      expect_markers(1'b1, p, 1, $sformatf("idle log: port %0d not included after the steps", p));
+    end
+    if (full_lost != full_idle_lost || min_lost != min_idle_lost) begin
+      sb_full.fail($sformatf(
+                   "idle log across %0d steps: %0d losses counted in the default build, %0d in the minimal",
+                   steps,
+                   full_lost - full_idle_lost,
+                   min_lost - min_idle_lost
+                   ));
+    end else begin
+      sb_full.passed++;
+    end
+
+    mode = ModeRate;
+    wait_ns(5000);
+    mode = ModeIdle;
+    wait_ns(3000);
+    if (full_port_included != 4'hf || min_port_included != 4'hf) begin
+      sb_full.fail("idle log: ports not included at the end");
+    end
+  endtask
+
   task automatic finish_run();
     int unsigned passes;
     int unsigned failures;
@@ -836,6 +892,7 @@ module tb_merger;
   longint closed_since;
   int unsigned full_expected_lost;
   int unsigned min_expected_lost;
+  int unsigned idle_step_count;
 
   initial begin
     sb_full = new("default", 1'b1);
@@ -880,6 +937,13 @@ module tb_merger;
 
     if ($test$plusargs("drain_race")) begin
       drain_race();
+      sb_full.finish(full_lost, 0);
+      sb_min.finish(min_lost, 0);
+      finish_run();
+    end
+
+    if ($value$plusargs("idle_steps=%d", idle_step_count)) begin
+      idle_steps(idle_step_count);
       sb_full.finish(full_lost, 0);
       sb_min.finish(min_lost, 0);
       finish_run();
