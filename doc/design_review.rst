@@ -631,6 +631,7 @@ a test that does not pass yet is listed in the README's known issues.
        writer's stream select took TX while its entry multiplexer took the
        RX loss entry, so the RX loss count went into the TX FIFO.
      - medium
-     - The TX watermark and the TX stream select also wait for the RX loss
-       entry, as the write order requires.
+     - The TX watermark also waits for a ready RX loss entry, as the write
+       order requires, and the stream select follows the RX stream's own
+       writes, so the select and the entry always name the same stream.
      - event writer test ``rx_loss_tx_mark``

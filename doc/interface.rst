@@ -1083,7 +1083,6 @@ head behind its RX watermark, and port 0 has a record at 1.300030076 s that
 only port 1 holds back. Port 0's record is released after the SOF. Then one
 exclusion record is written. It carries the port's last watermark (the lower
 of the two streams' last watermarks). When the last released record is later,
-or the watermark's epoch is neither the PHC's current nor its previous one,
 it carries the epoch and time of the last record written to the log instead,
 as an inclusion record does. Entries still arriving after
 the exclusion record, and every event of an excluded port, are counted as

@@ -223,7 +223,6 @@ module elt_merger_output
   logic                               look_current;
   logic                               look_previous;
   logic                               look_stale;
-  logic                               look_last;
   logic                               look_completion;
   logic                               look_event;
   logic            [    SecWidth-1:0] ref_sec;
@@ -243,10 +242,9 @@ module elt_merger_output
   assign look_previous = look.key.epoch == phc_epoch - 1'b1;
   assign look_event = look.kind == KindTxSof || look.kind == KindCommit ||
                       look.kind == KindAbort || look.kind == KindRxPtp;
-  // Only events are dropped as stale. An exclusion or inclusion record that is marked
-  // at_last, or whose epoch is too old to extend, takes the time of the last record written.
+  // Only events are dropped as stale. A record marked at_last is written at the time of
+  // the last record written, whatever its epoch.
   assign look_stale = look_event && !look_current && !look_previous;
-  assign look_last = !look_event && (look.at_last || (!look_current && !look_previous));
   // Only TX events set two_step, so no stream check is needed.
   assign look_completion = !look_stale && look.two_step && look.kind == KindTxSof;
   assign ref_sec = look_current ? phc_sec : prev_sec_q;
@@ -316,7 +314,6 @@ module elt_merger_output
   // registers. Through the head multiplexer that path kept too little slack.
   logic                               write_valid_q;
   logic                               write_gap_q;
-  logic                               write_last_q;
   logic                               write_log_q;
   logic                               write_completion_q;
   logic                               write_compact_q;
@@ -354,16 +351,16 @@ module elt_merger_output
   assign gap_written = gap_taken;
 
   // Previous written record. After a core reset it reads as epoch 0, time 0. A record
-  // written at its time leaves it as it is.
+  // marked at_last is written at this time and leaves it unchanged.
   logic       prev_valid_q;
   elt_stamp_t prev_q;
   logic       prev_clk;
 
-  assign record_stamp = write_gap_q || write_last_q ? prev_q : head_stamp;
+  assign record_stamp = write_gap_q || head.at_last ? prev_q : head_stamp;
 
   elt_clock_gate u_prev_gate (
       .clk        (clk),
-      .enable     ((written && !write_last_q) || !rst_n),
+      .enable     ((written && !head.at_last) || !rst_n),
       .test_enable(1'b0),
       .gated_clk  (prev_clk)
   );
@@ -518,7 +515,7 @@ module elt_merger_output
   always_comb begin
     after_head     = compact_against(look.key, sec_high, head_stamp);
     after_previous = compact_against(look.key, sec_high, prev_q);
-    if (written && !write_last_q) begin
+    if (written && !head.at_last) begin
       look_compact = look_event && after_head[DeltaWidth];
       look_delta   = after_head[DeltaWidth-1:0];
     end else begin
@@ -589,7 +586,6 @@ module elt_merger_output
     if (!rst_n) begin
       write_valid_q      <= 1'b0;
       write_gap_q        <= 1'b0;
-      write_last_q       <= 1'b0;
       write_take_q       <= 1'b0;
       write_log_q        <= 1'b0;
       write_completion_q <= 1'b0;
@@ -600,7 +596,6 @@ module elt_merger_output
     end else begin
       write_valid_q      <= gap_due || look_take;
       write_gap_q        <= gap_due;
-      write_last_q       <= look_take && look_last;
       write_take_q       <= look_take;
       write_log_q        <= look_take && !look_stale && !look_completion;
       write_completion_q <= look_take && look_completion;
@@ -628,7 +623,7 @@ module elt_merger_output
   // The lookahead reads only the key and the kind, the write stage the rest
   logic unused_fields;
   assign unused_fields = ^{look.port, look.speculative, look.unlocked, look.payload, head.two_step,
-                           head.at_last, head.key};
+                           head.key};
 
 `ifndef SYNTHESIS
   // Queue and handshake checks
@@ -648,7 +643,7 @@ module elt_merger_output
   // The one neighbour kept per reference is on the side the capture wraps to
   a_neighbour_side :
   assert property (@(posedge clk) disable iff (!rst_n)
-    look_take && !look_last && !look_stale |->
+    look_take && !look.at_last && !look_stale |->
       !(sec_up && !ref_low[LowSecWidth-1]) && !(sec_down && ref_low[LowSecWidth-1]));
 
   // Log order: released keys never go back

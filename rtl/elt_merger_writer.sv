@@ -166,12 +166,10 @@ module elt_merger_writer
 
   assign write_tx_loss = !tx_slot && !rx_event_ready && loss_ready[StreamTx];
   assign write_tx_mark = !tx_slot && !rx_event_ready && loss_ready == '0 && mark_ready[StreamTx];
-  assign tx_busy = tx_slot || (!rx_event_ready && (loss_ready[StreamTx] ||
-                                                   (loss_ready == '0 && mark_ready[StreamTx])));
+  assign tx_busy = tx_slot || write_tx_loss || write_tx_mark;
 
   assign wr_en = tx_slot || rx_event_ready || loss_ready != '0 || mark_ready != '0;
   assign wr_flush = port_reset && wr_en;
-  assign wr_stream = !tx_busy;
 
   // Entry
   always_comb begin
@@ -205,8 +203,9 @@ module elt_merger_writer
       wr_data.tag     = TagLoss;
       wr_data.capture = elt_capture_t'(CaptureWidth'(loss_q[Streams-1]));
     end else begin
+      // Only marks are left here, and a ready TX mark is the one written
       wr_data.tag     = TagMark;
-      wr_data.capture = write_tx_mark ? tx_frontier : frontier[Streams-1];
+      wr_data.capture = mark_ready[StreamTx] ? tx_frontier : frontier[Streams-1];
     end
   end
 
@@ -298,6 +297,9 @@ module elt_merger_writer
     assign stream_busy[StreamRx]   = (!tx_slot && rx_event_ready) || write_rx_loss || write_rx_mark;
     assign stream_active[StreamRx] = rx_valid || rx_valid_q;
   end
+
+  // The write goes to RX exactly when the RX stream writes
+  assign wr_stream = HasRx && stream_busy[Streams-1];
 
   for (genvar s = 0; s < Streams; s++) begin : g_stream
     logic [  EntryLossWidth:0] plus_one;
