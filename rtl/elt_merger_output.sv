@@ -217,6 +217,7 @@ module elt_merger_output
 
   // Lookahead entry. The entry in the write stage is not counted.
   logic                               write_take_q;
+  logic                               head_at_last;
   logic                               look_present;
   logic                               look_ready;
   elt_merger_rec_t                    look;
@@ -235,9 +236,13 @@ module elt_merger_output
   assign look = queue_q[queue_look_q];
   assign look_present = queue_count_q > QueueCountWidth'(write_take_q);
   // A record of the next epoch, from a port that reached the step before the PHC, waits
-  // for the PHC to apply it
+  // for the PHC to apply it. The entry after one marked at_last waits a cycle, so that it
+  // compacts against the previous written record, which then holds the time written.
+  // Taking at_last into the compaction's base select let synthesis share the two
+  // compactions, and the path missed the core clock.
   assign look_ready = look_present && !ref_changed && settle_q == '0 &&
-                      !(step_pending && look.key.epoch == phc_epoch + 1'b1);
+                      !(step_pending && look.key.epoch == phc_epoch + 1'b1) &&
+                      !(write_take_q && head_at_last);
   assign look_current = look.key.epoch == phc_epoch;
   assign look_previous = look.key.epoch == phc_epoch - 1'b1;
   assign look_event = look.kind == KindTxSof || look.kind == KindCommit ||
@@ -325,6 +330,7 @@ module elt_merger_output
   elt_stamp_t                         record_stamp;
 
   assign head = queue_q[queue_head_q];
+  assign head_at_last = head.at_last;
   assign queue_free = write_take_q;
 
   always_comb begin
@@ -356,11 +362,11 @@ module elt_merger_output
   elt_stamp_t prev_q;
   logic       prev_clk;
 
-  assign record_stamp = write_gap_q || head.at_last ? prev_q : head_stamp;
+  assign record_stamp = write_gap_q || head_at_last ? prev_q : head_stamp;
 
   elt_clock_gate u_prev_gate (
       .clk        (clk),
-      .enable     ((written && !head.at_last) || !rst_n),
+      .enable     ((written && !head_at_last) || !rst_n),
       .test_enable(1'b0),
       .gated_clk  (prev_clk)
   );
@@ -510,18 +516,16 @@ module elt_merger_output
   logic                  look_compact;
   logic [DeltaWidth-1:0] look_delta;
 
-  // A gap or a record at the last time in the write stage carries the previous record's
-  // time and makes it valid
+  // A gap in the write stage carries the previous record's time and makes it valid
   always_comb begin
     after_head     = compact_against(look.key, sec_high, head_stamp);
     after_previous = compact_against(look.key, sec_high, prev_q);
-    if (written && !head.at_last) begin
+    if (written) begin
       look_compact = look_event && after_head[DeltaWidth];
       look_delta   = after_head[DeltaWidth-1:0];
     end else begin
-      look_compact = look_event && (written || gap_taken || prev_valid_q) &&
-                     after_previous[DeltaWidth];
-      look_delta = after_previous[DeltaWidth-1:0];
+      look_compact = look_event && (gap_taken || prev_valid_q) && after_previous[DeltaWidth];
+      look_delta   = after_previous[DeltaWidth-1:0];
     end
   end
 
