@@ -674,3 +674,29 @@ a test that does not pass yet is listed in the README's known issues.
      - Both checks count time modulo the 48-bit seconds' span.
      - PHC unit test (time written 10 us below the wrap), top test
        ``sec_wrap``
+   * - 66
+     - The log drains and goes idle, one port is disabled, and the PHC makes
+       two steps with no traffic. When the port is included again, its
+       inclusion record takes the last released key, now two epochs behind
+       the PHC. The output found that key in neither the current nor the
+       previous epoch, dropped the record as stale and counted it as a lost
+       event, so the log showed one loss and no inclusion.
+     - high
+     - Only events are dropped as stale or counted as lost. An inclusion
+       record, and an exclusion record below the last released key, are
+       written at the epoch and time of the last record written, whose 48
+       bits of seconds the output already keeps, so no extension is needed
+       for them.
+     - merger test ``idle_two_steps``, top test ``idle_inclusion``
+   * - 67
+     - On a port at the largest latencies, RX event frames back to back fill
+       the RX FIFO while the TX stream is idle. In a cycle with an RX loss
+       entry and a TX watermark both ready and nothing above them, the
+       writer's stream select took TX while its entry multiplexer took the
+       RX loss entry, so the RX loss count went into the TX FIFO.
+     - medium
+     - The TX watermark also waits for a ready RX loss entry, as the write
+       order requires, and the stream select follows the RX stream's own
+       writes, so the select and the entry always name the same stream.
+     - event writer test ``rx_loss_tx_mark``, top test
+       ``writer_rx_loss``

@@ -57,24 +57,15 @@ module elt_merger_output
   logic            check_drop;
   elt_merger_rec_t check_rec;
 
-  // An inclusion takes the last released time. Before any release that is the reset
-  // value, epoch 0 and time 0, which at_last carries on to the extension.
+  // An inclusion, and an exclusion below the last released key, keep at_last and are
+  // written at the time of the last record written. Their own key is not used for it.
   always_comb begin
     check_below = last_valid && capture_before(pop_rec.key, last_key);
     check_rec   = pop_rec;
     check_drop  = 1'b0;
-    if (pop_rec.at_last) begin
-      if (last_valid) begin
-        check_rec.key     = last_key;
-        check_rec.at_last = 1'b0;
-      end else begin
-        check_rec.key = '0;
-      end
-    end else if (pop_rec.kind == KindExcl) begin
-      if (check_below) begin
-        check_rec.key = last_key;
-      end
-    end else if (check_below) begin
+    if (pop_rec.kind == KindExcl) begin
+      check_rec.at_last = check_below;
+    end else if (!pop_rec.at_last && check_below) begin
       check_drop = 1'b1;
     end
   end
@@ -226,6 +217,7 @@ module elt_merger_output
 
   // Lookahead entry. The entry in the write stage is not counted.
   logic                               write_take_q;
+  logic                               head_at_last;
   logic                               look_present;
   logic                               look_ready;
   elt_merger_rec_t                    look;
@@ -244,16 +236,22 @@ module elt_merger_output
   assign look = queue_q[queue_look_q];
   assign look_present = queue_count_q > QueueCountWidth'(write_take_q);
   // A record of the next epoch, from a port that reached the step before the PHC, waits
-  // for the PHC to apply it
+  // for the PHC to apply it. The entry after one marked at_last waits a cycle, so that it
+  // compacts against the previous written record, which then holds the time written.
+  // Taking at_last into the compaction's base select let synthesis share the two
+  // compactions, and the path missed the core clock.
   assign look_ready = look_present && !ref_changed && settle_q == '0 &&
-                      !(step_pending && look.key.epoch == phc_epoch + 1'b1);
+                      !(step_pending && look.key.epoch == phc_epoch + 1'b1) &&
+                      !(write_take_q && head_at_last);
   assign look_current = look.key.epoch == phc_epoch;
   assign look_previous = look.key.epoch == phc_epoch - 1'b1;
-  assign look_stale = !look_current && !look_previous && !look.at_last;
-  // Only TX events set two_step, so no stream check is needed.
-  assign look_completion = !look_stale && look.two_step && look.kind == KindTxSof;
   assign look_event = look.kind == KindTxSof || look.kind == KindCommit ||
                       look.kind == KindAbort || look.kind == KindRxPtp;
+  // Only events are dropped as stale. A record marked at_last is written at the time of
+  // the last record written, whatever its epoch.
+  assign look_stale = look_event && !look_current && !look_previous;
+  // Only TX events set two_step, so no stream check is needed.
+  assign look_completion = !look_stale && look.two_step && look.kind == KindTxSof;
   assign ref_sec = look_current ? phc_sec : prev_sec_q;
   assign ref_low = ref_sec[LowSecWidth-1:0];
   assign sec_step = look.key.sec - ref_low;
@@ -309,9 +307,7 @@ module elt_merger_output
   end
 
   always_comb begin
-    if (look.at_last) begin
-      sec_high = '0;
-    end else if (sec_up || sec_down) begin
+    if (sec_up || sec_down) begin
       sec_high = look_current ? current_next_q : previous_next_q;
     end else begin
       sec_high = ref_sec[SecWidth-1:LowSecWidth];
@@ -331,8 +327,10 @@ module elt_merger_output
   elt_capture_t                       write_key_q;
   elt_merger_rec_t                    head;
   elt_stamp_t                         head_stamp;
+  elt_stamp_t                         record_stamp;
 
   assign head = queue_q[queue_head_q];
+  assign head_at_last = head.at_last;
   assign queue_free = write_take_q;
 
   always_comb begin
@@ -358,14 +356,17 @@ module elt_merger_output
   assign record_lost = write_log_q && !log_ready && head.kind != KindExcl && head.kind != KindIncl;
   assign gap_written = gap_taken;
 
-  // Previous written record. After a core reset it reads as epoch 0, time 0.
+  // Previous written record. After a core reset it reads as epoch 0, time 0. A record
+  // marked at_last is written at this time and leaves it unchanged.
   logic       prev_valid_q;
   elt_stamp_t prev_q;
   logic       prev_clk;
 
+  assign record_stamp = write_gap_q || head_at_last ? prev_q : head_stamp;
+
   elt_clock_gate u_prev_gate (
       .clk        (clk),
-      .enable     (written || !rst_n),
+      .enable     ((written && !head_at_last) || !rst_n),
       .test_enable(1'b0),
       .gated_clk  (prev_clk)
   );
@@ -550,28 +551,22 @@ module elt_merger_output
   elt_rec8_t  short_form;
 
   always_comb begin
-    long_form  = '0;
-    short_form = '0;
+    long_form          = '0;
+    short_form         = '0;
+    long_form.size     = 1'b1;
+    long_form.epoch    = record_stamp.epoch;
+    long_form.subns    = record_stamp.subns;
+    long_form.ns       = record_stamp.ns;
+    long_form.sec_high = record_stamp.sec[SecWidth-1:32];
+    long_form.sec_low  = record_stamp.sec[31:0];
     if (write_gap_q) begin
-      long_form.kind     = KindGap;
-      long_form.size     = 1'b1;
-      long_form.epoch    = prev_q.epoch;
-      long_form.subns    = prev_q.subns;
-      long_form.ns       = prev_q.ns;
-      long_form.sec_high = prev_q.sec[SecWidth-1:32];
-      long_form.sec_low  = prev_q.sec[31:0];
-      long_form.payload  = pending_q;
+      long_form.kind    = KindGap;
+      long_form.payload = pending_q;
     end else begin
       long_form.kind        = head.kind;
-      long_form.size        = 1'b1;
       long_form.port        = head.port;
       long_form.speculative = head.speculative;
       long_form.unlocked    = head.unlocked;
-      long_form.epoch       = head_stamp.epoch;
-      long_form.subns       = head_stamp.subns;
-      long_form.ns          = head_stamp.ns;
-      long_form.sec_high    = head_stamp.sec[SecWidth-1:32];
-      long_form.sec_low     = head_stamp.sec[31:0];
       long_form.payload     = head.payload;
     end
     short_form.kind        = head.kind;
@@ -632,7 +627,7 @@ module elt_merger_output
   // The lookahead reads only the key and the kind, the write stage the rest
   logic unused_fields;
   assign unused_fields = ^{look.port, look.speculative, look.unlocked, look.payload, head.two_step,
-                           head.at_last, head.key};
+                           head.key};
 
 `ifndef SYNTHESIS
   // Queue and handshake checks
@@ -658,7 +653,7 @@ module elt_merger_output
   // Log order: released keys never go back
   a_release_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_push && !check_rec.two_step && last_valid |-> !capture_before(
+    check_push && !check_rec.two_step && !check_rec.at_last && last_valid |-> !capture_before(
       check_rec.key, last_key
   ));
 
