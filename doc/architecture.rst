@@ -799,6 +799,12 @@ and under full load with one port losing events the other ports' event FIFOs
 overflowed at the edge of the lossless envelope. A settling extension stops
 release within two cycles.
 
+Inclusion records, and exclusion records that fall below the last released
+key, are marked ``at_last`` and skip the extension. The write stage gives
+them the full 48-bit time of the last record written, which the compaction
+keeps anyway, so they are right however many steps passed while the log was
+idle. Only events are judged stale, dropped and counted as lost.
+
 The lookahead's extension and compaction share one cycle, so the compaction
 is built to be short. It is worked out against both possible bases, the head
 and the previous written record, and the log's room picks one at the end.

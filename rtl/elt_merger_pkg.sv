@@ -51,7 +51,7 @@ package elt_merger_pkg;
   localparam int unsigned StreamRx = 1;
 
   // Record on the read side, before extension. An inclusion record is marked at_last
-  // and takes the time of the last released record at the output.
+  // and takes the time of the last record written at the output.
   typedef struct packed {
     elt_kind_e               kind;
     logic [1:0]              port;
