@@ -72,16 +72,42 @@ module elt_merger_output
 
   logic check_push;
   logic last_load;
+  logic ref_changed;
 
   assign check_push = pop_valid && !check_drop;
   assign last_load  = check_push && !check_rec.two_step && !check_rec.at_last;
 
+  // Age of the last released key. The key compares with live records on the narrowed key
+  // only while they are less than a second apart. A record below it can come only from a
+  // port that was closing when it was released, within the drain of 256 cycles. So once
+  // the PHC has passed a second boundary or a step and StaleCycles have gone by since the
+  // release, we drop the key (last_valid low) until the next release.
+  localparam int unsigned StaleCycles = 512;
+  localparam int unsigned AgeWidth = $clog2(StaleCycles) + 1;
+
+  logic [AgeWidth-1:0] age_q;
+  logic                moved_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid <= 1'b0;
+      age_q      <= '0;
+      moved_q    <= 1'b0;
     end else begin
       if (last_load) begin
         last_valid <= 1'b1;
+        age_q      <= '0;
+        moved_q    <= ref_changed;
+      end else begin
+        if (!age_q[AgeWidth-1]) begin
+          age_q <= age_q + 1'b1;
+        end
+        if (ref_changed) begin
+          moved_q <= 1'b1;
+        end
+        if (moved_q && age_q[AgeWidth-1]) begin
+          last_valid <= 1'b0;
+        end
       end
     end
   end
@@ -185,7 +211,6 @@ module elt_merger_output
   logic [SplitWidth-1:0] prev_low_q;
   logic                  prev_borrow_q;
   logic [  SecWidth-1:0] prev_sec_q;
-  logic                  ref_changed;
 
   assign ref_changed = phc_epoch != seen_epoch_q || phc_sec[0] != seen_sec_odd_q;
 
