@@ -108,11 +108,14 @@ module fv_merger_premerge
   assign port_head_pop   = release_pop && port_head_valid_q;
   assign succ_take       = succ_offer && (port_head_pop || !port_head_valid_q);
 
-  // Keys the output has kept: every record released two or more cycles ago
+  // Keys the output has kept: every record released two or more cycles ago, until the
+  // output drops its last key as too old
   logic         popped_valid_q;
   elt_capture_t popped_key_q;
   logic         kept_valid_q;
   elt_capture_t kept_key_q;
+  logic         last_valid_q;
+  elt_capture_t last_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,6 +137,8 @@ module fv_merger_premerge
       if (popped_valid_q && !(kept_valid_q && key_before(popped_key_q, kept_key_q))) begin
         kept_valid_q <= 1'b1;
         kept_key_q   <= popped_key_q;
+      end else if (last_valid_q && !last_valid) begin
+        kept_valid_q <= 1'b0;
       end
     end
   end
@@ -171,8 +176,6 @@ module fv_merger_premerge
   elt_merger_rec_t [1:0] head_q;
   logic            [1:0] next_valid_q;
   elt_capture_t    [1:0] next_q;
-  logic                  last_valid_q;
-  elt_capture_t          last_key_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -213,9 +216,11 @@ module fv_merger_premerge
         end
       end
       assume (!port_ok || port_acquired);
-      assume (!last_valid_q || last_valid);
-      if (last_valid_q) assume (!key_before(last_key, last_key_q));
-      if (kept_valid_q) assume (last_valid && !key_before(last_key, kept_key_q));
+      assume (!last_valid_q || last_valid || !popped_valid_q);
+      if (last_valid_q && last_valid) assume (!key_before(last_key, last_key_q));
+      if (kept_valid_q && !(last_valid_q && !last_valid)) begin
+        assume (last_valid && !key_before(last_key, kept_key_q));
+      end
     end
   end
 endmodule

@@ -74,18 +74,28 @@ module elt_merger_premerge_props
   logic            loaded_q;
   elt_merger_rec_t loaded_rec_q;
 
-  assign fresh       = succ_offer && !offered_q;
-  assign floor_valid = holding && (floor_valid_q || frontier_valid);
+  // Keys kept here go stale with the output's last key, so they are dropped with it
+  logic            last_valid_q;
+  logic            last_dropped;
+  logic            floor_kept;
+  logic            taken_valid;
+
+  assign last_dropped = last_valid_q && !last_valid;
+  assign floor_kept   = floor_valid_q && !last_dropped;
+  assign taken_valid  = taken_valid_q && !last_dropped;
+  assign fresh        = succ_offer && !offered_q;
+  assign floor_valid  = holding && (floor_kept || frontier_valid);
 
   always_comb begin
     floor_now = floor_q;
     if (holding && frontier_valid) begin
-      floor_now = floor_valid_q ? later(floor_q, frontier) : frontier;
+      floor_now = floor_kept ? later(floor_q, frontier) : frontier;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      last_valid_q   <= 1'b0;
       offered_q      <= 1'b0;
       succ_q         <= '0;
       gating_q       <= 1'b0;
@@ -97,6 +107,7 @@ module elt_merger_premerge_props
       loaded_q       <= 1'b0;
       loaded_rec_q   <= '0;
     end else begin
+      last_valid_q  <= last_valid;
       offered_q     <= succ_offer && !succ_take;
       succ_q        <= succ;
       gating_q      <= gating;
@@ -106,8 +117,11 @@ module elt_merger_premerge_props
         taken_valid_q  <= 1'b1;
         taken_key_q    <= succ.key;
         taken_gating_q <= gating;
-      end else if (!gating) begin
-        taken_gating_q <= 1'b0;
+      end else begin
+        taken_valid_q <= taken_valid;
+        if (!gating) begin
+          taken_gating_q <= 1'b0;
+        end
       end
       loaded_q     <= tx_take || rx_take;
       loaded_rec_q <= tx_take ? tx_head : rx_head;
@@ -138,9 +152,9 @@ module elt_merger_premerge_props
 
   always_comb begin
     check_stable = !(offered_q && succ_offer) || succ == succ_q;
-    check_source_order = !(fresh && holding && !retimed(succ) && taken_valid_q) ||
+    check_source_order = !(fresh && holding && !retimed(succ) && taken_valid) ||
         !key_before(succ.key, taken_key_q);
-    check_floor = !(fresh && holding && !retimed(succ) && floor_valid_q) ||
+    check_floor = !(fresh && holding && !retimed(succ) && floor_kept) ||
         !key_before(succ.key, floor_q);
     check_not_below_last = !(succ_offer && !retimed(succ) && last_valid) ||
         !key_before(succ.key, last_key);
@@ -154,10 +168,10 @@ module elt_merger_premerge_props
     check_rx_first = !(HasRx && gating && rx_take && tx_frontier_valid) ||
         key_before(rx_head.key, tx_next);
     check_loaded = !loaded_q || succ == loaded_rec_q;
-    check_taken_below_next = !(gating && taken_valid_q && taken_gating_q) ||
+    check_taken_below_next = !(gating && taken_valid && taken_gating_q) ||
         ((!tx_frontier_valid || !key_before(tx_next, taken_key_q)) &&
         (!HasRx || !rx_frontier_valid || !key_before(rx_next, taken_key_q)));
-    check_taken_kept = !(gating && taken_valid_q && !taken_gating_q) ||
+    check_taken_kept = !(gating && taken_valid && !taken_gating_q) ||
         (last_valid && !key_before(last_key, taken_key_q));
   end
 

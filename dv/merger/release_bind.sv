@@ -22,5 +22,10 @@ bind elt_merger_release elt_merger_release_props #(
     .head_pop      (head_pop),
     .release_enable(release_enable),
     .pop_valid     (pop_valid),
-    .pop_rec       (pop_rec)
+    .pop_rec       (pop_rec),
+`ifdef FORMAL
+    .last_kept     (1'b1)
+`else
+    .last_kept     (u_output.last_valid)
+`endif
 );

@@ -1,8 +1,9 @@
 // Release matrix properties: order, frontier, exactly once, progress and the drain
 //
-// The checks see only the ports of elt_merger_release. A copy of each port head is
-// kept here from the successor it was taken from, so every released record can be
-// compared with the record that went in. What the pre-merge promises about its
+// The checks see the ports of elt_merger_release and whether the output still keeps its
+// last key, which the proof takes as always. A copy of each port head is kept here from
+// the successor it was taken from, so every released record can be compared with the
+// record that went in. What the pre-merge promises about its
 // successors, frontiers and holds is checked as well, and under FORMAL those checks
 // become the assumptions of the proof.
 module elt_merger_release_props
@@ -26,7 +27,8 @@ module elt_merger_release_props
     input logic            [Sources-1:0] head_pop,
     input logic                          release_enable,
     input logic                          pop_valid,
-    input elt_merger_rec_t               pop_rec
+    input elt_merger_rec_t               pop_rec,
+    input logic                          last_kept
 );
   // A closing port's frontier leaves the eligibility bits two cycles after its hold
   // ends, so a head can wait that much longer than the drain itself
@@ -72,6 +74,10 @@ module elt_merger_release_props
     logic            expect_pop;
     elt_merger_rec_t expect_rec;
 
+    // The output keeps its last key. Once it drops it as too old, the keys kept here are
+    // too old to compare as well and are dropped with it.
+    logic last_kept;
+
     // Cycles a releasable head has waited
     logic [Sources-1:0][WaitWidth-1:0]  wait_count;
     logic [Sources-1:0][StallWidth-1:0] stall;
@@ -110,6 +116,21 @@ module elt_merger_release_props
   logic            [Sources-1:0] passed;
   logic            [Sources-1:0] clear;
 
+  logic                          dropped;
+  state_t                        state_k;
+
+  assign dropped = state_q.last_kept && !last_kept;
+
+  always_comb begin
+    state_k = state_q;
+    if (dropped) begin
+      state_k.floor_valid = '0;
+      state_k.taken_valid = '0;
+      state_k.high_valid  = 1'b0;
+      state_k.last_valid  = 1'b0;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < Sources; i++) begin
       fresh[i]       = succ_offer[i] && !state_q.offered[i];
@@ -117,10 +138,10 @@ module elt_merger_release_props
       hold_start[i]  = holding[i] && !state_q.holding[0][i];
       draining[i]    = holding[i] && !gating[i];
       slot_held[i]   = fresh[i] ? holding[i] : state_q.slot_held[i];
-      floor_valid[i] = holding[i] && (state_q.floor_valid[i] || frontier_valid[i]);
+      floor_valid[i] = holding[i] && (state_k.floor_valid[i] || frontier_valid[i]);
       floor_now[i]   = state_q.floor[i];
       if (holding[i] && frontier_valid[i]) begin
-        floor_now[i] = state_q.floor_valid[i] ? later(state_q.floor[i], frontier[i]) : frontier[i];
+        floor_now[i] = state_k.floor_valid[i] ? later(state_q.floor[i], frontier[i]) : frontier[i];
       end
     end
 
@@ -153,7 +174,7 @@ module elt_merger_release_props
 
   // Next state
   always_comb begin
-    state_d                = state_q;
+    state_d                = state_k;
     state_d.offered        = succ_offer & ~succ_take;
     state_d.succ           = succ;
     state_d.slot_held      = slot_held;
@@ -200,13 +221,14 @@ module elt_merger_release_props
     state_d.expect_rec  = popped_rec;
     state_d.stage_valid = popped_ordered;
     state_d.stage_key   = popped_rec.key;
+    state_d.last_kept   = last_kept;
     if (popped_ordered) begin
       state_d.high_valid = 1'b1;
-      state_d.high = state_q.high_valid ? later(state_q.high, popped_rec.key) : popped_rec.key;
+      state_d.high = state_k.high_valid ? later(state_q.high, popped_rec.key) : popped_rec.key;
     end
     if (state_q.stage_valid) begin
       state_d.last_valid = 1'b1;
-      if (!(state_q.last_valid && key_before(state_q.stage_key, state_q.last_key))) begin
+      if (!(state_k.last_valid && key_before(state_q.stage_key, state_q.last_key))) begin
         state_d.last_key = state_q.stage_key;
       end
     end
@@ -258,11 +280,11 @@ module elt_merger_release_props
     for (int i = 0; i < Sources; i++) begin
       promise_stable[i] = !(state_q.offered[i] && succ_offer[i]) || succ[i] == state_q.succ[i];
       promise_source_order[i] =
-          !(fresh[i] && holding[i] && !retimed(succ[i]) && state_q.taken_valid[i]) ||
+          !(fresh[i] && holding[i] && !retimed(succ[i]) && state_k.taken_valid[i]) ||
           !key_before(succ[i].key, state_q.taken_key[i]);
-      promise_floor[i] = !(fresh[i] && holding[i] && !retimed(succ[i]) && state_q.floor_valid[i]) ||
+      promise_floor[i] = !(fresh[i] && holding[i] && !retimed(succ[i]) && state_k.floor_valid[i]) ||
           !key_before(succ[i].key, state_q.floor[i]);
-      promise_not_below_last[i] = !(succ_offer[i] && !retimed(succ[i]) && state_q.last_valid) ||
+      promise_not_below_last[i] = !(succ_offer[i] && !retimed(succ[i]) && state_k.last_valid) ||
           !key_before(succ[i].key, state_q.last_key);
       promise_frontier[i] = !holding[i] || frontier_valid[i];
       promise_no_fresh_at_start[i] = !(gate_start[i] && fresh[i]);
@@ -275,13 +297,13 @@ module elt_merger_release_props
       check_pop_head[i] = !head_pop[i] || state_q.model_valid[i];
       check_held[i] = head_valid[i] == state_q.model_valid[i];
       check_in_order[i] = !(head_pop[i] && state_q.model_held[i] &&
-                            !state_q.model[i].at_last && state_q.high_valid) ||
+                            !state_q.model[i].at_last && state_k.high_valid) ||
           !key_before(state_q.model[i].key, state_q.high);
       check_head_above[i] = !(state_q.model_valid[i] && state_q.model_held[i] &&
-                              !state_q.model[i].at_last && state_q.high_valid) ||
+                              !state_q.model[i].at_last && state_k.high_valid) ||
           !key_before(state_q.model[i].key, state_q.high);
       check_slot_above[i] = !(state_q.offered[i] && state_q.slot_held[i] &&
-                              !retimed(state_q.succ[i]) && state_q.high_valid) ||
+                              !retimed(state_q.succ[i]) && state_k.high_valid) ||
           !key_before(state_q.succ[i].key, state_q.high);
       for (int j = 0; j < Sources; j++) begin
         check_frontier[i][j] = !(head_pop[i] && holding[j] && state_q.holding[0][j] &&

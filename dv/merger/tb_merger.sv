@@ -864,6 +864,8 @@ module tb_merger;
     wait_ns(1000);
     expect_markers(1'b0, 1, 1, "idle log: port 1 not excluded before the steps");
     for (int i = 0; i < steps; i++) do_step(64'd40_000_000_000 + 64'd4_321);
+    sb_full.idle_stepped(steps);
+    sb_min.idle_stepped(steps);
     wait_ns(1000);
 
     for (int p = 1; p <= 2; p++) begin
@@ -898,6 +900,47 @@ module tb_merger;
     wait_ns(3000);
     if (full_port_included != 4'hf || min_port_included != 4'hf) begin
       sb_full.fail("idle log: ports not included at the end");
+    end
+  endtask
+
+  // The log goes idle and the PHC runs on for more than a second in one epoch. Rather than
+  // simulate the second, the time model moves ahead in jumps of 100 ms, each crossing at
+  // most one second boundary, and the ports' frontiers follow it. No loss may be counted.
+  // With early, traffic runs on into the next second, so the last record before the gap
+  // lies early in its second and the gap can end one second boundary later.
+  task automatic idle_gap(int unsigned gap_ms, bit early);
+    logic [        31:0] full_idle_lost;
+    logic [        31:0] min_idle_lost;
+    logic [SecWidth-1:0] start_sec;
+    start_sec = phc_sec;
+    mode = ModeRate;
+    if (early) begin
+      while (phc_sec == start_sec) @(posedge clk);
+    end
+    wait_ns(3000);
+    mode = ModeIdle;
+    wait_ns(3000);
+    full_idle_lost = full_lost;
+    min_idle_lost  = min_lost;
+
+    for (int i = 0; i < gap_ms / 100; i++) begin
+      phc_offset0 += 64'd100_000_000 * NsFine;
+      wait_ns(1000);
+    end
+
+    mode = ModeRate;
+    wait_ns(5000);
+    mode = ModeIdle;
+    wait_ns(3000);
+    if (full_lost != full_idle_lost || min_lost != min_idle_lost) begin
+      sb_full.fail($sformatf(
+                   "idle gap of %0d ms: %0d losses counted in the default build, %0d in the minimal",
+                   gap_ms,
+                   full_lost - full_idle_lost,
+                   min_lost - min_idle_lost
+                   ));
+    end else begin
+      sb_full.passed++;
     end
   endtask
 
@@ -961,6 +1004,7 @@ module tb_merger;
   int unsigned full_expected_lost;
   int unsigned min_expected_lost;
   int unsigned idle_step_count;
+  int unsigned idle_gap_ms;
 
   initial begin
     sb_full = new("default", 1'b1);
@@ -1012,6 +1056,13 @@ module tb_merger;
 
     if ($test$plusargs("far_reset")) begin
       far_resets();
+      sb_full.finish(full_lost, 0);
+      sb_min.finish(min_lost, 0);
+      finish_run();
+    end
+
+    if ($value$plusargs("idle_gap_ms=%d", idle_gap_ms)) begin
+      idle_gap(idle_gap_ms, $test$plusargs("idle_gap_early"));
       sb_full.finish(full_lost, 0);
       sb_min.finish(min_lost, 0);
       finish_run();

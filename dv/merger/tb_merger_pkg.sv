@@ -70,6 +70,7 @@ package tb_merger_pkg;
     stamp_t                prev;
     bit                    prev_is_reset;
     bit                    ready_since_prev;
+    int unsigned           idle_steps;
     int unsigned           reset_gaps;
     int unsigned           reset_inclusions;
     longint                watch_sec                = -1;
@@ -117,6 +118,16 @@ package tb_merger_pkg;
     function void watch(longint sec, int unsigned epoch);
       watch_sec   = sec;
       watch_epoch = epoch;
+    endfunction
+
+    // Steps taken while the log was idle. Eight or more leave the epoch of the next record
+    // ambiguous modulo 16, so the bench gives the true count.
+    function void idle_stepped(int unsigned steps);
+      idle_steps = steps;
+    endfunction
+
+    function bit epoch_moved_on(int unsigned epoch, int unsigned prev_epoch);
+      return epoch_after(epoch, prev_epoch) || ((epoch - prev_epoch) & 4'hf) == (idle_steps & 4'hf);
     endfunction
 
     // A record dropped while the log was full may be the one an inclusion record is timed at
@@ -188,7 +199,7 @@ package tb_merger_pkg;
           if (long_rec && event_kind && stamp_diff(stamp, prev) < CompactLimit) begin
             fail($sformatf("record at %s not compacted", stamp_text(stamp)));
           end
-        end else if (!epoch_after(stamp.epoch, prev.epoch)) begin
+        end else if (!epoch_moved_on(stamp.epoch, prev.epoch)) begin
           fail($sformatf("epoch went back: %0d after %0d", stamp.epoch, prev.epoch));
         end else if (!long_rec) begin
           fail("8-byte record across an epoch change");
@@ -217,6 +228,9 @@ package tb_merger_pkg;
         end
         if (kind == KindGap) reset_gaps++;
         if (kind == KindIncl) reset_inclusions++;
+      end
+      if (prev_valid && stamp.epoch != prev.epoch) begin
+        idle_steps = 0;
       end
       prev_is_reset    = (kind == KindGap || kind == KindIncl) && (!prev_valid || prev_is_reset);
       prev_valid       = 1'b1;
