@@ -747,6 +747,21 @@ dead epoch are dropped when the reader uses them, so what reaches the
 matrix always lies just above the last released record. The frame ID and flags ride along
 but take part in no comparison.
 
+The last released key is refreshed only when a record is released, so on an
+idle log it ages while the ports' watermarks move on. After eight steps it
+compares as later than live records, and within an epoch a record more than
+a second after it compares as below it (0.2 s into the next second is below
+0.1 s, for example). The output therefore drops the key (``last_valid`` low)
+once the PHC has passed a second boundary or a step since the release and
+512 core cycles have gone by. By then nothing below the key can arrive: an
+included port's entries never fall below a released key, and a closing
+port's late entries come within its 256-cycle drain. Until then every live
+record lies less than a second from the key, so the comparison is exact.
+This costs a 10-bit age count and one flag in the output. With the key
+dropped, the successor slot and the order check compare nothing, and an
+inclusion record is put in line at its port's own frontier, as after a core
+reset, while it is still written at the time of the last record written.
+
 The reader judges an event's epoch before it becomes a head, from the
 capture on the read data, and drops a dead event when it uses it. A dead
 mark is read without loading the next-time register, which is the stream's

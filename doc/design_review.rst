@@ -700,3 +700,15 @@ a test that does not pass yet is listed in the README's known issues.
        writes, so the select and the entry always name the same stream.
      - event writer test ``rx_loss_tx_mark``, top test
        ``writer_rx_loss``
+   * - 68
+     - The last released key was refreshed only when a record was released.
+       After an idle log across eight or more steps, or an idle log of
+       between one and two seconds within an epoch, live events compared as
+       below that key on the narrowed key and were dropped and counted.
+     - high
+     - The output drops its last key once the PHC has passed a second
+       boundary or a step since the release and 512 core cycles have gone
+       by. No record below the key can arrive by then, and until then the
+       comparison is exact. An inclusion then takes its port's own frontier.
+     - merger tests ``idle_nine_steps``, ``idle_gap_early_1200ms`` and
+       ``idle_gap_1700ms``

@@ -1161,7 +1161,8 @@ time set since the port was acquired (see Reader), and no step may be
 pending. From then on its watermark holds back release.
 Sixteen core cycles later its inclusion record is put in line at the time of
 the last released record, and it is written once the port's watermark has
-passed that time. It carries the epoch and time of the last record written to
+passed that time. When the last released record is no longer compared (see
+Ordering rules), the record is put in line at the port's own watermark. It carries the epoch and time of the last record written to
 the log before it, with all 48 bits of seconds, however many steps the PHC
 has made since. That is the last released record unless that record was
 lost. Events of the port below the last released record are counted as lost.
@@ -1187,6 +1188,14 @@ They were checked on the Murphi models of the log (``make model``).
   than 8 epochs and, within an epoch, less than one second apart. Events
   of a dead epoch (see Dead epochs) are dropped before they are compared,
   and so is every record below the last released record.
+- The last released record is compared only while it is recent. Once the
+  PHC has passed a second boundary or a step since it was released, and
+  512 core cycles have gone by, it is no longer compared with anything
+  until the next record is released. No record below it can arrive by then,
+  because an included port never writes below a released record and a
+  closing port drains within 256 core cycles. However long the log stays
+  idle, and across any number of steps, no live event is therefore judged
+  below the last released record.
 - The merger accepts a scheduled step's epoch from the cycle the step is
   scheduled, because an acquired port can reach T up to 100 ns before the
   PHC does.
