@@ -1162,9 +1162,9 @@ pending. From then on its watermark holds back release.
 Sixteen core cycles later its inclusion record is put in line at the time of
 the last released record, and it is written once the port's watermark has
 passed that time. When the last released record is no longer compared (see
-Ordering rules), the record is put in line at the port's own watermark. It carries the epoch and time of the last record written to
-the log before it, with all 48 bits of seconds, however many steps the PHC
-has made since. That is the last released record unless that record was
+Ordering rules), the record is put in line at the port's own watermark. It
+carries the epoch and time of the last record written to the log before it,
+with all 48 bits of seconds, however many steps the PHC has made since. That is the last released record unless that record was
 lost. Events of the port below the last released record are counted as lost.
 A port whose acquisition ends before its inclusion record is put in line goes
 back to excluded without a record.
