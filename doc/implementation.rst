@@ -305,48 +305,54 @@ no endpoint of any build has less than 100 ps
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make pnr`` was run on commit 31b0eb2, and every unit passed. The
-units were run as ``make pnr-UNIT PNR_CORES=1``, three at a time, followed by
-``make gate``, which is what ``make pnr`` does one unit after another. The
-frequency ramp and the disabled port's drain window changed ``elt_phc`` and
-``elt_merger`` after that, so both were laid out again on commit 1f1059b
-(``make pnr-elt_phc PNR_CORES=2`` and ``make pnr-elt_merger PNR_CORES=2``),
-and their rows below are from that run. The other units' synthesized logic
-has not changed since 31b0eb2, because the later changes to the servo and the
-reset synchronizer are in assertions only.
-Slacks are in picoseconds after detailed routing, with extracted parasitics
-and propagated clocks. Cells are the standard cells of the unit's own
-synthesis, and macros are counted apart. Utilization is the area of the
-standard cells and macros over the core area at the end of the flow.
-DRC is the router's violation count after its last iteration, and antenna
-is the number of nets that the router still finds in violation.
+``make pnr`` was run on commit a6c239b (the RTL of 4f2f656) and every unit
+passed, one unit after another on three threads each, in 9 min 54 s with
+``make gate``. Slacks are in picoseconds after detailed routing, with
+extracted parasitics and propagated clocks, and the setup and hold columns
+are the worst of all checks, recovery and removal included. Cells are the
+standard cells of the unit's own synthesis, and macros are counted apart.
+Utilization is the area of the standard cells and macros over the core area
+at the end of the flow. DRC is the router's violation count after its last
+iteration, and antenna is the number of nets that the router still finds in
+violation. Every unit had 0 unrouted nets, 0 DRC violations and 0 antenna
+violations.
 
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
-Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Unrouted  DRC  Antenna  Equivalence
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
-``elt_regs``              3,844   2       2,632      54%    1,355.2   34.4     1,559.8   5.4      0         0    0        proved
-``elt_phc``               4,921   0       1,959      50%    156.0     54.0     1,064.7   13.4     0         0    0        proved
-``elt_ref_io``            1,794   0       751        49%    261.4     35.1     1,126.6   15.4     0         0    0        proved
-``elt_servo``             1,743   0       786        50%    808.6     53.1     1,015.3   17.7     0         0    0        proved
-``elt_port_time_core``    4,824   1       2,167      46%    300.7     47.4     849.9     15.7     0         0    0        proved
-``elt_port``              3,034   0       1,245      55%    519.9     40.3     787.1     14.0     0         0    0        proved
-``elt_log_dma``           4,301   2       16,067     42%    275.1     60.3     1,145.2   22.8     0         0    0        proved
-``elt_merger``            17,684  16      11,189     45%    612.5     25.5     999.8     20.0     0         0    0        proved
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ========  ===  =======  ===========
+========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Equivalence
+========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
+``elt_phc``               4,946   0       1,967      49%    132.5     40.1     1,050.6   14.4     proved
+``elt_ref_io``            1,827   0       758        48%    208.1     28.6     1,096.5   16.5     proved
+``elt_servo``             1,745   0       785        49%    731.6     53.9     1,021.8   16.9     proved
+``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
+``elt_port``              3,028   0       1,245      54%    527.2     40.3     805.7     15.0     proved
+``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
+``elt_merger``            17,746  16      11,216     45%    601.1     22.3     961.3     21.0     proved
+========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 
-Against the run on commit 29cde84, three units moved. The servo grew by 20
-cells with its saturated offset, and its setup slack rose from 697.8 to
-808.6 ps. The port grew by 16 cells and lost 24.9 ps of setup slack. The
-merger, with the drain fix and the release's frontier registers, grew from
-17,055 to 17,689 cells and lost 32.5 ps of setup slack. Its port streams
-are also timed differently now. Up to commit 845c744 the constraints
-created ``port_clk0`` on the pin ``port_clk[3]``, ``port_clk1`` on
-``port_clk[2]`` and so on, so the input and output delays of port 0's
-streams were set against port 3's clock tree. Each stream now uses the
-clock of its own port. The other five units gave the same figures as
-before. On commit 1f1059b the PHC grew from 4,691 to 4,921 cells with the
-ramp and the slew's lead and its setup slack rose to 156.0 ps, and the
-merger gave 17,684 cells and 612.5 ps.
+Recovery and removal of the core reset, which each unit now takes from the
+core reset synchronizer as an input timed against ``clk``, are met at both
+corners:
+
+========================  ===========  ==========  ===========  ==========
+Unit                      WC recovery  WC removal  BC recovery  BC removal
+========================  ===========  ==========  ===========  ==========
+``elt_regs``              1,739.7      44.9        1,843.5      95.7
+``elt_phc``               1,798.3      48.3        1,883.2      89.5
+``elt_ref_io``            1,881.3      30.9        1,917.9      84.0
+``elt_servo``             1,855.6      65.7        1,906.8      99.4
+``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
+``elt_port``              1,565.0      56.5        1,648.8      24.4
+``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
+``elt_merger``            1,229.1      22.3        1,478.0      61.3
+========================  ===========  ==========  ===========  ==========
+
+Against the layout of the round before (commits 31b0eb2 and 1f1059b), the
+hold columns now include removal, and the merger's WC hold figure is its
+removal slack. The PHC's setup slack went from 156.0 to 132.5 ps and the
+port time core's WC hold slack from 47.4 to 26.0 ps, both units having
+changed, and the merger grew from 17,684 to 17,746 cells with the stream
+bases and the age of the last released key.
 
 Every equivalence check was decided, the merger's in about 90 s and each of
 the others in under 20 s, with the register files of ``elt_regs``,
@@ -365,13 +371,13 @@ kept instances as black boxes. The layout met timing with 430.9 ps of setup
 slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
 same commit as well, so ``make pnr`` checks the merger whole.
 
-``make gate`` on the netlist of ``make synth`` at commit 1f1059b gave:
+``make gate`` on the netlist of ``make synth`` at commit a6c239b gave:
 
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           178 s
-``gate.reset``     pass, 62,002 checks, no failure            13 s
+``gate.main``      pass, 197,412 checks, no failure           215 s
+``gate.reset``     pass, 62,002 checks, no failure            2 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and
