@@ -291,6 +291,41 @@ Test                            Build     Result  Wall (s)  CPU (s)
 ``probe_enable_burst_early``    minimal   pass         160      159
 ==============================  ========  ======  ========  =======
 
+The tests added with the mends of the next round, and the unit tests whose
+benches changed with them, were run the same way on the RTL of commit
+4f2f656 (``make build/vtest/NAME.result``). The other tests were not run
+in Verilator on that RTL.
+
+====================================  ========  ======  ========
+Test                                  Build     Result  Wall (s)
+====================================  ========  ======  ========
+``top.reset_watermarks``              default   pass          62
+``top.reset_watermarks_597``          default   pass          74
+``top.reset_watermarks_597_minimal``  minimal   pass          61
+``top.idle_inclusion``                default   pass          51
+``top.writer_rx_loss``                default   pass          65
+``top.lock_restart``                  default   fail          74
+``top.slew_reversals_up``             default   pass         262
+``top.slew_reversals_down``           default   pass         254
+``top.slew_reversals_minimal``        minimal   pass          85
+``top.sec_wrap``                      default   pass          27
+``merger.far_reset``                  default   pass           2
+``merger.idle_two_steps``             default   pass           1
+``merger.idle_nine_steps``            default   pass           1
+``merger.idle_gap_early_1200ms``      default   pass           1
+``merger.idle_gap_1700ms``            default   pass           1
+``merger_writer.rx_loss_tx_mark``     default   pass           0
+``port_time.lock_stop``               default   pass           5
+``port_time.windup``                  default   pass          17
+``phc``                               default   pass          98
+====================================  ========  ======  ========
+
+``top.lock_restart`` passes in the simulator. In Verilator one event of
+port 0, taken 307 ns after port 1's clock stopped, is missing from the log
+and counted in a gap record, and the test's check that running ports lose
+nothing during a stop fails. The same run on the RTL before the mends fails
+the same way, so the mends did not bring it.
+
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
