@@ -636,7 +636,14 @@ the port is taken. An RX event written directly when the port is free waits
 at most two cycles at the line rate. An RX event still waiting in its third
 cycle goes ahead of TX. That never happens within the line rate, but
 without it a run of TX events in every cycle kept an RX event in the writer
-for as long as it lasted. The held TX event and the waiting RX event are
+for as long as it lasted. It still waits while a TX event is held or a pair
+arrives, because a TX event would then be dropped at once, while the
+waiting RX event is lost only if the next one comes, a frame later. The
+rule looks at the hold and not at the new TX events, so that the held
+write stays off the TX valid bits, which reach every write select.
+Decisions can bunch up behind a SOF when their delays after their own SOFs
+differ, so a run of TX events in consecutive cycles is possible well within
+the line rate on average. The held TX event and the waiting RX event are
 still written during a port reset, ahead of the restart, because they were
 taken before it. An RX event that arrived just before a reset, in a cycle
 with a TX write, was otherwise lost, where the old RX writer had written it

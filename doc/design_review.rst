@@ -712,3 +712,15 @@ a test that does not pass yet is listed in the README's known issues.
        comparison is exact. An inclusion then takes its port's own frontier.
      - merger tests ``idle_nine_steps``, ``idle_gap_early_1200ms`` and
        ``idle_gap_1700ms``
+   * - 69
+     - At full load a decision comes in a SOF cycle with an RX event beside
+       it, and decisions of earlier frames, whose delays differ, follow in
+       each of the next three cycles. The RX event, in its third cycle of
+       waiting, went ahead of TX while the hold was full, so the decision of
+       that cycle was dropped and counted with the TX FIFO a third full.
+     - medium
+     - The waiting RX event goes ahead of TX only once no TX event is held
+       and no pair arrives. Otherwise it waits on, since the next RX event is
+       a frame away.
+     - event writer test ``decision_run_rx``, top test ``lock_restart`` in
+       Verilator

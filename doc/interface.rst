@@ -1032,9 +1032,15 @@ that finds the write port taken waits in the writer. For example, a decision
 in the SOF cycle of the next frame with an RX event in the same cycle is
 written as the decision in that cycle, the SOF one cycle later and the RX
 event one cycle after that. An RX event still waiting in the third cycle
-after the one it arrived in goes ahead of TX. Within the line rate this
-never happens, because the writer then has room for every event, but it
-keeps TX events that come in every cycle from holding an RX event back.
+after the one it arrived in goes ahead of TX once no TX event is held and
+no two TX events arrive in that cycle, because a TX event would otherwise
+be dropped. Until then it waits on, and the next RX event is at least a
+frame away. Within the line rate this never happens, because the writer
+then has room for every event, but it keeps TX events that come in every
+cycle from holding an RX event back. For example, a decision in the SOF
+cycle with an RX event, followed by a decision in each of the next three
+cycles, is written as the five TX events in five cycles and the RX event
+in the sixth.
 
 A TX event is dropped and counted when the held TX event is still there
 after the cycle's write, and the second event of a cycle also when the first

@@ -113,7 +113,9 @@ module elt_merger_writer
 
   // An RX event that has waited two cycles goes ahead of TX. Only TX events beyond the
   // line rate keep the port that long, and without this they could hold it back for as
-  // long as they last.
+  // long as they last. It waits on while the hold is full or a pair arrives, because the
+  // next RX event is a frame away, while a TX event would be dropped at once. Judging the
+  // hold alone keeps the new TX events out of the held write.
   logic tx_yield;
 
   // The held TX event and the waiting RX event were taken before any port reset, so they
@@ -137,8 +139,12 @@ module elt_merger_writer
                                 !loss_pending[StreamTx];
 
   if (HasRx) begin : g_rx_write
+    logic tx_absorbs;
+
     assign write_rx_restart = !tx_slot && room[StreamRx] && restart_q[StreamRx] && !rx_valid_q;
-    assign tx_yield = rx_valid_q && rx_wait_q == RxWaitWidth'(RxWaitLimit) && !wr_full[StreamRx];
+    assign tx_absorbs = !held_valid_q && !second_valid;
+    assign tx_yield = rx_valid_q && rx_wait_q == RxWaitWidth'(RxWaitLimit) && !wr_full[StreamRx] &&
+                      tx_absorbs;
     assign write_rx = !tx_slot && !wr_full[StreamRx] && rx_valid_q;
     assign write_rx_now = !tx_slot && room[StreamRx] && !restart_q[StreamRx] && !rx_valid_q &&
                           rx_valid;

@@ -327,6 +327,40 @@ module merger_writer_harness
     repeat (20) @(posedge clk);
   endtask
 
+  // A decision in the SOF cycle with an RX event beside them, then a decision in each of
+  // the next three cycles. The RX event has waited two cycles when the third decision
+  // comes with the hold still full, so it waits until the hold is empty rather than push
+  // that decision out. Every event is written and nothing is counted.
+  task automatic decision_run_rx();
+    elt_capture_t stamp;
+    longint       tx_before;
+    longint       rx_before;
+    repeat (20) @(posedge clk);
+    tx_before = events_written[0];
+    rx_before = events_written[1];
+    @(negedge clk);
+    for (int cycle = 0; cycle < 4; cycle++) begin
+      stamp = capture_of(now_fine);
+      tx_valid = cycle == 0 ? 2'b11 : 2'b01;
+      tx_stamp = {stamp, stamp};
+      tx_payload[0] = make_tx_payload(1);
+      tx_payload[1] = make_tx_payload(0);
+      tx_payload[1].two_step = 1'b0;
+      rx_valid = cycle == 0;
+      rx_stamp = capture_of(now_fine - 64'd960);
+      rx_payload = '{locked: 1'b1, msg_type: 4'd0, domain: 8'd0, sequence_id: 16'(sequence_id++)};
+      @(negedge clk);
+    end
+    tx_valid = '0;
+    rx_valid = 1'b0;
+    repeat (10) @(negedge clk);
+    check(events_written[0] - tx_before == 5,
+          $sformatf("%0d of 5 TX events written", events_written[0] - tx_before));
+    check(events_written[1] - rx_before == 1,
+          $sformatf("%0d of 1 RX event written", events_written[1] - rx_before));
+    check(loss_reported[0] == 0 && loss_reported[1] == 0, "events counted as lost");
+  endtask
+
   // An RX loss entry and a TX watermark ready in one cycle, with nothing above them. The
   // RX stream is shown full while two RX events arrive, so the first waits in the writer
   // and the second is counted. Once the stream has room the waiting event is written,
@@ -378,6 +412,9 @@ module merger_writer_harness
     if (test_name == "decision_sof_rx") begin
       decision_sof_rx();
       drain_and_settle("decision, SOF and RX");
+    end else if (test_name == "decision_run_rx") begin
+      decision_run_rx();
+      drain_and_settle("decision run and RX");
     end else if (test_name == "rx_loss_tx_mark") begin
       rx_loss_tx_mark();
       drain_and_settle("RX loss and TX watermark");
