@@ -634,9 +634,9 @@ TX side holds one event, and the order of writes is the held TX event, a new
 TX event, then the RX event, which waits in a register of the writer when
 the port is taken. An RX event written directly when the port is free waits
 at most two cycles at the line rate. An RX event still waiting in its third
-cycle goes ahead of TX. That never happens within the line rate, but
-without it a run of TX events in every cycle kept an RX event in the writer
-for as long as it lasted. It still waits while a TX event is held or a pair
+cycle goes ahead of TX. That is rare within the line rate, but without it
+a run of TX events in every cycle kept an RX event in the writer for as
+long as it lasted. It still waits while a TX event is held or a pair
 arrives, because a TX event would then be dropped at once, while the
 waiting RX event is lost only if the next one comes, a frame later. The
 rule looks at the hold and not at the new TX events, so that the held

@@ -1035,9 +1035,8 @@ event one cycle after that. An RX event still waiting in the third cycle
 after the one it arrived in goes ahead of TX once no TX event is held and
 no two TX events arrive in that cycle, because a TX event would otherwise
 be dropped. Until then it waits on, and the next RX event is at least a
-frame away. Within the line rate this never happens, because the writer
-then has room for every event, but it keeps TX events that come in every
-cycle from holding an RX event back. For example, a decision in the SOF
+frame away. This keeps TX events that come in every cycle from holding an
+RX event back for as long as they last. For example, a decision in the SOF
 cycle with an RX event, followed by a decision in each of the next three
 cycles, is written as the five TX events in five cycles and the RX event
 in the sixth.
