@@ -68,8 +68,8 @@ its own event writers and FIFOs in the merger, taken from the parts run.
 The parts run counts cells only. Its timing is not judged, because with
 every submodule kept apart no logic moves across a boundary, and paths
 that cross one are slower than in the unit's own synthesis. For example,
-the PHC's carry into the step unit's landing registers shows -201 ps there
-on commit 4f2f656, while the laid-out PHC meets it with its setup slack
+the PHC's carry into the step unit's landing registers shows -159.5 ps there
+on commit c1e43a0, while the laid-out PHC meets it with its setup slack
 given below.
 
 Layout
@@ -270,36 +270,36 @@ per-landing CI. ``make pnr`` runs them after the units.
 Results
 -------
 
-The synthesis figures below were measured on the RTL of commit 4f2f656.
+The synthesis figures below were measured on the RTL of commit c1e43a0.
 ``make synth`` gives these parts of the default build with its units kept
 apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
 =========================================  ======  ======  ==========  ======
-each ``elt_port``                          2,998   2,000   751         450
-merger, with writers and event FIFOs       17,462  13,500  4,021       6,300
-port time core half                        5,034   2,200   822         600
-registers, with the completion FIFOs       3,897   3,200   1,337       2,300
+each ``elt_port``                          2,983   2,000   751         450
+merger, with writers and event FIFOs       17,518  13,500  4,021       6,300
+port time core half                        5,041   2,200   822         600
+registers, with the completion FIFOs       3,892   3,200   1,337       2,300
 PHC                                        4,911   2,200   893         400
-servo                                      1,760   1,300   335         450 for
-reference input and periodic output        1,771   1,100   299         both
-log buffer logic and DMA                   4,330   2,400   910         500
-total, default build                       51,082  33,900  11,623      12,350
+servo                                      1,745   1,300   335         450 for
+reference input and periodic output        1,749   1,100   299         both
+log buffer logic and DMA                   4,333   2,400   910         500
+total, default build                       51,073  33,900  11,623      12,350
 =========================================  ======  ======  ==========  ======
 
 The port row is the largest of the four ports. With its own event writer
 and FIFOs a port has 1,075 flip-flops. The default build's total area is
-7,793.7 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
-register files), 14,863.3 um2 in all against 15,684 um2 at release 1.0.
+7,795.9 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
+register files), 14,865.5 um2 in all against 15,684 um2 at release 1.0.
 The minimal build has 39,919 cells and 431 flip-flops in each port. The
-extended build has 55,868 cells, of which the histogram unit with its
-crossing has 3,564 (share 2,500) beside 14 register files, and 830
+extended build has 55,924 cells, of which the histogram unit with its
+crossing has 3,586 (share 2,500) beside 14 register files, and 830
 flip-flops in each port.
 
 The whole-block synthesis estimates the worst slow-corner slack at
-+167.0 ps in the default build, +178.2 ps in the minimal build and
-+120.4 ps in the extended build, with ideal clocks and estimated wires, and
++149.5 ps in the default build, +178.2 ps in the minimal build and
++142.1 ps in the extended build, with ideal clocks and estimated wires, and
 no endpoint of any build has less than 100 ps
 (``endpoints_under_100ps.txt`` of each run). The estimate of one path moves
 by up to 100 ps between runs of unrelated changes, which is why every path

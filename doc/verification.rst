@@ -320,11 +320,14 @@ Test                                  Build     Result  Wall (s)
 ``phc``                               default   pass          98
 ====================================  ========  ======  ========
 
-``top.lock_restart`` passes in the simulator. In Verilator one event of
-port 0, taken 307 ns after port 1's clock stopped, is missing from the log
-and counted in a gap record, and the test's check that running ports lose
-nothing during a stop fails. The same run on the RTL before the mends fails
-the same way, so the mends did not bring it.
+On that RTL ``top.lock_restart`` failed in Verilator, while it passed in
+the simulator. One decision of port 0, in a run of decisions in four
+consecutive cycles with an RX event waiting beside them, was dropped and
+counted by the event writer with its TX FIFO a third full. The writer now
+keeps a waiting RX event behind a held TX event (the specification's
+Writer section), and on the RTL of commit 3b2f0c1 the test passes in
+Verilator as well as in the simulator, with no event of a running port
+lost.
 
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
