@@ -293,8 +293,9 @@ Test                            Build     Result  Wall (s)  CPU (s)
 
 The tests added with the mends of the next round, and the unit tests whose
 benches changed with them, were run the same way on the RTL of commit
-4f2f656 (``make build/vtest/NAME.result``). The other tests were not run
-in Verilator on that RTL.
+4f2f656 (``make build/vtest/NAME.result``). Of the other tests, only the
+unit tests and the top-level tests of ``dv/top/cover_tests.txt`` ran in
+Verilator on this round's RTL, in the coverage run.
 
 ====================================  ========  ======  ========
 Test                                  Build     Result  Wall (s)
@@ -325,9 +326,10 @@ the simulator. One decision of port 0, in a run of decisions in four
 consecutive cycles with an RX event waiting beside them, was dropped and
 counted by the event writer with its TX FIFO a third full. The writer now
 keeps a waiting RX event behind a held TX event (the specification's
-Writer section), and on the RTL of commit 3b2f0c1 the test passes in
-Verilator as well as in the simulator, with no event of a running port
-lost.
+Writer section), and on the RTL of commit c1e43a0 the test passes in
+Verilator (73 s) as well as in the simulator, with no event of a running
+port lost. The writer's new unit test ``merger_writer.decision_run_rx``
+passes in both.
 
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
