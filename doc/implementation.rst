@@ -305,9 +305,8 @@ no endpoint of any build has less than 100 ps
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make pnr`` was run on commit a6c239b (the RTL of 4f2f656) and every unit
-passed, one unit after another on three threads each, in 9 min 54 s with
-``make gate``. Slacks are in picoseconds after detailed routing, with
+``make pnr`` was run on commit c1e43a0 and every unit passed, one unit
+after another on three threads each, in 9 min 0 s with ``make gate``. Slacks are in picoseconds after detailed routing, with
 extracted parasitics and propagated clocks, and the setup and hold columns
 are the worst of all checks, recovery and removal included. Cells are the
 standard cells of the unit's own synthesis, and macros are counted apart.
@@ -327,7 +326,7 @@ Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  B
 ``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
 ``elt_port``              3,028   0       1,245      54%    527.2     40.3     805.7     15.0     proved
 ``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
-``elt_merger``            17,746  16      11,216     45%    601.1     22.3     961.3     21.0     proved
+``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
 ========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 
 Recovery and removal of the core reset, which each unit now takes from the
@@ -344,15 +343,14 @@ Unit                      WC recovery  WC removal  BC recovery  BC removal
 ``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
 ``elt_port``              1,565.0      56.5        1,648.8      24.4
 ``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
-``elt_merger``            1,229.1      22.3        1,478.0      61.3
+``elt_merger``            1,295.1      27.4        1,514.0      54.0
 ========================  ===========  ==========  ===========  ==========
 
 Against the layout of the round before (commits 31b0eb2 and 1f1059b), the
-hold columns now include removal, and the merger's WC hold figure is its
-removal slack. The PHC's setup slack went from 156.0 to 132.5 ps and the
+hold columns now include removal. The PHC's setup slack went from 156.0 to 132.5 ps and the
 port time core's WC hold slack from 47.4 to 26.0 ps, both units having
-changed, and the merger grew from 17,684 to 17,746 cells with the stream
-bases and the age of the last released key.
+changed, and the merger grew from 17,684 to 17,748 cells with the stream
+bases, the age of the last released key and the writer's mends.
 
 Every equivalence check was decided, the merger's in about 90 s and each of
 the others in under 20 s, with the register files of ``elt_regs``,
@@ -371,13 +369,13 @@ kept instances as black boxes. The layout met timing with 430.9 ps of setup
 slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
 same commit as well, so ``make pnr`` checks the merger whole.
 
-``make gate`` on the netlist of ``make synth`` at commit a6c239b gave:
+``make gate`` on the netlist of ``make synth`` at commit c1e43a0 gave:
 
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           215 s
-``gate.reset``     pass, 62,002 checks, no failure            2 s
+``gate.main``      pass, 197,412 checks, no failure           188 s
+``gate.reset``     pass, 62,002 checks, no failure            1 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and
