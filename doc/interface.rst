@@ -1181,7 +1181,8 @@ Ordering rules
 ~~~~~~~~~~~~~~
 
 The rules below settle the cases where ports, steps and exclusions meet.
-They were checked on the Murphi models of the log (``make model``).
+They were checked on the Murphi models of the log (``make model``), except
+the age of the last released record, which the models leave out.
 
 - Records of one port with equal (epoch, time) leave TX first. Records of
   different ports with equal (epoch, time) leave in an order that is not
