@@ -263,8 +263,8 @@ module elt_merger_output
   // A record of the next epoch, from a port that reached the step before the PHC, waits
   // for the PHC to apply it. The entry after one marked at_last waits a cycle, so that it
   // compacts against the previous written record, which then holds the time written.
-  // Taking at_last into the compaction's base select let synthesis share the two
-  // compactions, and the path missed the core clock.
+  // We wait rather than take at_last into the compaction's base select, because
+  // synthesis then shares the two compactions and the path misses the core clock.
   assign look_ready = look_present && !ref_changed && settle_q == '0 &&
                       !(step_pending && look.key.epoch == phc_epoch + 1'b1) &&
                       !(write_take_q && head_at_last);

@@ -111,11 +111,11 @@ module elt_merger_writer
   logic write_rx_mark;
   logic tx_busy;
 
-  // An RX event that has waited two cycles goes ahead of TX. Only TX events beyond the
-  // line rate keep the port that long, and without this they could hold it back for as
-  // long as they last. It waits on while the hold is full or a pair arrives, because the
-  // next RX event is a frame away, while a TX event would be dropped at once. Judging the
-  // hold alone keeps the new TX events out of the held write.
+  // An RX event that has waited two cycles goes ahead of TX, so TX events in every
+  // cycle cannot hold it back for as long as they last. It waits on while the hold is
+  // full or a pair arrives, because the next RX event is a frame away, while a TX event
+  // would be dropped at once. Judging the hold alone keeps the new TX events out of the
+  // held write.
   logic tx_yield;
 
   // The held TX event and the waiting RX event were taken before any port reset, so they
