@@ -423,9 +423,7 @@ The request takes effect in the cycle after the access phase of the write
 to STEP_SEC_HI or SET_SEC_HI. T is the PHC time of that cycle, the value that
 belongs to the first rising edge after the one that completes the transfer,
 in seconds and nanoseconds (the fraction dropped) plus 2,000 ns. A time
-write subtracts the PHC time of that same cycle. A time write therefore reads,
-once the step has applied, as the written time plus the time elapsed since
-that cycle.
+write subtracts the PHC time of that same cycle.
 
 Only one step is pending at a time. A step or time write requested while one
 is pending is refused and sets ``STATUS.STEP_REFUSED``. When requests meet in
@@ -1400,9 +1398,8 @@ bytes (4 KB to 1 GB) and its read pointer. Pointers are free-running 32-bit
 byte counts, and a pointer's place in the ring is its value modulo the size.
 The ring is full when the producer has issued exactly the ring size beyond
 the read pointer. At most one producer-pointer write-back is outstanding. A
-failed write-back halts the channel like a failed data burst and is sent
-again after the restart. No buffer space is freed while the channel is
-halted. A full ring stalls the engine. The log buffer then fills,
+failed write-back halts the channel like a failed data burst. No buffer
+space is freed while the channel is halted. A full ring stalls the engine. The log buffer then fills,
 and further records are counted into a gap record.
 
 The engine writes INCR bursts of 16-byte beats, at most 64 beats, never
@@ -1825,7 +1822,8 @@ ADDEND_INT also makes the PHC recompute the effective addend.
 After a core reset the rate unit computes the effective addend once, so
 ``PHC_STATUS`` bit 6 reads 1 in a read whose setup phase ends at one of the
 first 81 rising edges of ``clk`` at which ``rst_n`` is high, and 0 from the
-82nd edge on until the rate unit is given new work.
+82nd edge on unless it has been given more work by then (a ``FREQ_ADJ``,
+``ADDEND_INT`` or ``SLEW_OFFSET`` write, or a servo update).
 
 Ports
 ~~~~~
