@@ -635,8 +635,8 @@ TX event, then the RX event, which waits in a register of the writer when
 the port is taken. An RX event written directly when the port is free waits
 at most two cycles at the line rate. An RX event still waiting in its third
 cycle goes ahead of TX. That is rare within the line rate, but without it
-a run of TX events in every cycle kept an RX event in the writer for as
-long as it lasted. It still waits while a TX event is held or a pair
+a run of TX events in every cycle would keep an RX event in the writer for
+as long as it lasts. It still waits while a TX event is held or a pair
 arrives, because a TX event would then be dropped at once, while the
 waiting RX event is lost only if the next one comes, a frame later. The
 rule looks at the hold and not at the new TX events, so that the held
@@ -645,12 +645,11 @@ Decisions can bunch up behind a SOF when their delays after their own SOFs
 differ, so a run of TX events in consecutive cycles is possible well within
 the line rate on average. The held TX event and the waiting RX event are
 still written during a port reset, ahead of the restart, because they were
-taken before it. An RX event that arrived just before a reset, in a cycle
-with a TX write, was otherwise lost, where the old RX writer had written it
-at once. When a stream has been idle for 2 MAC cycles
-and its writer sees no event in its FIFO, the writer adds a watermark with
-the stream's frontier, the lowest time it can still produce. Watermarks
-never go behind waiting events, because such a watermark cannot be used
+taken before it. An RX event that arrives just before a reset, in a cycle
+with a TX write, is therefore not lost. When a stream has been idle for 2
+MAC cycles and its writer sees no event in its FIFO, the writer adds a
+watermark with the stream's frontier, the lowest time it can still
+produce. Watermarks never go behind waiting events, because such a watermark cannot be used
 early, and at full load it would only take space from events. Marks alone
 are fine, since the reader takes them at once, so we count the marks written
 since the last event and compare that with the FIFO level the writer sees.

@@ -20,7 +20,7 @@ After release 1.0 entry storage moved into register files and the latency
 histograms were added in an extended build. A reading of that plan found
 rows 43 to 51, rows 52 to 54 came from the trim range's limits, row 55 from a
 merger unit test in Verilator, and row 56 from an assertion in a top-level
-test. Rows 61 to 63 came from runs of the released block against the
+test. Rows 61 to 69 came from runs of the released block against the
 specification.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names

@@ -68,14 +68,14 @@ its own event writers and FIFOs in the merger, taken from the parts run.
 The parts run counts cells only. Its timing is not judged, because with
 every submodule kept apart no logic moves across a boundary, and paths
 that cross one are slower than in the unit's own synthesis. For example,
-the PHC's carry into the step unit's landing registers shows -159.5 ps there
-on commit c1e43a0, while the laid-out PHC meets it with its setup slack
-given below.
+the PHC's carry into the step unit's landing registers shows -159.5 ps in
+the parts run of ``make synth`` on commit c1e43a0, while the laid-out PHC
+meets it with its setup slack given below.
 
 Layout
 ------
 
-The default build is about 67,000 cells, more than the 40,000 up to which we
+The default build is about 51,000 cells, more than the 40,000 up to which we
 lay out a block whole, so we lay it out one unit at a time.
 Every unit uses the same configuration (``syn/config.mk``) and the same
 constraints (``syn/elt_tsu.sdc``), with only ``UNIT`` changed. The units are
@@ -329,7 +329,7 @@ Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  B
 ``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
 ========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 
-Recovery and removal of the core reset, which each unit now takes from the
+Recovery and removal of the core reset, which each unit takes from the
 core reset synchronizer as an input timed against ``clk``, are met at both
 corners:
 
@@ -345,12 +345,6 @@ Unit                      WC recovery  WC removal  BC recovery  BC removal
 ``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
 ``elt_merger``            1,295.1      27.4        1,514.0      54.0
 ========================  ===========  ==========  ===========  ==========
-
-Against the layout of the round before (commits 31b0eb2 and 1f1059b), the
-hold columns now include removal. The PHC's setup slack went from 156.0 to 132.5 ps and the
-port time core's WC hold slack from 47.4 to 26.0 ps, both units having
-changed, and the merger grew from 17,684 to 17,748 cells with the stream
-bases, the age of the last released key and the writer's mends.
 
 Every equivalence check was decided, the merger's in about 90 s and each of
 the others in under 20 s, with the register files of ``elt_regs``,

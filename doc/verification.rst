@@ -106,52 +106,32 @@ run with ``-o build/vtest/obj/top.default/built``. Results go to
 ``build/vtest``.
 
 Every unit test and every top-level test of ``dv/top/cover_tests.txt`` runs in
-Verilator under ``make coverage``. ``port_time.default``, ``port_time.alive``,
-``top.ts_rate_ok`` and ``top.ts_read_race`` used to fail there because of the
-bench constructs described below, and now pass in both simulators.
-``port_time.default`` took 814 s of CPU time in an unoptimized model and
-takes 204 s in the optimized coverage model (``make
-build/cover/port_time.default.result``).
+Verilator under ``make coverage``. ``port_time.default`` takes 204 s in the
+optimized coverage model (``make build/cover/port_time.default.result``) and
+814 s of CPU time in an unoptimized model.
 
-``ref_io.period`` used to fail in Verilator with an offset of 4.5 ns in the
-hold after lock, against a limit of 4 ns. The simulator failed it the same
-way on other seeds (5.19 ns with seed 102 and 5.06 ns with seed 104), each
-time after a lock reached in only 9 samples. The test scaled the gains to its
-64 us period but kept the lock threshold of the 100 us example, so the servo
-could report lock while the loop was still settling. The test now scales the
-threshold with the period, and seeds 1 to 30 in Verilator and 101 to 106 in
-the simulator hold under 2 ns.
+The two simulators draw different random streams from the same seed, so a
+bench must hold for every stream, not for the one its seed gives in one
+simulator. ``ref_io.period`` scales the servo's lock threshold with its
+64 us period, because with the threshold of the 100 us example the servo
+can report lock after 9 samples while the loop is still settling, and the
+hold after lock then reaches 5.2 ns against the test's 4 ns. With the
+scaled threshold seeds 1 to 30 in Verilator and 101 to 106 in the simulator
+hold under 2 ns. ``rx_stamp.time_cleared`` resets the unit a few cycles
+after every time it sets local time, so that a frame that begins in the
+last cycle before local time is set again, with its PTP event still
+pending, comes up in every run. Local time is cleared on the event writer's
+own reset edge, and the bench expects the RX frontier to follow it.
+``top.rx_reset_edges`` resets port 3 14 times, also against the commit of a
+port-only step plan for that port, and checks that the port is acquired
+again within 300 us. It passes in Verilator on its own seed and in the
+simulator on seeds 48 and 205 (``top.rx_reset_edges_205``).
 
-``rx_stamp.time_cleared`` used to fail in Verilator with an RX frontier near
-zero (epoch 0, second 0, 360 ns) at 226.7 us, while local time was in epoch
-3. It was no race. The two simulators draw different random streams from the
-same seed, and the simulator failed the same way on 8 of seeds 1 to 20. In
-each failure a frame began in the last cycle before local time was set again,
-its PTP event was still pending, and the next reset cleared local time a few
-cycles later. The held frontier then kept that frame's SOF stamp, which the
-specification allowed, but the bench expected it at or below local time. The
-bench was fixed, and it now also resets a few cycles after every time it sets
-local time, so that the case comes up in every run. Local time is now
-cleared on the event writer's own reset edge and the RX stamp unit keeps no
-held frontier, so the bench expects the frontier to follow local time. The
-test passes in both simulators.
+Results in Verilator
+~~~~~~~~~~~~~~~~~~~~
 
-``top.rx_reset_edges`` failed in Verilator because port 3 was not acquired
-again within 300 us after its 14 resets, and the simulator failed it the same
-way on seed 205. A port reset that met the commit of a port-only step plan
-for that port left the step planner busy for good. With the planner fixed,
-the test passes in Verilator on its own seed and in the simulator on seeds 48
-and 205 (``top.rx_reset_edges_205``).
-
-Results on the current RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The runs below were taken with ``make vtest`` on the RTL of commit 1f1059b,
-which is the RTL of this release, and its benches. Later commits changed
-only benches and documents: the PHC bench's checks of the ramp and one
-constant of the top-level PHC model (the delay a slew gives a ramp step, 78
-to 79 cycles), which the top-level tests of the frequency word and the
-ramp passed with in the simulator. The machine was shared
+The runs below were taken with ``make vtest`` on the RTL of commit 1f1059b
+and its benches. The machine was shared
 with the CI run for most of the time, with a load between 8 and 45 on
 eight cores, so wall-clock times are up to three times the CPU times that
 Verilator reports.
@@ -291,11 +271,13 @@ Test                            Build     Result  Wall (s)  CPU (s)
 ``probe_enable_burst_early``    minimal   pass         160      159
 ==============================  ========  ======  ========  =======
 
-The tests added with the mends of the next round, and the unit tests whose
-benches changed with them, were run the same way on the RTL of commit
-4f2f656 (``make build/vtest/NAME.result``). Of the other tests, only the
-unit tests and the top-level tests of ``dv/top/cover_tests.txt`` ran in
-Verilator on this round's RTL, in the coverage run.
+The tests added after that run, and the PHC unit test whose bench changed
+with them, were run the same way on the RTL of commit 4f2f656 (``make
+build/vtest/NAME.result``), and ``top.lock_restart`` and
+``merger_writer.decision_run_rx`` on the RTL of commit c1e43a0, which
+changed the event writer. Of the other tests, only the unit tests and the
+top-level tests of ``dv/top/cover_tests.txt`` ran in Verilator on the later
+RTL, in ``make coverage``.
 
 ====================================  ========  ======  ========
 Test                                  Build     Result  Wall (s)
@@ -305,7 +287,7 @@ Test                                  Build     Result  Wall (s)
 ``top.reset_watermarks_597_minimal``  minimal   pass          61
 ``top.idle_inclusion``                default   pass          51
 ``top.writer_rx_loss``                default   pass          65
-``top.lock_restart``                  default   fail          74
+``top.lock_restart``                  default   pass          73
 ``top.slew_reversals_up``             default   pass         262
 ``top.slew_reversals_down``           default   pass         254
 ``top.slew_reversals_minimal``        minimal   pass          85
@@ -316,20 +298,13 @@ Test                                  Build     Result  Wall (s)
 ``merger.idle_gap_early_1200ms``      default   pass           1
 ``merger.idle_gap_1700ms``            default   pass           1
 ``merger_writer.rx_loss_tx_mark``     default   pass           0
+``merger_writer.decision_run_rx``     default   pass           0
 ``port_time.lock_stop``               default   pass           5
 ``port_time.windup``                  default   pass          17
 ``phc``                               default   pass          98
 ====================================  ========  ======  ========
 
-On that RTL ``top.lock_restart`` failed in Verilator, while it passed in
-the simulator. One decision of port 0, in a run of decisions in four
-consecutive cycles with an RX event waiting beside them, was dropped and
-counted by the event writer with its TX FIFO a third full. The writer now
-keeps a waiting RX event behind a held TX event (the specification's
-Writer section), and on the RTL of commit c1e43a0 the test passes in
-Verilator (73 s) as well as in the simulator, with no event of a running
-port lost. The writer's new unit test ``merger_writer.decision_run_rx``
-passes in both.
+Both pass in the simulator as well.
 
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
