@@ -1139,9 +1139,23 @@
   // to the new word.
   localparam real FreqEdgeSettleNs = 25_000.0;
 
+  // Addend base written past its bound, then the host word with every bit
+  // set, in the direction given. Both must read back at their bounds.
+  task automatic set_rate_bounds(string tag, int sign, output bit [31:0] word);
+    bit [31:0] value;
+    write_reg(RegAddendFrac, sign > 0 ? 32'hFFFF_FFFF : 32'h0000_0000);
+    write_reg(RegAddendInt, sign > 0 ? 32'hFF : 32'h0);
+    read_reg(RegAddendInt, value);
+    check(value == AddendBaseIntBound, $sformatf("%s: ADDEND_INT reads %0d", tag, value));
+    wait_ns(1000.0);
+    follow_servo_word(32'h0);
+    write_reg(RegFreqAdj, sign > 0 ? 32'h7FFF_FFFF : 32'h8000_0000);
+    read_reg(RegFreqAdj, word);
+    check(int'(word) == sign * FreqAdjBound, $sformatf("%s: FREQ_ADJ reads %0d", tag, int'(word)));
+  endtask
+
   task automatic test_freq_edge(string tag, int sign, real settle_ns);
     bit [31:0] word;
-    bit [31:0] value;
     speculative_pct = 100;
     for (int p = 0; p < NumPorts; p++) begin
       set_port_clock(p, (p % 2 == 0) ? 100.0 : -100.0, (p < 2) ? 0.0 : ((p % 2 == 0) ? 0.3 : -0.3));
@@ -1153,16 +1167,7 @@
     clear_status(32'(1) << StatusPortUnlocked);
     trim_worst_anchor_ns = 0.0;
 
-    // Base past its bound, then the host word with every bit set
-    write_reg(RegAddendFrac, sign > 0 ? 32'hFFFF_FFFF : 32'h0000_0000);
-    write_reg(RegAddendInt, sign > 0 ? 32'hFF : 32'h0);
-    read_reg(RegAddendInt, value);
-    check(value == AddendBaseIntBound, $sformatf("%s: ADDEND_INT reads %0d", tag, value));
-    wait_ns(1000.0);
-    follow_servo_word(32'h0);
-    write_reg(RegFreqAdj, sign > 0 ? 32'h7FFF_FFFF : 32'h8000_0000);
-    read_reg(RegFreqAdj, word);
-    check(int'(word) == sign * FreqAdjBound, $sformatf("%s: FREQ_ADJ reads %0d", tag, int'(word)));
+    set_rate_bounds(tag, sign, word);
     if (settle_ns > 0.0) begin
       wait_ns(1000.0);
       follow_servo_word(word);

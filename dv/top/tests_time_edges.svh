@@ -257,16 +257,7 @@
     clear_status(32'(1) << StatusPortUnlocked);
     trim_worst_anchor_ns = 0.0;
 
-    // Base and host word at their bounds
-    write_reg(RegAddendFrac, sign > 0 ? 32'hFFFF_FFFF : 32'h0000_0000);
-    write_reg(RegAddendInt, sign > 0 ? 32'hFF : 32'h0);
-    read_reg(RegAddendInt, value);
-    check(value == AddendBaseIntBound, $sformatf("%s: ADDEND_INT reads %0d", tag, value));
-    wait_ns(1000.0);
-    follow_servo_word(32'h0);
-    write_reg(RegFreqAdj, sign > 0 ? 32'h7FFF_FFFF : 32'h8000_0000);
-    read_reg(RegFreqAdj, word);
-    check(int'(word) == sign * FreqAdjBound, $sformatf("%s: FREQ_ADJ reads %0d", tag, int'(word)));
+    set_rate_bounds(tag, sign, word);
     wait_ns(1000.0);
     follow_servo_word(word);
     wait_ns(FreqEdgeSettleNs);
