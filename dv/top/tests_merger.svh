@@ -268,6 +268,8 @@
       incl_count = count_records(KindIncl, port, stream, log_mark, log_end);
       figure($sformatf("%s.port%0d_stream%0d_exclusions", tag, port, stream), $sformatf(
              "%0d", excl_count));
+      figure($sformatf("%s.port%0d_stream%0d_inclusions", tag, port, stream), $sformatf(
+             "%0d", incl_count));
       check(stream == 0 ? (excl_count == 1 && incl_count == 1) : (excl_count == 0 && incl_count == 0),
             $sformatf(
             "%s: port %0d stream %0d has %0d exclusion and %0d inclusion records",
