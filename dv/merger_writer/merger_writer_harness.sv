@@ -25,6 +25,7 @@ module merger_writer_harness
     elt_capture_t stamp;
     logic [EntryPayloadWidth-1:0] payload;
     bit two_step;
+    bit after_reset;
   } event_t;
 
   // Clock and resets
@@ -105,6 +106,7 @@ module merger_writer_harness
   longint      loss_reported[2] = '{0, 0};
   longint      events_written[2] = '{0, 0};
   bit          restart_due[2] = '{1'b1, 1'b1};
+  int unsigned carried[2] = '{0, 0};
   int unsigned rx_wait_worst = 0;
   int unsigned rx_waiting = 0;
   bit          rx_in_writer = 1'b0;
@@ -142,7 +144,6 @@ module merger_writer_harness
           loss_reported[s] += longint'(wr_data.capture[EntryLossWidth-1:0]);
         end
         default: begin
-          check(!restart_due[s], $sformatf("stream %0d event before its restart", s));
           while (offered[s].size() != 0 &&
                  !(offered[s][0].stamp == wr_data.capture &&
                    same_payload(s, offered[s][0].payload, wr_data.payload))) begin
@@ -151,6 +152,15 @@ module merger_writer_harness
           end
           check(offered[s].size() != 0,
                 $sformatf("stream %0d event written that was not offered or out of order", s));
+
+          // Between a reset and the restart only the event that the writer held or kept
+          // waiting when the reset came may be written, during the reset or after it if
+          // the FIFO was full
+          if ((in_reset || restart_due[s]) && offered[s].size() != 0) begin
+            check(!offered[s][0].after_reset && carried[s] == 0, $sformatf(
+                  "stream %0d event taken in or after a reset written before its restart", s));
+            carried[s]++;
+          end
           if (offered[s].size() != 0) void'(offered[s].pop_front());
           events_written[s]++;
           if (s == 1) begin
@@ -168,6 +178,7 @@ module merger_writer_harness
     event_t item;
     if (rx_in_writer) rx_waiting++;
     if (port_reset) begin
+      if (!in_reset) carried = '{0, 0};
       in_reset = 1'b1;
     end else if (in_reset) begin
       restart_due = '{1'b1, 1'b1};
@@ -176,16 +187,18 @@ module merger_writer_harness
     if (rst_n) begin
       for (int lane = 0; lane < 2; lane++) begin
         if (tx_valid[lane]) begin
-          item.stamp    = tx_stamp[lane];
-          item.payload  = EntryPayloadWidth'(tx_payload[lane]);
-          item.two_step = tx_payload[lane].two_step;
+          item.stamp       = tx_stamp[lane];
+          item.payload     = EntryPayloadWidth'(tx_payload[lane]);
+          item.two_step    = tx_payload[lane].two_step;
+          item.after_reset = in_reset || restart_due[0];
           offered[0].push_back(item);
         end
       end
       if (rx_valid) begin
-        item.stamp    = rx_stamp;
-        item.payload  = EntryPayloadWidth'(rx_payload);
-        item.two_step = 1'b0;
+        item.stamp       = rx_stamp;
+        item.payload     = EntryPayloadWidth'(rx_payload);
+        item.two_step    = 1'b0;
+        item.after_reset = in_reset || restart_due[1];
         offered[1].push_back(item);
         rx_in_writer = 1'b1;
         rx_waiting   = 0;
