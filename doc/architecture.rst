@@ -644,8 +644,8 @@ write stays off the TX valid bits, which reach every write select.
 Decisions can bunch up behind a SOF when their delays after their own SOFs
 differ, so a run of TX events in consecutive cycles is possible well within
 the line rate on average. The held TX event and the waiting RX event are
-still written during a port reset, ahead of the restart, because they were
-taken before it. An RX event that arrives just before a reset, in a cycle
+still written ahead of the restart, during a port reset or after it if the
+FIFO is full until then, because they were taken before it. An RX event that arrives just before a reset, in a cycle
 with a TX write, is therefore not lost. When a stream has been idle for 2
 MAC cycles and its writer sees no event in its FIFO, the writer adds a
 watermark with the stream's frontier, the lowest time it can still

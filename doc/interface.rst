@@ -1047,7 +1047,8 @@ event is also dropped and counted when its stream's FIFO is full as the
 writer sees it, and when the port is in reset or its writer is stopped by
 a restart of the port's time logic. The held TX event and the
 waiting RX event were taken before the reset, so they are still written
-while the port is in reset, ahead of their stream's restart. Two-step
+ahead of their stream's restart, during the reset or, if the FIFO is full
+until then, after it. Two-step
 captures are dropped without a count. No event is lost while the FIFO has
 room and a stream's events arrive at the line rate (a SOF and a decision
 per frame of 10.5 port cycles, and an RX event per frame at most).

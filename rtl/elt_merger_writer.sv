@@ -119,7 +119,7 @@ module elt_merger_writer
   logic tx_yield;
 
   // The held TX event and the waiting RX event were taken before any port reset, so they
-  // are still written while the port is in reset, ahead of their stream's restart.
+  // are still written ahead of their stream's restart, in the reset or after it.
   assign write_held = !wr_full[StreamTx] && !tx_yield && held_valid_q;
   assign write_tx_restart = room[StreamTx] && !tx_yield && restart_q[StreamTx] && !held_valid_q;
   assign write_first = room[StreamTx] && !tx_yield && !restart_q[StreamTx] && !held_valid_q &&
