@@ -220,8 +220,10 @@ Everything else passes unchanged: other EtherTypes, VLAN-tagged frames (0x8100
 at byte 12), IPv4 with options (IHL other than 5), other protocols and ports,
 other messageTypes and versions, and frames that started while the port was
 disabled, during a core reset or before local time was valid. A two-step Sync
-over UDP loses only its checksum. A frame that ends early is rewritten in the
-bytes it has.
+over UDP loses only its checksum. Whether a byte is rewritten depends only on
+bytes that the frame has, so a frame that ends before its versionPTP byte is
+no Sync and passes unchanged. A Sync that ends early is rewritten in the bytes
+it has.
 
 For example, a one-step Sync over Ethernet II with SOF stamp 1,700,000,000 s
 123,456,789 ns and 5/16 ns leaves with bytes 22 to 29 set to

@@ -61,7 +61,10 @@ module elt_one_step
   assign beat = tx_in.tvalid && tx_ready;
   assign sof = beat && beat_q == '0;
 
-  // Beat count and match flags
+  // Beat count and match flags. A flag is only used in a later beat of its
+  // frame, so it is only used when read from a full beat. A decision made
+  // within a beat checks tkeep of the lanes it reads, because the last beat
+  // can end before them.
   logic match_q;
   logic udp_q;
   logic stamped_q;
@@ -176,7 +179,7 @@ module elt_one_step
       if (!udp_q) begin
         case (beat_q)
           beat_t'(2): begin
-            if (!in_bytes[4][TwoStepBit]) begin
+            if (tx_in.tkeep[4] && !in_bytes[4][TwoStepBit]) begin
               patch_lanes = 8'hC0;
             end
           end
@@ -203,12 +206,13 @@ module elt_one_step
       end else begin
         case (beat_q)
           beat_t'(5): begin
-            if (in_bytes[2][3:0] == MessageSync && in_bytes[3][3:0] == VersionPtp) begin
+            if (&tx_in.tkeep[3:2] && in_bytes[2][3:0] == MessageSync &&
+                in_bytes[3][3:0] == VersionPtp) begin
               patch_lanes = 8'h03;
             end
           end
           beat_t'(6): begin
-            if (!in_bytes[0][TwoStepBit]) begin
+            if (tx_in.tkeep[0] && !in_bytes[0][TwoStepBit]) begin
               patch_lanes = 8'hFC;
             end
           end

@@ -107,9 +107,30 @@ module tb_one_step;
   int unset_time_syncs;
   int time_changes_in_frame;
 
+  // Frames that end within the match bytes, by encapsulation (0 Ethernet II, 1 UDP)
+  bit short_ends;
+  bit short_frame;
+  bit exact_frame;
+  int short_no_sync[2];
+  int short_no_sync_stalled[2];
+  int short_syncs[2];
+  int short_syncs_stalled[2];
+  int exact_frames;
+  int exact_stalled;
+  int held_beats;
+
   function automatic string hex(byte_q_t bytes);
     string text = "";
     foreach (bytes[i]) text = {text, $sformatf("%02x", bytes[i])};
+    return text;
+  endfunction
+
+  function automatic string changed_bytes(byte_q_t sent, byte_q_t seen);
+    string text = "";
+    foreach (sent[i]) begin
+      if (i < seen.size() && seen[i] != sent[i])
+        text = {text, $sformatf(" byte %0d %02x became %02x", i, sent[i], seen[i])};
+    end
     return text;
   endfunction
 
@@ -121,6 +142,7 @@ module tb_one_step;
   int          beat_total;
   bit          stalled_on      [MaxBeats];
   bit          bubble_before   [MaxBeats];
+  byte_q_t     null_fill;
 
   // Frame seen at the MAC
   bit          mac_in_frame;
@@ -135,6 +157,10 @@ module tb_one_step;
   int          mac_beat;
   bit          after_reset;
   bit          mac_after_reset;
+  elt_axis_tx_t last_sent;
+  elt_axis_tx_t last_seen;
+  elt_axis_tx_t held;
+  bit          holding;
 
   // Stimulus settings
   int          segment;
@@ -167,14 +193,54 @@ module tb_one_step;
     beat        = '0;
     beat.tvalid = 1'b1;
     {beat.tkeep, beat.tdata} = frame_beat(frame, index);
+    for (int lane = 0; lane < 8; lane++) begin
+      int past;
+      past = 8 * index + lane - frame.size();
+      if (past >= 0 && past < null_fill.size()) beat.tdata[8*lane+:8] = null_fill[past];
+    end
     beat.tlast = index == beat_total - 1;
     beat.tuser = {1'($urandom), 1'($urandom), 32'($urandom)};
     return beat;
   endfunction
 
+  // A one-step Sync cut within or just past its match bytes. The null lanes
+  // of the last beat carry the rest of the Sync, so an engine that reads
+  // them would take the frame for a Sync.
+  function automatic void new_short_frame();
+    byte_q_t whole;
+    bit      udp;
+    int      length;
+    udp = 1'($urandom_range(1));
+    spec = '{kind: udp ? FrameUdp : FrameEthernet, msg_type: 0, version: 2, two_step: 0,
+             length: 128};
+    whole = make_frame(spec);
+    exact_frame = udp && $urandom_range(7) == 0;
+    if (exact_frame) begin
+      length    = 41;
+      whole[40] = 8'h3C;
+      null_fill = '{8'hBE, 8'hB0, 8'h22, 8'h32, 8'h9E, 8'hF9, 8'h5A};
+    end else begin
+      // Mostly ends before the Sync is known, else anywhere in its fields
+      if ($urandom_range(9) < 7) length = udp ? $urandom_range(36, 43) : $urandom_range(10, 21);
+      else length = udp ? $urandom_range(44, 86) : $urandom_range(22, 58);
+      if ($urandom_range(4) == 0) length = $urandom_range(9, udp ? 43 : 15);
+      for (int i = length; i < whole.size(); i++) null_fill.push_back(whole[i]);
+    end
+    spec.length = length;
+    frame = whole[0:length-1];
+    short_frame = 1'b1;
+  endfunction
+
   function automatic void new_frame();
-    spec = random_frame_spec(32, 1'b0);
-    frame = make_frame(spec);
+    null_fill.delete();
+    short_frame = 1'b0;
+    exact_frame = 1'b0;
+    if (short_ends && $urandom_range(99) < 40) begin
+      new_short_frame();
+    end else begin
+      spec  = random_frame_spec(32, 1'b0);
+      frame = make_frame(spec);
+    end
     beat_total = (frame.size() + 7) / 8;
     beat_index = 0;
     frame_active = 1'b1;
@@ -221,6 +287,31 @@ module tb_one_step;
     frames_checked++;
     kind_seen[spec.kind]++;
     if (mac_after_reset) first_cycle_frames++;
+
+    // Short frames: a frame without its versionPTP byte is no Sync
+    if (short_frame) begin
+      int udp_index;
+      bit stalled_last;
+      udp_index = spec.kind == FrameUdp;
+      stalled_last = stalled_on[beat_total-1];
+      if (frame.size() <= (udp_index ? UdpPtpOffset : EthernetPtpOffset) + 1) begin
+        check(mac_bytes == frame, $sformatf(
+              "%s frame of %0d bytes ends before versionPTP but changed:%s\n  last beat %016h keep %02h, seen %016h",
+              udp_index ? "UDP" : "Ethernet II", frame.size(), changed_bytes(frame, mac_bytes),
+              last_sent.tdata, last_sent.tkeep, last_seen.tdata));
+        if (mac_stamped) begin
+          short_no_sync[udp_index]++;
+          if (stalled_last) short_no_sync_stalled[udp_index]++;
+        end
+      end else if (mac_stamped) begin
+        short_syncs[udp_index]++;
+        if (stalled_last) short_syncs_stalled[udp_index]++;
+      end
+      if (exact_frame && mac_stamped) begin
+        exact_frames++;
+        if (stalled_last) exact_stalled++;
+      end
+    end
 
     ptp = view(frame);
     if (spec.kind inside {FrameEthernet, FrameUdp} && mac_stamped) begin
@@ -280,7 +371,22 @@ module tb_one_step;
       end
       mac_in_frame = 1'b0;
       mac_bytes.delete();
+      holding = 1'b0;
     end else begin
+      // A beat held by the MAC keeps its bytes. Null lanes are not judged.
+      if (holding) begin
+        bit same;
+        same = tx_mac.tvalid && tx_mac.tkeep == held.tkeep && tx_mac.tlast == held.tlast;
+        for (int lane = 0; lane < 8; lane++) begin
+          if (held.tkeep[lane] && tx_mac.tdata[8*lane+:8] != held.tdata[8*lane+:8]) same = 1'b0;
+        end
+        check(same, $sformatf("held beat changed from %016h keep %02h to %016h keep %02h",
+                              held.tdata, held.tkeep, tx_mac.tdata, tx_mac.tkeep));
+        held_beats++;
+      end
+      holding = tx_mac.tvalid && !tx_mac_ready;
+      held = tx_mac;
+
       handshake = tx_mac.tvalid && tx_mac_ready;
       if (handshake) begin
         if (!mac_in_frame) begin
@@ -318,7 +424,11 @@ module tb_one_step;
         for (int lane = 0; lane < 8; lane++) begin
           if (tx_mac.tkeep[lane]) mac_bytes.push_back(tx_mac.tdata[8*lane+:8]);
         end
-        if (tx_mac.tlast) frame_done();
+        if (tx_mac.tlast) begin
+          last_sent = tx_open;
+          last_seen = tx_mac;
+          frame_done();
+        end
         mac_in_frame = !tx_mac.tlast;
       end
     end
@@ -448,6 +558,7 @@ module tb_one_step;
     step_at       = -1;
     segment       = 0;
     segment_cycle = 0;
+    short_ends    = $test$plusargs("short_ends");
     #1;
     port_rst_n = 1'b0;
     core_rst_n = 1'b0;
@@ -492,6 +603,26 @@ module tb_one_step;
     $display("%0d rollovers in frame, %0d by egress, %0d 1,024 s wraps, %0d resets",
              rollover_in_frame, egress_rollover, wrap_crossed, reset_pulses);
     check(steps_in_frame > 0, "no step while a frame was in flight");
+    check(held_beats > 100, $sformatf("only %0d beats held by the MAC", held_beats));
+    if (short_ends) begin
+      for (int u = 0; u < 2; u++) begin
+        check(short_no_sync[u] > 10 && short_no_sync_stalled[u] > 0, $sformatf(
+              "%0d stamped %s frames ended before versionPTP, %0d stalled on the last beat",
+              short_no_sync[u], u ? "UDP" : "Ethernet II", short_no_sync_stalled[u]));
+        check(short_syncs[u] > 10 && short_syncs_stalled[u] > 0, $sformatf(
+              "%0d stamped %s Syncs ended early, %0d stalled on the last beat", short_syncs[u],
+              u ? "UDP" : "Ethernet II", short_syncs_stalled[u]));
+      end
+      check(exact_frames > 0 && exact_stalled > 0, $sformatf(
+            "%0d stamped 41-byte frames with a Sync in the null lanes, %0d stalled on the last beat",
+            exact_frames, exact_stalled));
+      $display("ended before versionPTP (all/last beat stalled): %0d/%0d Ethernet II, %0d/%0d UDP",
+               short_no_sync[0], short_no_sync_stalled[0], short_no_sync[1],
+               short_no_sync_stalled[1]);
+      $display("Syncs ended early: %0d/%0d Ethernet II, %0d/%0d UDP, 41-byte case %0d/%0d",
+               short_syncs[0], short_syncs_stalled[0], short_syncs[1], short_syncs_stalled[1],
+               exact_frames, exact_stalled);
+    end
     $display("%0d one-step Syncs before local time was set, %0d changes inside a frame",
              unset_time_syncs, time_changes_in_frame);
     $display("%0d steps, %0d in a frame", steps, steps_in_frame);

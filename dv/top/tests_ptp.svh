@@ -2,8 +2,8 @@
 
   function automatic bit ptp_test(string name);
     return name inside {"onestep", "onestep_stall", "onestep_rollover", "onestep_disable",
-                        "rx_stamps", "rx_short", "audit_rx", "rx_flood", "ptp_resets",
-                        "ptp_core_reset"};
+                        "onestep_short", "rx_stamps", "rx_short", "audit_rx", "rx_flood",
+                        "ptp_resets", "ptp_core_reset"};
   endfunction
 
   // The TX stream passes in the same cycle, and ready is the MAC's ready,
@@ -248,6 +248,112 @@
     report_rx("onestep_disable");
     figure("onestep_disable.tx_frames_of_disabled_port", $sformatf("%0d", ptp.unstamped_frames));
     figure("onestep_disable.rx_frames_of_disabled_port", $sformatf("%0d", ptp.rx_unstamped_frames));
+  endtask
+
+  // A UDP frame that ends at byte 40, with the rest of a one-step Sync in
+  // the null lanes of its last beat. The frame is no Sync, because it ends
+  // before versionPTP, so it must pass unchanged. It is sent on port 0 by
+  // forcing the order engine's output, which the engine still records as
+  // the client side.
+  localparam bit [63:0] ShortEndLastBeat = 64'h5af99e3222b0be3c;
+  elt_axis_tx_t short_end_beat;
+
+  task automatic send_short_end_frame(int round, output bit stalled_last);
+    tb_ptp_recipe_t recipe;
+    bit [7:0]       bytes      [$];
+    bit [63:0]      data       [6];
+    elt_tx_user_t   user;
+    int             index;
+    bit             paused;
+
+    // Frame of 41 bytes, then the last beat as the client drives it
+    recipe = base_recipe(EncapUdp, PtpSync, 16'h5E00 + round);
+    recipe.truncate_to = 41;
+    ptp_build(recipe, 0, bytes);
+    bytes[40] = 8'h3C;
+    check(bytes.size() == 41 && bytes_be(bytes, 12, 2) == 16'h0800 && bytes[14] == 8'h45 &&
+          bytes[23] == 8'h11 && bytes_be(bytes, 36, 2) == 16'h013F, $sformatf(
+          "41-byte UDP frame built with %0d bytes", bytes.size()));
+    foreach (data[i]) begin
+      data[i] = '0;
+      for (int b = 0; b < 8; b++) if (8 * i + b < 41) data[i][8*b+:8] = bytes[8*i+b];
+    end
+    data[5] = ShortEndLastBeat;
+    user = '0;
+    user.frame_id = 32'h1E00_0000 | 32'(round + 1);
+
+    // MAC stall before the last beat on odd rounds, a client pause before it
+    // on rounds 2 and 3 of every four
+    tx_stall_beats[0] = round[0] ? 16'h0020 : 16'h0000;
+    stalled_last = 0;
+    paused = 0;
+    index = 0;
+    @(posedge port_clk[0]);
+    forever begin
+      if (index == 5 && round[1] && !paused) begin
+        short_end_beat <= '0;
+        paused = 1;
+      end else begin
+        elt_axis_tx_t beat;
+        beat = '0;
+        beat.tvalid = 1'b1;
+        beat.tdata = data[index];
+        beat.tkeep = (index == 5) ? 8'h01 : 8'hFF;
+        beat.tlast = index == 5;
+        if (index == 0) beat.tuser = user;
+        short_end_beat <= beat;
+      end
+      @(posedge port_clk[0]);
+      if (short_end_beat.tlast && tx_mac[0].tvalid) begin
+        check(tx_mac[0].tkeep == 8'h01 && tx_mac[0].tdata[7:0] == 8'h3C, $sformatf(
+              "port 0 41-byte frame: last beat sent %016h, seen %016h keep %02h (byte 40 %02h)",
+              short_end_beat.tdata, tx_mac[0].tdata, tx_mac[0].tkeep, tx_mac[0].tdata[7:0]));
+      end
+      if (short_end_beat.tvalid && tx_client_ready[0]) begin
+        if (short_end_beat.tlast) break;
+        index++;
+      end else if (short_end_beat.tvalid && short_end_beat.tlast) begin
+        stalled_last = 1;
+      end
+    end
+    short_end_beat <= '0;
+    tx_stall_beats[0] = '0;
+  endtask
+
+  task automatic test_onestep_short();
+    int frames;
+    int stalled;
+    bit stalled_last;
+    speculative_pct = 0;
+    ptp_tx_pct = 100;
+    ptp_tx_mix = TxMixSyncs;
+    for (int p = 0; p < NumPorts; p++) begin
+      ready_low_pct[p] = (p == 0) ? 0 : 10;
+      gap_min[p] = 0;
+      gap_max[p] = 3;
+    end
+    set_rx_ptp(4, 10, 0);
+    bring_up();
+    traffic(~NumPorts'(1), 1);
+    short_end_beat = '0;
+    force g_port[0].u_engine.tx_client = short_end_beat;
+    stalled = 0;
+    for (frames = 0; frames < 8; frames++) begin
+      send_short_end_frame(frames, stalled_last);
+      if (stalled_last) stalled++;
+      repeat (1 + frames % 3) @(posedge port_clk[0]);
+    end
+    @(posedge port_clk[0]);
+    release g_port[0].u_engine.tx_client;
+    wait_ns(2000.0);
+    drain();
+    check(stalled >= frames / 4, $sformatf(
+          "the MAC stalled the last beat in only %0d of %0d short-end frames", stalled, frames));
+    closing_checks(1, "onestep_short");
+    report_figures("onestep_short");
+    report_one_step("onestep_short");
+    figure("onestep_short.port0_frames", $sformatf("%0d", frames));
+    figure("onestep_short.port0_last_beat_stalled", $sformatf("%0d", stalled));
   endtask
 
   // RX sideband and RX PTP records with the port oscillators off nominal
@@ -505,6 +611,14 @@
     wait (test_started);
     if (test_name == "onestep_disable") begin
       test_onestep_disable();
+      test_finished = 1;
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "onestep_short") begin
+      test_onestep_short();
       test_finished = 1;
     end
   end
