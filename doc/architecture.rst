@@ -141,14 +141,24 @@ PHC does. A port then adopts the change between 0.5 marker periods early and
 before. The slew's delay needs an 8-bit counter, a flag that keeps the extra
 out of the addend and one that keeps it out of the rate.
 
-A slew that is replaced, reversed or stopped by a new write ends the same
-way. The rate for the ports drops the extra at once, the PHC keeps taking it
-for 256 more cycles, and only then is the write taken, from the register,
-which still holds the offset. A write in the lead, when the ports have had
-the extra for n cycles and the PHC not at all, starts the PHC's run at once
-for n cycles. The lead counter counts this stop too, so the replacement
-costs one flip-flop. A port then sees a reversal as two slew edges, each
-with the lead, and never has to recover a lag with the trim near its limit.
+A slew that is replaced, reversed or stopped by a new write ends the same way,
+while the new slew starts at once. The rate for the ports drops the old extra
+at once and takes the new one as soon as the rate unit has it, and the PHC
+keeps taking the old extra for 256 more cycles and the new one 256 cycles
+after the ports. A write in the lead, when the ports have had the extra for n
+cycles and the PHC not at all, has the PHC take it for n cycles at once.
+Because the new extra overwrites the rate unit's result while the PHC still
+ends the old slew, the PHC keeps its own copy of the extra it takes and its
+sign (32 flip-flops), and an 8-bit counter times the ending. The remainder is loaded
+from the register, which holds the offset until the next write, in the cycles in
+which the PHC is free. The new slew's computation and lead take over 330
+cycles, so the ending, at most 256, is always over before the new run starts.
+Only one slew is ended at a time. A write in the next slew's lead while one is
+still being ended drops that slew before the PHC takes it. That needs two
+writes within 0.71 us, and it leaves a port off by at most the extras it was
+given of the dropped slew, which its loop takes out. A port sees a reversal as
+two slew edges, each with the lead, and never has to recover a lag with the
+trim near its limit.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks

@@ -440,21 +440,31 @@ consumed. The extra is ``SLEW_RATE`` ppm of the addend base (1 to 500 ppm), so
 time stays monotonic and its rate excess never exceeds 500 ppm. The extra is
 ready within 100 core cycles of the write (one more computation when a
 frequency word is being computed), and time starts to advance by it 256 core
-cycles later, at most 356 core cycles after the write. For the same reason as the ramp, the ports are given the extra
-in those 256 cycles. They lose it again from the first cycle that starts with
-floor(R / 256) at most the extra, where R is the remainder of the offset and
-both are in 2^-32 ns, or, for an extra of 2^24 or more, with R below 1 ns.
+cycles later, at most 356 core cycles after the write. For the same reason as
+the ramp, the ports are given the extra in those 256 cycles. They lose it
+again from the first cycle that starts with floor(R / 256) at most the extra,
+where R is the remainder of the offset and both are in 2^-32 ns, or, for an
+extra of 2^24 or more, with R below 1 ns.
 
-A ``SLEW_OFFSET`` write while the ports already have the extra ends the slew
-in the same order. The ports lose the extra at once, and time keeps advancing
-by it for as many cycles as the ports had it before the write (256 once time
-advances by it), or until its offset is used up. Only then does the write
-take effect as above, with the offset that ``SLEW_OFFSET`` holds at that
-point and the rate that ``SLEW_RATE`` held at the last ``SLEW_OFFSET``
-write. A new slew's extra therefore reaches time at most 612 core cycles
-after the write. A write made while the extra is still being computed takes
-effect at once. The slew active bit of ``PHC_STATUS`` stays set while a
-replaced slew is being ended.
+Every ``SLEW_OFFSET`` write starts its slew at once, with the offset it writes
+and the rate that ``SLEW_RATE`` holds at the write, so the new extra reaches
+time within the 356 core cycles above. A write made while the extra is still
+being computed restarts the computation. A write made after the ports were
+given the old extra also ends the old slew, in the same order as it started.
+The ports lose the old extra at once, and from the write on time advances by
+it for as many cycles as the ports had it before the write (256 once time
+advances by it), or until its offset is used up. The new extra reaches the
+ports once it is computed and time 256 cycles later, so time never advances by
+both extras in one cycle. A write of zero ends the old slew the same way and
+starts none.
+
+Only one replaced slew is ended at a time. A write made while time still
+advances by a replaced slew's extra, after the ports were given the next
+slew's extra, ends that next slew before time advances by it. The ports lose
+its extra at once, and time never takes it. Because the addend is pipelined,
+a write in the last two cycles in which time advances by the replaced extra
+counts as made after them. The slew active bit of ``PHC_STATUS`` stays set
+while a replaced slew is being ended.
 
 Lock
 ~~~~

@@ -114,16 +114,21 @@ module elt_phc
   logic        [       SlewRateWidth-1:0] slew_rate_q;
   logic                                   slew_start;
 
-  // Slew
+  // Slew the ports are given, and slew the PHC takes
   logic                                   slew_wait_q;
   logic                                   slew_lead_q;
-  logic                                   slew_stop_q;
-  logic                                   slew_stop_next;
-  logic                                   slew_apply;
   logic        [       SlewLeadWidth-1:0] slew_lead_count_q;
-  logic                                   slew_run_q;
-  logic                                   slew_last_q;
+  logic                                   slew_lead_done;
   logic                                   slew_negative_q;
+  logic                                   slew_run_q;
+  logic                                   slew_end_q;
+  logic                                   slew_end_lead;
+  logic        [       SlewLeadWidth-1:0] slew_end_count_q;
+  logic                                   slew_last_q;
+  logic                                   slew_keep;
+  logic        [      SlewExtraWidth-1:0] slew_phc_extra_q;
+  logic                                   slew_phc_negative_q;
+  logic                                   slew_remainder_load;
   logic        [     SlewOffsetWidth-1:0] slew_whole_q;
   logic        [           FracWidth-1:0] slew_frac_q;
   logic                                   slew_borrow_q;
@@ -210,17 +215,15 @@ module elt_phc
     end
   end
 
-  // A write during a slew's lead or run is held back while the ports lose
-  // the old extra ahead of the PHC, as they got it ahead at the start. The
-  // PHC keeps the old extra for as many cycles as the ports had it in the
-  // lead, or 256 cycles once it runs, and the write then takes effect. The
-  // register keeps the written offset, so it is read again at that point.
-  assign slew_stop_next = slew_stop_q ? !(&slew_lead_count_q)
-                                      : slew_load && (slew_lead_q || slew_run_q);
-  assign slew_apply     = slew_stop_q ? &slew_lead_count_q
-                                      : slew_load && !slew_lead_q && !slew_run_q;
+  // Every write starts its slew at once. A write after the ports were given
+  // the extra also ends the slew they have, and the PHC keeps that extra for
+  // as many cycles as the ports had it ahead: 256 from the run, or the lead's
+  // cycles so far, taken at once. Only one slew is ended at a time, so a
+  // write in the next slew's lead while one is being ended drops that slew.
+  assign slew_start     = slew_load && (slew_offset != '0);
+  assign slew_lead_done = slew_lead_q && !slew_load && (&slew_lead_count_q);
+  assign slew_end_lead  = slew_load && slew_lead_q && !slew_end_q;
   assign slew_magnitude = slew_offset[SlewOffsetWidth-1] ? -slew_offset : slew_offset;
-  assign slew_start     = slew_apply && (slew_offset != '0);
 
   elt_phc_rate #(
     .SlewRateWidth (SlewRateWidth),
@@ -234,6 +237,7 @@ module elt_phc
     .freq_load  (freq_load),
     .slew_rate  (slew_rate_q),
     .slew_load  (slew_start),
+    .slew_cancel(slew_load && !slew_start),
     .freq_addend(freq_addend),
     .freq_offset(freq_offset),
     .slew_valid (slew_valid),
@@ -247,27 +251,37 @@ module elt_phc
   // same cycle missed the core clock. The last-cycle test runs one cycle
   // ahead, because the remainder after this cycle's extra is at most one
   // extra exactly when the remainder before it is at most two.
-  assign slew_frac_after = {1'b0, slew_frac_q} - (FracWidth + 1)'(slew_extra);
+  assign slew_frac_after = {1'b0, slew_frac_q} - (FracWidth + 1)'(slew_phc_extra_q);
   assign slew_whole_zero = slew_whole_q == SlewOffsetWidth'(slew_borrow_q);
-  assign slew_last_next  = slew_whole_zero && (slew_frac_q <= {slew_extra, 1'b0});
-  assign slew_amount = slew_last_q ? SlewExtraWidth'(slew_frac_q) : slew_extra;
+  assign slew_last_next  = slew_whole_zero && (slew_frac_q <= {slew_phc_extra_q, 1'b0});
+  assign slew_amount = slew_last_q ? SlewExtraWidth'(slew_frac_q) : slew_phc_extra_q;
 
   // The ports lose the extra once floor(R / 256) is at most the extra, R
   // being the remainder, which is for the last 256 extras of the run. An
   // extra of 2^24 or more, from a base far above nominal, makes all of the
   // last nanosecond the tail.
-  assign slew_tail = slew_whole_zero && ((slew_extra >> (FracWidth - SlewLeadWidth)) != '0
-      || slew_frac_q[FracWidth-1:SlewLeadWidth] <= slew_extra[FracWidth-SlewLeadWidth-1:0]);
+  assign slew_tail = slew_whole_zero && ((slew_phc_extra_q >> (FracWidth - SlewLeadWidth)) != '0
+      || slew_frac_q[FracWidth-1:SlewLeadWidth] <= slew_phc_extra_q[FracWidth-SlewLeadWidth-1:0]);
+
+  // A running slew goes on, and one being ended until its count runs out
+  assign slew_keep = slew_run_q || (slew_end_q && !(&slew_end_count_q));
+
+  // The register holds the offset until the next write, so the remainder
+  // takes it in any cycle after which the PHC is free while the ports' slew
+  // is still ahead of it. That includes an ending's last cycle, because a
+  // write in the next cycle can end the ports' slew from its lead.
+  assign slew_remainder_load = (slew_wait_q || slew_lead_q) && !slew_load &&
+                               !(slew_keep && !slew_last_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_rate_q     <= SlewRateWidth'(1);
       slew_wait_q     <= 1'b0;
       slew_lead_q     <= 1'b0;
-      slew_stop_q     <= 1'b0;
-      slew_run_q      <= 1'b0;
-      slew_last_q     <= 1'b0;
       slew_negative_q <= 1'b0;
+      slew_run_q      <= 1'b0;
+      slew_end_q      <= 1'b0;
+      slew_last_q     <= 1'b0;
       slew_bits_q     <= '0;
       slew_sign_q     <= 1'b0;
       slew_hold_q     <= 1'b0;
@@ -277,45 +291,47 @@ module elt_phc
       slew_sign_q <= 1'b0;
       slew_hold_q <= 1'b0;
       slew_told_q <= 1'b0;
-      slew_stop_q <= slew_stop_next;
+
+      // Ports' slew: computed, then led
       if (slew_load) begin
-        slew_rate_q <= slew_rate_clamped;
-      end
-      if (slew_apply) begin
+        slew_rate_q     <= slew_rate_clamped;
+        slew_negative_q <= slew_offset[SlewOffsetWidth-1];
         slew_wait_q     <= slew_start;
         slew_lead_q     <= 1'b0;
-        slew_run_q      <= 1'b0;
-        slew_negative_q <= slew_offset[SlewOffsetWidth-1];
-      end else if (slew_stop_next && slew_lead_q) begin
-        // Stopped in the lead, the PHC runs at once for the lead's cycles so far
-        slew_lead_q <= 1'b0;
-        slew_run_q  <= 1'b1;
-        slew_last_q <= 1'b0;
       end else if (slew_wait_q && slew_valid) begin
         slew_wait_q <= 1'b0;
         slew_lead_q <= 1'b1;
       end else if (slew_lead_q) begin
         // The ports are given the extra 256 cycles before the PHC takes it,
-        // because a port adopts a new trim one to two markers later. The
-        // offset is at least 1 ns and the extra below 1 ns, so the first
-        // cycle of the run is never the last.
+        // because a port adopts a new trim one to two markers later
         slew_hold_q <= 1'b1;
         if (&slew_lead_count_q) begin
           slew_lead_q <= 1'b0;
-          slew_run_q  <= 1'b1;
-          slew_last_q <= 1'b0;
         end
-      end else if (slew_run_q) begin
-        slew_bits_q <= slew_amount ^ {SlewExtraWidth{slew_negative_q}};
-        slew_sign_q <= slew_negative_q;
-        slew_told_q <= slew_tail;
+      end
+
+      // PHC's slew. The offset is at least 1 ns and the extra below 1 ns, so
+      // the first extra of a run or of an ending in the lead is never the last.
+      if (slew_lead_done) begin
+        slew_run_q  <= 1'b1;
+        slew_last_q <= 1'b0;
+      end else if (slew_end_lead) begin
+        slew_end_q  <= 1'b1;
+        slew_last_q <= 1'b0;
+      end else if (slew_keep) begin
+        slew_bits_q <= slew_amount ^ {SlewExtraWidth{slew_phc_negative_q}};
+        slew_sign_q <= slew_phc_negative_q;
+        slew_told_q <= slew_tail || slew_end_q || slew_load;
         slew_last_q <= slew_last_next;
-        if (slew_load || slew_stop_q) begin
-          slew_told_q <= 1'b1;
-        end
         if (slew_last_q) begin
           slew_run_q <= 1'b0;
+          slew_end_q <= 1'b0;
+        end else if (slew_load && slew_run_q) begin
+          slew_run_q <= 1'b0;
+          slew_end_q <= 1'b1;
         end
+      end else begin
+        slew_end_q <= 1'b0;
       end
     end
   end
@@ -323,13 +339,40 @@ module elt_phc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slew_lead_count_q <= '0;
-    end else if (slew_stop_next && !slew_stop_q) begin
-      slew_lead_count_q <= slew_lead_q ? ~slew_lead_count_q : '0;
-    end else if (slew_lead_q || slew_stop_q) begin
+    end else if (slew_lead_q) begin
       slew_lead_count_q <= slew_lead_count_q + 1'b1;
     end else begin
       slew_lead_count_q <= '0;
     end
+  end
+
+  // Ending count: 256 extras from the run, the lead's count from the lead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_end_count_q <= '0;
+    end else if (slew_end_lead) begin
+      slew_end_count_q <= ~slew_lead_count_q;
+    end else if (slew_end_q) begin
+      slew_end_count_q <= slew_end_count_q + 1'b1;
+    end else begin
+      slew_end_count_q <= '0;
+    end
+  end
+
+  // PHC's extra and sign, data only. The new slew's computation overwrites
+  // the rate unit's extra while the PHC still ends the old one.
+  logic slew_phc_clk;
+
+  elt_clock_gate u_slew_phc_gate (
+    .clk        (clk),
+    .enable     (slew_lead_q & ~slew_end_q),
+    .test_enable(1'b0),
+    .gated_clk  (slew_phc_clk)
+  );
+
+  always_ff @(posedge slew_phc_clk) begin
+    slew_phc_extra_q    <= slew_extra;
+    slew_phc_negative_q <= slew_negative_q;
   end
 
   // Slew remainder, data only
@@ -337,13 +380,13 @@ module elt_phc
 
   elt_clock_gate u_slew_left_gate (
     .clk        (clk),
-    .enable     (slew_apply | slew_run_q),
+    .enable     (slew_remainder_load | slew_keep),
     .test_enable(1'b0),
     .gated_clk  (slew_left_clk)
   );
 
   always_ff @(posedge slew_left_clk) begin
-    if (slew_apply) begin
+    if (slew_remainder_load) begin
       slew_whole_q  <= slew_magnitude;
       slew_frac_q   <= '0;
       slew_borrow_q <= 1'b0;
@@ -358,7 +401,7 @@ module elt_phc
     end
   end
 
-  assign slew_active = slew_wait_q || slew_lead_q || slew_run_q || slew_stop_q;
+  assign slew_active = slew_wait_q || slew_lead_q || slew_run_q || slew_end_q;
 
   // Addend and rate offset, one stage after the slew extra. The addend sum
   // is carry-selected at bit SplitLow, because a 40-bit ripple add does not
@@ -671,10 +714,16 @@ module elt_phc
   assert property (@(posedge clk) disable iff (!rst_n)
     ((slew_q < 0 ? -64'(slew_q) : 64'(slew_q)) * 64'(2000)) <= 64'(addend_base));
 
-  // A replaced slew's remaining extras are kept from the ports
-  a_slew_stop_told :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    slew_stop_q && slew_run_q && !slew_apply |=> slew_told_q);
+  // A slew being ended is kept from the ports, and only one slew reaches
+  // the PHC at a time
+  a_slew_end_told :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_end_q && slew_keep |=> slew_told_q);
+
+  a_slew_one_phc :
+  assert property (@(posedge clk) disable iff (!rst_n) !(slew_run_q && slew_end_q));
+
+  a_slew_lead_free :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_lead_done |-> !slew_end_q);
 
   a_step_swap_once :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> step_pending ##1 !swap);

@@ -22,6 +22,7 @@ module elt_phc_rate
   input logic                     freq_load,
   input logic [SlewRateWidth-1:0] slew_rate,
   input logic                     slew_load,
+  input logic                     slew_cancel,
 
   output logic        [   AddendWidth-1:0] freq_addend,
   output logic signed [   AdjustWidth-1:0] freq_offset,
@@ -116,9 +117,12 @@ module elt_phc_rate
   assign ramp_more = ramp_target != ramp_next;
   assign word_next = {ramp_next, freq_adj[RampShift-1:0]};
 
-  // Job selection: a new word first, then a slew, then the ramp's next step
-  assign start = (state_q == StIdle) && (freq_req_q || slew_req_q || ramp_req_q);
+  // Job selection: a new word first, then a slew, then the ramp's next step.
+  // A slew load or cancel holds back a slew job for a cycle, so that the job
+  // takes the new rate or is not run.
   assign start_slew = !freq_req_q && slew_req_q;
+  assign start = (state_q == StIdle) && (freq_req_q || slew_req_q || ramp_req_q) &&
+                 !(start_slew && (slew_load || slew_cancel));
   assign word_wide = FreqWidth'($signed(word_next));
   assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : word_wide;
 
@@ -231,10 +235,11 @@ module elt_phc_rate
   assign freq_done = finish && !job_slew_q;
   assign slew_done = finish && job_slew_q;
 
-  // A frequency load restarts any job, a slew load restarts a slew job. The
-  // new word then lands within one job time, and a slew extra is never taken
-  // from a base that changed under it.
-  assign abort = (state_q != StIdle) && (freq_load || (slew_load && job_slew_q));
+  // A frequency load restarts any job, a slew load restarts a slew job and a
+  // cancel drops it. The new word then lands within one job time, and a slew
+  // extra is never taken from a base that changed under it.
+  assign abort = (state_q != StIdle) &&
+                 (freq_load || ((slew_load || slew_cancel) && job_slew_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,9 +274,9 @@ module elt_phc_rate
       end else if (start && !start_slew) begin
         freq_req_q <= 1'b0;
       end
-      if (slew_load || (abort && job_slew_q)) begin
+      if (slew_load || (abort && job_slew_q && !slew_cancel)) begin
         slew_req_q <= 1'b1;
-      end else if (start && start_slew) begin
+      end else if (slew_cancel || (start && start_slew)) begin
         slew_req_q <= 1'b0;
       end
       if (freq_done && lead_on_q) begin

@@ -448,9 +448,11 @@ package elt_tb_pkg;
     int           word;
     longint       slew_left;
     int           slew_wait;
-    int           slew_stop;
-    longint       slew_next;
+    longint       slew_step;
     longint       slew_rate;
+    longint       replaced_left;
+    int           replaced_cycles;
+    longint       replaced_step;
     int           epoch;
     bit           step_pending;
     bit           step_is_write;
@@ -481,9 +483,11 @@ package elt_tb_pkg;
       word = 0;
       slew_left = 0;
       slew_wait = 0;
-      slew_stop = 0;
-      slew_next = 0;
+      slew_step = 0;
       slew_rate = 100;
+      replaced_left = 0;
+      replaced_cycles = 0;
+      replaced_step = 0;
       epoch = 0;
       step_pending = 0;
       epoch_step.delete();
@@ -528,35 +532,65 @@ package elt_tb_pkg;
       addend_wait = LoadCycles;
     endfunction
 
-    // A slew changes time at most 356 cycles after its write, and we take 338
+    // A slew changes time at most 356 cycles after its write, and we take 338.
+    // The ports then have the extra from 82 cycles after the write, where the
+    // design may take 1 to 100, and that count sets how long a slew replaced
+    // in its lead keeps its extra. The error is a few cycles of the extra.
     localparam int SlewStartCycles = 338;
-
-    // A write during a slew's lead or run takes effect once the PHC has kept
-    // the old extra for as many cycles as the ports had it ahead (256 in the run)
     localparam int SlewLeadCycles = 256;
 
-    function void start_slew();
-      slew_left = slew_next;
+    function longint slew_part(longint left, longint step);
+      if (left > 0) return (left < step) ? left : step;
+      return (-left < step) ? left : -step;
+    endfunction
+
+    // Every write starts its slew at once, at the rate and base of the write
+    function void start_slew(longint offset);
+      slew_left = offset;
       slew_wait = SlewStartCycles;
+      slew_step = longint'($rtoi(real'(addend_base) * real'(slew_rate) * 1.0e-6));
       if (ramping()) addend_wait += SlewJobCycles;
     endfunction
 
+    function bit slew_in_ports();
+      return slew_left != 0 && slew_wait <= SlewLeadCycles;
+    endfunction
+
+    function bit slew_active();
+      return slew_left != 0 || replaced_cycles > 0;
+    endfunction
+
+    // A slew the ports have is ended: time keeps its extra for as many cycles
+    // as the ports had it (256 in its run). While one is being ended, a write
+    // drops the next slew unseen if the ports have that one's extra.
+    function void replace_slew(longint offset);
+      if (slew_in_ports() && replaced_cycles == 0) begin
+        replaced_left = slew_left;
+        replaced_step = slew_step;
+        replaced_cycles = SlewLeadCycles - slew_wait;
+      end
+      start_slew(offset);
+    endfunction
+
+    // The replaced slew ends before the new one reaches time, so at most one
+    // of the two adds to a cycle
     function longint slew_extra();
-      longint step_max;
       longint extra;
-      if (slew_stop > 0) begin
-        slew_stop--;
-        if (slew_stop == 0) start_slew();
+      longint part;
+      extra = 0;
+      if (replaced_cycles > 0) begin
+        extra = slew_part(replaced_left, replaced_step);
+        replaced_left -= extra;
+        replaced_cycles--;
+        if (replaced_left == 0) replaced_cycles = 0;
       end
       if (slew_wait > 0) begin
         slew_wait--;
-        return 0;
+      end else if (slew_left != 0) begin
+        part = slew_part(slew_left, slew_step);
+        slew_left -= part;
+        extra += part;
       end
-      if (slew_left == 0) return 0;
-      step_max = longint'($rtoi(real'(addend_base) * real'(slew_rate) * 1.0e-6));
-      if (slew_left > 0) extra = (slew_left < step_max) ? slew_left : step_max;
-      else extra = (-slew_left < step_max) ? slew_left : -step_max;
-      slew_left -= extra;
       return extra;
     endfunction
 
@@ -644,17 +678,7 @@ package elt_tb_pkg;
         RegFreqAdj: begin
           load_word(int'(regs.mirror_of(RegFreqAdj)));
         end
-        RegSlewOffset: begin
-          slew_next = longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs;
-          if (slew_stop == 0) begin
-            if (slew_left != 0 && slew_wait <= SlewLeadCycles) begin
-              slew_stop = SlewLeadCycles - slew_wait + 1;
-              slew_wait = 0;
-            end else begin
-              start_slew();
-            end
-          end
-        end
+        RegSlewOffset: replace_slew(longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs);
         RegSlewRate: slew_rate = regs.mirror_of(RegSlewRate) & 32'h3FF;
         default: ;
       endcase

@@ -19,10 +19,12 @@ module tb_phc;
   localparam int unsigned RateLimitCycles = 100;
   localparam int unsigned FreqApplyLimit = 6;
   localparam int unsigned SlewLeadCycles = 256;
-  localparam int unsigned SlewStartLimit = 2 * RateLimitCycles + 10 + SlewLeadCycles;
   localparam int unsigned CmdLatencyLimit = 6;
   localparam int unsigned DoneLatencyLimit = 3;
+  // Cycles in which the ports may still show an extra they lose at a write,
+  // and in which slew_active may still trail the model
   localparam int unsigned ReplaceTail = 4;
+  localparam int unsigned ActiveLatency = 4;
 
   // Frequency ramp: the low 21 bits of the word come at once, the bits above
   // move by one every 79 cycles, and while steps remain the rate offset leads
@@ -34,7 +36,7 @@ module tb_phc;
 
   // Limits after the register write, which comes at or before the load here
   localparam int unsigned IdleFirstStepCycles = 100;
-  localparam int unsigned IdleSlewStartCycles = 356;
+  localparam int unsigned SlewStartCycles = 356;
   localparam int unsigned SlewJobCycles = 79;
 
   typedef enum int {
@@ -48,6 +50,12 @@ module tb_phc;
     SlewWait,
     SlewRun
   } slew_state_e;
+
+  typedef enum int {
+    HandoverNone,
+    HandoverArmed,
+    HandoverOpen
+  } handover_e;
 
   // DUT signals
   logic                            clk;
@@ -177,7 +185,7 @@ module tb_phc;
   wide_t                             m_base_applied;
   wide_t                             m_word;
   wide_t                             m_ramp;
-  bit                                m_ramp_slew;
+  int                                m_ramp_jobs;
   bit                                m_first_step;
   int unsigned                       m_ramp_steps;
   wide_t                             lead_current;
@@ -208,23 +216,82 @@ module tb_phc;
   wide_t                             m_slew_step;
   wide_t                             m_slew_rate;
   longint unsigned                   m_slew_cycle;
+  longint unsigned                   m_slew_deadline;
+  bit                                m_slew_in_ramp;
+  longint unsigned                   m_cancel_cycle;
+  bit                                m_slew_late;
+  int                                m_announce_count;
+  wide_t                             m_announce;
+  longint unsigned                   m_announce_cycle;
+  bit                                m_slew_idle;
+  int                                m_idle_slew_start;
+  longint unsigned                   m_start_delay;
+  bit                                m_slew_replacing;
+
+  longint unsigned                   m_run_cycle;
+  longint unsigned                   m_write_cycle;
+
+  // Replaced slew, ended while the next one starts
   bit                                m_stop;
   bit                                m_stop_from_lead;
   int                                m_stop_untold;
   int                                m_stop_delay;
   int                                m_stop_told;
-  int                                m_announce_count;
-  wide_t                             m_announce;
-  longint unsigned                   m_announce_cycle;
-  int                                m_announce_tail;
-  wide_t                             m_announce_old;
-  int                                stops_from_run;
-  int                                stops_from_lead;
+  int                                m_stop_linger;
+  longint unsigned                   m_stop_end_cycle;
+  longint unsigned                   m_stop_cycle;
+  longint unsigned                   m_active_grace;
+  int                                active_graced;
+  int                                m_last_told;
+  bit                                m_last_used_up;
   int                                m_tail_sign;
   wide_t                             m_tail_left;
   wide_t                             m_tail_step;
-  bit                                m_slew_idle;
-  int                                m_idle_slew_start;
+  int                                m_tail_had;
+  int                                m_tail_linger;
+  wide_t                             m_tail_value;
+
+  // Slew whose computation a write restarted, in case its extra reached the
+  // ports in the cycle of the write
+  int                                m_restart_window;
+  int                                m_restart_sign;
+  wide_t                             m_restart_rate;
+  wide_t                             m_restart_left;
+  int                                slew_collisions;
+
+  // Next slew's extra, dropped from the ports by a nested write
+  int                                m_drop_linger;
+  wide_t                             m_drop_value;
+  int                                m_drop_seen;
+
+  // A write in the last cycles of a replaced slew may instead be taken after
+  // it, which ends the next slew from its lead. Time shows which.
+  handover_e                         m_handover;
+  wide_t                             m_handover_value;
+  wide_t                             m_handover_left;
+  int                                m_handover_sign;
+  int                                m_handover_had;
+  bit                                m_drop_to_tail;
+  int                                handovers_ended;
+  int                                handovers_dropped;
+
+  // Slew status and replacement counts
+  bit                                m_slew_busy;
+  longint unsigned                   m_busy_cycle;
+  bit                                m_active_track;
+  bit                                m_rate_moved;
+  int                                worst_active_rise;
+  int                                worst_active_fall;
+  int                                worst_active_early;
+  int                                worst_linger;
+  int                                stops_from_run;
+  int                                stops_from_lead;
+  int                                stops_in_tail;
+  int                                stops_by_zero;
+  int                                slew_drops;
+  int                                slew_restarts;
+  int                                slew_writes;
+  longint unsigned                   worst_replace_start;
 
   // Step
   bit                                m_pending;
@@ -334,10 +401,6 @@ module tb_phc;
   endtask
 
   task automatic check_idle_slew(input longint unsigned delay, input longint unsigned ready);
-    if (text_timing) begin
-      check(delay <= IdleSlewStartCycles, $sformatf("slew started %0d cycles after an idle load",
-                                                    delay));
-    end
     check(ready <= RateLimitCycles, $sformatf("slew extra ready %0d cycles after an idle load",
                                               ready));
     check_idle_delay("idle slew start", delay, m_idle_slew_start);
@@ -358,9 +421,44 @@ module tb_phc;
             "ramp steps %0d and %0d cycles apart with a slew between", m_slew_gap, interval));
     end
     m_slew_between = 1'b0;
-    m_ramp_slew    = 1'b0;
+    m_ramp_jobs    = 0;
     m_slew_gap     = 0;
   endtask
+
+  // The ports lose a running slew's extra once 256 extras or fewer remain
+  function automatic bit slew_told(input wide_t left, input wide_t step);
+    return left < FracScale && ((step >>> 24) != 0 || (left >>> 8) <= step);
+  endfunction
+
+  // Extras still to come when nothing but the last slew or replaced slew
+  // remains, otherwise a large number
+  function automatic int slew_extras_left();
+    if (m_handover == HandoverOpen) begin
+      return 0;
+    end
+    if (m_slew == SlewWait || (m_stop && m_slew == SlewRun)) begin
+      return 1 << 30;
+    end
+    if (m_stop) begin
+      if (m_stop_delay > 0 || m_tail_linger > 0 || m_stop_untold > 0) begin
+        return 1 << 30;
+      end
+      return slew_tail_left();
+    end
+    if (m_slew == SlewRun) begin
+      return int'((m_slew_left + m_slew_step - 1) / m_slew_step);
+    end
+    return 1 << 30;
+  endfunction
+
+  // Extras a replaced slew still has for time
+  function automatic int slew_tail_left();
+    wide_t used;
+    wide_t counted;
+    used    = (m_tail_left + m_tail_step - 1) / m_tail_step;
+    counted = (m_stop_from_lead ? m_tail_had : int'(SlewLeadCycles)) - m_stop_told;
+    return int'((used < counted) ? used : counted);
+  endfunction
 
   // Slew extra for one cycle, from the model schedule
   function automatic wide_t slew_expected(input wide_t left, input wide_t step, input int sign);
@@ -383,6 +481,8 @@ module tb_phc;
     bit    hit;
     bit    near_step;
     bit    stop_extra;
+    bit    lingering;
+    bit    slew_busy;
 
     observed_next = linear(time_next);
     observed_now  = linear(time_now);
@@ -391,7 +491,7 @@ module tb_phc;
 
     if (model_live) begin
 
-      // Slew part, from the schedule or, at a slew start, from the DUT
+      // Slew part, from the model schedule
       advance = observed_next - m_next - wide_t'(applied_addend);
       if (advance >= WrapSpan / 2) begin
         advance = advance - WrapSpan;
@@ -405,6 +505,8 @@ module tb_phc;
       end
       extra = 0;
       told  = 1'b0;
+      lingering = m_stop_untold > 0 || m_tail_linger > 0 || m_drop_linger > 0 ||
+          m_restart_window > 0;
 
       // A replaced slew keeps its extra after the ports lost it, for as many
       // extras as they had it ahead
@@ -412,8 +514,20 @@ module tb_phc;
         // From the lead, the first extra still has the addend pipeline to pass
         if (advance == 0 && !near_step) begin
           m_stop_delay--;
+          if (m_stop_delay == 0 && m_handover == HandoverOpen) begin
+            // Time never took the next slew's extra, so the write dropped it
+            m_stop           = 1'b0;
+            m_stop_end_cycle = cycle;
+            m_handover       = HandoverNone;
+            m_drop_to_tail   = 1'b0;
+            handovers_dropped++;
+          end
         end else begin
           m_stop_delay = 0;
+          if (m_handover == HandoverOpen) begin
+            m_handover = HandoverNone;
+            handovers_ended++;
+          end
         end
       end
       stop_extra = m_stop && m_stop_delay == 0;
@@ -430,34 +544,52 @@ module tb_phc;
         SlewIdle: begin
         end
         SlewWait: begin
-          if (!m_stop && advance != 0) begin
-            // First extra picks the per-cycle amount, which must lie at or one LSB below the
-            // exact base x rate
-            wide_t exact_floor;
-            exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
-            extra       = advance;
-            check((advance > 0) == (m_slew_sign > 0), "slew sign");
-            check(abs_wide(advance) == exact_floor || abs_wide(advance) == exact_floor - 1,
-                  $sformatf("slew step %0d, exact floor %0d", advance, exact_floor));
-            check(advance == m_announce && cycle - m_announce_cycle == SlewLeadCycles,
-                  $sformatf("slew extra %0d applied %0d cycles after the ports had %0d", advance,
-                            cycle - m_announce_cycle, m_announce));
-            if (m_slew_idle) begin
-              check_idle_slew(cycle - m_slew_cycle, m_announce_cycle - m_slew_cycle);
+          if (m_announce != 0 && cycle - m_announce_cycle == SlewLeadCycles) begin
+            // Time takes the extra exactly 256 cycles after the ports, and
+            // never together with a replaced slew's
+            check(!stop_extra, $sformatf(
+                  "time took two slew extras in one cycle, %0d of the slew written at cycle %0d",
+                  m_announce, m_slew_cycle));
+            if (!near_step) begin
+              check(advance == extra + m_announce, $sformatf(
+                    "slew extra %0d reached time 256 cycles after the ports had %0d",
+                    advance - extra, m_announce));
             end
-            m_announce  = 0;
-            m_slew_step = abs_wide(advance);
+            m_start_delay = cycle - m_slew_cycle;
+            if (m_slew_replacing && m_start_delay > worst_replace_start) begin
+              worst_replace_start = m_start_delay;
+            end
+            check(cycle <= m_slew_deadline, $sformatf(
+                  "slew of %0d ns reached time %0d cycles after its write at cycle %0d, limit %0d",
+                  m_slew_total / FracScale, m_start_delay, m_slew_cycle,
+                  m_slew_deadline - m_slew_cycle));
+            if (m_slew_idle) begin
+              check_idle_slew(m_start_delay, m_announce_cycle - m_slew_cycle);
+            end
+            extra       = extra + m_announce;
+            m_slew_step = abs_wide(m_announce);
             m_slew_left = m_slew_left - m_slew_step;
-            m_slew_sum  = m_slew_sum + advance;
+            m_slew_sum  = m_slew_sum + m_announce;
+            m_announce  = 0;
             m_slew      = SlewRun;
+            m_run_cycle = cycle;
           end else begin
-            check(cycle - m_slew_cycle <= SlewStartLimit, "slew did not start");
+            if (m_announce != 0 && !near_step && advance == extra + m_announce) begin
+              check(1'b0, $sformatf("slew extra reached time %0d cycles after the ports had it",
+                                    cycle - m_announce_cycle));
+            end
+            if (!m_slew_late && cycle > m_slew_deadline) begin
+              check(1'b0, $sformatf(
+                    "slew of %0d ns did not reach time within %0d cycles of its write at cycle %0d",
+                    m_slew_total / FracScale, m_slew_deadline - m_slew_cycle, m_slew_cycle));
+              m_slew_late = 1'b1;
+            end
           end
         end
         SlewRun: begin
+          check(!stop_extra, "time took a replaced slew's extra and a running one's in one cycle");
           // The ports lose the extra once 256 extras or fewer remain
-          told = m_slew_left < FracScale && ((m_slew_step >>> 24) != 0 ||
-                                             (m_slew_left >>> 8) <= m_slew_step);
+          told = slew_told(m_slew_left, m_slew_step);
           extra       = slew_expected(m_slew_left, m_slew_step, m_slew_sign);
           m_slew_left = m_slew_left - abs_wide(extra);
           m_slew_sum  = m_slew_sum + extra;
@@ -465,19 +597,143 @@ module tb_phc;
         default: ;
       endcase
       if (m_slew == SlewRun && m_slew_left == 0) begin
-        check(m_slew_sum == m_slew_total, "slew total");
+        check(m_slew_sum == m_slew_total, $sformatf("slew total %0d, written %0d", m_slew_sum,
+                                                    m_slew_total));
         m_slew = SlewIdle;
         slews_done++;
       end
 
-      // Rate bound: the extra never exceeds base x rate
+      // Rate bound: the extra never exceeds base x rate, in the model or at time
       check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
+      if (!near_step) begin
+        check(abs_wide(advance) * 1_000_000 <= m_base * 500, $sformatf(
+              "time advanced %0d over its addend, above 500 ppm", advance));
+      end
 
       // rate_offset of the last cycle is its whole addend minus the base, plus
       // the ramp's lead and a slew extra that the ports get ahead of time.
       // That extra first shows here, and must be one the slew may take.
       expected_rate = wide_t'(applied_addend) + (told ? 0 : extra) - applied_base + lead_applied;
-      if (m_slew == SlewWait && !m_stop && m_announce == 0) begin
+      expected_rate = expected_rate + m_announce;
+      if (m_announce != 0) begin
+        m_announce_count++;
+      end
+
+      // Extras the ports lose at a write may still show for a few cycles, and
+      // a replaced slew's count from the lead takes them in
+      if (m_tail_linger > 0) begin
+        m_tail_linger--;
+        if (wide_t'(prev_rate_offset) == expected_rate + m_tail_value) begin
+          expected_rate = expected_rate + m_tail_value;
+          m_tail_had++;
+          m_stop_linger++;
+        end else begin
+          m_tail_linger = 0;
+        end
+      end
+      if (m_drop_linger > 0) begin
+        m_drop_linger--;
+        if (wide_t'(prev_rate_offset) == expected_rate + m_drop_value) begin
+          expected_rate = expected_rate + m_drop_value;
+          m_drop_seen++;
+          if (m_drop_to_tail) begin
+            m_tail_had++;
+          end
+        end else begin
+          m_drop_linger = 0;
+        end
+        if (m_drop_seen > worst_linger) begin
+          worst_linger = m_drop_seen;
+        end
+      end
+
+      // The PHC then takes the replaced slew's extra the number of times counted here
+      if (stop_extra) begin
+        if (m_stop_untold > 0 && wide_t'(prev_rate_offset) == expected_rate + extra) begin
+          expected_rate = expected_rate + extra;
+          m_stop_linger++;
+        end else begin
+          m_stop_untold = 0;
+          m_stop_told++;
+        end
+        if (m_stop_untold > 0) begin
+          m_stop_untold--;
+        end
+        if (m_stop_linger > worst_linger) begin
+          worst_linger = m_stop_linger;
+        end
+        if (m_tail_left == 0 || (m_tail_linger == 0 &&
+            m_stop_told == (m_stop_from_lead ? m_tail_had : int'(SlewLeadCycles)))) begin
+          check(m_tail_left == 0 || m_stop_told > 0, "replaced slew stopped without a lead");
+          m_stop           = 1'b0;
+          m_stop_end_cycle = cycle;
+          m_last_told      = m_stop_told;
+          m_last_used_up   = m_tail_left == 0;
+          if (m_last_used_up && !m_stop_from_lead) begin
+            m_active_grace = m_stop_cycle + SlewLeadCycles + ReplaceTail + ActiveLatency;
+          end
+          if (m_stop_from_lead) begin
+            stops_from_lead++;
+          end else begin
+            stops_from_run++;
+          end
+          if (m_handover == HandoverArmed) begin
+            m_handover       = HandoverOpen;
+            m_stop           = 1'b1;
+            m_stop_cycle     = cycle;
+            m_stop_from_lead = 1'b1;
+            m_stop_untold    = 0;
+            m_stop_delay     = ReplaceTail;
+            m_stop_told      = 0;
+            m_stop_linger    = 0;
+            m_tail_left      = m_handover_left;
+            m_tail_step      = abs_wide(m_handover_value);
+            m_tail_sign      = m_handover_sign;
+            m_tail_had       = m_handover_had + m_drop_seen;
+            m_tail_value     = m_handover_value;
+            m_tail_linger    = 0;
+            m_drop_to_tail   = m_drop_linger > 0;
+          end
+        end
+      end
+
+      // A write in the cycle the old extra reached the ports ends it as a lead
+      // of one cycle, or drops it while a replaced slew is being ended
+      if (m_restart_window > 0) begin
+        wide_t exact_floor;
+        wide_t ahead;
+        m_restart_window--;
+        exact_floor = floor_div(m_base * m_restart_rate, 64'd1_000_000);
+        ahead = wide_t'(prev_rate_offset) - expected_rate;
+        if (ahead != 0 && (ahead == m_restart_sign * exact_floor ||
+                           ahead == m_restart_sign * (exact_floor - 1))) begin
+          expected_rate    = expected_rate + ahead;
+          m_restart_window = 0;
+          slew_collisions++;
+          if (m_stop) begin
+            m_drop_value  = ahead;
+            m_drop_linger = ReplaceTail;
+            m_drop_seen   = 1;
+          end else begin
+            m_stop           = 1'b1;
+            m_stop_cycle     = cycle;
+            m_stop_from_lead = 1'b1;
+            m_stop_untold    = 0;
+            m_stop_delay     = ReplaceTail;
+            m_stop_told      = 0;
+            m_stop_linger    = 1;
+            m_tail_left      = m_restart_left;
+            m_tail_step      = abs_wide(ahead);
+            m_tail_sign      = m_restart_sign;
+            m_tail_had       = 1;
+            m_tail_value     = ahead;
+            m_tail_linger    = ReplaceTail;
+          end
+        end
+      end
+
+      // A new extra for the ports, once no lost one can still show
+      if (m_slew == SlewWait && m_announce == 0 && !lingering) begin
         wide_t exact_floor;
         wide_t ahead;
         exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
@@ -486,43 +742,11 @@ module tb_phc;
                            ahead == m_slew_sign * (exact_floor - 1))) begin
           m_announce       = ahead;
           m_announce_cycle = cycle;
-          m_announce_count = 0;
-        end
-      end
-      expected_rate = expected_rate + m_announce;
-      if (m_announce != 0) begin
-        m_announce_count++;
-      end
-      if (m_announce_tail > 0) begin
-        m_announce_tail--;
-        if (wide_t'(prev_rate_offset) == expected_rate + m_announce_old) begin
-          expected_rate = expected_rate + m_announce_old;
-          m_announce_count++;
-        end
-      end
-
-      // The ports lose a replaced slew's extra within a few cycles of the
-      // write, and then the PHC takes the number of extras counted below
-      if (stop_extra) begin
-        if (m_stop_untold > 0 && wide_t'(prev_rate_offset) == expected_rate + extra) begin
-          expected_rate = expected_rate + extra;
-        end else begin
-          m_stop_untold = 0;
-          m_stop_told++;
-        end
-        if (m_stop_untold > 0) begin
-          m_stop_untold--;
-        end
-        if (m_tail_left == 0 || (m_announce_tail == 0 &&
-            m_stop_told == (m_stop_from_lead ? m_announce_count : SlewLeadCycles))) begin
-          check(m_tail_left == 0 || m_stop_told > 0, "replaced slew stopped without a lead");
-          m_stop       = 1'b0;
-          m_slew_cycle = cycle;
-          if (m_stop_from_lead) begin
-            stops_from_lead++;
-          end else begin
-            stops_from_run++;
-          end
+          m_announce_count = 1;
+          expected_rate    = expected_rate + ahead;
+          check(cycle + SlewLeadCycles <= m_slew_deadline, $sformatf(
+                "slew extra ready %0d cycles after its write at cycle %0d", cycle - m_slew_cycle,
+                m_slew_cycle));
         end
       end
       if (expected_rate > RateMax) begin
@@ -533,6 +757,36 @@ module tb_phc;
       check(wide_t'(prev_rate_offset) == expected_rate, $sformatf(
             "rate_offset %0d, expected %0d", prev_rate_offset, expected_rate));
       check(rate_change == (rate_offset != prev_rate_offset), "rate_change");
+
+      // Slew active while a slew, or a replaced one, is under way
+      slew_busy = m_slew != SlewIdle || m_stop;
+      if (slew_busy != m_slew_busy) begin
+        m_slew_busy    = slew_busy;
+        m_busy_cycle   = cycle;
+        m_active_track = 1'b1;
+      end
+      if (slew_active == m_slew_busy) begin
+        if (m_active_track && m_slew_busy && cycle - m_busy_cycle > worst_active_rise) begin
+          worst_active_rise = int'(cycle - m_busy_cycle);
+        end else if (m_active_track && !m_slew_busy &&
+                     cycle - m_busy_cycle > worst_active_fall) begin
+          worst_active_fall = int'(cycle - m_busy_cycle);
+        end
+        m_active_track = 1'b0;
+      end else if (!m_slew_busy && cycle <= m_active_grace) begin
+        // A slew replaced in its tail may keep slew_active until its 256
+        // extras are counted, although its offset was used up before
+        active_graced++;
+      end else if (m_slew_busy && slew_extras_left() <= ActiveLatency) begin
+        // Time shows the last extras a few cycles after the PHC took them
+        if (slew_extras_left() > worst_active_early) begin
+          worst_active_early = slew_extras_left();
+        end
+      end else begin
+        check(m_active_track && cycle - m_busy_cycle <= ActiveLatency, $sformatf(
+              "slew_active %0b %0d cycles after the model's slews became %s", slew_active,
+              cycle - m_busy_cycle, m_slew_busy ? "active" : "idle"));
+      end
 
       // Time
       unstepped     = m_next + wide_t'(applied_addend) + extra;
@@ -636,7 +890,7 @@ module tb_phc;
     // ramp ends with the word, or with no change if the addend stays.
     if (m_freq_wait) begin
       if (rate_busy) begin
-        busy_limit = m_ramp_slew ? 2 * RateLimitCycles : RateLimitCycles;
+        busy_limit = RateLimitCycles * (1 + m_ramp_jobs);
         if (m_slew == SlewWait || saturates(m_base, ramp_next(m_ramp, m_word))) begin
           busy_limit = cycle - m_freq_cycle;
         end
@@ -657,14 +911,12 @@ module tb_phc;
       end
       if (m_slew_between && steps == 1) begin
         check_slew_between(cycle - m_freq_cycle);
-      end else if (m_first_step && !m_ramp_slew) begin
+      end else if (m_first_step && m_ramp_jobs == 0) begin
         check(cycle - m_freq_cycle <= (steps - 1) * RampCycles + RateLimitCycles, $sformatf(
               "first ramp step %0d cycles after the load, %0d steps", cycle - m_freq_cycle, steps));
-      end else if (m_first_step || m_ramp_slew) begin
-        busy_limit = (steps - 1) * RampCycles + RateLimitCycles + FreqApplyLimit;
-        if (m_ramp_slew) begin
-          busy_limit += RateLimitCycles;
-        end
+      end else if (m_first_step || m_ramp_jobs != 0) begin
+        busy_limit = (steps - 1) * RampCycles + RateLimitCycles * (1 + m_ramp_jobs) +
+            FreqApplyLimit;
         check(cycle - m_freq_cycle <= busy_limit, "addend applied late");
       end else begin
         check(cycle - m_freq_cycle == steps * RampCycles, $sformatf(
@@ -673,7 +925,9 @@ module tb_phc;
       m_base_applied = m_base;
       m_freq_cycle   = cycle;
       m_first_step   = 1'b0;
-      m_ramp_slew    = m_ramp_slew && (m_slew == SlewWait || m_slew_between);
+      if (m_slew != SlewWait && !m_slew_between) begin
+        m_ramp_jobs = 0;
+      end
       m_freq_wait    = m_ramp != m_word;
       m_ramp_ended   = !m_freq_wait;
       m_ramp_end_cycle = cycle;
@@ -704,6 +958,7 @@ module tb_phc;
     applied_base     = base_trail;
     base_trail       = m_base_applied;
     prev_addend      = addend_current;
+    m_rate_moved     = rate_offset != prev_rate_offset;
     prev_rate_offset = rate_offset;
   endtask
 
@@ -752,6 +1007,11 @@ module tb_phc;
   // Stimulus
   task automatic load_freq(input wide_t base, input wide_t word);
     m_idle_load  = !rate_busy && !m_freq_wait && m_slew != SlewWait;
+    // A frequency load while the slew extra is being computed restarts that
+    // computation, so the slew is timed from here with one computation more
+    if (m_slew == SlewWait && m_announce == 0) begin
+      m_slew_deadline = cycle + SlewStartCycles + SlewJobCycles;
+    end
     m_ramp_ended = 1'b0;
     m_slew_between = 1'b0;
     m_slew_gap   = 0;
@@ -876,53 +1136,109 @@ module tb_phc;
     wait_step_done();
   endtask
 
+  // A SLEW_OFFSET write. The slew starts at once. What the ports already
+  // have of the slew before is ended, or dropped when a replaced slew is
+  // still being ended.
   task automatic load_slew(input wide_t offset_ns, input int unsigned rate);
     wide_t clamped;
+    bit    restart;
     slew_offset = 32'(offset_ns);
     slew_rate   = 10'(rate);
     slew_load   = 1'b1;
     clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
-    m_slew_idle = !rate_busy && !m_freq_wait && m_slew != SlewWait && m_slew != SlewRun && !m_stop;
-    if (m_freq_wait && !m_stop && m_slew != SlewRun) begin
-      m_ramp_slew = 1'b1;
-      // Mid-way between two steps the slew job holds the next one back
-      m_slew_between = !m_first_step && offset_ns != 0 &&
-          cycle - m_freq_cycle >= 8 && cycle - m_freq_cycle + 8 <= RampCycles;
+    restart     = m_slew == SlewWait && m_announce == 0;
+    m_slew_replacing = m_stop || m_slew == SlewRun || (m_slew == SlewWait && m_announce != 0);
+    m_slew_idle = !rate_busy && !m_freq_wait && m_slew == SlewIdle && !m_stop;
+    slew_writes++;
+    m_write_cycle  = cycle;
+    m_handover     = HandoverNone;
+    m_drop_to_tail = 1'b0;
+
+    // Slew job during a ramp. Each write in one ramp may hold the steps
+    // back by one more computation.
+    if (m_freq_wait) begin
+      m_ramp_jobs++;
+      if (restart || m_slew_between) begin
+        m_slew_between = 1'b0;
+        m_slew_gap     = 0;
+      end else begin
+        // Mid-way between two steps the slew job holds the next one back
+        m_slew_between = !m_first_step && offset_ns != 0 &&
+            cycle - m_freq_cycle >= 8 && cycle - m_freq_cycle + 8 <= RampCycles;
+      end
     end
-    if (!m_stop && m_slew == SlewRun) begin
+
+    if (m_slew == SlewRun) begin
+      check(!m_stop, "a slew ran while a replaced one was being ended");
+      if (slew_told(m_slew_left, m_slew_step)) begin
+        stops_in_tail++;
+      end
       m_stop           = 1'b1;
+      m_stop_cycle     = cycle;
       m_stop_from_lead = 1'b0;
       m_stop_untold    = ReplaceTail;
       m_stop_delay     = 0;
       m_stop_told      = 0;
+      m_stop_linger    = 0;
       m_tail_left      = m_slew_left;
       m_tail_step      = m_slew_step;
       m_tail_sign      = m_slew_sign;
-    end else if (!m_stop && m_slew == SlewWait && m_announce != 0) begin
+      m_tail_linger    = 0;
+      stops_by_zero += (offset_ns == 0);
+    end else if (m_slew == SlewWait && m_announce != 0 && m_stop) begin
+      // Time never takes the next slew's extra
+      m_drop_value  = m_announce;
+      m_drop_linger = ReplaceTail;
+      m_drop_seen   = 0;
+      slew_drops++;
+      if (m_stop_delay == 0 && m_stop_untold == 0 && m_tail_linger == 0 &&
+          slew_tail_left() <= int'(ReplaceTail)) begin
+        m_handover       = HandoverArmed;
+        m_handover_value = m_announce;
+        m_handover_left  = m_slew_left;
+        m_handover_sign  = m_slew_sign;
+        m_handover_had   = m_announce_count;
+      end
+    end else if (m_slew == SlewWait && m_announce != 0) begin
       m_stop           = 1'b1;
+      m_stop_cycle     = cycle;
       m_stop_from_lead = 1'b1;
       m_stop_untold    = 0;
       m_stop_delay     = ReplaceTail;
       m_stop_told      = 0;
+      m_stop_linger    = 0;
       m_tail_left      = m_slew_left;
       m_tail_step      = abs_wide(m_announce);
       m_tail_sign      = m_slew_sign;
+      m_tail_had       = m_announce_count;
+      m_tail_value     = m_announce;
+      m_tail_linger    = ReplaceTail;
+      stops_by_zero += (offset_ns == 0);
+    end else if (restart) begin
+      slew_restarts++;
+      m_restart_window = 2;
+      m_restart_sign   = m_slew_sign;
+      m_restart_rate   = m_slew_rate;
+      m_restart_left   = m_slew_left;
     end
-    if (m_announce != 0) begin
-      m_announce_old  = m_announce;
-      m_announce_tail = ReplaceTail;
-      m_announce      = 0;
-    end
+    m_announce = 0;
+
     if (offset_ns == 0) begin
       m_slew = SlewIdle;
     end else begin
-      m_slew       = SlewWait;
-      m_slew_sign  = (offset_ns < 0) ? -1 : 1;
-      m_slew_left  = abs_wide(offset_ns) * FracScale;
-      m_slew_total = offset_ns * FracScale;
-      m_slew_sum   = 0;
-      m_slew_rate  = clamped;
-      m_slew_cycle = cycle;
+      m_slew          = SlewWait;
+      m_slew_sign     = (offset_ns < 0) ? -1 : 1;
+      m_slew_left     = abs_wide(offset_ns) * FracScale;
+      m_slew_total    = offset_ns * FracScale;
+      m_slew_sum      = 0;
+      m_slew_rate     = clamped;
+      m_slew_cycle    = cycle;
+      m_slew_late     = 1'b0;
+      m_slew_deadline = cycle + SlewStartCycles + (m_freq_wait ? SlewJobCycles : 0);
+      m_slew_in_ramp  = m_freq_wait;
+    end
+    if (restart) begin
+      m_cancel_cycle = cycle;
     end
   endtask
 
@@ -944,7 +1260,7 @@ module tb_phc;
     int unsigned guard;
     guard = 0;
     tick();
-    while (m_slew != SlewIdle || slew_active) begin
+    while (m_slew != SlewIdle || m_stop || slew_active) begin
       tick();
       guard++;
       if (guard > 200_000) begin
@@ -953,6 +1269,51 @@ module tb_phc;
       end
     end
     ticks(4);
+  endtask
+
+  task automatic wait_slew_announce();
+    int unsigned guard;
+    guard = 0;
+    while (!(m_slew == SlewWait && m_announce != 0)) begin
+      tick();
+      guard++;
+      if (guard > 1000) begin
+        check(1'b0, "slew extra never reached the ports");
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_stop_done();
+    int unsigned guard;
+    guard = 0;
+    while (m_stop) begin
+      tick();
+      guard++;
+      if (guard > 1000) begin
+        check(1'b0, "replaced slew never ended");
+        return;
+      end
+    end
+  endtask
+
+  // Until the ports lose the running slew's extra, then a few cycles more
+  task automatic wait_slew_told(input int unsigned extra_cycles);
+    int unsigned guard;
+    guard = 0;
+    while (m_slew == SlewWait && guard < 2000) begin
+      tick();
+      guard++;
+    end
+    while (m_slew == SlewRun && !slew_told(m_slew_left, m_slew_step)) begin
+      tick();
+    end
+    ticks(extra_cycles);
+  endtask
+
+  // A SLEW_RATE write alone, which no slew takes
+  task automatic write_slew_rate(input int unsigned rate);
+    slew_rate = 10'(rate);
   endtask
 
   function automatic wide_t random_word(input bit full_range);
@@ -1197,14 +1558,14 @@ module tb_phc;
     load_slew(-2, 1023);
     wait_slew_done();
 
-    // Replacement: a 1 ppm slew is cut short by a 500 ppm one, then by a zero offset
+    // Replacement: a 1 ppm slew is cut short by a 500 ppm one, then by a zero
+    // offset in its lead
     load_slew(5, 0);
     ticks(400);
     load_slew(-1, 500);
     ticks(300);
     load_slew(0, 500);
-    ticks(20);
-    check(!slew_active, "zero offset did not stop the slew");
+    wait_slew_done();
 
     // Reversals in the run and in the lead, and a zero offset in the run.
     // Each time the ports lose the old extra first, and the PHC keeps it for
@@ -1242,6 +1603,352 @@ module tb_phc;
     ticks(300);
     step_by(ReqStep, -64'sd2_000_000, 4'b0001);
     wait_step_done();
+    wait_slew_done();
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  // Every SLEW_OFFSET write starts its slew at once, while the slew before
+  // is ended, or dropped when a replaced one is still being ended
+  task automatic test_slew_replace();
+    int had;
+
+    // Reversal in the run: the old extra 256 more times, the new one at time
+    // within 356 cycles of the write, and the new slew run to its end
+    load_slew(40, 500);
+    ticks(1200);
+    check(m_slew == SlewRun, "40 ns slew not running after 1,200 cycles");
+    load_slew(-40, 500);
+    wait_stop_done();
+    check(m_last_told == SlewLeadCycles && !m_last_used_up, $sformatf(
+          "run replaced: old extra taken %0d times after the ports lost it", m_last_told));
+    wait_slew_run(0);
+    $display("tb_phc: run replaced, new extra at time %0d cycles after the write", m_start_delay);
+    wait_slew_done();
+
+    // Reversal in the lead: time takes the old extra as often as the ports had it
+    load_slew(30, 500);
+    wait_slew_announce();
+    ticks(120);
+    had = m_announce_count;
+    load_slew(-30, 500);
+    wait_stop_done();
+    check(m_last_told >= had && m_last_told <= had + int'(ReplaceTail), $sformatf(
+          "lead replaced after %0d cycles: old extra taken %0d times", had, m_last_told));
+    wait_slew_run(0);
+    $display("tb_phc: lead replaced after %0d cycles, old extra %0d times, new one %0d cycles on",
+             had, m_last_told, m_start_delay);
+
+    // Write in the run's tail, once the ports lost the extra
+    load_slew(1, 500);
+    wait_slew_told(50);
+    check(m_slew == SlewRun, "1 ns slew over before its tail");
+    load_slew(-2, 500);
+    wait_stop_done();
+    check(m_last_used_up, "slew replaced in its tail not used up");
+    wait_slew_done();
+
+    // Zero in the lead and in the run
+    load_slew(20, 500);
+    wait_slew_announce();
+    ticks(150);
+    load_slew(0, 300);
+    wait_slew_done();
+    load_slew(20, 500);
+    wait_slew_run(500);
+    load_slew(0, 500);
+    wait_slew_done();
+    check(m_last_told == SlewLeadCycles, "zero in the run: old extra not taken 256 more times");
+
+    // Write while the extra is being computed, and a SLEW_RATE write alone
+    load_slew(20, 500);
+    ticks(40);
+    load_slew(-25, 300);
+    ticks(20);
+    write_slew_rate(40);
+    wait_slew_run(100);
+    write_slew_rate(500);
+    load_slew(0, 500);
+    wait_slew_done();
+
+    // Nested: the next slew's extra is with the ports while the replaced one
+    // is still ended, so a write drops it and time never takes it
+    load_slew(30, 500);
+    wait_slew_run(800);
+    load_slew(-30, 500);
+    wait_slew_announce();
+    ticks(60);
+    check(m_stop && m_announce != 0, "no nested window");
+    load_slew(20, 500);
+    wait_slew_run(0);
+    check(slew_drops >= 1, "next slew not dropped");
+    $display("tb_phc: nested write, third slew at time %0d cycles after its write", m_start_delay);
+    load_slew(0, 500);
+    wait_slew_done();
+
+    // Nested zero
+    load_slew(-30, 500);
+    wait_slew_run(300);
+    load_slew(30, 500);
+    wait_slew_announce();
+    ticks(100);
+    check(m_stop, "nested zero too late");
+    load_slew(0, 500);
+    wait_slew_done();
+
+    // Restart in the nested window, then a drop of the restarted slew, then
+    // a lead ending once the replaced slew is over
+    load_slew(15, 500);
+    wait_slew_run(200);
+    load_slew(-15, 500);
+    ticks(30);
+    check(m_stop && m_slew == SlewWait && m_announce == 0, "no restart in the nested window");
+    load_slew(12, 400);
+    wait_slew_announce();
+    ticks(40);
+    check(m_stop, "no drop of the restarted slew");
+    load_slew(-12, 450);
+    wait_stop_done();
+    wait_slew_announce();
+    ticks(90);
+    check(!m_stop, "replaced slew still ended");
+    load_slew(8, 500);
+    wait_slew_run(0);
+    load_slew(0, 500);
+    wait_slew_done();
+    check(slew_drops >= 3 && slew_restarts >= 2, $sformatf("%0d drops, %0d restarts", slew_drops,
+                                                            slew_restarts));
+
+    // Writes during a ramp, each allowed one computation more
+    load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
+    settle_freq();
+    load_freq(wide_t'(CoreAddendNominal), -64'sd58_982_400);
+    ticks(200);
+    load_slew(6, 500);
+    wait_slew_run(300);
+    load_slew(-6, 500);
+    wait_slew_announce();
+    ticks(100);
+    load_slew(4, 500);
+    wait_slew_announce();
+    ticks(30);
+    load_slew(-3, 200);
+    check(m_freq_wait, "ramp over before the last write");
+    wait_slew_done();
+    settle_freq();
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+
+    // A zero write ends a computation, so a frequency load right after
+    // still has its steps 79 cycles apart
+    load_slew(34, 0);
+    ticks(8);
+    load_slew(0, 500);
+    tick();
+    load_freq(wide_t'(CoreAddendNominal), -64'sd40_227_946);
+    settle_freq();
+
+    // A restart swept across a ramp step, where the slew job starts, and
+    // across the cycle its extra reaches the ports
+    for (int delay = 1; delay <= 130; delay++) begin
+      load_freq(wide_t'(CoreAddendNominal), 0);
+      settle_freq();
+      load_freq(wide_t'(CoreAddendNominal), -64'sd30_000_000);
+      ticks(280);
+      load_slew(-2, 19);
+      ticks(delay);
+      load_slew(40, 0);
+      tick();
+      wait_slew_announce();
+      load_slew(0, 500);
+      wait_slew_done();
+      settle_freq();
+    end
+    check(slew_collisions >= 1, "no restart in the cycle the extra reached the ports");
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  // A write swept across the end of a replaced slew while the next slew's
+  // extra is with the ports. Before that end the write drops the next slew,
+  // and from the cycle after it the write ends the next slew from its lead.
+  // In the last few cycles either is allowed, and time shows which. The
+  // replaced slew ends used up, or by its count with an offset left.
+  task automatic test_slew_handover();
+    int unsigned run_cycles[2];
+    wide_t       last_offsets[2];
+    int          left;
+    int          had;
+    int          drops;
+    int          ended;
+    int          dropped_runs;
+    int          ended_runs;
+    bit          used_up;
+
+    run_cycles   = '{500, 300};
+    last_offsets = '{0, -1};
+    dropped_runs = 0;
+    ended_runs   = 0;
+    foreach (run_cycles[r]) begin
+      foreach (last_offsets[o]) begin
+        for (int shift = -6; shift <= 6; shift++) begin
+          used_up = run_cycles[r] == 500;
+          load_slew(1, 500);
+          wait_slew_run(run_cycles[r]);
+          load_slew(40, 500);
+          tick();
+          while (m_stop && (m_stop_untold > 0 || m_stop_delay > 0 || m_tail_linger > 0)) begin
+            tick();
+          end
+          check(m_stop, "replaced 1 ns slew ended before its count could be read");
+          left = slew_tail_left();
+          check(left > 100 && left < 300, $sformatf("replaced 1 ns slew has %0d extras left",
+                                                     left));
+          ticks(left + shift);
+
+          check(m_slew == SlewWait && m_announce != 0, "40 ns slew not with the ports");
+          check(m_stop == (shift < 0), $sformatf(
+                "replaced slew %s %0d cycles from its end", m_stop ? "running" : "over", shift));
+          if (!m_stop) begin
+            check(m_last_used_up == used_up && (used_up || m_last_told == SlewLeadCycles),
+                  $sformatf("replaced 1 ns slew ended after %0d extras, used up %0b",
+                            m_last_told, m_last_used_up));
+          end
+          had   = m_announce_count;
+          drops = slew_drops;
+          ended = handovers_ended;
+          load_slew(last_offsets[o], 500);
+          tick();
+          if (shift < 0) begin
+            check(slew_drops == drops + 1, "40 ns slew not dropped");
+            check((m_handover != HandoverNone) == (shift >= -int'(ReplaceTail)),
+                  "write near the replaced slew's end not left open");
+          end else begin
+            check(m_stop && m_stop_from_lead, "40 ns slew not ended from its lead");
+          end
+          wait_stop_done();
+          if (shift >= 0 || handovers_ended > ended) begin
+            check(m_last_told >= had && m_last_told <= had + int'(ReplaceTail), $sformatf(
+                  "40 ns slew ended after %0d cycles with the ports, taken %0d times", had,
+                  m_last_told));
+            ended_runs++;
+          end else begin
+            dropped_runs++;
+          end
+          wait_slew_done();
+        end
+      end
+    end
+    $display("tb_phc: handover sweep, %0d next slews dropped, %0d ended from the lead",
+             dropped_runs, ended_runs);
+  endtask
+
+  function automatic wide_t random_slew_offset();
+    wide_t size;
+    if ($urandom_range(7) == 0) begin
+      return 0;
+    end
+    size = ($urandom_range(9) < 7) ? $urandom_range(4, 1) : $urandom_range(40, 5);
+    return ($urandom_range(1) == 0) ? size : -size;
+  endfunction
+
+  function automatic int unsigned random_slew_rate();
+    int unsigned pick;
+    pick = $urandom_range(19);
+    if (pick < 10) begin
+      return 500;
+    end else if (pick < 16) begin
+      return $urandom_range(499, 100);
+    end else if (pick < 18) begin
+      return $urandom_range(99, 1);
+    end
+    return ($urandom_range(1) == 0) ? 0 : $urandom_range(1023, 501);
+  endfunction
+
+  // Cycles in which a write could meet a slew edge in the same cycle, which
+  // the random writes leave alone: the extra reaching the ports or time, the
+  // ports losing it, a replaced slew's end, and a write just before
+  function automatic bit slew_edge_near();
+    if (cycle - m_write_cycle < ReplaceTail + 2) begin
+      return 1'b1;
+    end
+    if (m_slew == SlewWait && m_announce == 0) begin
+      return m_rate_moved || m_freq_wait || m_slew_in_ramp || cycle - m_slew_cycle > 60;
+    end
+    if (m_slew == SlewWait && (cycle - m_announce_cycle < 4 ||
+                               cycle - m_announce_cycle + 4 >= SlewLeadCycles)) begin
+      return 1'b1;
+    end
+    if (m_slew == SlewRun && (cycle - m_run_cycle < 4 || m_slew_left <= 4 * m_slew_step ||
+                              slew_told(m_slew_left, m_slew_step) !=
+                              slew_told(m_slew_left + 4 * m_slew_step, m_slew_step) ||
+                              slew_told(m_slew_left, m_slew_step) !=
+                              slew_told(m_slew_left - 4 * m_slew_step, m_slew_step))) begin
+      return 1'b1;
+    end
+    if (m_stop && (m_stop_delay > 0 || slew_tail_left() <= 4)) begin
+      return 1'b1;
+    end
+    return !m_stop && cycle - m_stop_end_cycle < 4;
+  endfunction
+
+  task automatic wait_slew_clear();
+    int unsigned guard;
+    guard = 0;
+    while (slew_edge_near()) begin
+      tick();
+      guard++;
+      if (guard > 2000) begin
+        check(1'b0, "no cycle clear of slew edges");
+        return;
+      end
+    end
+  endtask
+
+  // Random writes landing in every phase of the slew before, with ramps and
+  // SLEW_RATE writes between
+  task automatic test_slew_random();
+    repeat (500) begin
+      int unsigned pick;
+      pick = $urandom_range(15);
+      if (pick < 3) begin
+        ticks($urandom_range(60, 6));
+      end else if (pick < 6) begin
+        ticks($urandom_range(350, 60));
+      end else if (pick < 9) begin
+        ticks($urandom_range(1500, 350));
+      end else if (pick < 10) begin
+        wait_slew_told($urandom_range(200, 5));
+      end else if (pick < 11) begin
+        if (m_stop && m_slew == SlewWait) begin
+          while (m_stop && m_slew == SlewWait && m_announce == 0) begin
+            tick();
+          end
+          ticks($urandom_range(40, 4));
+        end
+      end else if (pick < 12) begin
+        // To the end, when that comes soon
+        if (m_slew_left / (m_slew_rate * 10_000) < 20_000 || m_slew == SlewIdle) begin
+          wait_slew_done();
+        end
+      end else if (pick < 13) begin
+        if (!(m_slew == SlewWait && m_announce == 0) &&
+            cycle - m_cancel_cycle > RateLimitCycles + 10) begin
+          load_freq(wide_t'(CoreAddendNominal), ($urandom_range(3) == 0) ? 0 : random_word(1'b0));
+        end
+        ticks($urandom_range(300, 1));
+      end else if (pick < 14) begin
+        write_slew_rate(random_slew_rate());
+        ticks($urandom_range(300, 1));
+      end else begin
+        ticks($urandom_range(3000, 1));
+      end
+      wait_slew_clear();
+      load_slew(random_slew_offset(), random_slew_rate());
+      tick();
+    end
+    wait_slew_clear();
+    load_slew(1, 500);
     wait_slew_done();
     load_freq(wide_t'(CoreAddendNominal), 0);
     settle_freq();
@@ -1295,7 +2002,7 @@ module tb_phc;
     m_base_applied           = wide_t'(CoreAddendNominal);
     m_word                   = 0;
     m_ramp                   = 0;
-    m_ramp_slew              = 1'b0;
+    m_ramp_jobs              = 0;
     m_first_step             = 1'b1;
     m_ramp_steps             = 0;
     lead_current             = 0;
@@ -1305,18 +2012,65 @@ module tb_phc;
     m_freq_cycle             = 0;
     m_freq_idle              = 0;
     m_slew                   = SlewIdle;
+    m_slew_cycle             = 0;
+    m_slew_deadline          = 0;
+    m_slew_in_ramp           = 1'b0;
+    m_cancel_cycle           = 0;
+    m_slew_late              = 1'b0;
+    m_start_delay            = 0;
+    m_slew_replacing         = 1'b0;
     m_stop                   = 1'b0;
     m_stop_from_lead         = 1'b0;
     m_stop_untold            = 0;
     m_stop_delay             = 0;
     m_stop_told              = 0;
+    m_stop_linger            = 0;
+    m_stop_end_cycle         = 0;
+    m_stop_cycle             = 0;
+    m_active_grace           = 0;
+    active_graced            = 0;
+    m_last_told              = 0;
+    m_last_used_up           = 1'b0;
+    m_run_cycle              = 0;
+    m_write_cycle            = 0;
+    m_tail_had               = 0;
+    m_tail_linger            = 0;
+    m_tail_value             = 0;
+    m_drop_linger            = 0;
+    m_restart_window         = 0;
+    m_restart_sign           = 1;
+    m_restart_rate           = 1;
+    m_restart_left           = 0;
+    slew_collisions          = 0;
+    m_drop_value             = 0;
+    m_drop_seen              = 0;
+    m_handover               = HandoverNone;
+    m_handover_value         = 0;
+    m_handover_left          = 0;
+    m_handover_sign          = 1;
+    m_handover_had           = 0;
+    m_drop_to_tail           = 1'b0;
+    handovers_ended          = 0;
+    handovers_dropped        = 0;
     m_announce_count         = 0;
-    stops_from_run           = 0;
-    stops_from_lead          = 0;
     m_announce               = 0;
     m_announce_cycle         = 0;
-    m_announce_tail          = 0;
-    m_announce_old           = 0;
+    m_slew_busy              = 1'b0;
+    m_busy_cycle             = 0;
+    m_active_track           = 1'b0;
+    m_rate_moved             = 1'b0;
+    worst_active_rise        = 0;
+    worst_active_fall        = 0;
+    worst_active_early       = 0;
+    worst_linger             = 0;
+    worst_replace_start      = 0;
+    stops_from_run           = 0;
+    stops_from_lead          = 0;
+    stops_in_tail            = 0;
+    stops_by_zero            = 0;
+    slew_drops               = 0;
+    slew_restarts            = 0;
+    slew_writes              = 0;
     m_pending                = 1'b0;
     m_armed                  = 1'b0;
     m_refuse_next            = 1'b0;
@@ -1353,6 +2107,9 @@ module tb_phc;
     test_refusal();
     test_echo_wait();
     test_slew();
+    test_slew_replace();
+    test_slew_handover();
+    test_slew_random();
     test_rollover_phases();
 
     phases = 0;
@@ -1364,6 +2121,9 @@ module tb_phc;
     check(addend_words >= 1000, "too few frequency words");
     check(rollovers >= 100, "too few second rollovers");
     check(slews_done >= 6, "too few slews");
+    check(stops_from_run >= 50 && stops_from_lead >= 50 && stops_in_tail >= 5 &&
+              stops_by_zero >= 10 && slew_drops >= 10 && slew_restarts >= 20,
+          "too few slew replacements of some kind");
     check(steps_unstepped_rollover >= 3, "too few steps applied in a second rollover cycle");
     check(steps_stepped_rollover >= 3, "too few stepped times rolling over at T");
 
@@ -1373,8 +2133,19 @@ module tb_phc;
              rollovers, phases, steps_applied, slews_done, refusals);
     $display("tb_phc: %0d steps in a rollover cycle, %0d stepped times rolling over at T",
              steps_unstepped_rollover, steps_stepped_rollover);
-    $display("tb_phc: slews replaced %0d times in the run and %0d in the lead", stops_from_run,
-             stops_from_lead);
+    $display("tb_phc: %0d slew writes, %0d replaced in the run (%0d in its tail), %0d in the lead",
+             slew_writes, stops_from_run, stops_in_tail, stops_from_lead);
+    $display("tb_phc: %0d replaced by zero, %0d next slews dropped, %0d computations restarted",
+             stops_by_zero, slew_drops, slew_restarts);
+    $display("tb_phc: %0d restarts as the extra was ready, latest replacement start %0d cycles on",
+             slew_collisions, worst_replace_start);
+    $display("tb_phc: ports lost a replaced extra within %0d cycles", worst_linger);
+    $display("tb_phc: writes at a replaced slew's end, %0d taken after it, %0d before",
+             handovers_ended, handovers_dropped);
+    $display("tb_phc: slew_active followed in %0d rising and %0d falling, %0d early",
+             worst_active_rise, worst_active_fall, worst_active_early);
+    $display("tb_phc: slew_active held %0d cycles after a slew replaced in its tail was used up",
+             active_graced);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -1,8 +1,9 @@
-// Lock flag after a clock restart, slew reversals at the rate bounds, 48-bit seconds wrap
+// Lock flag after a clock restart, slew reversals and replacements, 48-bit seconds wrap
 
   function automatic bit time_edges_test(string name);
     return name inside {"lock_restart", "slew_reversals_up", "slew_reversals_down",
-                          "slew_reversals_minimal", "sec_wrap"};
+                          "slew_reversals_minimal", "slew_replace_run", "slew_replace_lead",
+                          "slew_replace_nested", "sec_wrap"};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -292,6 +293,301 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Slews replaced in their run or lead, and a nested replacement
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    SlewCaseRun,
+    SlewCaseLead,
+    SlewCaseNested
+  } slew_case_e;
+
+  localparam int SlewReplaceRate = 500;
+  localparam int SlewReplaceNs = 40;
+  localparam int SlewFirstWrite = 48;
+  localparam int SlewReadSpacing = 8;
+  localparam int SlewTailCycles = 800;
+  localparam int SlewLeadLength = 256;
+  localparam int SlewReachBound = 356;
+  localparam int SlewReadyBound = 100;
+
+  // Slack on the 256 cycles a replaced slew keeps its extra, for where the
+  // design counts "from the write on"
+  localparam int SlewKeptSlack = 4;
+
+  localparam real CorePeriodNs = 1000.0 / CoreMhz;
+
+  // One access that starts at the current core edge
+  task automatic slew_access(bit write, int unsigned addr, bit [31:0] wdata,
+                             output bit [31:0] rdata);
+    logic [31:0] data;
+    bit          err;
+    u_apb.transfer(write, ApbAddrWidth'(addr), wdata, write ? 4'hF : 4'h0, data, err, 1'b1);
+    rdata = data;
+  endtask
+
+  // TIME_NS, TIME_FRAC and TIME_SEC_LO back to back from the current edge P.
+  // The read returns the PHC time of edge P + 1, which holds every increment
+  // up to and including the one at edge P.
+  task automatic slew_time_read(output tb_time_t seen);
+    bit [31:0] ns_word;
+    bit [31:0] frac;
+    bit [31:0] sec_low;
+    slew_access(1'b0, RegTimeNs, 32'h0, ns_word);
+    slew_access(1'b0, RegTimeFrac, 32'h0, frac);
+    slew_access(1'b0, RegTimeSecLo, 32'h0, sec_low);
+    seen = tb_make(longint'(sec_low), ns_word[29:0], frac);
+  endtask
+
+  function automatic longint slew_nf(tb_time_t difference);
+    return difference.sec * NfPerSec + difference.nf;
+  endfunction
+
+  function automatic int slew_ceil_read(int target);
+    return (target + SlewReadSpacing - 1) / SlewReadSpacing;
+  endfunction
+
+  // First write +40 ns, the replacing write first_gap cycles later, and in
+  // the nested case a third write of +40 ns nested_gap cycles after that.
+  // The PHC is read every 8 cycles, and the time each read shows beyond
+  // the addend alone is counted in cycles of the 500 ppm extra. Edges are
+  // counted from the first read, and every write completes on a read edge.
+  task automatic slew_replace_round(string tag, int round, slew_case_e kind, int first_gap,
+                                    int nested_gap);
+    int          write_edge  [$];
+    int          write_value [$];
+    longint      extra_nf    [$];
+    int          count       [$];
+    tb_time_t    seen;
+    tb_time_t    origin;
+    bit   [31:0] value;
+    realtime     start_t;
+    longint      unit;
+    string       name;
+    int          at;
+    int          next;
+    int          last_edge;
+    int          replace_edge;
+    int          nested_edge;
+    int          replace_read;
+    int          peak;
+    int          kept;
+    int          found;
+    int          sign;
+    int          bad;
+
+    name = $sformatf("%s round %0d", tag, round + 1);
+    check(first_gap % SlewReadSpacing == 0 && nested_gap % SlewReadSpacing == 0, $sformatf(
+          "%s: write gaps %0d and %0d are off the read grid", name, first_gap, nested_gap));
+    replace_edge = SlewFirstWrite + first_gap;
+    nested_edge = replace_edge + nested_gap;
+    write_edge.push_back(SlewFirstWrite);
+    write_value.push_back(SlewReplaceNs);
+    write_edge.push_back(replace_edge);
+    write_value.push_back(-SlewReplaceNs);
+    if (kind == SlewCaseNested) begin
+      write_edge.push_back(nested_edge);
+      write_value.push_back(SlewReplaceNs);
+    end
+    last_edge = write_edge[write_edge.size()-1] + SlewTailCycles;
+    unit = AddendNominal * SlewReplaceRate / 1_000_000;
+
+    // Reads on the 8-cycle grid, each write in the two cycles before a read
+    @(posedge clk);
+    start_t = $realtime;
+    at = 0;
+    next = 0;
+    while (at <= last_edge) begin
+      slew_time_read(seen);
+      if (at == 0) origin = seen;
+      extra_nf.push_back(slew_nf(tb_sub(seen, origin)) - longint'(at) * AddendNominal);
+      if (next < write_edge.size() && write_edge[next] == at + SlewReadSpacing) begin
+        slew_access(1'b1, RegSlewOffset, 32'(write_value[next]), value);
+        next++;
+      end else begin
+        cycles(2);
+      end
+      at += SlewReadSpacing;
+    end
+    check($rtoi(($realtime - start_t) / CorePeriodNs + 0.5) == at, $sformatf(
+          "%s: %0d core edges counted, %.1f passed", name, at, ($realtime - start_t) / CorePeriodNs
+          ));
+
+    // Extra in whole cycles of the 500 ppm extra
+    bad = 0;
+    foreach (extra_nf[k]) begin
+      longint rest;
+      count.push_back(int'((extra_nf[k] + (extra_nf[k] >= 0 ? unit / 2 : -unit / 2)) / unit));
+      rest = extra_nf[k] - longint'(count[k]) * unit;
+      if ((rest < 0 ? -rest : rest) > longint'(count[k] < 0 ? -count[k] : count[k]) + 8) begin
+        if (bad == 0)
+          check(0, $sformatf(
+                "%s: time at edge %0d is %0d/2^32 ns past the addend alone, not a whole number of 500 ppm extras (%0d/2^32 ns)",
+                name,
+                k * SlewReadSpacing,
+                extra_nf[k],
+                unit
+                ));
+        bad++;
+      end
+    end
+    if (trace_stamps)
+      foreach (count[k]) $display("SLEWREAD %s edge %0d extras %0d", name, k * SlewReadSpacing, count[k]);
+
+    // Nothing before the first slew's lead has passed
+    found = -1;
+    for (int k = 0; k * SlewReadSpacing < SlewFirstWrite + SlewLeadLength &&
+         k * SlewReadSpacing <= replace_edge; k++)
+      if (found < 0 && count[k] != 0) found = k;
+    check(found < 0, $sformatf(
+          "%s: %0d cycles of extra in time %0d cycles after the first write, inside its 256-cycle lead",
+          name, found < 0 ? 0 : count[found], found * SlewReadSpacing - SlewFirstWrite));
+
+    // The first slew in its run when it is replaced there
+    if (kind != SlewCaseLead) begin
+      found = -1;
+      foreach (count[k]) if (found < 0 && count[k] > 0) found = k;
+      check(count[slew_ceil_read(SlewFirstWrite + SlewReachBound)] > 0, $sformatf(
+            "%s: the first slew's extra is not in the time read %0d cycles after its write",
+            name, slew_ceil_read(SlewFirstWrite + SlewReachBound) * SlewReadSpacing - SlewFirstWrite));
+      if (found > 0)
+        figure($sformatf("%s.round%0d_first_from", tag, round + 1), $sformatf(
+               "%0d", found * SlewReadSpacing - count[found] + 1 - SlewFirstWrite));
+      for (int k = slew_ceil_read(SlewFirstWrite + SlewReachBound) + 1;
+           k * SlewReadSpacing <= replace_edge; k++)
+        check(count[k] - count[k-1] == SlewReadSpacing, $sformatf(
+              "%s: %0d cycles of extra in the 8 cycles before edge %0d of the first slew's run",
+              name, count[k] - count[k-1], k * SlewReadSpacing));
+    end
+
+    // The replaced slew's extra from the replacing write E on, until it stops
+    replace_read = replace_edge / SlewReadSpacing;
+    peak = replace_read;
+    while (peak + 1 < count.size() && count[peak+1] > count[peak]) peak++;
+    kept = count[peak] - count[replace_read];
+    figure($sformatf("%s.round%0d_kept_cycles", tag, round + 1), $sformatf("%0d", kept));
+    if (kind == SlewCaseLead) begin
+      check(kept >= first_gap - SlewReadyBound - SlewKeptSlack && kept <= first_gap + SlewKeptSlack,
+            $sformatf(
+            "%s: time kept the replaced slew's extra for %0d cycles after E, the ports had it for %0d to %0d",
+            name,
+            kept,
+            first_gap - SlewReadyBound,
+            first_gap - 1
+            ));
+    end else begin
+      check(kept >= SlewLeadLength - SlewKeptSlack && kept <= SlewLeadLength + SlewKeptSlack,
+            $sformatf(
+            "%s: time kept the replaced slew's extra for %0d cycles after E, expected 256",
+            name,
+            kept
+            ));
+    end
+    for (int k = replace_read + 2; k < peak; k++)
+      check(count[k] - count[k-1] == SlewReadSpacing, $sformatf(
+            "%s: %0d cycles of the replaced slew's extra in the 8 cycles before E+%0d",
+            name, count[k] - count[k-1], k * SlewReadSpacing - replace_edge));
+
+    // The new slew, or in the nested case the third
+    if (kind != SlewCaseNested) begin
+      int bound_read;
+      found = -1;
+      for (int k = peak + 1; k < count.size(); k++)
+        if (found < 0 && count[k] > count[k-1]) found = k;
+      check(found < 0, $sformatf(
+            "%s: time took a positive extra again in the 8 cycles before E+%0d",
+            name, found * SlewReadSpacing - replace_edge));
+      found = -1;
+      for (int k = peak + 1; k < count.size(); k++)
+        if (found < 0 && count[k] < count[peak]) found = k;
+      bound_read = slew_ceil_read(replace_edge + SlewReachBound);
+      check(count[bound_read] < count[peak], $sformatf(
+            "%s: the new slew's extra is not in the time read at E+%0d (%s), the specification's bound is E+%0d",
+            name,
+            bound_read * SlewReadSpacing - replace_edge,
+            found < 0 ? "never seen" : $sformatf(
+                "first seen at E+%0d, from about E+%0d",
+                found * SlewReadSpacing - replace_edge,
+                found * SlewReadSpacing - (count[peak] - count[found]) + 1 - replace_edge
+            ),
+            SlewReachBound
+            ));
+      if (found > 0)
+        figure($sformatf("%s.round%0d_new_from", tag, round + 1), $sformatf(
+               "%0d", found * SlewReadSpacing - (count[peak] - count[found]) + 1 - replace_edge));
+      sign = -1;
+    end else begin
+      int bound_read;
+      found = -1;
+      for (int k = replace_read + 1; k < count.size(); k++)
+        if (found < 0 && count[k] < count[k-1]) found = k;
+      check(found < 0, $sformatf(
+            "%s: time took the dropped slew's extra in the 8 cycles before E+%0d",
+            name, found * SlewReadSpacing - replace_edge));
+      for (int k = peak + 1; k * SlewReadSpacing < nested_edge + SlewLeadLength; k++)
+        check(count[k] == count[peak], $sformatf(
+              "%s: %0d cycles of extra between the replaced slew's end and the third slew's lead, at E3+%0d",
+              name, count[k] - count[peak], k * SlewReadSpacing - nested_edge));
+      found = -1;
+      for (int k = peak + 1; k < count.size(); k++)
+        if (found < 0 && count[k] > count[peak]) found = k;
+      bound_read = slew_ceil_read(nested_edge + SlewReachBound);
+      check(count[bound_read] > count[peak], $sformatf(
+            "%s: the third slew's extra is not in the time read at E3+%0d (%s), the specification's bound is E3+%0d",
+            name,
+            bound_read * SlewReadSpacing - nested_edge,
+            found < 0 ? "never seen" : $sformatf(
+                "first seen at E3+%0d, from about E3+%0d",
+                found * SlewReadSpacing - nested_edge,
+                found * SlewReadSpacing - (count[found] - count[peak]) + 1 - nested_edge
+            ),
+            SlewReachBound
+            ));
+      if (found > 0)
+        figure($sformatf("%s.round%0d_third_from", tag, round + 1), $sformatf(
+               "%0d", found * SlewReadSpacing - (count[found] - count[peak]) + 1 - nested_edge));
+      sign = 1;
+    end
+
+    // The last slew runs at 500 ppm to the end
+    for (int k = count.size() - 20; k < count.size(); k++)
+      check(count[k] - count[k-1] == sign * SlewReadSpacing, $sformatf(
+            "%s: %0d cycles of extra in the last slew's run, 8 cycles before E+%0d",
+            name, count[k] - count[k-1], k * SlewReadSpacing - replace_edge));
+
+    // A zero write ends the last slew the same way, and the bit stays set meanwhile
+    write_reg(RegSlewOffset, 32'h0);
+    cycles(100);
+    read_reg(RegPhcStatus, value);
+    check(value[SlewStatusBit], $sformatf(
+          "%s: PHC_STATUS %08h while the slew ended by a zero write still runs", name, value));
+    cycles(900);
+    read_reg(RegPhcStatus, value);
+    check(!value[SlewStatusBit] && !phc.slew_active(), $sformatf(
+          "%s: PHC_STATUS %08h 1,000 cycles after a zero write, model slew active %0b",
+          name, value, phc.slew_active()));
+    check_time_read();
+  endtask
+
+  task automatic test_slew_replace(string tag, slew_case_e kind);
+    reset_all();
+    time_write(64'd1000, 32'd250_000_000);
+    wait_step_done();
+    calibrate_time();
+    check_time_read();
+    write_reg(RegSlewRate, SlewReplaceRate);
+    cycles(200);
+    for (int round = 0; round < 3; round++) begin
+      case (kind)
+        SlewCaseRun: slew_replace_round(tag, round, kind, 1192 + 8 * round, 0);
+        SlewCaseLead: slew_replace_round(tag, round, kind, 192 + 8 * round, 0);
+        default: slew_replace_round(tag, round, kind, 1200, 152 + 48 * round);
+      endcase
+    end
+    figure($sformatf("%s.worst_time_read_ns", tag), $sformatf("%.3f", worst_time_read_ns));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // 48-bit seconds wrap
   // ---------------------------------------------------------------------------
 
@@ -355,6 +651,9 @@
       "slew_reversals_up": test_slew_reversals("slew_reversals_up", 1, 24, 20);
       "slew_reversals_down": test_slew_reversals("slew_reversals_down", -1, 24, 20);
       "slew_reversals_minimal": test_slew_reversals("slew_reversals_minimal", 1, 8, 10);
+      "slew_replace_run": test_slew_replace("slew_replace_run", SlewCaseRun);
+      "slew_replace_lead": test_slew_replace("slew_replace_lead", SlewCaseLead);
+      "slew_replace_nested": test_slew_replace("slew_replace_nested", SlewCaseNested);
       "sec_wrap": test_sec_wrap();
       default: ;
     endcase
