@@ -20,8 +20,9 @@ After release 1.0 entry storage moved into register files and the latency
 histograms were added in an extended build. A reading of that plan found
 rows 43 to 51, rows 52 to 54 came from the trim range's limits, row 55 from a
 merger unit test in Verilator, and row 56 from an assertion in a top-level
-test. Rows 61 to 69 came from runs of the released block against the
-specification.
+test. Rows 61 to 71 came from runs of the released block against the
+specification, and a reading of the mend of row 70 and its unit test found
+rows 72 to 74.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names
 a test that does not pass yet is listed in the README's known issues.
@@ -724,3 +725,55 @@ a test that does not pass yet is listed in the README's known issues.
        a frame away.
      - event writer test ``decision_run_rx``, top test ``lock_restart`` in
        Verilator
+   * - 70
+     - Core clock 360 MHz, no ``FREQ_ADJ``, ``SLEW_RATE`` 500. A +40 ns slew
+       runs, and ``SLEW_OFFSET`` is written with -40. The write waited until
+       the PHC had ended the old slew, so the new extra reached time 598
+       core cycles after the write, against the 356 given for every write.
+     - medium
+     - Every write starts its slew at once. The PHC ends the old slew with
+       its own copy of the extra and an 8-bit count, while the new extra is
+       computed and led. Only one slew is ended at a time, and a write in
+       the next slew's lead while one is being ended drops that slew.
+     - PHC unit test, top tests ``slew_replace_run``,
+       ``slew_replace_run_minimal``, ``slew_replace_lead`` and
+       ``slew_replace_nested``
+   * - 71
+     - A TX frame of 41 bytes matches the IPv4 and UDP fields, and the null
+       lanes of its last beat hold the nibbles 0 and 2 where bytes 42 and 43
+       would be. The one-step engine took them as a Sync's messageType and
+       versionPTP and cleared byte 40, a byte of the frame.
+     - low
+     - A decision within a beat checks tkeep of the lanes it reads. The
+       match flags are only used in later beats, which are full.
+     - one-step unit test ``short_ends``, top tests ``onestep_short`` and
+       ``onestep_short_extended``
+   * - 72
+     - A slew is ended while the next one is computed and led. The next
+       slew is ended from its lead by a write in the first cycle after the
+       first ending stops. The remainder had not yet taken the next slew's
+       offset, so the ending started from the first slew's leftover and
+       took 0.5 ns in one cycle.
+     - high
+     - The remainder takes the offset in an ending's last cycle too, so it
+       holds the next slew's offset from the first cycle in which the PHC is
+       free.
+     - PHC unit test (a write swept across the end of an ending)
+   * - 73
+     - During a ramp a slew job waits for the rate unit. A second
+       ``SLEW_OFFSET`` write, with another ``SLEW_RATE``, came in the cycle
+       in which that job started, and the job ran with the first write's
+       rate. The ports were given that extra until the second job ended.
+     - medium
+     - A slew write holds a slew job back for one cycle, so the job takes
+       the new rate.
+     - PHC unit test (a restart swept across a ramp step and across the
+       cycle the extra is ready)
+   * - 74
+     - A slew write is followed by a write of zero and then a ``FREQ_ADJ``
+       write. The frequency load restarted the cancelled slew's job, so a
+       ramp step came one computation late, and the rate unit stayed busy
+       after a one-step ramp.
+     - low
+     - A write of zero cancels the slew job, whether it runs or waits.
+     - PHC unit test
