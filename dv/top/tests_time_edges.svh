@@ -1,9 +1,10 @@
-// Lock flag after a clock restart, slew reversals and replacements, 48-bit seconds wrap
+// Lock flag after a clock restart, slew reversals, replacements and drops, 48-bit seconds wrap
 
   function automatic bit time_edges_test(string name);
     return name inside {"lock_restart", "slew_reversals_up", "slew_reversals_down",
                           "slew_reversals_minimal", "slew_replace_run", "slew_replace_lead",
-                          "slew_replace_nested", "sec_wrap"};
+                          "slew_replace_nested", "slew_reversals_nested",
+                          "slew_reversals_nested_down", "sec_wrap"};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -246,12 +247,9 @@
   localparam int SlewStatusBit = 5;
 
   // Addend base and FREQ_ADJ at their bounds in the direction given, every
-  // port oscillator 100 ppm the other way, TX at line rate on every port.
-  // Each slew is replaced at a random point of its run by one of the
-  // opposite sign, and the last by a slew in FREQ_ADJ's direction.
-  task automatic test_slew_reversals(string tag, int sign, int reversals, int last_ns);
+  // port oscillator 100 ppm the other way, TX at line rate on every port
+  task automatic slew_reversals_start(string tag, int sign);
     bit [31:0] word;
-    bit [31:0] value;
     full_load();
     for (int p = 0; p < NumPorts; p++) set_port_clock(p, -sign * 100.0, 0.0);
     bring_up(60.0, 40.0, 16);
@@ -267,17 +265,11 @@
     wait_ns(5000.0);
     check_time_read();
     write_reg(RegSlewRate, SlewReversalRate);
-    for (int k = 0; k < reversals; k++) begin
-      int  offset_ns;
-      real run_ns;
-      real cut_ns;
-      offset_ns = $urandom_range(29, 10) * ((k % 2 == 0) ? sign : -sign);
-      run_ns = magnitude(real'(offset_ns)) * 1.0e6 / SlewReversalRate;
-      cut_ns = run_ns * real'($urandom_range(95, 5)) / 100.0;
-      if (trace_stamps) $display("SLEW %0d ns, replaced after %.0f ns", offset_ns, cut_ns);
-      write_reg(RegSlewOffset, 32'(offset_ns));
-      wait_ns(cut_ns);
-    end
+  endtask
+
+  // Last slew in FREQ_ADJ's direction, then the lock and stamp checks
+  task automatic slew_reversals_end(string tag, int sign, int last_ns);
+    bit [31:0] value;
     write_reg(RegSlewOffset, 32'(sign * last_ns));
     for (int i = 0; i < 12; i++) begin
       wait_ns(5000.0);
@@ -290,6 +282,24 @@
     drain();
     check_edge_end(tag);
     figure($sformatf("%s.worst_time_read_ns", tag), $sformatf("%.3f", worst_time_read_ns));
+  endtask
+
+  // Each slew is replaced at a random point of its run by one of the
+  // opposite sign, and the last by a slew in FREQ_ADJ's direction.
+  task automatic test_slew_reversals(string tag, int sign, int reversals, int last_ns);
+    slew_reversals_start(tag, sign);
+    for (int k = 0; k < reversals; k++) begin
+      int  offset_ns;
+      real run_ns;
+      real cut_ns;
+      offset_ns = $urandom_range(29, 10) * ((k % 2 == 0) ? sign : -sign);
+      run_ns = magnitude(real'(offset_ns)) * 1.0e6 / SlewReversalRate;
+      cut_ns = run_ns * real'($urandom_range(95, 5)) / 100.0;
+      if (trace_stamps) $display("SLEW %0d ns, replaced after %.0f ns", offset_ns, cut_ns);
+      write_reg(RegSlewOffset, 32'(offset_ns));
+      wait_ns(cut_ns);
+    end
+    slew_reversals_end(tag, sign, last_ns);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -588,6 +598,110 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Slew reversals with the replacing slew dropped
+  // ---------------------------------------------------------------------------
+
+  localparam int SlewDropGapMin = 100;
+  localparam int SlewDropGapMax = 250;
+
+  // A write issued at a core edge completes three edges later
+  localparam int SlewWriteCycles = 3;
+
+  // The slew_reversals setting, where the given number of replacements are
+  // followed 100 to 250 cycles later by a write of the replaced slew's sign.
+  // The replaced slew is then still being ended and the ports already have
+  // the replacing slew's extra, so that slew is dropped and the third runs on.
+  task automatic test_slew_reversals_nested(string tag, int sign, int reversals, int drops,
+                                            int last_ns);
+    bit      dropped      [int];
+    int      order        [$];
+    int      dropped_positive;
+    int      dropped_negative;
+    int      running;
+    int      made;
+    int      gap_low;
+    int      gap_high;
+    int      tries;
+
+    // Which replacements get a drop, with slews of both signs dropped
+    for (int k = 1; k < reversals; k++) order.push_back(k);
+    tries = 0;
+    do begin
+      order.shuffle();
+      dropped.delete();
+      for (int i = 0; i < drops && i < order.size(); i++) dropped[order[i]] = 1;
+      dropped_positive = 0;
+      dropped_negative = 0;
+      running = sign;
+      for (int k = 1; k < reversals; k++) begin
+        if (!dropped.exists(k)) running = -running;
+        else if (running > 0) dropped_negative++;
+        else dropped_positive++;
+      end
+      tries++;
+    end while ((dropped_positive < drops / 4 || dropped_negative < drops / 4) && tries < 100);
+    check(dropped_positive >= drops / 4 && dropped_negative >= drops / 4, $sformatf(
+          "%s: no choice of %0d drops among %0d replacements drops slews of both signs", tag, drops,
+          reversals - 1));
+
+    slew_reversals_start(tag, sign);
+    made = 0;
+    gap_low = SlewDropGapMax;
+    gap_high = SlewDropGapMin;
+    running = 0;
+    for (int k = 0; k < reversals; k++) begin
+      int      offset_ns;
+      real     run_ns;
+      real     cut_ns;
+      realtime written_t;
+      offset_ns = $urandom_range(29, 10) * (running == 0 ? sign : -running);
+      write_reg(RegSlewOffset, 32'(offset_ns));
+      written_t = $realtime;
+
+      // Third write while the replaced slew is still being ended
+      if (dropped.exists(k)) begin
+        int gap;
+        int seen_gap;
+        int third_ns;
+        gap = $urandom_range(SlewDropGapMax, SlewDropGapMin);
+        third_ns = $urandom_range(29, 10) * running;
+        cycles(gap - SlewWriteCycles);
+        check(phc.replaced_cycles > SlewWriteCycles && phc.slew_in_ports(), $sformatf(
+              "%s: slew %0d of %0d ns would not be dropped by a write %0d cycles after it (model: replaced slew %0d cycles left, extra in the ports %0b)",
+              tag, k + 1, offset_ns, gap, phc.replaced_cycles, phc.slew_in_ports()));
+        write_reg(RegSlewOffset, 32'(third_ns));
+        seen_gap = $rtoi(($realtime - written_t) / CorePeriodNs + 0.5);
+        check(seen_gap >= SlewDropGapMin && seen_gap <= SlewDropGapMax, $sformatf(
+              "%s: the dropping write completed %0d cycles after the replacing one", tag, seen_gap));
+        if (trace_stamps)
+          $display("SLEW %0d ns at %t, dropped %0d cycles later by %0d ns", offset_ns, written_t,
+                   seen_gap, third_ns);
+        if (seen_gap < gap_low) gap_low = seen_gap;
+        if (seen_gap > gap_high) gap_high = seen_gap;
+        made++;
+        offset_ns = third_ns;
+        written_t = $realtime;
+      end
+      running = (offset_ns > 0) ? 1 : -1;
+
+      // The running slew is replaced at a random point of its run
+      run_ns = magnitude(real'(offset_ns)) * 1.0e6 / SlewReversalRate;
+      cut_ns = run_ns * real'($urandom_range(90, 10)) / 100.0;
+      if (trace_stamps)
+        $display("SLEW %0d ns at %t, replaced after %.0f ns", offset_ns, written_t, cut_ns);
+      wait_ns(cut_ns / 2.0);
+      check_time_read();
+      wait_ns(cut_ns - ($realtime - written_t));
+    end
+    check(made >= drops, $sformatf("%s: %0d slews dropped, %0d planned", tag, made, drops));
+    figure($sformatf("%s.slews_dropped", tag), $sformatf("%0d", made));
+    figure($sformatf("%s.slews_dropped_positive", tag), $sformatf("%0d", dropped_positive));
+    figure($sformatf("%s.slews_dropped_negative", tag), $sformatf("%0d", dropped_negative));
+    figure($sformatf("%s.drop_gap_cycles", tag), $sformatf("%0d to %0d", gap_low, gap_high));
+    slew_reversals_end(tag, sign, last_ns);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // 48-bit seconds wrap
   // ---------------------------------------------------------------------------
 
@@ -654,6 +768,9 @@
       "slew_replace_run": test_slew_replace("slew_replace_run", SlewCaseRun);
       "slew_replace_lead": test_slew_replace("slew_replace_lead", SlewCaseLead);
       "slew_replace_nested": test_slew_replace("slew_replace_nested", SlewCaseNested);
+      "slew_reversals_nested": test_slew_reversals_nested("slew_reversals_nested", 1, 24, 18, 20);
+      "slew_reversals_nested_down":
+      test_slew_reversals_nested("slew_reversals_nested_down", -1, 24, 18, 20);
       "sec_wrap": test_sec_wrap();
       default: ;
     endcase
