@@ -654,7 +654,8 @@ a test that does not pass yet is listed in the README's known issues.
      - high
      - A write during a slew's lead or run takes the extra from the ports'
        rate at once and lets the PHC keep it for as many cycles as the ports
-       had it ahead, 256 in the run. The write takes effect after that.
+       had it ahead, 256 in the run. The new slew starts beside it (row
+       70).
      - PHC unit test (reversals in the run and in the lead, a zero offset
        in the run), top tests ``slew_reversals_up``,
        ``slew_reversals_down`` and ``slew_reversals_minimal``

@@ -68,8 +68,8 @@ its own event writers and FIFOs in the merger, taken from the parts run.
 The parts run counts cells only. Its timing is not judged, because with
 every submodule kept apart no logic moves across a boundary, and paths
 that cross one are slower than in the unit's own synthesis. For example,
-the PHC's carry into the step unit's landing registers shows -159.5 ps in
-the parts run of ``make synth`` on commit c1e43a0, while the laid-out PHC
+the PHC's carry into the step unit's landing registers shows -39.5 ps in
+the parts run of ``make synth`` on commit cdc1dd8, while the laid-out PHC
 meets it with its setup slack given below.
 
 Layout
@@ -270,61 +270,73 @@ per-landing CI. ``make pnr`` runs them after the units.
 Results
 -------
 
-The synthesis figures below were measured on the RTL of commit c1e43a0.
-``make synth`` gives these parts of the default build with its units kept
-apart:
+The synthesis figures below were measured on commit cdc1dd8. ``make
+synth`` gives these parts of the default build with its units kept apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
 =========================================  ======  ======  ==========  ======
-each ``elt_port``                          2,983   2,000   751         450
-merger, with writers and event FIFOs       17,518  13,500  4,021       6,300
-port time core half                        5,041   2,200   822         600
-registers, with the completion FIFOs       3,892   3,200   1,337       2,300
-PHC                                        4,911   2,200   893         400
-servo                                      1,745   1,300   335         450 for
-reference input and periodic output        1,749   1,100   299         both
-log buffer logic and DMA                   4,333   2,400   910         500
-total, default build                       51,073  33,900  11,623      12,350
+each ``elt_port``                          2,985   2,000   751         450
+merger, with writers and event FIFOs       17,471  13,500  4,021       6,300
+port time core half                        5,024   2,200   822         600
+registers, with the completion FIFOs       3,893   3,200   1,337       2,300
+PHC                                        5,002   2,200   933         400
+servo                                      1,768   1,300   335         450 for
+reference input and periodic output        1,764   1,100   299         both
+log buffer logic and DMA                   4,329   2,400   910         500
+total, default build                       51,174  33,900  11,663      12,350
 =========================================  ======  ======  ==========  ======
 
 The port row is the largest of the four ports. With its own event writer
 and FIFOs a port has 1,075 flip-flops. The default build's total area is
-7,795.9 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
-register files), 14,865.5 um2 in all against 15,684 um2 at release 1.0.
-The minimal build has 39,919 cells and 431 flip-flops in each port. The
-extended build has 55,924 cells, of which the histogram unit with its
-crossing has 3,586 (share 2,500) beside 14 register files, and 830
+7,809.8 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
+register files), 14,879.4 um2 in all against 15,684 um2 at release 1.0.
+The minimal build has 39,993 cells and 431 flip-flops in each port. The
+extended build has 56,012 cells, of which the histogram unit with its
+crossing has 3,613 (share 2,500) beside 14 register files, and 830
 flip-flops in each port.
 
+The PHC grew by 91 cells and 40 flip-flops from the run on commit c1e43a0,
+for its own copy of the slew extra and sign and the count that times the
+ending of a replaced slew. The other units' RTL did not change between the
+two runs, and their counts moved by up to 47 cells, which is how far the
+synthesis of an unchanged unit moves between runs of the whole block.
+
 The whole-block synthesis estimates the worst slow-corner slack at
-+149.5 ps in the default build, +178.2 ps in the minimal build and
-+142.1 ps in the extended build, with ideal clocks and estimated wires, and
++151.0 ps in the default build, +149.9 ps in the minimal build and
++120.4 ps in the extended build, with ideal clocks and estimated wires, and
 no endpoint of any build has less than 100 ps
 (``endpoints_under_100ps.txt`` of each run). The estimate of one path moves
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make pnr`` was run on commit c1e43a0 and every unit passed, one unit
-after another on three threads each, in 9 min 0 s with ``make gate``. Slacks are in picoseconds after detailed routing, with
-extracted parasitics and propagated clocks, and the setup and hold columns
-are the worst of all checks, recovery and removal included. Cells are the
-standard cells of the unit's own synthesis, and macros are counted apart.
-Utilization is the area of the standard cells and macros over the core area
-at the end of the flow. DRC is the router's violation count after its last
-iteration, and antenna is the number of nets that the router still finds in
-violation. Every unit had 0 unrouted nets, 0 DRC violations and 0 antenna
-violations.
+``make pnr`` was run on commit c1e43a0 and every unit passed, one unit after
+another on three threads each, in 9 min 0 s with ``make gate``. The PHC and
+the port, whose RTL has changed since, were laid out again on commit cdc1dd8
+(``make pnr-elt_phc pnr-elt_port``, 1 min 23 s for both) and passed, and
+their rows below come from that run. The PHC's own synthesis for layout grew
+from 4,946 to 5,287 cells, more than the 91 cells of the whole-block run.
+Its timing estimate came within 17 ps of the period, which leaves it little
+slack to trade for area, and we have not looked further. The other units'
+RTL is that of commit c1e43a0. Slacks are in picoseconds after detailed
+routing, with extracted parasitics and propagated clocks, and the setup and
+hold columns are the worst of all checks, recovery and removal included.
+Cells are the standard cells of the unit's own synthesis, and macros are
+counted apart. Utilization is the area of the standard cells and macros over
+the core area at the end of the flow. DRC is the router's violation count
+after its last iteration, and antenna is the number of nets that the router
+still finds in violation. Every unit had 0 unrouted nets, 0 DRC violations
+and 0 antenna violations.
 
 ========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Equivalence
 ========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 ``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
-``elt_phc``               4,946   0       1,967      49%    132.5     40.1     1,050.6   14.4     proved
+``elt_phc``               5,287   0       2,036      48%    162.1     33.5     1,083.7   14.6     proved
 ``elt_ref_io``            1,827   0       758        48%    208.1     28.6     1,096.5   16.5     proved
 ``elt_servo``             1,745   0       785        49%    731.6     53.9     1,021.8   16.9     proved
 ``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
-``elt_port``              3,028   0       1,245      54%    527.2     40.3     805.7     15.0     proved
+``elt_port``              3,027   0       1,244      54%    531.5     34.1     801.3     13.4     proved
 ``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
 ``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
 ========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
@@ -337,11 +349,11 @@ corners:
 Unit                      WC recovery  WC removal  BC recovery  BC removal
 ========================  ===========  ==========  ===========  ==========
 ``elt_regs``              1,739.7      44.9        1,843.5      95.7
-``elt_phc``               1,798.3      48.3        1,883.2      89.5
+``elt_phc``               1,639.1      74.0        1,810.0      99.0
 ``elt_ref_io``            1,881.3      30.9        1,917.9      84.0
 ``elt_servo``             1,855.6      65.7        1,906.8      99.4
 ``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
-``elt_port``              1,565.0      56.5        1,648.8      24.4
+``elt_port``              1,484.2      58.9        1,609.0      25.9
 ``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
 ``elt_merger``            1,295.1      27.4        1,514.0      54.0
 ========================  ===========  ==========  ===========  ==========
@@ -363,13 +375,13 @@ kept instances as black boxes. The layout met timing with 430.9 ps of setup
 slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
 same commit as well, so ``make pnr`` checks the merger whole.
 
-``make gate`` on the netlist of ``make synth`` at commit c1e43a0 gave:
+``make gate`` on the netlist of ``make synth`` at commit cdc1dd8 gave:
 
 =================  =========================================  ======
 Run                Result                                     Time
 =================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           188 s
-``gate.reset``     pass, 62,002 checks, no failure            1 s
+``gate.main``      pass, 197,412 checks, no failure           224 s
+``gate.reset``     pass, 62,002 checks, no failure            2 s
 =================  =========================================  ======
 
 These runs do not cover the top level's own five cells, the wiring and

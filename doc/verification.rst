@@ -306,6 +306,29 @@ Test                                  Build     Result  Wall (s)
 
 Both pass in the simulator as well.
 
+The tests added with the mends of the slew replacement and of the one-step
+engine's null bytes, and the PHC unit test and slew reversal tests whose
+RTL changed with them, were run the same way on the RTL of commit 8069780,
+which the later commits leave as it is:
+
+======================================  ========  ======  ========
+Test                                    Build     Result  Wall (s)
+======================================  ========  ======  ========
+``phc``                                 default   pass         154
+``one_step.short_ends``                 default   pass           1
+``top.slew_replace_run``                default   pass          10
+``top.slew_replace_run_minimal``        minimal   pass           8
+``top.slew_replace_lead``               default   pass           6
+``top.slew_replace_nested``             default   pass           9
+``top.slew_reversals_up``               default   pass         282
+``top.slew_reversals_down``             default   pass         315
+``top.slew_reversals_minimal``          minimal   pass         101
+``top.slew_reversals_nested``           default   pass         291
+``top.slew_reversals_nested_down``      default   pass         335
+``top.onestep_short``                   default   pass          15
+``top.onestep_short_extended``          extended  pass          16
+======================================  ========  ======  ========
+
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
