@@ -465,6 +465,26 @@ module tb_phc;
     return wide_t'(sign) * ((left < step) ? left : step);
   endfunction
 
+  // A slew ended from its lead: time takes its extra value as many times as
+  // the ports had it
+  function automatic void stop_from_lead(input wide_t left, input int sign, input wide_t value,
+                                         input int had, input int stop_linger,
+                                         input int tail_linger);
+    m_stop           = 1'b1;
+    m_stop_cycle     = cycle;
+    m_stop_from_lead = 1'b1;
+    m_stop_untold    = 0;
+    m_stop_delay     = ReplaceTail;
+    m_stop_told      = 0;
+    m_stop_linger    = stop_linger;
+    m_tail_left      = left;
+    m_tail_step      = abs_wide(value);
+    m_tail_sign      = sign;
+    m_tail_had       = had;
+    m_tail_value     = value;
+    m_tail_linger    = tail_linger;
+  endfunction
+
   // One cycle of model update and checks, called just after the falling edge
   task automatic monitor();
     wide_t observed_next;
@@ -678,21 +698,10 @@ module tb_phc;
             stops_from_run++;
           end
           if (m_handover == HandoverArmed) begin
-            m_handover       = HandoverOpen;
-            m_stop           = 1'b1;
-            m_stop_cycle     = cycle;
-            m_stop_from_lead = 1'b1;
-            m_stop_untold    = 0;
-            m_stop_delay     = ReplaceTail;
-            m_stop_told      = 0;
-            m_stop_linger    = 0;
-            m_tail_left      = m_handover_left;
-            m_tail_step      = abs_wide(m_handover_value);
-            m_tail_sign      = m_handover_sign;
-            m_tail_had       = m_handover_had + m_drop_seen;
-            m_tail_value     = m_handover_value;
-            m_tail_linger    = 0;
-            m_drop_to_tail   = m_drop_linger > 0;
+            m_handover = HandoverOpen;
+            stop_from_lead(m_handover_left, m_handover_sign, m_handover_value,
+                           m_handover_had + m_drop_seen, 0, 0);
+            m_drop_to_tail = m_drop_linger > 0;
           end
         end
       end
@@ -715,19 +724,7 @@ module tb_phc;
             m_drop_linger = ReplaceTail;
             m_drop_seen   = 1;
           end else begin
-            m_stop           = 1'b1;
-            m_stop_cycle     = cycle;
-            m_stop_from_lead = 1'b1;
-            m_stop_untold    = 0;
-            m_stop_delay     = ReplaceTail;
-            m_stop_told      = 0;
-            m_stop_linger    = 1;
-            m_tail_left      = m_restart_left;
-            m_tail_step      = abs_wide(ahead);
-            m_tail_sign      = m_restart_sign;
-            m_tail_had       = 1;
-            m_tail_value     = ahead;
-            m_tail_linger    = ReplaceTail;
+            stop_from_lead(m_restart_left, m_restart_sign, ahead, 1, 1, ReplaceTail);
           end
         end
       end
@@ -1101,17 +1098,18 @@ module tb_phc;
     m_cmd.new_high_sec = HighSecWidth'(stepped_sec >> LowSecWidth);
   endtask
 
-  task automatic wait_step_done();
-    int unsigned guard;
-    guard = 0;
-    while (m_pending) begin
-      tick();
-      guard++;
-      if (guard > 4000) begin
-        check(1'b0, "step never completed");
-        return;
-      end
+  // Ticks while the condition holds, and fails after the given cycles
+  `define WAIT_WHILE(CONDITION, LIMIT, MESSAGE) \
+    for (int unsigned guard = 0; CONDITION; guard++) begin \
+      if (guard == (LIMIT)) begin \
+        check(1'b0, MESSAGE); \
+        return; \
+      end \
+      tick(); \
     end
+
+  task automatic wait_step_done();
+    `WAIT_WHILE(m_pending, 4000, "step never completed")
     tick();
   endtask
 
@@ -1200,19 +1198,7 @@ module tb_phc;
         m_handover_had   = m_announce_count;
       end
     end else if (m_slew == SlewWait && m_announce != 0) begin
-      m_stop           = 1'b1;
-      m_stop_cycle     = cycle;
-      m_stop_from_lead = 1'b1;
-      m_stop_untold    = 0;
-      m_stop_delay     = ReplaceTail;
-      m_stop_told      = 0;
-      m_stop_linger    = 0;
-      m_tail_left      = m_slew_left;
-      m_tail_step      = abs_wide(m_announce);
-      m_tail_sign      = m_slew_sign;
-      m_tail_had       = m_announce_count;
-      m_tail_value     = m_announce;
-      m_tail_linger    = ReplaceTail;
+      stop_from_lead(m_slew_left, m_slew_sign, m_announce, m_announce_count, 0, ReplaceTail);
       stops_by_zero += (offset_ns == 0);
     end else if (restart) begin
       slew_restarts++;
@@ -1243,58 +1229,23 @@ module tb_phc;
   endtask
 
   task automatic wait_slew_run(input int unsigned extra_cycles);
-    int unsigned guard;
-    guard = 0;
-    while (m_slew != SlewRun) begin
-      tick();
-      guard++;
-      if (guard > 2000) begin
-        check(1'b0, "slew never ran");
-        return;
-      end
-    end
+    `WAIT_WHILE(m_slew != SlewRun, 2000, "slew never ran")
     ticks(extra_cycles);
   endtask
 
   task automatic wait_slew_done();
-    int unsigned guard;
-    guard = 0;
     tick();
-    while (m_slew != SlewIdle || m_stop || slew_active) begin
-      tick();
-      guard++;
-      if (guard > 200_000) begin
-        check(1'b0, "slew never finished");
-        return;
-      end
-    end
+    `WAIT_WHILE(m_slew != SlewIdle || m_stop || slew_active, 200_000, "slew never finished")
     ticks(4);
   endtask
 
   task automatic wait_slew_announce();
-    int unsigned guard;
-    guard = 0;
-    while (!(m_slew == SlewWait && m_announce != 0)) begin
-      tick();
-      guard++;
-      if (guard > 1000) begin
-        check(1'b0, "slew extra never reached the ports");
-        return;
-      end
-    end
+    `WAIT_WHILE(!(m_slew == SlewWait && m_announce != 0), 1000,
+                "slew extra never reached the ports")
   endtask
 
   task automatic wait_stop_done();
-    int unsigned guard;
-    guard = 0;
-    while (m_stop) begin
-      tick();
-      guard++;
-      if (guard > 1000) begin
-        check(1'b0, "replaced slew never ended");
-        return;
-      end
-    end
+    `WAIT_WHILE(m_stop, 1000, "replaced slew never ended")
   endtask
 
   // Until the ports lose the running slew's extra, then a few cycles more
@@ -1893,16 +1844,7 @@ module tb_phc;
   endfunction
 
   task automatic wait_slew_clear();
-    int unsigned guard;
-    guard = 0;
-    while (slew_edge_near()) begin
-      tick();
-      guard++;
-      if (guard > 2000) begin
-        check(1'b0, "no cycle clear of slew edges");
-        return;
-      end
-    end
+    `WAIT_WHILE(slew_edge_near(), 2000, "no cycle clear of slew edges")
   endtask
 
   // Random writes landing in every phase of the slew before, with ramps and
@@ -2166,3 +2108,5 @@ module tb_phc;
   end
 
 endmodule
+
+`undef WAIT_WHILE
