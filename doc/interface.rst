@@ -455,8 +455,8 @@ The ports lose the old extra at once, and from the write on time advances by
 it for as many cycles as the ports had it before the write (256 once time
 advances by it), or until its offset is used up. The new extra reaches the
 ports once it is computed and time 256 cycles later, so time never advances by
-both extras in one cycle. A write of zero ends the old slew the same way and
-starts none.
+both extras in one cycle. A write of zero ends the old slew the same way, or
+cancels a computation under way, and starts none.
 
 Only one replaced slew is ended at a time. A write made while time still
 advances by a replaced slew's extra, after the ports were given the next
