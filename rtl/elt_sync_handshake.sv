@@ -122,6 +122,12 @@ module elt_sync_handshake #(
       end
     end
 
+    // The copy holds the complement, so that it takes the source register's
+    // inverted outputs and gives the bundle from its own, with no inverters
+    data_t dst_data_n_q;
+
+    assign dst_data = ~dst_data_n_q;
+
     if (GateData) begin : g_dst_gated
       logic dst_data_clk;
 
@@ -134,17 +140,17 @@ module elt_sync_handshake #(
 
       always_ff @(posedge dst_data_clk or negedge dst_rst_n) begin
         if (!dst_rst_n) begin
-          dst_data <= ResetValue;
+          dst_data_n_q <= ~ResetValue;
         end else begin
-          dst_data <= src_hold_q;
+          dst_data_n_q <= ~src_hold_q;
         end
       end
     end else begin : g_dst_enabled
       always_ff @(posedge dst_clk or negedge dst_rst_n) begin
         if (!dst_rst_n) begin
-          dst_data <= ResetValue;
+          dst_data_n_q <= ~ResetValue;
         end else if (dst_take) begin
-          dst_data <= src_hold_q;
+          dst_data_n_q <= ~src_hold_q;
         end
       end
     end

@@ -8,25 +8,49 @@ module elt_sync_reset #(
   output logic rst_n_out
 );
 
+  // Odd stages hold the complement, so that each flip-flop's inverted output
+  // drives the next stage with no gate between them
+  function automatic logic [Stages-1:0] odd_stages();
+    logic [Stages-1:0] odd;
+    for (int unsigned i = 0; i < Stages; i++) begin
+      odd[i] = i[0];
+    end
+    return odd;
+  endfunction
+
+  localparam logic [Stages-1:0] OddStages = odd_stages();
+
   logic [Stages-1:0] stage_q;
+  logic [Stages-1:0] stage_d;
+
+  always_comb begin
+    stage_d[0] = SyncAssert ? rst_n_in : 1'b1;
+    for (int unsigned i = 1; i < Stages; i++) begin
+      stage_d[i] = ~stage_q[i-1];
+    end
+  end
 
   if (SyncAssert) begin : g_sync_assert
     // No reset on these flops, because they generate it. The output is known
     // once the clock has run Stages cycles with rst_n_in low.
     always_ff @(posedge clk) begin
-      stage_q <= {stage_q[Stages-2:0], rst_n_in};
+      stage_q <= stage_d;
     end
   end else begin : g_async_assert
     always_ff @(posedge clk or negedge rst_n_in) begin
       if (!rst_n_in) begin
-        stage_q <= '0;
+        stage_q <= OddStages;
       end else begin
-        stage_q <= {stage_q[Stages-2:0], 1'b1};
+        stage_q <= stage_d;
       end
     end
   end
 
-  assign rst_n_out = stage_q[Stages-1];
+  if (Stages[0]) begin : g_true_last
+    assign rst_n_out = stage_q[Stages-1];
+  end else begin : g_inverted_last
+    assign rst_n_out = ~stage_q[Stages-1];
+  end
 
 `ifndef SYNTHESIS
   if (Stages < 2) begin : g_bad_stages
