@@ -4,9 +4,10 @@
 // still matches a Sync and whether it came over UDP. The SOF stamp is copied
 // whole in the SOF cycle, and a frame is rewritten only if that copy was
 // loaded, so a frame is either rewritten throughout with its own SOF stamp or
-// passed unchanged. Each patched byte is picked by beat position from the
-// copy, with at most one bit or nibble of its own beat, so a beat held by
-// backpressure is patched the same way in every cycle it waits.
+// passed unchanged. The copy is also the stamp of the port's SOF event. Each
+// patched byte is picked by beat position from the copy, with at most one bit
+// or nibble of its own beat, so a beat held by backpressure is patched the
+// same way in every cycle it waits.
 module elt_one_step
   import elt_pkg::*;
 #(
@@ -24,7 +25,10 @@ module elt_one_step
   // Stream
   input  axis_tx_t                tx_in,
   input  logic                    tx_ready,
-  output axis_tx_t                tx_out
+  output axis_tx_t                tx_out,
+
+  // SOF stamp copy, from the cycle after sof_stamp_valid
+  output elt_capture_t            sof_copy
 );
 
   localparam int unsigned Lanes = AxisKeepWidth;
@@ -46,6 +50,7 @@ module elt_one_step
   typedef logic [Lanes-1:0][7:0] lanes_t;
 
   typedef struct packed {
+    logic [EpochWidth-1:0]   epoch;
     logic [HighSecWidth-1:0] high_sec;
     logic [LowSecWidth-1:0]  sec;
     logic [NsWidth-1:0]      ns;
@@ -129,8 +134,11 @@ module elt_one_step
     end
   end
 
-  // Stamp copy
+  // Stamp copy, held as its complement like the TX stamp unit's event stamp,
+  // so that both take one set of inverters on the adder and the patch
+  // multiplexers read the flip-flops' inverted outputs
   logic   stamp_clk;
+  stamp_t stamp_n_q;
   stamp_t stamp_q;
 
   elt_clock_gate u_stamp_gate (
@@ -141,15 +149,25 @@ module elt_one_step
   );
 
   always_ff @(posedge stamp_clk) begin
-    stamp_q.high_sec <= sof_high_sec;
-    stamp_q.sec      <= sof_stamp.sec;
-    stamp_q.ns       <= sof_stamp.ns;
-    stamp_q.subns    <= sof_stamp.subns;
+    stamp_n_q.epoch    <= ~sof_stamp.epoch;
+    stamp_n_q.high_sec <= ~sof_high_sec;
+    stamp_n_q.sec      <= ~sof_stamp.sec;
+    stamp_n_q.ns       <= ~sof_stamp.ns;
+    stamp_n_q.subns    <= ~sof_stamp.subns;
   end
 
-  // Epoch and the lane no field lives in
+  assign stamp_q = ~stamp_n_q;
+
+  always_comb begin
+    sof_copy.epoch = stamp_q.epoch;
+    sof_copy.sec   = stamp_q.sec;
+    sof_copy.ns    = stamp_q.ns;
+    sof_copy.subns = stamp_q.subns;
+  end
+
+  // The lane no field lives in
   logic unused_fields;
-  assign unused_fields = ^{sof_stamp.epoch, in_bytes[1]};
+  assign unused_fields = ^in_bytes[1];
 
   // Field bytes, first byte on the wire at index 0
   logic [    OriginBytes*8-1:0] origin;

@@ -220,10 +220,11 @@ module elt_port
   end
 
   // TX stream
-  elt_hist_sample_t            tx_hist_sample;
-  axis_tx_t                    tx_open;
-  logic                        sof_stamping;
-  logic     [HighSecWidth-1:0] egress_high_sec;
+  elt_hist_sample_t                    tx_hist_sample;
+  axis_tx_t                            tx_open;
+  logic                                sof_stamping;
+  logic             [HighSecWidth-1:0] egress_high_sec;
+  elt_tx_event_t    [             1:0] tx_stamped;
 
   always_comb begin
     tx_open        = tx_client;
@@ -233,6 +234,8 @@ module elt_port
   assign tx_client_ready = tx_mac_ready && stream_rst_n;
 
   if (Cfg.HasOneStep) begin : g_one_step
+    elt_capture_t sof_copy;
+
     elt_one_step #(
       .axis_tx_t(axis_tx_t)
     ) u_one_step (
@@ -244,10 +247,24 @@ module elt_port
       .time_valid     (time_valid),
       .tx_in          (tx_open),
       .tx_ready       (tx_mac_ready),
-      .tx_out         (tx_mac)
+      .tx_out         (tx_mac),
+      .sof_copy       (sof_copy)
     );
+
+    // The SOF event takes its stamp from the one-step engine's copy, which is
+    // loaded at the same edge as the event register, so that register serves
+    // the decision slot alone. Both slots on one register would cost a buffer
+    // a bit at this unit's boundary.
+    always_comb begin
+      tx_event          = tx_stamped;
+      tx_event[1].stamp = sof_copy;
+    end
+
+    logic unused_sof_stamp;
+    assign unused_sof_stamp = ^tx_stamped[1].stamp;
   end else begin : g_no_one_step
-    assign tx_mac = tx_open;
+    assign tx_mac   = tx_open;
+    assign tx_event = tx_stamped;
 
     logic unused_one_step;
     assign unused_one_step = ^{sof_stamping, egress_high_sec, time_valid};
@@ -276,7 +293,7 @@ module elt_port
     .tx_mac         (tx_mac),
     .tx_mac_ready   (tx_mac_ready),
     .decision       (decision_gated),
-    .tx_event       (tx_event),
+    .tx_event       (tx_stamped),
     .tx_frontier    (tx_frontier),
     .sof_stamping   (sof_stamping),
     .egress_high_sec(egress_high_sec),
@@ -362,6 +379,23 @@ module elt_port
   a_no_rx_event_in_reset :
   assert property (@(posedge port_clk) 1'b1 ##1 !stamp_rst_n |-> !rx_event.valid)
   else $error("RX event offered while the stamp units are in reset");
+
+  // The stamp units' reset is asserted synchronously, so from a random start
+  // an event flag can read high before the first reset, with no copy behind it
+  if (Cfg.HasOneStep) begin : g_sof_copy_check
+    logic stamp_reset_seen;
+
+    initial stamp_reset_seen = 1'b0;
+
+    always @(posedge port_clk) begin
+      if (!stamp_rst_n) stamp_reset_seen <= 1'b1;
+    end
+
+    a_sof_copy_stamp :
+    assert property (@(posedge port_clk)
+      stamp_reset_seen && tx_stamped[1].valid |-> g_one_step.sof_copy == tx_stamped[1].stamp)
+    else $error("one-step copy differs from the SOF event's stamp");
+  end
 
   a_cfg_load_free :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_load |-> !cfg_busy)

@@ -256,8 +256,10 @@ module elt_rx_stamp
     end
   end
 
-  // Stamp copy, loaded at every SOF
+  // Stamp copy, loaded at every SOF. It holds the complement, so that the
+  // sideband and the event leave from the flip-flops' inverted outputs.
   logic   stamp_clk;
+  stamp_t stamp_n_q;
   stamp_t stamp_q;
 
   elt_clock_gate u_stamp_gate (
@@ -268,8 +270,10 @@ module elt_rx_stamp
   );
 
   always_ff @(posedge stamp_clk) begin
-    stamp_q <= now;
+    stamp_n_q <= ~now;
   end
+
+  assign stamp_q = ~stamp_n_q;
 
   // messageType and domainNumber
   logic       type_load;

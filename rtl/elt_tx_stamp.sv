@@ -163,15 +163,20 @@ module elt_tx_stamp
     end
   end
 
-  // Stamp and payload, read only with a valid flag
+  // Stamp and payload, read only with a valid flag. The stamp is held as its
+  // complement, so that it leaves from the flip-flops' inverted outputs and
+  // the inversion folds into the adder.
+  elt_capture_t            stamp_n_q;
   logic                    is_abort_q;
   logic [FrameIdWidth-1:0] decision_id_q;
   logic                    speculative_q;
   logic                    two_step_q;
   logic [FrameIdWidth-1:0] sof_id_q;
 
+  assign stamp_q = ~stamp_n_q;
+
   always_ff @(posedge port_clk) begin
-    stamp_q       <= stamp_next;
+    stamp_n_q     <= ~stamp_next;
     locked_q      <= local_locked;
     is_abort_q    <= decision.is_abort;
     decision_id_q <= decision.frame_id;
