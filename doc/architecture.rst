@@ -65,6 +65,13 @@ synchronizer, a handshake register for quasi-static bundles and markers, and
 the asynchronous FIFO with Gray pointers. Resets enter each domain through a
 reset synchronizer.
 
+The library's flip-flops have only an inverted output, so the stages of the
+bit and reset synchronizers alternate in polarity. The first stage of a bit
+synchronizer holds the complement of its input and takes a source register's
+inverted output directly, and no gate sits between two stages. The
+handshake register's destination copy holds the complement of the source
+register for the same reason.
+
 The handshake register keeps its bundle in a source register and, by
 default, a copy on the destination side that changes only with an update.
 The copy can be left out where the destination takes each bundle into
@@ -532,9 +539,14 @@ over exactly when the carry meets the top value of the upper nanoseconds
 with a borrow. Plain ripples through 23 and 38 bits came within a few
 picoseconds of the port clock, so the increments are cut into 8-bit groups
 whose carries come from all-ones checks, and the fraction's carry only
-selects between two sums of the low nanoseconds. The result is registered once as the stamp of both event
-slots. Unregistered, it is also the TX frontier, because a frame starting in
-that cycle would get exactly that stamp.
+selects between two sums of the low nanoseconds. The result is registered
+once, as its complement, as the stamp of both event slots. Unregistered, it
+is also the TX frontier, because a frame starting in that cycle would get
+exactly that stamp. In builds with the one-step engine the port takes the
+SOF slot's stamp from the engine's copy instead (see below), which is loaded
+at the same edge, so the event register serves the decision slot alone.
+Driving both slots from one register costs a buffer a bit at the port's
+boundary, because synthesis keeps the port apart.
 
 The event register holds copies of the stream (the frame IDs and flags) as
 well as the stamp, and we tried giving the events in the handshake cycle
@@ -545,12 +557,14 @@ stays.
 
 The one-step engine sits on the wires from ``tx_client`` to ``tx_mac``. It
 counts beats, keeps two flags (the frame still matches, and which
-encapsulation) and, in the SOF cycle, copies the whole SOF stamp with its 38
-high bits of seconds through one clock gate, straight from the TX stamp unit's
-adder. The copy is loaded only when the TX stamp unit stamps the SOF, and a
-flag says so. The flag also needs ``time_valid`` from the port half of the
-time unit, which is low from a reset or restart of the port's time logic until
-a step sent after it has been applied or the port has locked. In that time
+encapsulation) and, in the SOF cycle, copies the whole SOF stamp with its
+epoch and 38 high bits of seconds through one clock gate, straight from the
+TX stamp unit's adder. The copy is loaded only when the TX stamp unit stamps
+the SOF, and a flag says so. The same copy is the stamp of the SOF event,
+and an assertion in the port checks it against the TX event register. The
+rewrite flag also needs ``time_valid`` from the port half of the time unit, which is
+low from a reset or restart of the port's time logic until a step sent after
+it has been applied or the port has locked. In that time
 local time counts up from zero, and a Sync that starts then passes unchanged
 rather than leave with an originTimestamp near 0 s. Since the stamp and the
 decision to rewrite are taken once, in one cycle, a frame is either rewritten
@@ -1239,13 +1253,12 @@ completion entries about 1,300 of the registers'. Data registers have no
 reset, only control state does, and a wide register with an enable is
 written through the clock-gate wrapper.
 
-A port (``elt_port``) comes to 749 flip-flops and 2,942 to 2,997 cells in
-the default build (``make build/synth/default/report.txt``, after the held RX
-frontier went) and to 423 flip-flops and 1,737 cells in the minimal build
-(last measured before that change), so it is within the specification's
-1,800 flip-flops but over its own budget of 450.
+A port (``elt_port``) comes to 755 flip-flops and 2,713 to 2,740 cells in
+the default build and to 431 flip-flops and 1,739 to 1,755 cells in the
+minimal build (``make synth``), so it is within the specification's 1,800
+flip-flops but over its own budget of 450.
 Most of its state is time that some stamp needs whole. The run with every
-submodule kept apart shows where it is (762 flip-flops, mostly because 16
+submodule kept apart shows where it is (774 flip-flops, mostly because 16
 fraction bits that no stamp reads are only removed across the boundaries):
 
 =================================================  ==========
@@ -1257,7 +1270,7 @@ trim in force and trim waiting for the marker              37
 time link, both directions                                 52
 settings crossing, source and destination copies           72
 TX stamp: event stamp, lock, frame IDs, flags             119
-one-step engine: SOF stamp copy, frame state               89
+one-step engine: SOF stamp copy, frame state               93
 RX stamp: SOF stamp copy, PTP fields, frame state         126
 synchronizers, resets, alive count, time flags             25
 =================================================  ==========
@@ -1269,6 +1282,26 @@ otherwise mix two time bases, which is the fault the step design exists to
 avoid. The TX event register cannot go, as the paragraph on TX stamping
 explains. The settings word cannot be split over two loads either, because
 the specification gives the settings' latency as that of one load.
+
+Since storage cannot shrink, we made each stored bit cheaper. A register
+that holds the same polarity as its input costs an inverter beside its
+flip-flop, because the flip-flop has only an inverted output. The TX event
+stamp, the one-step copy and the RX copy hold the complement of the stamp,
+so the stamps reach the port's outputs and the patch multiplexers straight
+from the flip-flops, and the one inversion on the input side is shared by
+the two TX registers. With the synchronizer stages and the settings copy
+changed the same way, and the SOF event reading the one-step copy, each port
+lost about 250 cells in the default build (2,976 to 2,985 before, ``make
+synth``), for four flip-flops more (the copy's epoch). Registers whose input
+has no inverting form to take the complement, such as the frame IDs of the
+TX events (straight from a port input) and the RX PTP fields (behind a
+two-way select), gain nothing this way and hold the true value.
+
+About 220 cells of each port are buffers at its boundary, where an input
+passes unchanged to an output (the TX stream fields that the one-step engine
+does not touch and the RX stream into the client side) or two outputs carry
+one signal (the RX stamp on the sideband and in the event). They exist only
+because synthesis keeps the port apart from the rest of the design.
 
 The event entries live in register files, so the merger's flip-flops are
 its pointers, stream heads, successors and the release and output stages.
