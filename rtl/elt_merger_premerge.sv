@@ -198,24 +198,30 @@ module elt_merger_premerge
 
   // Inclusion and exclusion records. An inclusion waits in key order at the last released
   // time, so it leaves once this port's frontier has passed that time.
-  elt_capture_t    low_next;
   elt_merger_rec_t marker_rec;
-
-  assign low_next = tx_first ? tx_next : rx_next;
 
   always_comb begin
     marker_rec = '0;
     if (insert_incl) begin
       marker_rec.kind    = KindIncl;
       marker_rec.at_last = 1'b1;
-      marker_rec.key     = last_valid ? last_key : low_next;
       marker_rec.payload = {28'd0, ReasonAcquired, 1'b0};
     end else begin
       marker_rec.kind    = KindExcl;
-      marker_rec.key     = low_next;
       marker_rec.payload = {28'd0, reason_q, 1'b0};
     end
   end
+
+  // Successor key. A taken head's key is its stream's next time, and a marker takes the
+  // lower next time unless an inclusion finds a last released record, so one choice
+  // between the two streams serves all of them.
+  logic         key_from_tx;
+  logic         key_from_last;
+  elt_capture_t succ_key;
+
+  assign key_from_tx   = insert_incl || insert_excl ? tx_first : tx_take;
+  assign key_from_last = insert_incl && last_valid;
+  assign succ_key      = key_from_last ? last_key : key_from_tx ? tx_next : rx_next;
 
   // Successor behind a clock gate, with no reset
   logic succ_clk;
@@ -235,6 +241,7 @@ module elt_merger_premerge
     end else begin
       succ <= rx_head;
     end
+    succ.key <= succ_key;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
