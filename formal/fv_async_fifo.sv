@@ -1,16 +1,15 @@
 // Proof harness of the register-file FIFO: two free clocks, two streams, free traffic
 module fv_async_fifo (
-    input logic       wr_clk,
-    input logic       rd_clk,
-    input logic       wr_ptr_rst_n,
-    input logic       wr_rst_n,
-    input logic       rd_rst_n,
-    input logic       wr_en,
-    input logic       wr_stream,
-    input logic [1:0] wr_data,
-    input logic       pop_wanted,
-    input logic       rd_req,
-    input logic       rd_req_stream
+    input logic            wr_clk,
+    input logic            rd_clk,
+    input logic            wr_ptr_rst_n,
+    input logic            wr_rst_n,
+    input logic            rd_rst_n,
+    input logic [1:0]      wr_en,
+    input logic [1:0][1:0] wr_data,
+    input logic            pop_wanted,
+    input logic            rd_req,
+    input logic            rd_req_stream
 );
   localparam int unsigned Depth = 4;
   localparam int unsigned Streams = 2;
@@ -23,7 +22,7 @@ module fv_async_fifo (
   logic [Streams-1:0]                 rd_pop;
   logic                               rd_data_valid;
   logic                               rd_data_stream;
-  logic [        1:0]                 rd_data;
+  logic [Streams-1:0][           1:0] rd_data;
 
   // The reader pops only the head on the read data, as the merger's reader does
   assign rd_pop[0] = pop_wanted && rd_data_valid && !rd_data_stream;

@@ -1,10 +1,11 @@
 // Asynchronous FIFO of one or two streams in two-clock register files
 //
-// Each stream has its own rows and its own pair of Gray pointers, both cleared by the
-// core reset only, so a reset of the write side alone never makes the two sides disagree.
-// One entry is written a cycle, for either stream, and one row is read a cycle: a
-// stream's head row comes back the cycle after the request, and the reader pops that head
-// while it is on the read data.
+// Each stream has its own rows, its own write port and its own pair of Gray pointers, both
+// cleared by the core reset only, so a reset of the write side alone never makes the two
+// sides disagree. Every stream can take an entry in the same cycle, while one row is read
+// a cycle: a stream's head row comes back on that stream's read data the cycle after the
+// request, and the reader pops that head while it is there. The other stream's read data
+// is then undefined.
 module elt_async_fifo #(
     parameter type data_t = logic [31:0],
     parameter int unsigned Depth = 32,
@@ -15,9 +16,8 @@ module elt_async_fifo #(
     input  logic                                wr_clk,
     input  logic                                wr_ptr_rst_n,
     input  logic                                wr_rst_n,
-    input  logic                                wr_en,
-    input  logic                                wr_stream,
-    input  data_t                               wr_data,
+    input  logic  [Streams-1:0]                 wr_en,
+    input  data_t [Streams-1:0]                 wr_data,
     output logic  [Streams-1:0]                 wr_full,
     output logic  [Streams-1:0][LevelWidth-1:0] wr_level,
 
@@ -31,7 +31,7 @@ module elt_async_fifo #(
     input  logic                rd_req_stream,
     output logic                rd_data_valid,
     output logic                rd_data_stream,
-    output data_t               rd_data
+    output data_t [Streams-1:0] rd_data
 );
 
   localparam int unsigned RowWidth = $clog2(Depth);
@@ -63,17 +63,15 @@ module elt_async_fifo #(
   ptr_t [Streams-1:0] wr_gray_q;
   ptr_t [Streams-1:0] rd_gray_at_wr;
   ptr_t [Streams-1:0] wr_gray_at_rd;
-  logic               write_fire;
-  logic               wr_index;
+  logic [Streams-1:0] write_fire;
 
-  assign wr_index   = Streams > 1 ? wr_stream : 1'b0;
-  assign write_fire = wr_en && wr_rst_n && !wr_full[wr_index];
+  assign write_fire = wr_en & ~wr_full & {Streams{wr_rst_n}};
 
   for (genvar s = 0; s < Streams; s++) begin : g_write_stream
     ptr_t wr_bin_next;
     ptr_t rd_bin_at_wr;
 
-    assign wr_bin_next  = wr_bin_q[s] + ptr_t'(write_fire && wr_index == 1'(s));
+    assign wr_bin_next  = wr_bin_q[s] + ptr_t'(write_fire[s]);
     assign rd_bin_at_wr = gray_to_bin(rd_gray_at_wr[s]);
 
     // The Gray pointer follows the binary one a cycle late. It is published only once
@@ -83,15 +81,16 @@ module elt_async_fifo #(
       if (!wr_ptr_rst_n) begin
         wr_bin_q[s]  <= '0;
         wr_gray_q[s] <= '0;
-        wr_full[s]   <= 1'b0;
         wr_level[s]  <= '0;
       end else begin
         wr_bin_q[s]  <= wr_bin_next;
         wr_gray_q[s] <= bin_to_gray(wr_bin_q[s]);
-        wr_full[s]   <= wr_bin_next == (rd_bin_at_wr ^ {1'b1, {RowWidth{1'b0}}});
         wr_level[s]  <= wr_bin_next - rd_bin_at_wr;
       end
     end
+
+    // The level never exceeds the depth, so its top bit alone marks a full stream
+    assign wr_full[s] = wr_level[s][PtrWidth-1];
 
     elt_sync_bit #(
         .Width (PtrWidth),
@@ -112,6 +111,8 @@ module elt_async_fifo #(
   for (genvar s = 0; s < Streams; s++) begin : g_read_stream
     ptr_t fill;
 
+    // The read side keeps its Gray pointer alone and decodes the binary one from it
+    assign rd_bin_q[s]     = gray_to_bin(rd_gray_q[s]);
     assign rd_bin_next[s]  = rd_bin_q[s] + ptr_t'(rd_pop[s]);
     assign wr_bin_at_rd[s] = gray_to_bin(wr_gray_at_rd[s]);
     assign fill            = wr_bin_at_rd[s] - rd_bin_q[s];
@@ -120,10 +121,8 @@ module elt_async_fifo #(
 
     always_ff @(posedge rd_clk or negedge rd_rst_n) begin
       if (!rd_rst_n) begin
-        rd_bin_q[s]  <= '0;
         rd_gray_q[s] <= '0;
       end else begin
-        rd_bin_q[s]  <= rd_bin_next[s];
         rd_gray_q[s] <= bin_to_gray(rd_bin_next[s]);
       end
     end
@@ -140,10 +139,11 @@ module elt_async_fifo #(
   end
 
   // Head row request. The data is marked valid only when the requested row holds an
-  // entry that the read side has seen published.
+  // entry that the read side has seen published. A pop moves the head on, so the next
+  // row must be the second entry, and the fill decides this ahead of the late pop.
   logic rd_fire;
 
-  assign rd_fire = rd_req && wr_bin_at_rd[rd_index] != rd_bin_next[rd_index];
+  assign rd_fire = rd_req && (rd_pop[rd_index] ? rd_more[rd_index] : rd_valid[rd_index]);
 
   always_ff @(posedge rd_clk or negedge rd_rst_n) begin
     if (!rd_rst_n) begin
@@ -155,28 +155,28 @@ module elt_async_fifo #(
     end
   end
 
-  // Storage: register files of their own for each stream, written and read one stream
-  // a cycle. We split the row into columns of at most 46 bits, so that 32 rows take the
-  // narrow macro. The 87-bit entry then fits two of them with 5 bits to spare, where a
-  // wider row would take two 64-bit macros and leave a third of them unused.
+  // Storage: register files of their own for each stream, written independently and read
+  // one stream a cycle. We split the row into columns of at most 46 bits, so that 32 rows
+  // take the narrow macro. The 87-bit entry then fits two of them with 5 bits to spare,
+  // where a wider row would take two 64-bit macros and leave a third of them unused.
   localparam int unsigned ColumnWidth = Width < 46 ? Width : 46;
   localparam int unsigned Columns = (Width + ColumnWidth - 1) / ColumnWidth;
   localparam int unsigned PaddedWidth = Columns * ColumnWidth;
 
-  logic [    Streams-1:0][PaddedWidth-1:0] stream_row;
-  logic [PaddedWidth-1:0]                  padded_data;
-  logic [PaddedWidth-1:0]                  rd_row;
-
-  assign padded_data = PaddedWidth'(wr_data);
+  logic [Streams-1:0][PaddedWidth-1:0] stream_row;
 
   for (genvar s = 0; s < Streams; s++) begin : g_rows
+    logic [PaddedWidth-1:0] padded_data;
+
+    assign padded_data = PaddedWidth'(wr_data[s]);
+
     for (genvar c = 0; c < Columns; c++) begin : g_column
       elt_regfile #(
           .Words(Depth),
           .Width(ColumnWidth)
       ) u_rows (
           .wr_clk (wr_clk),
-          .wr_en  (write_fire && wr_index == 1'(s)),
+          .wr_en  (write_fire[s]),
           .wr_addr(wr_bin_q[s][RowWidth-1:0]),
           .wr_data(padded_data[c*ColumnWidth+:ColumnWidth]),
           .wr_mask({ColumnWidth{1'b1}}),
@@ -186,16 +186,14 @@ module elt_async_fifo #(
           .rd_data(stream_row[s][c*ColumnWidth+:ColumnWidth])
       );
     end
-  end
 
-  assign rd_row  = stream_row[Streams>1?rd_data_stream : 1'b0];
+    assign rd_data[s] = data_t'(stream_row[s][Width-1:0]);
 
-  assign rd_data = data_t'(rd_row[Width-1:0]);
+    if (PaddedWidth > Width) begin : g_padding
+      logic unused_padding;
 
-  if (PaddedWidth > Width) begin : g_padding
-    logic unused_padding;
-
-    assign unused_padding = ^rd_row[PaddedWidth-1:Width];
+      assign unused_padding = ^stream_row[s][PaddedWidth-1:Width];
+    end
   end
 
 `ifndef SYNTHESIS
@@ -207,12 +205,12 @@ module elt_async_fifo #(
     $error("elt_async_fifo holds one or two streams");
   end
 
-  a_write_when_full :
-  assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n)
-      wr_en && wr_rst_n |-> !wr_full[wr_index])
-  else $error("write to a full FIFO");
-
   for (genvar s = 0; s < Streams; s++) begin : g_check
+    a_write_when_full :
+    assert property (@(posedge wr_clk) disable iff (!wr_ptr_rst_n)
+        wr_en[s] && wr_rst_n |-> !wr_full[s])
+    else $error("write to a full FIFO");
+
     a_pop_when_empty :
     assert property (@(posedge rd_clk) disable iff (!rd_rst_n) rd_pop[s] |-> rd_valid[s])
     else $error("pop from an empty FIFO");

@@ -129,10 +129,9 @@ module elt_merger
     elt_capture_t    [            1:0]                 tx_stamp;
     elt_tx_payload_t [            1:0]                 tx_payload;
     elt_rx_payload_t                                   rx_payload;
-    logic                                              wr_en;
+    logic            [PortStreams-1:0]                 wr_en;
     logic                                              wr_flush;
-    logic                                              wr_stream;
-    elt_entry_t                                        wr_data;
+    elt_entry_t      [PortStreams-1:0]                 wr_data;
     logic            [PortStreams-1:0]                 wr_full;
     logic            [PortStreams-1:0][LevelWidth-1:0] wr_level;
 
@@ -168,7 +167,6 @@ module elt_merger
         .rx_frontier(rx_frontier[p]),
         .wr_en      (wr_en),
         .wr_flush   (wr_flush),
-        .wr_stream  (wr_stream),
         .wr_data    (wr_data),
         .wr_full    (wr_full),
         .wr_level   (wr_level)
@@ -182,7 +180,7 @@ module elt_merger
     logic                         rd_req_stream;
     logic                         rd_data_valid;
     logic                         rd_data_stream;
-    elt_entry_t                   rd_data;
+    elt_entry_t [PortStreams-1:0] rd_data;
 
     elt_async_fifo #(
         .data_t (elt_entry_t),
@@ -193,7 +191,6 @@ module elt_merger
         .wr_ptr_rst_n  (ptr_rst_n[p]),
         .wr_rst_n      (writer_rst_n[p] || wr_flush),
         .wr_en         (wr_en),
-        .wr_stream     (wr_stream),
         .wr_data       (wr_data),
         .wr_full       (wr_full),
         .wr_level      (wr_level),

@@ -25,7 +25,7 @@ module elt_merger_reader
     output logic                     rd_req_stream,
     input  logic                     rd_data_valid,
     input  logic                     rd_data_stream,
-    input  elt_entry_t               rd_data,
+    input  elt_entry_t [Streams-1:0] rd_data,
 
     // Epoch window and port state, registered
     input logic        [EpochWidth-1:0] cur_epoch,
@@ -54,26 +54,32 @@ module elt_merger_reader
     output logic                         lost_seen
 );
 
-  // Stream arrays are two wide in every build, and the RX entry stays empty without RX
-  logic [1:0] fifo_valid;
-  logic [1:0] fifo_more;
-  logic [1:0] pop;
-  logic       stream;
+  // Stream arrays are two wide in every build, and the RX entry stays empty without RX.
+  // Each stream's row comes on its own wires, so registers that belong to one stream load
+  // straight from them, and only the decoded fields pass through a stream select.
+  logic       [1:0] fifo_valid;
+  logic       [1:0] fifo_more;
+  logic       [1:0] pop;
+  logic             stream;
+  elt_entry_t [1:0] row;
 
   assign fifo_valid[StreamTx] = rd_valid[StreamTx];
   assign fifo_more[StreamTx]  = rd_more[StreamTx];
   assign rd_pop[StreamTx]     = pop[StreamTx];
+  assign row[StreamTx]        = rd_data[StreamTx];
 
   if (HasRx) begin : g_rx_fifo
     assign fifo_valid[StreamRx] = rd_valid[StreamRx];
     assign fifo_more[StreamRx]  = rd_more[StreamRx];
     assign rd_pop[StreamRx]     = pop[StreamRx];
+    assign row[StreamRx]        = rd_data[StreamRx];
     assign stream               = rd_data_stream;
   end else begin : g_no_rx_fifo
     logic unused_stream;
 
     assign fifo_valid[StreamRx] = 1'b0;
     assign fifo_more[StreamRx]  = 1'b0;
+    assign row[StreamRx]        = '0;
     assign stream               = 1'b0;
     assign unused_stream        = ^{rd_data_stream, pop[StreamRx]};
   end
@@ -126,7 +132,7 @@ module elt_merger_reader
   end
 
   // Entry on the read data
-  elt_capture_t    stream_next;
+  elt_entry_tag_e  entry_tag;
   logic            entry_live;
   logic            entry_behind;
   logic            entry_two_step;
@@ -141,31 +147,35 @@ module elt_merger_reader
   logic            next_load;
   elt_tx_payload_t entry_tx_payload;
 
-  assign entry_tx_payload = elt_tx_payload_t'(rd_data.payload[TxPayloadWidth-1:0]);
-  assign stream_next = next_q[stream];
-  assign entry_live = epoch_live(rd_data.capture.epoch, cur_epoch, step_pending);
+  assign entry_tx_payload = elt_tx_payload_t'(row[StreamTx].payload[TxPayloadWidth-1:0]);
+  assign entry_tag = row[stream].tag;
+  assign entry_live = epoch_live(row[stream].capture.epoch, cur_epoch, step_pending);
   assign entry_two_step = stream == 1'(StreamTx) && entry_tx_payload.two_step;
   assign entry_used = rd_data_valid && !hold;
   assign entry_free = head_free[stream];
-  assign entry_restart_open = rd_data.tag == TagRestart && open;
+  assign entry_restart_open = entry_tag == TagRestart && open;
 
   // A watermark below the next time is read but not used, so that a stream's next time
   // never goes back. Without a base every live entry is used, because the old next time
   // may be restarted local time, which does not compare with PHC time.
-  assign entry_behind = base_valid_q[stream] && rd_data.tag == TagMark && capture_before(
-      rd_data.capture, stream_next
-  );
+  logic [1:0] row_behind;
 
-  assign take_event = entry_used && entry_free && rd_data.tag == TagEvent && open &&
+  for (genvar s = 0; s < 2; s++) begin : g_behind
+    assign row_behind[s] = capture_before(row[s].capture, next_q[s]);
+  end
+
+  assign entry_behind = base_valid_q[stream] && entry_tag == TagMark && row_behind[stream];
+
+  assign take_event = entry_used && entry_free && entry_tag == TagEvent && open &&
                       entry_live && base_valid_q[stream];
-  assign drop_event = entry_used && entry_free && rd_data.tag == TagEvent && !take_event &&
+  assign drop_event = entry_used && entry_free && entry_tag == TagEvent && !take_event &&
                       !hold_event;
   assign take_mark = entry_used && entry_free && !entry_restart_open &&
-                     (rd_data.tag == TagMark || rd_data.tag == TagRestart);
-  assign take_loss = entry_used && rd_data.tag == TagLoss;
+                     (entry_tag == TagMark || entry_tag == TagRestart);
+  assign take_loss = entry_used && entry_tag == TagLoss;
 
   assign next_load = entry_live && (take_event || drop_event || hold_event ||
-                                    (take_mark && rd_data.tag == TagMark && !entry_behind));
+                                    (take_mark && entry_tag == TagMark && !entry_behind));
 
   for (genvar s = 0; s < 2; s++) begin : g_pop
     assign pop[s] = stream == 1'(s) && (take_event || drop_event || take_mark || take_loss);
@@ -211,7 +221,7 @@ module elt_merger_reader
 
   for (genvar s = 0; s < 2; s++) begin : g_base
     assign base_drop[s] = !open && (!port_acquired ||
-                                    (take_mark && rd_data.tag == TagRestart && stream == 1'(s)));
+                                    (take_mark && entry_tag == TagRestart && stream == 1'(s)));
     assign base_set[s] = next_load && stream == 1'(s) && port_acquired && !guard_q[s] &&
                          !base_valid_q[s];
   end
@@ -221,7 +231,7 @@ module elt_merger_reader
   // A live event that comes while the port is about to be included waits in its FIFO
   // rather than being dropped, until the pre-merge has seen both bases, so that an event
   // stamped after the acquisition is logged.
-  assign hold_event = entry_used && entry_free && rd_data.tag == TagEvent && entry_live &&
+  assign hold_event = entry_used && entry_free && entry_tag == TagEvent && entry_live &&
                       !open && port_ok && !step_pending && !guard_q[stream] &&
                       (unbased || join_wait_q);
 
@@ -254,7 +264,7 @@ module elt_merger_reader
           base_valid_q[s] <= 1'b1;
         end
 
-        if (take_mark && rd_data.tag == TagRestart && stream == 1'(s)) begin
+        if (take_mark && entry_tag == TagRestart && stream == 1'(s)) begin
           guard_q[s] <= 1'b1;
         end else if (port_acquired && !fifo_valid[s]) begin
           guard_q[s] <= 1'b0;
@@ -283,7 +293,7 @@ module elt_merger_reader
     );
 
     always_ff @(posedge next_clk) begin
-      next_stream_q <= rd_data.capture;
+      next_stream_q <= row[s].capture;
     end
 
     assign next_q[s] = next_stream_q;
@@ -311,7 +321,7 @@ module elt_merger_reader
   end
 
   always_ff @(posedge rx_payload_clk) begin
-    rx_payload_q <= elt_rx_payload_t'(rd_data.payload[RxPayloadWidth-1:0]);
+    rx_payload_q <= elt_rx_payload_t'(row[StreamRx].payload[RxPayloadWidth-1:0]);
   end
 
   // Losses seen by each stream. A two-step capture is dropped without a count, because
@@ -341,7 +351,7 @@ module elt_merger_reader
   end
 
   always_ff @(posedge clk) begin
-    loss_count_q <= rd_data.capture[EntryLossWidth-1:0];
+    loss_count_q <= row[stream].capture[EntryLossWidth-1:0];
   end
 
   for (genvar s = 0; s < 2; s++) begin : g_lost
@@ -408,7 +418,7 @@ module elt_merger_reader
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop));
 
   a_read_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> !$isunknown(rd_data.tag));
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_valid |-> !$isunknown(entry_tag));
 
   for (genvar s = 0; s < 2; s++) begin : g_check
     a_head_take_valid :
@@ -428,7 +438,7 @@ module elt_merger_reader
     // has its bases
     a_restart_not_acquired :
     assert property (@(posedge clk) disable iff (!rst_n)
-        take_mark && rd_data.tag == TagRestart && stream == 1'(s) |-> !port_acquired);
+        take_mark && entry_tag == TagRestart && stream == 1'(s) |-> !port_acquired);
 
     if (s == StreamTx || HasRx) begin : g_open_base
       a_open_has_base :

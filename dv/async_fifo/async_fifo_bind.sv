@@ -8,7 +8,6 @@ bind elt_async_fifo elt_async_fifo_props #(
     .wr_ptr_rst_n  (wr_ptr_rst_n),
     .wr_rst_n      (wr_rst_n),
     .wr_en         (wr_en),
-    .wr_stream     (wr_stream),
     .wr_data       (wr_data),
     .wr_full       (wr_full),
     .wr_level      (wr_level),

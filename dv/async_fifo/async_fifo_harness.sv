@@ -60,9 +60,8 @@ module async_fifo_harness #(
 
   logic                                wr_ptr_rst_n;
   logic                                wr_rst_n;
-  logic                                wr_en;
-  logic                                wr_stream;
-  item_t                               wr_data;
+  logic  [Streams-1:0]                 wr_en;
+  item_t [Streams-1:0]                 wr_data;
   logic  [Streams-1:0]                 wr_full;
   logic  [Streams-1:0][LevelWidth-1:0] wr_level;
   logic                                rd_rst_n;
@@ -73,7 +72,7 @@ module async_fifo_harness #(
   logic                                rd_req_stream;
   logic                                rd_data_valid;
   logic                                rd_data_stream;
-  item_t                               rd_data;
+  item_t [Streams-1:0]                 rd_data;
 
   elt_async_fifo #(
     .data_t (item_t),
@@ -84,7 +83,7 @@ module async_fifo_harness #(
   // Stimulus state
   bit                 running;
   bit                 port_hold;
-  bit                 want_write;
+  bit    [Streams-1:0] want_write;
   bit                 want_pop;
   int unsigned        write_percent = 50;
   int unsigned        read_percent = 50;
@@ -93,7 +92,6 @@ module async_fifo_harness #(
   item_t              scoreboard         [Streams][$];
   int unsigned        accepted;
   int unsigned        delivered;
-  int unsigned        stream_index;
 
   // Coverage counters
   int unsigned        full_cycles;
@@ -102,10 +100,10 @@ module async_fifo_harness #(
   int unsigned        port_resets;
   int unsigned        first_cycle_writes;
   int unsigned        head_checks;
+  int unsigned        joint_writes;
 
   // Never offer a write to a full FIFO while the port is out of reset
-  assign stream_index = Streams > 1 ? int'(wr_stream) : 0;
-  assign wr_en = want_write && (!wr_full[stream_index] || !wr_rst_n);
+  assign wr_en = want_write & (~wr_full | {Streams{!wr_rst_n}});
 
   // The reader pops the head on the read data when it wants to
   for (genvar s = 0; s < Streams; s++) begin : g_pop
@@ -137,11 +135,15 @@ module async_fifo_harness #(
               "stream %0d level %0d with %0d entries unread", s, wr_level[s],
               scoreboard[s].size()));
       end
-      if (wr_en && wr_rst_n && !wr_full[stream_index]) begin
-        check(wr_data.tag != PoisonTag, "poison offered while out of reset");
-        scoreboard[stream_index].push_back(wr_data);
-        accepted++;
-        next_seq = next_seq + 1'b1;
+      for (int s = 0; s < Streams; s++) begin
+        if (wr_en[s] && wr_rst_n && !wr_full[s]) begin
+          check(wr_data[s].tag != PoisonTag, "poison offered while out of reset");
+          scoreboard[s].push_back(wr_data[s]);
+          accepted++;
+        end
+      end
+      if (wr_rst_n && (wr_en & ~wr_full) == '1 && Streams > 1) begin
+        joint_writes++;
       end
     end
 
@@ -149,38 +151,49 @@ module async_fifo_harness #(
       write_percent = 10 * $urandom_range(1, 10);
     end
 
-    wr_stream <= Streams > 1 ? 1'($urandom_range(1)) : 1'b0;
+    // Every stream gets an offer of its own in each cycle, and a sequence number that
+    // counts the offers of both
     if (port_hold) begin
       wr_rst_n   <= 1'b0;
-      want_write <= 1'b0;
+      want_write <= '0;
     end else if (!running) begin
       wr_rst_n   <= 1'b1;
-      want_write <= 1'b0;
+      want_write <= '0;
       port_reset_left = 0;
     end else if (port_reset_left > 0) begin
       // Port reset: offers here must be ignored
       port_reset_left = port_reset_left - 1;
       if (port_reset_left == 0) begin
-        wr_rst_n   <= 1'b1;
-        want_write <= 1'b1;
-        wr_data    <= '{seq: next_seq, tag: 8'($urandom_range(0, 8'hED))};
+        wr_rst_n <= 1'b1;
+        for (int s = 0; s < Streams; s++) begin
+          want_write[s] <= 1'b1;
+          wr_data[s]    <= '{seq: next_seq, tag: 8'($urandom_range(0, 8'hED))};
+          next_seq = next_seq + 1'b1;
+        end
         first_cycle_writes++;
       end else begin
-        want_write <= 1'($urandom_range(1));
-        wr_data    <= '{seq: 16'($urandom), tag: PoisonTag};
+        for (int s = 0; s < Streams; s++) begin
+          want_write[s] <= 1'($urandom_range(1));
+          wr_data[s]    <= '{seq: 16'($urandom), tag: PoisonTag};
+        end
         poison_offers++;
       end
     end else if (wr_rst_n && $urandom_range(299) == 0) begin
       port_reset_left = $urandom_range(1, 20);
       port_resets++;
-      wr_rst_n   <= 1'b0;
-      want_write <= 1'b1;
-      wr_data    <= '{seq: 16'($urandom), tag: PoisonTag};
+      wr_rst_n <= 1'b0;
+      for (int s = 0; s < Streams; s++) begin
+        want_write[s] <= 1'b1;
+        wr_data[s]    <= '{seq: 16'($urandom), tag: PoisonTag};
+      end
       poison_offers++;
     end else begin
-      wr_rst_n   <= 1'b1;
-      want_write <= $urandom_range(99) < write_percent;
-      wr_data    <= '{seq: next_seq, tag: 8'($urandom_range(0, 8'hED))};
+      wr_rst_n <= 1'b1;
+      for (int s = 0; s < Streams; s++) begin
+        want_write[s] <= $urandom_range(99) < write_percent;
+        wr_data[s]    <= '{seq: next_seq, tag: 8'($urandom_range(0, 8'hED))};
+        next_seq = next_seq + 1'b1;
+      end
     end
   end
 
@@ -192,8 +205,8 @@ module async_fifo_harness #(
         s = Streams > 1 ? int'(rd_data_stream) : 0;
         check(scoreboard[s].size() > 0, "head shown with nothing written");
         if (scoreboard[s].size() > 0) begin
-          check(rd_data == scoreboard[s][0], $sformatf("stream %0d head %h expected %h", s,
-                rd_data, scoreboard[s][0]));
+          check(rd_data[s] == scoreboard[s][0], $sformatf("stream %0d head %h expected %h", s,
+                rd_data[s], scoreboard[s][0]));
           head_checks++;
         end
         if (want_pop && scoreboard[s].size() > 0) begin
@@ -265,6 +278,7 @@ module async_fifo_harness #(
     check(port_resets > 0, "no port reset");
     check(first_cycle_writes > 0, "no write in the first cycle after a port reset");
     check(head_checks > 0, "no head checked");
+    check(Streams == 1 || joint_writes > 0, "no cycle with a write to every stream");
     $display("depth %0d: %0d port resets, %0d poison offers, %0d full cycles", Depth, port_resets,
              poison_offers, full_cycles);
     done = 1'b1;

@@ -11,22 +11,21 @@ module elt_async_fifo_props #(
     parameter int unsigned Streams = 2,
     localparam int unsigned PtrWidth = $clog2(Depth) + 1
 ) (
-    input logic                               wr_clk,
-    input logic                               wr_ptr_rst_n,
-    input logic                               wr_rst_n,
-    input logic                               wr_en,
-    input logic                               wr_stream,
-    input logic [DataWidth-1:0]               wr_data,
-    input logic [  Streams-1:0]               wr_full,
-    input logic [  Streams-1:0][PtrWidth-1:0] wr_level,
-    input logic [  Streams-1:0][PtrWidth-1:0] wr_published,
-    input logic                               rd_clk,
-    input logic                               rd_rst_n,
-    input logic [  Streams-1:0]               rd_valid,
-    input logic [  Streams-1:0]               rd_pop,
-    input logic                               rd_data_valid,
-    input logic                               rd_data_stream,
-    input logic [DataWidth-1:0]               rd_data
+    input logic                              wr_clk,
+    input logic                              wr_ptr_rst_n,
+    input logic                              wr_rst_n,
+    input logic [Streams-1:0]                wr_en,
+    input logic [Streams-1:0][DataWidth-1:0] wr_data,
+    input logic [Streams-1:0]                wr_full,
+    input logic [Streams-1:0][ PtrWidth-1:0] wr_level,
+    input logic [Streams-1:0][ PtrWidth-1:0] wr_published,
+    input logic                              rd_clk,
+    input logic                              rd_rst_n,
+    input logic [Streams-1:0]                rd_valid,
+    input logic [Streams-1:0]                rd_pop,
+    input logic                              rd_data_valid,
+    input logic                              rd_data_stream,
+    input logic [Streams-1:0][DataWidth-1:0] rd_data
 );
   // The data are plain bits here, because the proof's front end refuses a type
   // parameter handed over by a bind
@@ -44,16 +43,14 @@ module elt_async_fifo_props #(
   logic [Streams-1:0][CountWidth-1:0] read_count;
   logic [Streams-1:0][CountWidth-1:0] unread;
   logic [Streams-1:0]                 write_taken;
-  logic                               wr_index;
   logic                               rd_index;
 
-  assign wr_index = Streams > 1 ? wr_stream : 1'b0;
   assign rd_index = Streams > 1 ? rd_data_stream : 1'b0;
 
   for (genvar s = 0; s < Streams; s++) begin : g_stream
     data_t written[Slots];
 
-    assign write_taken[s] = wr_en && wr_rst_n && !wr_full[s] && wr_index == 1'(s);
+    assign write_taken[s] = wr_en[s] && wr_rst_n && !wr_full[s];
     assign unread[s] = write_count[s] - read_count[s];
 
     // Writes accepted, and writes whose row an earlier edge has stored
@@ -69,7 +66,7 @@ module elt_async_fifo_props #(
 
     always_ff @(posedge wr_clk) begin
       if (write_taken[s]) begin
-        written[write_count[s][PtrWidth-1:0]] <= wr_data;
+        written[write_count[s][PtrWidth-1:0]] <= wr_data[s];
       end
     end
 
@@ -101,7 +98,7 @@ module elt_async_fifo_props #(
         assert (!rd_valid[s] || unread[s] > 0);
         assert (!rd_pop[s] || unread[s] > 0);
         assert (!(rd_data_valid && rd_index == 1'(s)) || unread[s] > 0);
-        assert (!(rd_data_valid && rd_index == 1'(s)) || rd_data == expected);
+        assert (!(rd_data_valid && rd_index == 1'(s)) || rd_data[s] == expected);
       end
     end
 `else
@@ -134,7 +131,7 @@ module elt_async_fifo_props #(
         rd_pop[s] |-> unread[s] > 0);
     a_head_in_order :
     assert property (@(posedge rd_clk) disable iff (!wr_ptr_rst_n || !rd_rst_n || !reset_seen)
-        rd_data_valid && rd_index == 1'(s) |-> unread[s] > 0 && rd_data == expected);
+        rd_data_valid && rd_index == 1'(s) |-> unread[s] > 0 && rd_data[s] == expected);
 `endif
   end
 endmodule

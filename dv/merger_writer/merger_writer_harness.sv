@@ -44,9 +44,8 @@ module merger_writer_harness
   elt_capture_t                          rx_stamp;
   elt_rx_payload_t                       rx_payload;
   elt_capture_t                          rx_frontier;
-  logic                                  wr_en;
-  logic                                  wr_stream;
-  elt_entry_t                            wr_data;
+  logic            [1:0]                 wr_en;
+  elt_entry_t      [1:0]                 wr_data;
   logic            [1:0]                 wr_full = '0;
   logic            [1:0][LevelWidth-1:0] wr_level = '0;
 
@@ -66,7 +65,6 @@ module merger_writer_harness
       .rx_payload (rx_payload),
       .rx_frontier(rx_frontier),
       .wr_en      (wr_en),
-      .wr_stream  (wr_stream),
       .wr_data    (wr_data),
       .wr_full    (wr_full),
       .wr_level   (wr_level)
@@ -119,19 +117,17 @@ module merger_writer_harness
   endfunction
 
   // Every write, decoded
-  task automatic check_write();
-    int s;
-    if (rst_n && wr_en) begin
-      s = wr_stream;
+  task automatic check_write(input int s);
+    if (rst_n && wr_en[s]) begin
       check(!wr_full[s], $sformatf("stream %0d written while full", s));
-      case (wr_data.tag)
+      case (wr_data[s].tag)
         TagRestart: begin
           check(restart_due[s], $sformatf("stream %0d restart without a reset", s));
           restart_due[s] = 1'b0;
         end
         TagMark: begin
           check(!restart_due[s], $sformatf("stream %0d mark before its restart", s));
-          check(wr_data.capture == (s == 0 ? tx_frontier : rx_frontier),
+          check(wr_data[s].capture == (s == 0 ? tx_frontier : rx_frontier),
                 $sformatf("stream %0d mark is not the frontier", s));
           check(fifo[s].size() < MarksQueued,
                 $sformatf("stream %0d mark with %0d entries queued", s, fifo[s].size()));
@@ -141,12 +137,12 @@ module merger_writer_harness
           end
         end
         TagLoss: begin
-          loss_reported[s] += longint'(wr_data.capture[EntryLossWidth-1:0]);
+          loss_reported[s] += longint'(wr_data[s].capture[EntryLossWidth-1:0]);
         end
         default: begin
           while (offered[s].size() != 0 &&
-                 !(offered[s][0].stamp == wr_data.capture &&
-                   same_payload(s, offered[s][0].payload, wr_data.payload))) begin
+                 !(offered[s][0].stamp == wr_data[s].capture &&
+                   same_payload(s, offered[s][0].payload, wr_data[s].payload))) begin
             if (!offered[s][0].two_step) passed_over[s]++;
             void'(offered[s].pop_front());
           end
@@ -169,7 +165,7 @@ module merger_writer_harness
           end
         end
       endcase
-      fifo[s].push_back(wr_data.tag);
+      fifo[s].push_back(wr_data[s].tag);
     end
   endtask
 
@@ -209,7 +205,8 @@ module merger_writer_harness
   // Offers first, then the write of this edge, then the model reader
   always @(posedge clk) begin
     record_offers();
-    check_write();
+    check_write(0);
+    check_write(1);
     for (int s = 0; s < 2; s++) begin
       if (fifo[s].size() != 0 && $urandom_range(99) < read_percent) void'(fifo[s].pop_front());
       wr_full[s]  <= fifo[s].size() >= Depth || held_full[s];
@@ -304,13 +301,15 @@ module merger_writer_harness
   endtask
 
   // A decision in the SOF cycle with an RX event in the same cycle, into empty FIFOs.
-  // The write port takes the decision at once, the SOF from the hold a cycle later and
-  // the RX event from its register a cycle after that.
+  // The TX port takes the decision at once and the SOF from the hold a cycle later, and
+  // the RX port takes the RX event at once. The same offers with the RX stream full
+  // write the TX events as before and count the RX event as lost.
   task automatic decision_sof_rx();
     elt_tx_payload_t decision;
     elt_tx_payload_t sof;
     elt_rx_payload_t rx;
     elt_capture_t    stamp;
+    longint          rx_lost;
     repeat (20) @(posedge clk);
     @(negedge clk);
     stamp = capture_of(now_fine);
@@ -325,25 +324,59 @@ module merger_writer_harness
     rx_stamp = capture_of(now_fine - 64'd960);
     rx_payload = rx;
     #1;
-    check(wr_en && !wr_stream && wr_data.tag == TagEvent &&
-          wr_data.payload[TxPayloadWidth-1:0] == decision, "decision not written first");
+    check(wr_en[0] && wr_data[0].tag == TagEvent &&
+          wr_data[0].payload[TxPayloadWidth-1:0] == decision, "decision not written first");
+    check(wr_en[1] && wr_data[1].tag == TagEvent &&
+          wr_data[1].payload[RxPayloadWidth-1:0] == rx, "RX event not written at once");
     @(negedge clk);
     tx_valid = '0;
     rx_valid = 1'b0;
     #1;
-    check(wr_en && !wr_stream && wr_data.tag == TagEvent &&
-          wr_data.payload[TxPayloadWidth-1:0] == sof, "SOF not written second");
-    @(negedge clk);
-    #1;
-    check(wr_en && wr_stream && wr_data.tag == TagEvent &&
-          wr_data.payload[RxPayloadWidth-1:0] == rx, "RX event not written third");
+    check(wr_en[0] && wr_data[0].tag == TagEvent &&
+          wr_data[0].payload[TxPayloadWidth-1:0] == sof, "SOF not written second");
+    check(!wr_en[1] || wr_data[1].tag != TagEvent, "RX event written twice");
     repeat (20) @(posedge clk);
+
+    // Same cycle with the RX stream full. The TX writes go on, and the RX event is
+    // dropped and counted.
+    @(negedge clk);
+    held_full[1] = 1'b1;
+    rx_lost = loss_reported[1];
+    @(negedge clk);
+    stamp = capture_of(now_fine);
+    decision = make_tx_payload(1);
+    sof = make_tx_payload(0);
+    sof.two_step = 1'b0;
+    rx = '{locked: 1'b1, msg_type: 4'd0, domain: 8'd3, sequence_id: 16'(sequence_id++)};
+    tx_valid = 2'b11;
+    tx_stamp = {stamp, stamp};
+    tx_payload = {sof, decision};
+    rx_valid = 1'b1;
+    rx_stamp = capture_of(now_fine - 64'd960);
+    rx_payload = rx;
+    #1;
+    check(wr_en[0] && wr_data[0].tag == TagEvent &&
+          wr_data[0].payload[TxPayloadWidth-1:0] == decision,
+          "decision not written beside a full RX stream");
+    check(!wr_en[1], "RX event written into a full stream");
+    @(negedge clk);
+    tx_valid = '0;
+    rx_valid = 1'b0;
+    #1;
+    check(wr_en[0] && wr_data[0].tag == TagEvent &&
+          wr_data[0].payload[TxPayloadWidth-1:0] == sof,
+          "SOF not written beside a full RX stream");
+    check(!wr_en[1], "RX stream written while full");
+    @(negedge clk);
+    held_full[1] = 1'b0;
+    repeat (20) @(posedge clk);
+    check(loss_reported[1] == rx_lost + 1,
+          $sformatf("%0d RX events reported lost, expected 1", loss_reported[1] - rx_lost));
   endtask
 
   // A decision in the SOF cycle with an RX event beside them, then a decision in each of
-  // the next three cycles. The RX event has waited two cycles when the third decision
-  // comes with the hold still full, so it waits until the hold is empty rather than push
-  // that decision out. Every event is written and nothing is counted.
+  // the next three cycles, which keep the TX hold full. Every event is written and nothing
+  // is counted.
   task automatic decision_run_rx();
     elt_capture_t stamp;
     longint       tx_before;
@@ -374,13 +407,13 @@ module merger_writer_harness
     check(loss_reported[0] == 0 && loss_reported[1] == 0, "events counted as lost");
   endtask
 
-  // An RX loss entry and a TX watermark ready in one cycle, with nothing above them. The
-  // RX stream is shown full while two RX events arrive, so the first waits in the writer
-  // and the second is counted. Once the stream has room the waiting event is written,
-  // then the loss entry into the RX FIFO, and the TX watermark in a later cycle.
+  // An RX loss entry beside TX watermarks, with nothing else to write. The RX stream is
+  // shown full while two RX events arrive, so both are counted. Once the stream has room
+  // the loss entry goes into the RX FIFO, and the TX stream keeps writing its watermarks.
   task automatic rx_loss_tx_mark();
     bit loss_seen;
     bit mark_after;
+    int unsigned same_cycle;
     repeat (20) @(posedge clk);
     @(negedge clk);
     held_full[1] = 1'b1;
@@ -396,18 +429,21 @@ module merger_writer_harness
     held_full[1] = 1'b0;
     loss_seen  = 1'b0;
     mark_after = 1'b0;
+    same_cycle = 0;
     repeat (12) begin
       @(negedge clk);
-      if (wr_en && wr_data.tag == TagLoss) begin
-        check(wr_stream, "RX loss entry written into the TX FIFO");
-        check(u_dut.mark_ready[StreamTx], "no TX watermark ready beside the RX loss entry");
+      check(!(wr_en[0] && wr_data[0].tag == TagLoss), "RX loss entry written into the TX FIFO");
+      if (wr_en[1] && wr_data[1].tag == TagLoss) begin
         loss_seen = 1'b1;
-      end else if (loss_seen && wr_en && !wr_stream && wr_data.tag == TagMark) begin
+        if (wr_en[0] && wr_data[0].tag == TagMark) same_cycle++;
+      end
+      if (loss_seen && wr_en[0] && wr_data[0].tag == TagMark) begin
         mark_after = 1'b1;
       end
     end
     check(loss_seen, "no loss entry written");
-    check(mark_after, "no TX watermark after the RX loss entry");
+    check(mark_after, "no TX watermark beside or after the RX loss entry");
+    $display("RX loss entry and TX watermark in one cycle: %0d", same_cycle);
   endtask
 
   string test_name;
