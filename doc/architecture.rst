@@ -637,38 +637,34 @@ reads a row at the edge that writes it. At 32 entries a stream holds about
 twice what the envelope's edge needs (see the specification's lossless
 envelope), where the 16 entries of flip-flops before had none to spare.
 
-The writer has one write port for both streams, taking one entry a cycle,
-while the TX stamp unit can give two events in a cycle (a decision in the
-next frame's SOF cycle) and an RX event can come in the same cycle. So the
-TX side holds one event, and the order of writes is the held TX event, a new
-TX event, then the RX event, which waits in a register of the writer when
-the port is taken. An RX event written directly when the port is free waits
-at most two cycles at the line rate. An RX event still waiting in its third
-cycle goes ahead of TX. That is rare within the line rate, but without it
-a run of TX events in every cycle would keep an RX event in the writer for
-as long as it lasts. It still waits while a TX event is held or a pair
-arrives, because a TX event would then be dropped at once, while the
-waiting RX event is lost only if the next one comes, a frame later. The
-rule looks at the hold and not at the new TX events, so that the held
-write stays off the TX valid bits, which reach every write select.
-Decisions can bunch up behind a SOF when their delays after their own SOFs
-differ, so a run of TX events in consecutive cycles is possible well within
-the line rate on average. The held TX event and the waiting RX event are
-still written ahead of the restart, during a port reset or after it if the
-FIFO is full until then, because they were taken before it. An RX event that arrives just before a reset, in a cycle
-with a TX write, is therefore not lost. When a stream has been idle for 2
-MAC cycles and its writer sees no event in its FIFO, the writer adds a
+Each stream's register file has a write port of its own, so the writer
+writes a TX and an RX entry in the same cycle when both come. The TX stamp
+unit can give two events in a cycle (a decision in the next frame's SOF
+cycle), so the TX side holds one event, and its order of writes is the held
+event, a new event, a loss entry and last a watermark. The RX side writes
+an RX event in the cycle it arrives. Decisions can bunch up behind a SOF
+when their delays after their own SOFs differ, so a run of TX events in
+consecutive cycles is possible well within the line rate on average, and
+the hold then drains one event a cycle as they come. The two events of one
+cycle share the first lane's stamp, so the hold loads the stamp that is
+written at once and chooses only the payload. The held TX event is still
+written ahead of the restart, during a port reset or after it if the FIFO
+is full until then, because it was taken before the reset. When a stream
+has been idle for 2 MAC cycles and its writer sees no event in its FIFO, the writer adds a
 watermark with the stream's frontier, the lowest time it can still
 produce. Watermarks never go behind waiting events, because such a watermark cannot be used
 early, and at full load it would only take space from events. Marks alone
 are fine, since the reader takes them at once, so we count the marks written
 since the last event and compare that with the FIFO level the writer sees.
+The count stops at 3, the most marks that may be queued, because a level of
+3 or more allows no mark whatever the count.
 An event that finds the FIFO full is dropped and counted, and the count
 follows as a loss entry.
 
 The reader has one read port for both streams, which returns a row the
-cycle after its address, and keeps the TX and RX heads, their next possible
-times and the pre-merge between them. Each cycle it uses the entry on the
+cycle after its address on the read data of the stream that was read, and
+keeps the TX and RX heads, their next possible times and the pre-merge
+between them. Each cycle it uses the entry on the
 read data and asks for the next row of the stream whose head will be empty,
 both taking turns, or else of the stream the pre-merge takes first. So a
 stream whose head leaves every cycle is refilled every cycle, and the next
@@ -677,8 +673,18 @@ the head's key while there is a head and the last used mark or event
 otherwise, in one register, so the pre-merge compares stream times straight
 from flip-flops. A mark below it is read but not used, so a stream's time
 never goes back even if a watermark does. Because only one entry arrives a
-cycle, the reader needs one decoder, one epoch check and one such compare
-for both streams.
+cycle, the reader needs one decoder and one epoch check for both streams.
+The two read data are not joined into one, so each stream's registers load
+from their own register file's outputs, and each stream compares its own
+read data with its own next time. Only the tag, the epoch and the loss
+count pass through a stream select.
+
+The read pointer is kept in Gray code alone and decoded for the address.
+A row request is granted when the stream holds an entry beyond the one
+being popped, which the reader and the FIFO both take from the fill seen
+at the start of the cycle, so the late pop only selects between two ready
+bits. A stream's full flag is the top bit of its registered level, which
+never exceeds the depth.
 
 That compare is only meaningful within 8 epochs and 512 s, and a stream
 that restarts counts local time from epoch 0 and second 0 until the

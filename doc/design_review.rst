@@ -466,10 +466,9 @@ a test that does not pass yet is listed in the README's known issues.
      - One register-file write port a cycle meets two TX events (a decision
        in the next SOF's cycle) and an RX event at once.
      - medium
-     - A one-entry TX hold, with writes in the order held TX, new TX, RX.
-       An RX event is written at once when the port is free and otherwise
-       waits in the writer, going ahead of TX in its third cycle. Held and
-       waiting events are still written during a port reset.
+     - Each stream's register file has its own write port, so the RX event
+       is written at once. A one-entry TX hold takes the second TX event,
+       and a held event is still written during a port reset.
      - merger unit tests (a decision in the SOF cycle with an RX event in
        the same cycle at full load, all three logged once and in order),
        event writer unit test ``decision_sof_rx`` (write order)
@@ -721,9 +720,8 @@ a test that does not pass yet is listed in the README's known issues.
        waiting, went ahead of TX while the hold was full, so the decision of
        that cycle was dropped and counted with the TX FIFO a third full.
      - medium
-     - The waiting RX event goes ahead of TX only once no TX event is held
-       and no pair arrives. Otherwise it waits on, since the next RX event is
-       a frame away.
+     - The RX stream now has a write port of its own, so no RX event waits
+       in the writer and none can push a TX event out.
      - event writer test ``decision_run_rx``, top test ``lock_restart`` in
        Verilator
    * - 70

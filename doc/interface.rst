@@ -1027,43 +1027,34 @@ writes it.
 Writer
 ^^^^^^
 
-The port's two streams share one write port, which takes one entry per port
-cycle. The writer serves them in this order:
+Each stream has a write port of its own, which takes one entry per port
+cycle, so a TX entry and an RX entry can be written in the same cycle. The
+writer serves each stream in this order:
 
-1. the TX restart, or the held TX event;
-2. a new TX event;
-3. the RX restart, the RX event waiting in the writer, or a new RX event;
-4. a TX loss entry, then an RX loss entry;
-5. a TX watermark, then an RX watermark.
+1. the restart, or for TX the held TX event;
+2. a new event;
+3. a loss entry;
+4. a watermark.
 
 A decision and a SOF offered in one cycle carry the same stamp. The writer
-writes the decision at once and holds the SOF for the next cycle. An RX event
-that finds the write port taken waits in the writer. For example, a decision
-in the SOF cycle of the next frame with an RX event in the same cycle is
-written as the decision in that cycle, the SOF one cycle later and the RX
-event one cycle after that. An RX event still waiting in the third cycle
-after the one it arrived in goes ahead of TX once no TX event is held and
-no two TX events arrive in that cycle, because a TX event would otherwise
-be dropped. Until then it waits on, and the next RX event is at least a
-frame away. This keeps TX events that come in every cycle from holding an
-RX event back for as long as they last. For example, a decision in the SOF
-cycle with an RX event, followed by a decision in each of the next three
-cycles, is written as the five TX events in five cycles and the RX event
-in the sixth.
+writes the decision at once and holds the SOF for the next cycle. For
+example, a decision in the SOF cycle of the next frame with an RX event in
+the same cycle is written as the decision and the RX event in that cycle
+and the SOF one cycle later. A decision in the SOF cycle followed by a
+decision in each of the next three cycles is written as the five TX events
+in five cycles.
 
 A TX event is dropped and counted when the held TX event is still there
 after the cycle's write, and the second event of a cycle also when the first
-could not be written in that cycle. A new RX event is dropped and counted
-when the RX event waiting in the writer is not written in that cycle. An
-event is also dropped and counted when its stream's FIFO is full as the
-writer sees it, and when the port is in reset or its writer is stopped by
-a restart of the port's time logic. The held TX event and the
-waiting RX event were taken before the reset, so they are still written
-ahead of their stream's restart, during the reset or, if the FIFO is full
-until then, after it. Two-step
-captures are dropped without a count. No event is lost while the FIFO has
-room and a stream's events arrive at the line rate (a SOF and a decision
-per frame of 10.5 port cycles, and an RX event per frame at most).
+could not be written in that cycle. An event is also dropped and counted
+when its stream's FIFO is full as the writer sees it, and when the port is
+in reset or its writer is stopped by a restart of the port's time logic.
+The held TX event was taken before the reset, so it is still written ahead
+of its stream's restart, during the reset or, if the FIFO is full until
+then, after it. Two-step captures are dropped without a count. No event is
+lost while the FIFO has room and a stream's events arrive at the line rate
+(a SOF and a decision per frame of 10.5 port cycles, and an RX event per
+frame at most).
 
 The first entry of each stream after a reset is its restart, with the
 stream's frontier, written as soon as its FIFO has room. Events of the
@@ -1071,7 +1062,7 @@ stream that arrive before it is written are counted as lost, as the reader
 would count them, since the port is closed until the restart is read.
 
 A stream writes a watermark after 2 port cycles with no event and no write
-of its own, when nothing of it waits in the writer, no loss count is
+of its own, when no TX event is held (for the TX stream), no loss count is
 pending, and its FIFO, as the writer sees it, holds nothing but marks
 written since the last event or loss entry, and at most two of them. The
 writer sees the FIFO level through the synchronized read pointer, so reads
