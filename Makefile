@@ -232,21 +232,45 @@ $(BUILD)/synth/%/report.txt: FORCE
 	@$(call synth_cmd,$(RTL_LIST),$(TOP),$(SYNTH_DEFINES) $(define_$(or $(synth_build_$*),$*)),$(SDC),$(@D),"$(ASAP7_LIBS)","$(DONT_USE)",$(or $(synth_keep_$*),units),$(SYNTH_THREADS)) \
 	  > $(@D)/synth.log 2>&1 || { tail -40 $(@D)/synth.log; exit 1; }
 
-# Layout, unit by unit (outside CI). Each unit is synthesized alone,
-# placed and routed under the stock flow with syn/config.mk and the SDC,
-# checked at both corners and proved equal to its RTL. Units run one after
-# another, each on PNR_CORES threads.
+# Layout (outside CI). A build of up to PNR_WHOLE_LIMIT cells in make synth
+# is laid out whole, a larger one unit by unit. Each layout is synthesized
+# alone, placed and routed under the stock flow with syn/config.mk and the
+# SDC, checked at both corners and proved equal to its RTL, in
+# build/pnr/BUILD/UNIT. Layouts run PNR_CORES threads each, and make -j2 runs
+# two at once.
+PNR_BUILDS := $(BUILDS)
+PNR_WHOLE_BUILDS := minimal
+PNR_WHOLE_LIMIT := 40000
 PNR_UNITS := elt_log_dma elt_port elt_regs elt_phc elt_port_time_core elt_servo \
   elt_ref_io elt_merger
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES := 3
 PNR_CONFIG := syn/config.mk
 PNR_CHECK := syn/pnr_check.tcl
-PNR_DEFINES := $(SYNTH_DEFINES) $(define_default)
 PNR_PORTS := 4
+pnr_port_clocks := $(foreach p,$(shell seq 0 $$(($(PNR_PORTS) - 1))),port_clk[$(p)])
 pnr_clocks_elt_port := clk port_clk
-pnr_clocks_elt_merger := clk $(foreach p,$(shell seq 0 $$(($(PNR_PORTS) - 1))),port_clk[$(p)])
+pnr_clocks_elt_merger := clk $(pnr_port_clocks)
+pnr_clocks_elt_hist := clk $(pnr_port_clocks)
+pnr_clocks_elt_tsu := clk $(pnr_port_clocks)
 pnr_clocks = $(or $(pnr_clocks_$(1)),clk)
+
+# Units laid out for a build that is not laid out whole. The extended build
+# adds the histograms to the default configuration, which changes only the
+# port and the registers besides the histogram unit itself. The other units
+# keep their default layouts, and pnr-shared-BUILD checks that each of them
+# elaborates exactly as in the default build.
+pnr_units_default := $(PNR_UNITS)
+pnr_units_extended := elt_hist elt_port elt_regs
+pnr_layouts = $(if $(filter $(1),$(PNR_WHOLE_BUILDS)),$(TOP),$(pnr_units_$(1)))
+pnr_shared = $(filter-out $(pnr_units_$(1)),$(PNR_UNITS))
+PNR_LAYOUTS := $(foreach build,$(PNR_BUILDS),$(addprefix $(build)/,$(call pnr_layouts,$(build))))
+PNR_SHARED_BUILDS := $(filter-out default $(PNR_WHOLE_BUILDS),$(PNR_BUILDS))
+
+# A unit's configuration parameter defaults to the default build's, so
+# every layout sets it to the configuration of its build.
+PNR_PARAMETERS := -GCfg=elt_pkg::BuildCfg
+pnr_defines = $(SYNTH_DEFINES) $(define_$(1)) $(PNR_PARAMETERS)
 
 # A unit too large to prove whole is checked part by part. pnr_parts_UNIT
 # names the modules (patterns) that its synthesis keeps. The routed netlist
@@ -255,56 +279,88 @@ pnr_clocks = $(or $(pnr_clocks_$(1)),clk)
 #   make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo* elt_sync_reset*'
 pnr_parts = $(pnr_parts_$(1))
 
-# Equivalence of a routed unit with its RTL, whole or part by part
-pnr_eq_whole = $(call eq_ref_cmd,$(RTL_LIST),$(1),$(PNR_DEFINES),$(PNR_DIR)/$(1)/eq/in/ref.v,$(ASAP7_LIBS)) \
-  > $(PNR_DIR)/$(1)/eq/ref.log 2>&1 && \
-  $(eq_job_cmd) $(1) "$(call pnr_clocks,$(1))" "$(ASAP7_LIBS)" in/st \
-    $(PNR_DIR)/$(1)/eq/in/ref.v.found > $(PNR_DIR)/$(1)/eq/job.yaml && \
-  $(call eq_cmd,$(PNR_DIR)/$(1)/eq)
-pnr_eq_parts = $(call eq_text_cmd,$(RTL_LIST),$(1),$(PNR_DEFINES),$(PNR_DIR)/$(1)/eq/in/text.v,$(ASAP7_LIBS)) \
-  > $(PNR_DIR)/$(1)/eq/text.log 2>&1 && \
-  cp $(PNR_DIR)/$(1)/synth.v $(PNR_DIR)/$(1)/eq/in/synth.v && \
-  $(call eq_parts_cmd,$(PNR_DIR)/$(1)/eq,$(1),$(call pnr_clocks,$(1)),$(ASAP7_LIBS),$(PNR_CORES))
+# Equivalence of a routed unit with its RTL, whole or part by part: folder,
+# unit, build
+pnr_eq_whole = $(call eq_ref_cmd,$(RTL_LIST),$(2),$(call pnr_defines,$(3)),$(1)/eq/in/ref.v,$(ASAP7_LIBS)) \
+  > $(1)/eq/ref.log 2>&1 && \
+  $(eq_job_cmd) $(2) "$(call pnr_clocks,$(2))" "$(ASAP7_LIBS)" in/st \
+    $(1)/eq/in/ref.v.found > $(1)/eq/job.yaml && \
+  $(call eq_cmd,$(1)/eq)
+pnr_eq_parts = $(call eq_text_cmd,$(RTL_LIST),$(2),$(call pnr_defines,$(3)),$(1)/eq/in/text.v,$(ASAP7_LIBS)) \
+  > $(1)/eq/text.log 2>&1 && \
+  cp $(1)/synth.v $(1)/eq/in/synth.v && \
+  $(call eq_parts_cmd,$(1)/eq,$(2),$(call pnr_clocks,$(2)),$(ASAP7_LIBS),$(PNR_CORES))
 
-.NOTPARALLEL: pnr
-pnr: $(PNR_UNITS:%=pnr-%) gate
-	@scripts/pnr_summary.sh $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/report.txt
+pnr: $(PNR_BUILDS:%=$(BUILD)/synth/%/report.txt) $(subst /,-,$(PNR_LAYOUTS:%=pnr-%)) \
+  $(PNR_SHARED_BUILDS:%=pnr-shared-%) gate
+	@scripts/pnr_summary.sh $(PNR_DIR) $(BUILD)/synth $(PNR_WHOLE_LIMIT) "$(PNR_BUILDS)" \
+	  "$(PNR_WHOLE_BUILDS)" $(PNR_LAYOUTS) | tee $(PNR_DIR)/report.txt
 
-# Every step of a unit is run and its exit status kept in steps.txt, so that
-# the summary reports a failed step with the others.
+# One layout: build, unit. Every step is run and its exit status kept in
+# steps.txt, so that the summary reports a failed step with the others.
+define pnr_layout
+@rm -rf $(PNR_DIR)/$(1)/$(2) && mkdir -p $(PNR_DIR)/$(1)/$(2)/eq/in
+@echo "layout of $(2) in the $(1) build, logs in $(PNR_DIR)/$(1)/$(2)"
+@echo "$$(git rev-parse --short HEAD) $$(git status --porcelain rtl | wc -l)" > $(PNR_DIR)/$(1)/$(2)/rtl_commit.txt
+@$(call pnr_synth_cmd,$(RTL_LIST),$(2),$(call pnr_defines,$(1)),$(SDC),$(PNR_DIR)/$(1)/$(2)/synth.v,$(PNR_DIR)/$(1)/$(2)/eq/in/st,$(ASAP7_LIBS),$(DONT_USE),$(call pnr_parts,$(2))) \
+  > $(PNR_DIR)/$(1)/$(2)/synth.log 2>&1; echo "synthesis $$?" >> $(PNR_DIR)/$(1)/$(2)/steps.txt
+@$(call pnr_flow_cmd,,$(PNR_CONFIG),$(2),$(PNR_DIR)/$(1)/$(2)/synth.v,$(PNR_DIR)/$(1)/$(2)/flow) \
+  > $(PNR_DIR)/$(1)/$(2)/flow.log 2>&1; echo "layout $$?" >> $(PNR_DIR)/$(1)/$(2)/steps.txt
+@$(call pnr_flow_cmd,run,$(PNR_CONFIG),$(2),$(PNR_DIR)/$(1)/$(2)/synth.v,$(PNR_DIR)/$(1)/$(2)/flow,RUN_SCRIPT=$(abspath $(PNR_CHECK))) \
+  > $(PNR_DIR)/$(1)/$(2)/check.log 2>&1; echo "timing $$?" >> $(PNR_DIR)/$(1)/$(2)/steps.txt
+@for report in pnr_check.txt pnr_paths.txt pnr_reset.txt pnr_constraints.txt; do \
+  cp $(PNR_DIR)/$(1)/$(2)/flow/reports/asap7/$(2)/base/$$report $(PNR_DIR)/$(1)/$(2)/ 2>/dev/null; done; \
+  cp $(PNR_DIR)/$(1)/$(2)/flow/logs/asap7/$(2)/base/5_2_route.json $(PNR_DIR)/$(1)/$(2)/route.json 2>/dev/null; \
+  cp $(PNR_DIR)/$(1)/$(2)/flow/results/asap7/$(2)/base/6_final.v $(PNR_DIR)/$(1)/$(2)/eq/in/net.v 2>/dev/null; true
+@$(call pnr_eq_$(if $(call pnr_parts,$(2)),parts,whole),$(PNR_DIR)/$(1)/$(2),$(2),$(1)) > $(PNR_DIR)/$(1)/$(2)/eq/run.log 2>&1; \
+  echo "equivalence $$?" >> $(PNR_DIR)/$(1)/$(2)/steps.txt
+@cat $(PNR_DIR)/$(1)/$(2)/steps.txt
+endef
+
+# pnr-UNIT lays out a unit of the default build, pnr-BUILD-UNIT one of any
+# build, for example pnr-extended-elt_hist or pnr-minimal-elt_tsu.
 pnr-%: FORCE
-	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/eq/in
-	@echo "layout of $*, logs in $(PNR_DIR)/$*"
-	@echo "$$(git rev-parse --short HEAD) $$(git status --porcelain rtl | wc -l)" > $(PNR_DIR)/$*/rtl_commit.txt
-	@$(call pnr_synth_cmd,$(RTL_LIST),$*,$(PNR_DEFINES),$(SDC),$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/eq/in/st,$(ASAP7_LIBS),$(DONT_USE),$(call pnr_parts,$*)) \
-	  > $(PNR_DIR)/$*/synth.log 2>&1; echo "synthesis $$?" >> $(PNR_DIR)/$*/steps.txt
-	@$(call pnr_flow_cmd,,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/flow) \
-	  > $(PNR_DIR)/$*/flow.log 2>&1; echo "layout $$?" >> $(PNR_DIR)/$*/steps.txt
-	@$(call pnr_flow_cmd,run,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth.v,$(PNR_DIR)/$*/flow,RUN_SCRIPT=$(abspath $(PNR_CHECK))) \
-	  > $(PNR_DIR)/$*/check.log 2>&1; echo "timing $$?" >> $(PNR_DIR)/$*/steps.txt
-	@cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_check.txt $(PNR_DIR)/$*/ 2>/dev/null; \
-	  cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_paths.txt $(PNR_DIR)/$*/ 2>/dev/null; \
-	  cp $(PNR_DIR)/$*/flow/reports/asap7/$*/base/pnr_reset.txt $(PNR_DIR)/$*/ 2>/dev/null; \
-	  cp $(PNR_DIR)/$*/flow/logs/asap7/$*/base/5_2_route.json $(PNR_DIR)/$*/route.json 2>/dev/null; \
-	  cp $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v $(PNR_DIR)/$*/eq/in/net.v 2>/dev/null; true
-	@$(call pnr_eq_$(if $(call pnr_parts,$*),parts,whole),$*) > $(PNR_DIR)/$*/eq/run.log 2>&1; \
-	  echo "equivalence $$?" >> $(PNR_DIR)/$*/steps.txt
-	@cat $(PNR_DIR)/$*/steps.txt
+	$(call pnr_layout,default,$*)
 
-# Gate level (outside CI): the default build's netlist from make synth runs
-# top.main in the top-level testbench, and a reset bench of its own checks
-# that every control output leaves reset known. Both start from unknown
-# register values, with the platform's cell models.
+$(foreach build,$(BUILDS),$(eval pnr-$(build)-%: FORCE ; $$(call pnr_layout,$(build),$$*)))
+
+# Units that a build shares with the default build's layouts: the
+# elaborated text of each, with every module kept, must be the same in both.
+pnr-shared-%: FORCE
+	@rm -rf $(PNR_DIR)/$*/shared && mkdir -p $(PNR_DIR)/$*/shared
+	@for unit in $(call pnr_shared,$*); do \
+	  for build in default $*; do \
+	    case $$build in \
+	      default) defines="$(call pnr_defines,default)";; \
+	      *) defines="$(call pnr_defines,$*)";; \
+	    esac; \
+	    $(call eq_text_cmd,$(RTL_LIST),$$unit,$$defines,$(PNR_DIR)/$*/shared/$$unit.$$build.v,$(ASAP7_LIBS)) \
+	      > $(PNR_DIR)/$*/shared/$$unit.$$build.log 2>&1 || echo failed > $(PNR_DIR)/$*/shared/$$unit.failed; \
+	  done; \
+	  if [ -f $(PNR_DIR)/$*/shared/$$unit.failed ]; then echo "$$unit not elaborated"; \
+	  elif cmp -s $(PNR_DIR)/$*/shared/$$unit.default.v $(PNR_DIR)/$*/shared/$$unit.$*.v; then echo "$$unit same"; \
+	  else echo "$$unit differs"; fi; \
+	done > $(PNR_DIR)/$*/shared.txt
+	@cat $(PNR_DIR)/$*/shared.txt
+
+# Gate level (outside CI): each build's netlist from make synth runs the
+# build's main test of the top-level testbench, and a reset bench of its own
+# checks that every control output leaves reset known. Both start from
+# unknown register values, with the platform's cell models.
+GATE_BUILDS := $(BUILDS)
 GATE_DIR := $(BUILD)/gate
-GATE_NETLIST := $(GATE_DIR)/elt_tsu_netlist.v
 GATE_CELLS := $(wildcard $(ASAP7)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
   $(ASAP7)/verilog/stdcell/empty.v
-GATE_TESTS := gate.main gate.reset
+gate_test_default := top.main
+gate_test_minimal := top.main_minimal
+gate_test_extended := top.main_extended
+gate_suffix = $(if $(filter default,$(1)),,_$(1))
+GATE_TESTS := $(foreach build,$(GATE_BUILDS),gate.main$(call gate_suffix,$(build)) \
+  gate.reset$(call gate_suffix,$(build)))
 # Tests that look inside the RTL's hierarchy are left out of the netlist's bench
 GATE_DEFINES := +define+ELT_GATE_LEVEL
 gate_main_list := dv/gate/top.f
 gate_main_top := tb_top
-gate_main_args := +test=main
 gate_reset_list := dv/gate/reset.f
 gate_reset_top := tb_gate_reset
 
@@ -313,14 +369,22 @@ gate: $(GATE_TESTS:%=$(GATE_DIR)/%.result)
 
 # The netlist's top is given the RTL's configuration parameter, which it
 # does not use, so that the testbenches instantiate it as they do the RTL.
-$(GATE_NETLIST): $(BUILD)/synth/default/report.txt
-	@mkdir -p $(@D)
+# The main run takes the seed and plusargs of the build's top-level test.
+define gate_rules
+$(GATE_DIR)/elt_tsu_$(1).v: $(BUILD)/synth/$(1)/report.txt
+	@mkdir -p $$(@D)
 	sed 's/^module elt_tsu(/module elt_tsu #(parameter elt_pkg::elt_cfg_t Cfg = elt_pkg::BuildCfg) (/' \
-	  $(BUILD)/synth/default/elt_tsu.v > $@
+	  $(BUILD)/synth/$(1)/elt_tsu.v > $$@
 
-$(GATE_DIR)/gate.%.result: $(GATE_NETLIST) FORCE
-	@scripts/run_test.sh gate.$* $(GATE_DIR) $(TEST_TIMEOUT) $(gate_$*_list) $(gate_$*_top) -- \
-	  $(call gate_sim_cmd,$(gate_$*_list),$(GATE_NETLIST) $(GATE_CELLS),$(gate_$*_top),1,$(GATE_DEFINES) $(gate_$*_args))
+$(GATE_DIR)/gate.main$(call gate_suffix,$(1)).result: $(GATE_DIR)/elt_tsu_$(1).v FORCE
+	@scripts/run_test.sh gate.main$(call gate_suffix,$(1)) $(GATE_DIR) $(TEST_TIMEOUT) $(gate_main_list) $(gate_main_top) -- \
+	  $$(call gate_sim_cmd,$(gate_main_list),$(GATE_DIR)/elt_tsu_$(1).v $(GATE_CELLS),$(gate_main_top),$$(test_$(gate_test_$(1))_seed),$(GATE_DEFINES) $(define_$(1)) $$(test_$(gate_test_$(1))_args))
+
+$(GATE_DIR)/gate.reset$(call gate_suffix,$(1)).result: $(GATE_DIR)/elt_tsu_$(1).v FORCE
+	@scripts/run_test.sh gate.reset$(call gate_suffix,$(1)) $(GATE_DIR) $(TEST_TIMEOUT) $(gate_reset_list) $(gate_reset_top) -- \
+	  $$(call gate_sim_cmd,$(gate_reset_list),$(GATE_DIR)/elt_tsu_$(1).v $(GATE_CELLS),$(gate_reset_top),1,$(GATE_DEFINES) $(define_$(1)))
+endef
+$(foreach build,$(GATE_BUILDS),$(eval $(call gate_rules,$(build))))
 
 # Mutants: the table is drawn once, later draws only add rows
 MUTANT_COUNT := 30

@@ -75,11 +75,27 @@ meets it with its setup slack given below.
 Layout
 ------
 
-The default build is about 51,000 cells, more than the 40,000 up to which we
-lay out a block whole, so we lay it out one unit at a time.
-Every unit uses the same configuration (``syn/config.mk``) and the same
-constraints (``syn/elt_tsu.sdc``), with only ``UNIT`` changed. The units are
-the eight that the top level instantiates:
+We lay out a build whole when ``make synth`` gives it 40,000 cells or fewer,
+and one unit at a time when it is larger. The builds laid out whole are
+listed in ``PNR_WHOLE_BUILDS`` in the Makefile. Today that is the minimal
+build (39,993 cells), while the default build (51,174 cells) and the
+extended build (56,012 cells) are laid out unit by unit. ``make pnr`` reads
+each build's cell count from ``build/synth/BUILD/units.tsv`` and fails when
+a build at or under 40,000 cells is not in the list, so a build that shrinks
+below the limit must be moved to a whole layout. Every layout uses the same
+configuration (``syn/config.mk``) and the same constraints
+(``syn/elt_tsu.sdc``), with only ``UNIT`` changed.
+
+=============  =========================================================
+Build          Layouts
+=============  =========================================================
+default        the eight units below
+minimal        ``elt_tsu`` whole, with its 13 macros
+extended       ``elt_hist``, ``elt_port`` and ``elt_regs``, and the other
+               six units from the default build
+=============  =========================================================
+
+The default build's units are the eight that the top level instantiates:
 
 ========================  =======================================  ==========
 Unit                      Contents                                 Clocks
@@ -98,32 +114,87 @@ Unit                      Contents                                 Clocks
                           DMA
 ========================  =======================================  ==========
 
-The top level's own logic (the core reset synchronizer, five cells) and the
-wiring between units are not laid out. The four ``elt_port`` instances come
-from the same RTL with the same parameters, so one layout stands for all
-four.
+In a unit-by-unit layout the top level's own logic (the core reset
+synchronizer, five cells) and the wiring between units are not laid out.
+The four ``elt_port`` instances come from the same RTL with the same
+parameters, so one layout stands for all four. The whole layout of the
+minimal build has neither gap, and there the block's own ports are the only
+ports that the constraints budget.
 
-A unit is synthesized alone from the shipped file list with the default
-build's defines, with register polarity kept for the equivalence check. The
-flow then takes that netlist as it is and runs floorplan, placement, clock
-tree, global and detailed routing and the final report. A check script
+The extended build adds the latency histograms to the default
+configuration, and nothing else. The flag (``HasHist``) is read by the
+histogram unit, by the port (in its TX and RX stamp units, which feed the
+histogram samples) and by the registers (the histogram window and the
+feature bits of the ``BUILD`` register). No other unit reads it, so the other six
+units elaborate exactly as in the default build and keep the default build's
+layouts. We found this in the RTL, and ``make pnr`` checks it on every run.
+``pnr-shared-extended`` elaborates each of the six with the default and
+with the extended defines, every module kept, and fails unless the two texts
+are identical. ``elt_port`` and ``elt_regs`` do differ there, which is why
+they get layouts of their own.
+
+A unit's configuration parameter (``Cfg``) defaults to the default build's
+configuration, so a unit synthesized alone comes out as in the default
+build, whatever the defines. Every layout therefore sets ``Cfg`` to
+``elt_pkg::BuildCfg``, which is the configuration that the build's define
+selects.
+
+A layout is synthesized alone from the shipped file list with its build's
+defines, with register polarity kept for the equivalence check. The flow
+then takes that netlist as it is and runs floorplan, placement, clock tree,
+global and detailed routing and the final report. A check script
 (``syn/pnr_check.tcl``) loads the final database with the extracted
 parasitics and writes the worst and total negative slack for setup and hold
 at each corner, and the number of nets with two or more pins and no routed
 wire. The setup and hold figures take in every check. Recovery and removal,
 the checks at the asynchronous clears, are also written apart for each
-corner, and the worst path of each goes to ``pnr_reset.txt``. Every unit has
-clears driven by its timed reset input, so a unit or corner without these
+corner, and the worst path of each goes to ``pnr_reset.txt``. Every layout
+has clears driven by a timed reset, so a layout or corner without these
 checks fails. The failing paths of each corner, if any, go to
-``pnr_paths.txt``. Last, the routed netlist is proved equal to the unit's
-RTL. ``scripts/pnr_summary.sh`` reads these reports, the router's DRC count
-and the exit status of every step, and fails on a missing report, a line it
-cannot parse, a failed step or any violation.
+``pnr_paths.txt``.
 
-``make pnr`` runs the units one after another, each on three threads
-(``PNR_CORES``), then ``make gate``. A single unit is rerun with
-``make pnr-UNIT``, for example ``make pnr-elt_merger``. Everything lands in
-``build/pnr/UNIT``.
+The same script checks the final constraints themselves, because a
+layout can only meet the clock it was given:
+
+* Every clock is written with its period and source pin. The clock on
+  ``clk`` must be 2,777 ps, the clock on each port clock pin 2,560 ps, and a
+  clock on any other pin, or a second clock on ``clk``, fails.
+* The constraints are written out (``pnr_final.sdc`` in the flow's reports)
+  and read back. Every data input and output must have both a minimum and a
+  maximum delay, on rising and falling edges. A port that lacks one is
+  listed in ``pnr_constraints.txt``.
+* Every endpoint must have a timing check (``check_setup
+  -unconstrained_endpoints``), and the endpoints without one are listed in
+  ``pnr_constraints.txt``.
+
+Clock pins are not data ports. The ports below are exempt from the delay
+check where the SDC cuts them, and an endpoint whose only start is one of
+them is counted apart from the unconstrained endpoints:
+
+===============  ==============================================================
+Port             Reason
+===============  ==============================================================
+``rst_n``        chip reset at the top level, into the core reset synchronizer
+``port_rst_n``   chip reset of each port, into the port's reset synchronizer
+``ref_in``       reference pulse, asynchronous to every clock, into a bit
+                 synchronizer whose first stage has no timing check
+===============  ==============================================================
+
+Today these ports still carry delays, so the exemption only changes the
+endpoint count, by one (the first stage of the reference synchronizer in
+``elt_ref_io`` and in the whole layout). Last, the routed netlist is proved
+equal to the RTL. ``scripts/pnr_summary.sh`` reads these reports, the
+router's DRC count and the exit status of every step, and fails on a missing
+report, a line it cannot parse, a failed step or any violation.
+
+``make pnr`` synthesizes every build as ``make synth`` does, runs every
+layout and the comparison of the shared units, then ``make gate``, and last
+the summary (``build/pnr/report.txt``). Each layout runs on three threads
+(``PNR_CORES``) and needs a few GB of memory, so ``make -j2 pnr`` runs two
+at once. A single layout is rerun with ``make pnr-UNIT`` for the default
+build (``make pnr-elt_merger``, for example) and with ``make pnr-BUILD-UNIT``
+for any build (``make pnr-minimal-elt_tsu``, ``make pnr-extended-elt_hist``).
+Everything lands in ``build/pnr/BUILD/UNIT``.
 
 Settings
 ~~~~~~~~
@@ -133,8 +204,9 @@ fast and slow corners (``CORNERS = WC BC``) and adds the LEF and Liberty
 views of the macros: fakeram7_256x256 for the log buffer and the three
 register files (fakeregfile_32x46, fakeregfile_64x64 and
 fakeregfile_128x64). The Liberty views are read at both corners. The flow's
-macro placer puts the macros of a unit before the standard cells, each with
-a 2 um halo. The configuration also lets the flow use the integrated clock
+macro placer puts the macros of a layout before the standard cells, each
+with a 2 um halo. The whole layout of the minimal build places its 13 macros
+(two fakeram7_256x256 and eleven fakeregfile_32x46) with the same settings. The configuration also lets the flow use the integrated clock
 gate, which the platform lists as don't-use, because the clock gate wrapper
 maps to it. The platform sets its don't-use list after the design's
 configuration is read, so the list is overridden. The core is sized for 40%
@@ -179,8 +251,8 @@ core to port, port to core           setup bounded to 2,560 ps, the shorter
                                      of the two periods, hold cut
 ===================================  ==========================================
 
-The core reset synchronizer sits in the top level, which is not laid out,
-and drives the ``rst_n`` pin of every unit. Inside a unit that pin clears
+The core reset synchronizer sits in the top level and drives the ``rst_n``
+pin of every unit. Inside a unit that pin clears
 registers asynchronously, so it is timed like any core input and the layout
 checks the recovery and removal of each clear it reaches. The chip pins
 themselves are cut. The top level is the only design with a bus of port
@@ -204,19 +276,22 @@ that guards it.
 
 A unit's inputs and outputs get the same budget as the block's ports, which
 leaves 40% of the period for a path that crosses from one unit into the
-next. This is an assumption of the unit-by-unit layout. Such paths are
-timed whole only by ``make synth``, with ideal clocks and estimated wires.
+next. This is an assumption of the unit-by-unit layout. In the default and
+extended builds such paths are timed whole only by ``make synth``, with
+ideal clocks and estimated wires. The whole layout of the minimal build
+times them after routing, like any other path.
 
 Equivalence
 ~~~~~~~~~~~
 
-The routed netlist of each unit (fill and tap cells left out) is proved
+The routed netlist of each layout (fill and tap cells left out) is proved
 equal to a reference written from the RTL by the synthesis tool, with the
 synthesis stages as hints. Registers may be merged or duplicated, so they
 are compared as free registers from a common reset state. Macros are black
 boxes in the reference and are compared at their pins, with their Liberty
-views given to the check. Units with port clocks list every clock and leave
-glitches on clocks and resets to the timing constraints. A proof that ends
+views given to the check. Layouts with port clocks list every clock and
+leave glitches on clocks and resets to the timing constraints. The minimal
+build is proved whole, with its 13 macros as boxes. A proof that ends
 undecided fails.
 
 Where the RTL has an x, the netlist may hold any value. The merger needs
@@ -242,30 +317,34 @@ its elaborations.
 Gate level
 ----------
 
-``make gate`` gives the top module of the default build's netlist from
-``make synth`` the RTL's configuration parameter, which the netlist does not
-use, so the top-level testbench runs unchanged. A small module bound into the
-netlist's top stops the run if the bench asks for another build. Cells come
-from the platform's functional models without timing. Every register starts
-unknown.
+``make gate`` runs the netlist of every build from ``make synth``. The top
+module of each netlist is given the RTL's configuration parameter, which the
+netlist does not use, so the top-level testbench runs unchanged with the
+build's define. A small module bound into the netlist's top stops the run if
+the bench asks for another build. Cells come from the platform's functional
+models without timing. Every register starts unknown.
 
-=====================  ==========================================================
-Run                    What it checks
-=====================  ==========================================================
-``gate.main``          ``top.main`` of the top-level test plan on the netlist
-``gate.reset``         ``dv/gate/tb_gate_reset.sv``: resets held for 32 core
-                       cycles with every input idle, then in each of the next
-                       2,000 core cycles every control output is known (AXI
-                       ``aw_valid``, ``w_valid`` and ``b_ready``, ``pready``,
-                       ``pslverr``, ``irq``, ``pps_out``, and per port TX
-                       ``tvalid``, TX client ``tready`` and RX client
-                       ``tvalid``), the valids, ``irq`` and ``pps_out`` are
-                       low, and a read of the ID register is answered without
-                       error and with known data
-=====================  ==========================================================
+Each build runs its own main test of the top-level test plan, with that
+test's seed and plusargs, and the reset bench:
 
-Both runs take the netlist of ``make synth``, so they are not part of the
-per-landing CI. ``make pnr`` runs them after the units.
+=========  ========================  ========================  ==========================
+Build      Main run                  Top-level test            Reset run
+=========  ========================  ========================  ==========================
+default    ``gate.main``             ``top.main``              ``gate.reset``
+minimal    ``gate.main_minimal``     ``top.main_minimal``      ``gate.reset_minimal``
+extended   ``gate.main_extended``    ``top.main_extended``     ``gate.reset_extended``
+=========  ========================  ========================  ==========================
+
+The reset bench (``dv/gate/tb_gate_reset.sv``) holds the resets for 32 core
+cycles with every input idle. In each of the next 2,000 core cycles every
+control output must be known (AXI ``aw_valid``, ``w_valid`` and
+``b_ready``, ``pready``, ``pslverr``, ``irq``, ``pps_out``, and per port TX
+``tvalid``, TX client ``tready`` and RX client ``tvalid``), and the valids,
+``irq`` and ``pps_out`` must be low. Last, a read of the ID register must be
+answered without error and with known data.
+
+These runs take the netlists of ``make synth``, so they are not part of the
+per-landing CI. ``make pnr`` runs them beside the layouts.
 
 Results
 -------

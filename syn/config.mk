@@ -1,8 +1,8 @@
 # Layout of Eltanin-TSU on ASAP7 with OpenROAD-flow-scripts
 #
-# The block is laid out one unit at a time. UNIT names the unit (elt_tsu for
-# the whole block) and UNIT_NETLIST the netlist that make pnr synthesized for
-# it.
+# A build is laid out whole or one unit at a time, all with these settings.
+# UNIT names the unit (elt_tsu for the whole block) and UNIT_NETLIST the
+# netlist that make pnr synthesized for it.
 
 UNIT ?= elt_tsu
 
