@@ -44,8 +44,11 @@ pnr_synth_cmd = $(SYN) --top $(2) $(3) -f $(1) --sdc $(4) -o $(5) \
   --same-polarity --threads $(PNR_CORES)
 
 # Stock flow under the router: flow target, config, unit, netlist, work
-# folder, then further variables
-pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(1) \
+# folder, then further variables. The flow's stages run one at a time even
+# under make -j, because the stock makefile has no rule for the SDC that its
+# floorplan stage writes beside the database, and in parallel it asks for
+# that file before the stage has run.
+pnr_flow_cmd = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile $(1) \
   DESIGN_CONFIG=$(abspath $(2)) UNIT=$(3) UNIT_NETLIST=$(abspath $(4)) \
   WORK_HOME=$(abspath $(5)) OPENROAD_EXE=$(shell command -v $(PNR)) \
   NUM_CORES=$(PNR_CORES) $(6)
