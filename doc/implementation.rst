@@ -389,80 +389,108 @@ no endpoint of any build has less than 100 ps
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make pnr`` was run on commit c1e43a0 and every unit passed, one unit after
-another on three threads each, in 9 min 0 s with ``make gate``. The PHC and
-the port, whose RTL has changed since, were laid out again on commit cdc1dd8
-(``make pnr-elt_phc pnr-elt_port``, 1 min 23 s for both) and passed, and
-their rows below come from that run. The PHC's own synthesis for layout grew
-from 4,946 to 5,287 cells, more than the 91 cells of the whole-block run.
-Its timing estimate came within 17 ps of the period, which leaves it little
-slack to trade for area, and we have not looked further. The other units'
-RTL is that of commit c1e43a0. Slacks are in picoseconds after detailed
-routing, with extracted parasitics and propagated clocks, and the setup and
-hold columns are the worst of all checks, recovery and removal included.
-Cells are the standard cells of the unit's own synthesis, and macros are
-counted apart. Utilization is the area of the standard cells and macros over
-the core area at the end of the flow. DRC is the router's violation count
-after its last iteration, and antenna is the number of nets that the router
-still finds in violation. Every unit had 0 unrouted nets, 0 DRC violations
-and 0 antenna violations.
+``make -j2 pnr`` was run from a clean clone of commit 34ebf1b, whose RTL is
+that of commit cdc1dd8, in 36 min 20 s on a shared machine, with no process
+above 1.8 GB. Every layout passed its slack, routing, clock, port delay and
+equivalence checks, and all six gate-level runs passed. The run still fails,
+because the whole layout of the minimal build has 308 unconstrained
+endpoints (see below). Slacks are in picoseconds after detailed routing,
+with extracted parasitics and propagated clocks, and the setup and hold
+columns are the worst of all checks, recovery and removal included. Cells
+are the standard cells of the layout's own synthesis, and macros are
+counted apart. Utilization is the area of the standard cells and macros
+over the core area at the end of the flow. Every layout had 0 unrouted
+nets, 0 router DRC violations after the last iteration and 0 antenna
+violations.
 
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
-Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Equivalence
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
-``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
-``elt_phc``               5,287   0       2,036      48%    162.1     33.5     1,083.7   14.6     proved
-``elt_ref_io``            1,827   0       758        48%    208.1     28.6     1,096.5   16.5     proved
-``elt_servo``             1,745   0       785        49%    731.6     53.9     1,021.8   16.9     proved
-``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
-``elt_port``              3,027   0       1,244      54%    531.5     34.1     801.3     13.4     proved
-``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
-``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+Layout                            Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Equivalence
+================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+default ``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
+default ``elt_phc``               5,287   0       2,036      48%    162.1     33.5     1,083.7   14.6     proved
+default ``elt_ref_io``            1,827   0       758        48%    208.1     28.6     1,096.5   16.5     proved
+default ``elt_servo``             1,745   0       785        49%    731.6     53.9     1,021.8   16.9     proved
+default ``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
+default ``elt_port``              3,027   0       1,244      54%    531.5     34.1     801.3     13.4     proved
+default ``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
+default ``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
+minimal ``elt_tsu``               38,485  13      32,337     43%    477.1     26.5     935.7     17.7     proved
+extended ``elt_hist``             3,643   14      6,093      43%    581.7     34.9     849.6     17.9     proved
+extended ``elt_port``             3,259   0       1,346      52%    465.8     25.1     806.2     14.1     proved
+extended ``elt_regs``             3,842   2       2,630      53%    1,322.5   27.7     1,588.5   14.3     proved
+================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 
-Recovery and removal of the core reset, which each unit takes from the
-core reset synchronizer as an input timed against ``clk``, are met at both
-corners:
+The default units came out exactly as in their earlier layouts on commits
+c1e43a0 and cdc1dd8, figure for figure. The whole minimal build took 4 min
+8 s alone (synthesis, flow, check and equivalence), with 1.9 GB at its
+largest process. Its flow took 98 s of that, and its equivalence check
+36 s, with the 13 macros compared at their pins. No floorplan or
+flow setting had to change for it.
 
-========================  ===========  ==========  ===========  ==========
-Unit                      WC recovery  WC removal  BC recovery  BC removal
-========================  ===========  ==========  ===========  ==========
-``elt_regs``              1,739.7      44.9        1,843.5      95.7
-``elt_phc``               1,639.1      74.0        1,810.0      99.0
-``elt_ref_io``            1,881.3      30.9        1,917.9      84.0
-``elt_servo``             1,855.6      65.7        1,906.8      99.4
-``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
-``elt_port``              1,484.2      58.9        1,609.0      25.9
-``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
-``elt_merger``            1,295.1      27.4        1,514.0      54.0
-========================  ===========  ==========  ===========  ==========
+Recovery and removal of the resets are met at both corners:
 
-Every equivalence check was decided, the merger's in about 90 s and each of
-the others in under 20 s, with the register files of ``elt_regs``,
-``elt_port_time_core`` and ``elt_merger`` compared at their pins. Each of
-the merger's register files is written in its port's clock and read in the
-core clock, and the slacks above include its write pins timed against the
-port clock and its read pins against the core clock.
+================================  ===========  ==========  ===========  ==========
+Layout                            WC recovery  WC removal  BC recovery  BC removal
+================================  ===========  ==========  ===========  ==========
+default ``elt_regs``              1,739.7      44.9        1,843.5      95.7
+default ``elt_phc``               1,639.1      74.0        1,810.0      99.0
+default ``elt_ref_io``            1,881.3      30.9        1,917.9      84.0
+default ``elt_servo``             1,855.6      65.7        1,906.8      99.4
+default ``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
+default ``elt_port``              1,484.2      58.9        1,609.0      25.9
+default ``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
+default ``elt_merger``            1,295.1      27.4        1,514.0      54.0
+minimal ``elt_tsu``               2,084.3      49.9        2,347.4      20.5
+extended ``elt_hist``             1,544.7      65.2        1,637.7      47.8
+extended ``elt_port``             1,556.9      25.1        1,644.3      23.8
+extended ``elt_regs``             1,718.4      73.0        1,841.9      102.7
+================================  ===========  ==========  ===========  ==========
 
-The part-by-part check was run once, on the earlier merger of commit
-97c7eb0 (event FIFOs in flip-flops), with
-``make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo*
-elt_sync_reset*'``. Synthesis kept 31 modules, which grew the merger from
-25,745 to 28,436 cells. All 33 checks passed: the routed netlist against
-the synthesized one, the 31 modules, and the merger's own logic with its 38
-kept instances as black boxes. The layout met timing with 430.9 ps of setup
-slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
-same commit as well, so ``make pnr`` checks the merger whole.
+Every clock was at its stated period and every data port had both delays.
+The table gives the data ports checked, the asynchronous ports exempted and
+the endpoints without a timing check:
 
-``make gate`` on the netlist of ``make synth`` at commit cdc1dd8 gave:
+================================  ==========  ============  =============  =================
+Layout                            Data ports  Asynchronous  Unconstrained  Behind ``ref_in``
+================================  ==========  ============  =============  =================
+default ``elt_regs``              1,778       0             0              0
+default ``elt_phc``               836         0             0              0
+default ``elt_ref_io``            478         1             0              1
+default ``elt_servo``             422         0             0              0
+default ``elt_port_time_core``    596         0             0              0
+default ``elt_port``              1,030       1             0              0
+default ``elt_log_dma``           694         0             0              0
+default ``elt_merger``            1,831       0             0              0
+minimal ``elt_tsu``               2,635       6             308            1
+extended ``elt_hist``             218         0             0              0
+extended ``elt_port``             1,030       1             0              0
+extended ``elt_regs``             1,778       0             0              0
+================================  ==========  ============  =============  =================
 
-=================  =========================================  ======
-Run                Result                                     Time
-=================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           224 s
-``gate.reset``     pass, 62,002 checks, no failure            2 s
-=================  =========================================  ======
+The 308 unconstrained endpoints of the minimal build are registers of the
+merger's readers that never get a clock. The minimal build has no RX
+stream, so the clock gates of each reader's second next-time register
+(``g_next[1]``, 48 bits) and of its RX payload register (``rx_payload_q``,
+29 bits) are never enabled, and synthesis keeps the four ports' 308
+registers with their clocks tied off. They hold no timing risk, but they
+are dead area and fail the check, so the minimal build does not pass
+``make pnr`` until the readers leave them out when the build has no RX
+stream. The default and extended builds have the RX stream and none of
+these endpoints.
 
-These runs do not cover the top level's own five cells, the wiring and
-timing between units, DRC beyond the router's own checks, or the minimal
-build.
+``make gate`` on the netlists of ``make synth`` in the same run gave:
+
+=========================  =========================================  ======
+Run                        Result                                     Time
+=========================  =========================================  ======
+``gate.main``              pass, 197,412 checks, no failure           623 s
+``gate.reset``             pass, 62,002 checks, no failure            7 s
+``gate.main_minimal``      pass, 199,424 checks, no failure           407 s
+``gate.reset_minimal``     pass, 62,002 checks, no failure            8 s
+``gate.main_extended``     pass, 242,609 checks, no failure           464 s
+``gate.reset_extended``    pass, 62,002 checks, no failure            8 s
+=========================  =========================================  ======
+
+The unit-by-unit layouts do not cover the top level's own five cells or
+the wiring and timing between units, and none of these runs checks DRC
+beyond the router's own checks.
