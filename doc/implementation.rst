@@ -4,11 +4,11 @@ Eltanin-TSU implementation
 We take the block to ASAP7 in three steps. Synthesis (``make synth``) maps
 the default, minimal and extended builds to the RVT cells at the slow corner
 and counts cells, flip-flops, macros and area per unit. Layout (``make pnr``)
-places and routes the default build unit by unit under the stock
-OpenROAD-flow-scripts, checks every unit at the slow and fast corners and
-proves each routed netlist equal to its RTL. Gate-level simulation (``make
-gate``, also run by ``make pnr``) runs the synthesized netlist of the whole
-block in the top-level testbench. The tools behind each step are listed in
+places and routes each build under the stock OpenROAD-flow-scripts, whole or
+unit by unit, checks every layout at the slow and fast corners and proves
+each routed netlist equal to its RTL. Gate-level simulation (``make gate``,
+also run by ``make pnr``) runs the synthesized netlist of each build in the
+top-level testbench. The tools behind each step are listed in
 ``tools/README.rst``.
 
 Synthesis
