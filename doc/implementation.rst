@@ -4,11 +4,11 @@ Eltanin-TSU implementation
 We take the block to ASAP7 in three steps. Synthesis (``make synth``) maps
 the default, minimal and extended builds to the RVT cells at the slow corner
 and counts cells, flip-flops, macros and area per unit. Layout (``make pnr``)
-places and routes the default build unit by unit under the stock
-OpenROAD-flow-scripts, checks every unit at the slow and fast corners and
-proves each routed netlist equal to its RTL. Gate-level simulation (``make
-gate``, also run by ``make pnr``) runs the synthesized netlist of the whole
-block in the top-level testbench. The tools behind each step are listed in
+places and routes each build under the stock OpenROAD-flow-scripts, whole or
+unit by unit, checks every layout at the slow and fast corners and proves
+each routed netlist equal to its RTL. Gate-level simulation (``make gate``,
+also run by ``make pnr``) runs the synthesized netlist of each build in the
+top-level testbench. The tools behind each step are listed in
 ``tools/README.rst``.
 
 Synthesis
@@ -75,11 +75,27 @@ meets it with its setup slack given below.
 Layout
 ------
 
-The default build is about 51,000 cells, more than the 40,000 up to which we
-lay out a block whole, so we lay it out one unit at a time.
-Every unit uses the same configuration (``syn/config.mk``) and the same
-constraints (``syn/elt_tsu.sdc``), with only ``UNIT`` changed. The units are
-the eight that the top level instantiates:
+We lay out a build whole when ``make synth`` gives it 40,000 cells or fewer,
+and one unit at a time when it is larger. The builds laid out whole are
+listed in ``PNR_WHOLE_BUILDS`` in the Makefile. Today that is the minimal
+build (39,993 cells), while the default build (51,174 cells) and the
+extended build (56,012 cells) are laid out unit by unit. ``make pnr`` reads
+each build's cell count from ``build/synth/BUILD/units.tsv`` and fails when
+a build at or under 40,000 cells is not in the list, so a build that shrinks
+below the limit must be moved to a whole layout. Every layout uses the same
+configuration (``syn/config.mk``) and the same constraints
+(``syn/elt_tsu.sdc``), with only ``UNIT`` changed.
+
+=============  =========================================================
+Build          Layouts
+=============  =========================================================
+default        the eight units below
+minimal        ``elt_tsu`` whole, with its 13 macros
+extended       ``elt_hist``, ``elt_port`` and ``elt_regs``, and the other
+               six units from the default build
+=============  =========================================================
+
+The default build's units are the eight that the top level instantiates:
 
 ========================  =======================================  ==========
 Unit                      Contents                                 Clocks
@@ -98,32 +114,87 @@ Unit                      Contents                                 Clocks
                           DMA
 ========================  =======================================  ==========
 
-The top level's own logic (the core reset synchronizer, five cells) and the
-wiring between units are not laid out. The four ``elt_port`` instances come
-from the same RTL with the same parameters, so one layout stands for all
-four.
+In a unit-by-unit layout the top level's own logic (the core reset
+synchronizer, five cells) and the wiring between units are not laid out.
+The four ``elt_port`` instances come from the same RTL with the same
+parameters, so one layout stands for all four. The whole layout of the
+minimal build has neither gap, and there the block's own ports are the only
+ports that the constraints budget.
 
-A unit is synthesized alone from the shipped file list with the default
-build's defines, with register polarity kept for the equivalence check. The
-flow then takes that netlist as it is and runs floorplan, placement, clock
-tree, global and detailed routing and the final report. A check script
+The extended build adds the latency histograms to the default
+configuration, and nothing else. The flag (``HasHist``) is read by the
+histogram unit, by the port (in its TX and RX stamp units, which feed the
+histogram samples) and by the registers (the histogram window and the
+feature bits of the ``BUILD`` register). No other unit reads it, so the other six
+units elaborate exactly as in the default build and keep the default build's
+layouts. We found this in the RTL, and ``make pnr`` checks it on every run.
+``pnr-shared-extended`` elaborates each of the six with the default and
+with the extended defines, every module kept, and fails unless the two texts
+are identical. ``elt_port`` and ``elt_regs`` do differ there, which is why
+they get layouts of their own.
+
+A unit's configuration parameter (``Cfg``) defaults to the default build's
+configuration, so a unit synthesized alone comes out as in the default
+build, whatever the defines. Every layout therefore sets ``Cfg`` to
+``elt_pkg::BuildCfg``, which is the configuration that the build's define
+selects.
+
+A layout is synthesized alone from the shipped file list with its build's
+defines, with register polarity kept for the equivalence check. The flow
+then takes that netlist as it is and runs floorplan, placement, clock tree,
+global and detailed routing and the final report. A check script
 (``syn/pnr_check.tcl``) loads the final database with the extracted
 parasitics and writes the worst and total negative slack for setup and hold
 at each corner, and the number of nets with two or more pins and no routed
 wire. The setup and hold figures take in every check. Recovery and removal,
 the checks at the asynchronous clears, are also written apart for each
-corner, and the worst path of each goes to ``pnr_reset.txt``. Every unit has
-clears driven by its timed reset input, so a unit or corner without these
+corner, and the worst path of each goes to ``pnr_reset.txt``. Every layout
+has clears driven by a timed reset, so a layout or corner without these
 checks fails. The failing paths of each corner, if any, go to
-``pnr_paths.txt``. Last, the routed netlist is proved equal to the unit's
-RTL. ``scripts/pnr_summary.sh`` reads these reports, the router's DRC count
-and the exit status of every step, and fails on a missing report, a line it
-cannot parse, a failed step or any violation.
+``pnr_paths.txt``.
 
-``make pnr`` runs the units one after another, each on three threads
-(``PNR_CORES``), then ``make gate``. A single unit is rerun with
-``make pnr-UNIT``, for example ``make pnr-elt_merger``. Everything lands in
-``build/pnr/UNIT``.
+The same script checks the final constraints themselves, because a
+layout can only meet the clock it was given:
+
+* Every clock is written with its period and source pin. The clock on
+  ``clk`` must be 2,777 ps, the clock on each port clock pin 2,560 ps, and a
+  clock on any other pin, or a second clock on ``clk``, fails.
+* The constraints are written out (``pnr_final.sdc`` in the flow's reports)
+  and read back. Every data input and output must have both a minimum and a
+  maximum delay, on rising and falling edges. A port that lacks one is
+  listed in ``pnr_constraints.txt``.
+* Every endpoint must have a timing check (``check_setup
+  -unconstrained_endpoints``), and the endpoints without one are listed in
+  ``pnr_constraints.txt``.
+
+Clock pins are not data ports. The ports below are exempt from the delay
+check where the SDC cuts them, and an endpoint whose only start is one of
+them is counted apart from the unconstrained endpoints:
+
+===============  ==============================================================
+Port             Reason
+===============  ==============================================================
+``rst_n``        chip reset at the top level, into the core reset synchronizer
+``port_rst_n``   chip reset of each port, into the port's reset synchronizer
+``ref_in``       reference pulse, asynchronous to every clock, into a bit
+                 synchronizer whose first stage has no timing check
+===============  ==============================================================
+
+Today these ports still carry delays, so the exemption only changes the
+endpoint count, by one (the first stage of the reference synchronizer in
+``elt_ref_io`` and in the whole layout). Last, the routed netlist is proved
+equal to the RTL. ``scripts/pnr_summary.sh`` reads these reports, the
+router's DRC count and the exit status of every step, and fails on a missing
+report, a line it cannot parse, a failed step or any violation.
+
+``make pnr`` synthesizes every build as ``make synth`` does, runs every
+layout and the comparison of the shared units, then ``make gate``, and last
+the summary (``build/pnr/report.txt``). Each layout runs on three threads
+(``PNR_CORES``) and needs a few GB of memory, so ``make -j2 pnr`` runs two
+at once. A single layout is rerun with ``make pnr-UNIT`` for the default
+build (``make pnr-elt_merger``, for example) and with ``make pnr-BUILD-UNIT``
+for any build (``make pnr-minimal-elt_tsu``, ``make pnr-extended-elt_hist``).
+Everything lands in ``build/pnr/BUILD/UNIT``.
 
 Settings
 ~~~~~~~~
@@ -133,8 +204,9 @@ fast and slow corners (``CORNERS = WC BC``) and adds the LEF and Liberty
 views of the macros: fakeram7_256x256 for the log buffer and the three
 register files (fakeregfile_32x46, fakeregfile_64x64 and
 fakeregfile_128x64). The Liberty views are read at both corners. The flow's
-macro placer puts the macros of a unit before the standard cells, each with
-a 2 um halo. The configuration also lets the flow use the integrated clock
+macro placer puts the macros of a layout before the standard cells, each
+with a 2 um halo. The whole layout of the minimal build places its 13 macros
+(two fakeram7_256x256 and eleven fakeregfile_32x46) with the same settings. The configuration also lets the flow use the integrated clock
 gate, which the platform lists as don't-use, because the clock gate wrapper
 maps to it. The platform sets its don't-use list after the design's
 configuration is read, so the list is overridden. The core is sized for 40%
@@ -179,8 +251,8 @@ core to port, port to core           setup bounded to 2,560 ps, the shorter
                                      of the two periods, hold cut
 ===================================  ==========================================
 
-The core reset synchronizer sits in the top level, which is not laid out,
-and drives the ``rst_n`` pin of every unit. Inside a unit that pin clears
+The core reset synchronizer sits in the top level and drives the ``rst_n``
+pin of every unit. Inside a unit that pin clears
 registers asynchronously, so it is timed like any core input and the layout
 checks the recovery and removal of each clear it reaches. The chip pins
 themselves are cut. The top level is the only design with a bus of port
@@ -204,19 +276,22 @@ that guards it.
 
 A unit's inputs and outputs get the same budget as the block's ports, which
 leaves 40% of the period for a path that crosses from one unit into the
-next. This is an assumption of the unit-by-unit layout. Such paths are
-timed whole only by ``make synth``, with ideal clocks and estimated wires.
+next. This is an assumption of the unit-by-unit layout. In the default and
+extended builds such paths are timed whole only by ``make synth``, with
+ideal clocks and estimated wires. The whole layout of the minimal build
+times them after routing, like any other path.
 
 Equivalence
 ~~~~~~~~~~~
 
-The routed netlist of each unit (fill and tap cells left out) is proved
+The routed netlist of each layout (fill and tap cells left out) is proved
 equal to a reference written from the RTL by the synthesis tool, with the
 synthesis stages as hints. Registers may be merged or duplicated, so they
 are compared as free registers from a common reset state. Macros are black
 boxes in the reference and are compared at their pins, with their Liberty
-views given to the check. Units with port clocks list every clock and leave
-glitches on clocks and resets to the timing constraints. A proof that ends
+views given to the check. Layouts with port clocks list every clock and
+leave glitches on clocks and resets to the timing constraints. The minimal
+build is proved whole, with its 13 macros as boxes. A proof that ends
 undecided fails.
 
 Where the RTL has an x, the netlist may hold any value. The merger needs
@@ -242,30 +317,34 @@ its elaborations.
 Gate level
 ----------
 
-``make gate`` gives the top module of the default build's netlist from
-``make synth`` the RTL's configuration parameter, which the netlist does not
-use, so the top-level testbench runs unchanged. A small module bound into the
-netlist's top stops the run if the bench asks for another build. Cells come
-from the platform's functional models without timing. Every register starts
-unknown.
+``make gate`` runs the netlist of every build from ``make synth``. The top
+module of each netlist is given the RTL's configuration parameter, which the
+netlist does not use, so the top-level testbench runs unchanged with the
+build's define. A small module bound into the netlist's top stops the run if
+the bench asks for another build. Cells come from the platform's functional
+models without timing. Every register starts unknown.
 
-=====================  ==========================================================
-Run                    What it checks
-=====================  ==========================================================
-``gate.main``          ``top.main`` of the top-level test plan on the netlist
-``gate.reset``         ``dv/gate/tb_gate_reset.sv``: resets held for 32 core
-                       cycles with every input idle, then in each of the next
-                       2,000 core cycles every control output is known (AXI
-                       ``aw_valid``, ``w_valid`` and ``b_ready``, ``pready``,
-                       ``pslverr``, ``irq``, ``pps_out``, and per port TX
-                       ``tvalid``, TX client ``tready`` and RX client
-                       ``tvalid``), the valids, ``irq`` and ``pps_out`` are
-                       low, and a read of the ID register is answered without
-                       error and with known data
-=====================  ==========================================================
+Each build runs its own main test of the top-level test plan, with that
+test's seed and plusargs, and the reset bench:
 
-Both runs take the netlist of ``make synth``, so they are not part of the
-per-landing CI. ``make pnr`` runs them after the units.
+=========  ========================  ========================  ==========================
+Build      Main run                  Top-level test            Reset run
+=========  ========================  ========================  ==========================
+default    ``gate.main``             ``top.main``              ``gate.reset``
+minimal    ``gate.main_minimal``     ``top.main_minimal``      ``gate.reset_minimal``
+extended   ``gate.main_extended``    ``top.main_extended``     ``gate.reset_extended``
+=========  ========================  ========================  ==========================
+
+The reset bench (``dv/gate/tb_gate_reset.sv``) holds the resets for 32 core
+cycles with every input idle. In each of the next 2,000 core cycles every
+control output must be known (AXI ``aw_valid``, ``w_valid`` and
+``b_ready``, ``pready``, ``pslverr``, ``irq``, ``pps_out``, and per port TX
+``tvalid``, TX client ``tready`` and RX client ``tvalid``), and the valids,
+``irq`` and ``pps_out`` must be low. Last, a read of the ID register must be
+answered without error and with known data.
+
+These runs take the netlists of ``make synth``, so they are not part of the
+per-landing CI. ``make pnr`` runs them beside the layouts.
 
 Results
 -------
@@ -310,80 +389,108 @@ no endpoint of any build has less than 100 ps
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make pnr`` was run on commit c1e43a0 and every unit passed, one unit after
-another on three threads each, in 9 min 0 s with ``make gate``. The PHC and
-the port, whose RTL has changed since, were laid out again on commit cdc1dd8
-(``make pnr-elt_phc pnr-elt_port``, 1 min 23 s for both) and passed, and
-their rows below come from that run. The PHC's own synthesis for layout grew
-from 4,946 to 5,287 cells, more than the 91 cells of the whole-block run.
-Its timing estimate came within 17 ps of the period, which leaves it little
-slack to trade for area, and we have not looked further. The other units'
-RTL is that of commit c1e43a0. Slacks are in picoseconds after detailed
-routing, with extracted parasitics and propagated clocks, and the setup and
-hold columns are the worst of all checks, recovery and removal included.
-Cells are the standard cells of the unit's own synthesis, and macros are
-counted apart. Utilization is the area of the standard cells and macros over
-the core area at the end of the flow. DRC is the router's violation count
-after its last iteration, and antenna is the number of nets that the router
-still finds in violation. Every unit had 0 unrouted nets, 0 DRC violations
-and 0 antenna violations.
+``make -j2 pnr`` was run from a clean clone of commit 34ebf1b, whose RTL is
+that of commit cdc1dd8, in 36 min 20 s on a shared machine, with no process
+above 1.8 GB. Every layout passed its slack, routing, clock, port delay and
+equivalence checks, and all six gate-level runs passed. The run still fails,
+because the whole layout of the minimal build has 308 unconstrained
+endpoints (see below). Slacks are in picoseconds after detailed routing,
+with extracted parasitics and propagated clocks, and the setup and hold
+columns are the worst of all checks, recovery and removal included. Cells
+are the standard cells of the layout's own synthesis, and macros are
+counted apart. Utilization is the area of the standard cells and macros
+over the core area at the end of the flow. Every layout had 0 unrouted
+nets, 0 router DRC violations after the last iteration and 0 antenna
+violations.
 
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
-Unit                      Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Equivalence
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
-``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
-``elt_phc``               5,287   0       2,036      48%    162.1     33.5     1,083.7   14.6     proved
-``elt_ref_io``            1,827   0       758        48%    208.1     28.6     1,096.5   16.5     proved
-``elt_servo``             1,745   0       785        49%    731.6     53.9     1,021.8   16.9     proved
-``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
-``elt_port``              3,027   0       1,244      54%    531.5     34.1     801.3     13.4     proved
-``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
-``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
-========================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+Layout                            Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Equivalence
+================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
+default ``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
+default ``elt_phc``               5,287   0       2,036      48%    162.1     33.5     1,083.7   14.6     proved
+default ``elt_ref_io``            1,827   0       758        48%    208.1     28.6     1,096.5   16.5     proved
+default ``elt_servo``             1,745   0       785        49%    731.6     53.9     1,021.8   16.9     proved
+default ``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
+default ``elt_port``              3,027   0       1,244      54%    531.5     34.1     801.3     13.4     proved
+default ``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
+default ``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
+minimal ``elt_tsu``               38,485  13      32,337     43%    477.1     26.5     935.7     17.7     proved
+extended ``elt_hist``             3,643   14      6,093      43%    581.7     34.9     849.6     17.9     proved
+extended ``elt_port``             3,259   0       1,346      52%    465.8     25.1     806.2     14.1     proved
+extended ``elt_regs``             3,842   2       2,630      53%    1,322.5   27.7     1,588.5   14.3     proved
+================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 
-Recovery and removal of the core reset, which each unit takes from the
-core reset synchronizer as an input timed against ``clk``, are met at both
-corners:
+The default units came out exactly as in their earlier layouts on commits
+c1e43a0 and cdc1dd8, figure for figure. The whole minimal build took 4 min
+8 s alone (synthesis, flow, check and equivalence), with 1.9 GB at its
+largest process. Its flow took 98 s of that, and its equivalence check
+36 s, with the 13 macros compared at their pins. No floorplan or
+flow setting had to change for it.
 
-========================  ===========  ==========  ===========  ==========
-Unit                      WC recovery  WC removal  BC recovery  BC removal
-========================  ===========  ==========  ===========  ==========
-``elt_regs``              1,739.7      44.9        1,843.5      95.7
-``elt_phc``               1,639.1      74.0        1,810.0      99.0
-``elt_ref_io``            1,881.3      30.9        1,917.9      84.0
-``elt_servo``             1,855.6      65.7        1,906.8      99.4
-``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
-``elt_port``              1,484.2      58.9        1,609.0      25.9
-``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
-``elt_merger``            1,295.1      27.4        1,514.0      54.0
-========================  ===========  ==========  ===========  ==========
+Recovery and removal of the resets are met at both corners:
 
-Every equivalence check was decided, the merger's in about 90 s and each of
-the others in under 20 s, with the register files of ``elt_regs``,
-``elt_port_time_core`` and ``elt_merger`` compared at their pins. Each of
-the merger's register files is written in its port's clock and read in the
-core clock, and the slacks above include its write pins timed against the
-port clock and its read pins against the core clock.
+================================  ===========  ==========  ===========  ==========
+Layout                            WC recovery  WC removal  BC recovery  BC removal
+================================  ===========  ==========  ===========  ==========
+default ``elt_regs``              1,739.7      44.9        1,843.5      95.7
+default ``elt_phc``               1,639.1      74.0        1,810.0      99.0
+default ``elt_ref_io``            1,881.3      30.9        1,917.9      84.0
+default ``elt_servo``             1,855.6      65.7        1,906.8      99.4
+default ``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
+default ``elt_port``              1,484.2      58.9        1,609.0      25.9
+default ``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
+default ``elt_merger``            1,295.1      27.4        1,514.0      54.0
+minimal ``elt_tsu``               2,084.3      49.9        2,347.4      20.5
+extended ``elt_hist``             1,544.7      65.2        1,637.7      47.8
+extended ``elt_port``             1,556.9      25.1        1,644.3      23.8
+extended ``elt_regs``             1,718.4      73.0        1,841.9      102.7
+================================  ===========  ==========  ===========  ==========
 
-The part-by-part check was run once, on the earlier merger of commit
-97c7eb0 (event FIFOs in flip-flops), with
-``make pnr-elt_merger pnr_parts_elt_merger='elt_merger_* elt_async_fifo*
-elt_sync_reset*'``. Synthesis kept 31 modules, which grew the merger from
-25,745 to 28,436 cells. All 33 checks passed: the routed netlist against
-the synthesized one, the 31 modules, and the merger's own logic with its 38
-kept instances as black boxes. The layout met timing with 430.9 ps of setup
-slack at WC and 19.2 ps of hold slack at BC. The whole check passed on the
-same commit as well, so ``make pnr`` checks the merger whole.
+Every clock was at its stated period and every data port had both delays.
+The table gives the data ports checked, the asynchronous ports exempted and
+the endpoints without a timing check:
 
-``make gate`` on the netlist of ``make synth`` at commit cdc1dd8 gave:
+================================  ==========  ============  =============  =================
+Layout                            Data ports  Asynchronous  Unconstrained  Behind ``ref_in``
+================================  ==========  ============  =============  =================
+default ``elt_regs``              1,778       0             0              0
+default ``elt_phc``               836         0             0              0
+default ``elt_ref_io``            478         1             0              1
+default ``elt_servo``             422         0             0              0
+default ``elt_port_time_core``    596         0             0              0
+default ``elt_port``              1,030       1             0              0
+default ``elt_log_dma``           694         0             0              0
+default ``elt_merger``            1,831       0             0              0
+minimal ``elt_tsu``               2,635       6             308            1
+extended ``elt_hist``             218         0             0              0
+extended ``elt_port``             1,030       1             0              0
+extended ``elt_regs``             1,778       0             0              0
+================================  ==========  ============  =============  =================
 
-=================  =========================================  ======
-Run                Result                                     Time
-=================  =========================================  ======
-``gate.main``      pass, 197,412 checks, no failure           224 s
-``gate.reset``     pass, 62,002 checks, no failure            2 s
-=================  =========================================  ======
+The 308 unconstrained endpoints of the minimal build are registers of the
+merger's readers that never get a clock. The minimal build has no RX
+stream, so the clock gates of each reader's second next-time register
+(``g_next[1]``, 48 bits) and of its RX payload register (``rx_payload_q``,
+29 bits) are never enabled, and synthesis keeps the four ports' 308
+registers with their clocks tied off. They hold no timing risk, but they
+are dead area and fail the check, so the minimal build does not pass
+``make pnr`` until the readers leave them out when the build has no RX
+stream. The default and extended builds have the RX stream and none of
+these endpoints.
 
-These runs do not cover the top level's own five cells, the wiring and
-timing between units, DRC beyond the router's own checks, or the minimal
-build.
+``make gate`` on the netlists of ``make synth`` in the same run gave:
+
+=========================  =========================================  ======
+Run                        Result                                     Time
+=========================  =========================================  ======
+``gate.main``              pass, 197,412 checks, no failure           623 s
+``gate.reset``             pass, 62,002 checks, no failure            7 s
+``gate.main_minimal``      pass, 199,424 checks, no failure           407 s
+``gate.reset_minimal``     pass, 62,002 checks, no failure            8 s
+``gate.main_extended``     pass, 242,609 checks, no failure           464 s
+``gate.reset_extended``    pass, 62,002 checks, no failure            8 s
+=========================  =========================================  ======
+
+The unit-by-unit layouts do not cover the top level's own five cells or
+the wiring and timing between units, and none of these runs checks DRC
+beyond the router's own checks.
