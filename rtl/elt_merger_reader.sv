@@ -281,7 +281,7 @@ module elt_merger_reader
 
   // Next times and head payloads behind clock gates, with no reset: the valid bits
   // cover them
-  for (genvar s = 0; s < 2; s++) begin : g_next
+  for (genvar s = 0; s < Streams; s++) begin : g_next
     logic         next_clk;
     elt_capture_t next_stream_q;
 
@@ -299,8 +299,11 @@ module elt_merger_reader
     assign next_q[s] = next_stream_q;
   end
 
+  if (!HasRx) begin : g_no_rx_next
+    assign next_q[StreamRx] = '0;
+  end
+
   logic tx_payload_clk;
-  logic rx_payload_clk;
 
   elt_clock_gate u_tx_payload_gate (
       .clk        (clk),
@@ -309,19 +312,27 @@ module elt_merger_reader
       .gated_clk  (tx_payload_clk)
   );
 
-  elt_clock_gate u_rx_payload_gate (
-      .clk        (clk),
-      .enable     (take_event && stream == 1'(StreamRx)),
-      .test_enable(1'b0),
-      .gated_clk  (rx_payload_clk)
-  );
-
   always_ff @(posedge tx_payload_clk) begin
     tx_payload_q <= entry_tx_payload;
   end
 
-  always_ff @(posedge rx_payload_clk) begin
-    rx_payload_q <= elt_rx_payload_t'(row[StreamRx].payload[RxPayloadWidth-1:0]);
+  // A build without RX gets no RX head registers. Their clock gate would
+  // never open, and synthesis keeps such registers with an undriven clock.
+  if (HasRx) begin : g_rx_payload
+    logic rx_payload_clk;
+
+    elt_clock_gate u_rx_payload_gate (
+        .clk        (clk),
+        .enable     (take_event && stream == 1'(StreamRx)),
+        .test_enable(1'b0),
+        .gated_clk  (rx_payload_clk)
+    );
+
+    always_ff @(posedge rx_payload_clk) begin
+      rx_payload_q <= elt_rx_payload_t'(row[StreamRx].payload[RxPayloadWidth-1:0]);
+    end
+  end else begin : g_no_rx_payload
+    assign rx_payload_q = '0;
   end
 
   // Losses seen by each stream. A two-step capture is dropped without a count, because
