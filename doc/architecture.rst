@@ -981,7 +981,9 @@ The servo is a short program on two pieces of arithmetic: a shift-add
 multiplier for the two gain products and one 45-bit adder for everything
 else (integrator, clamps, rounding, average and the step value). The offset is
 saturated to 32 bits before it reaches the multiplier and the gains are 24
-bits, so a product takes 28 cycles and a whole update about 70. The adder
+bits, so a product takes 28 cycles and a whole update about 75. A product
+beyond 44 bits is not saturated. Its top bits are forced so that it stays
+far enough from zero for both clamps to treat it as a saturated one. The adder
 takes two cycles per operation, because a 45-bit ripple add does not close at
 360 MHz. The first cycle keeps only the carry out of the low half. The
 operands do not change until the second cycle, which adds the high half on

@@ -4,7 +4,8 @@
 // update. An update is a short program on one shift-add multiplier and one
 // wide adder: the integral product, the integrator clamp, the proportional
 // product, the output clamp, the anti-windup write-back, rounding and the
-// holdover average, about 70 cycles in all.
+// holdover average, about 75 cycles in all. The sample itself is held in
+// the working register, so the adder reads only registers of its own.
 module elt_servo
   import elt_pkg::*;
 #(
@@ -49,6 +50,8 @@ module elt_servo
   localparam int unsigned FracBits = 16;
   localparam int unsigned ProductSatWidth = 44;
   localparam int unsigned WorkWidth = ProductSatWidth + 1;
+
+  typedef logic signed [WorkWidth-1:0] work_t;
   localparam int unsigned AluLowWidth = 23;
   localparam int unsigned LoopWidth = ClampWidth + FracBits + 1;
   localparam int unsigned ServoFreqWidth = ClampWidth + 1;
@@ -58,25 +61,30 @@ module elt_servo
   localparam int unsigned StepRoundShift = 8;
   localparam int unsigned UnlockShift = 2;
 
+  // Step nanoseconds are the adder's result shifted down by 8. A positive
+  // offset X gives 10^9 - floor((X + 128) / 256), which is the same as
+  // floor((256 x 10^9 + 127 - X) / 256), and a negative one (128 - X) / 256.
+  localparam work_t StepBasePositive = work_t'(64'd256_000_000_127);
+  localparam work_t StepBaseNegative = work_t'(128);
+
   localparam logic [CountWidth-1:0] LastMultCount = CountWidth'(MultWidth - 1);
   localparam logic [ServoLockCountWidth-1:0] LockCountMax = '1;
-
-  typedef logic signed [WorkWidth-1:0] work_t;
 
   typedef enum logic [4:0] {
     PhIdle,
     PhMagnitude,
     PhDecide,
-    PhStepRound,
     PhStepValue,
     PhStepLoad,
     PhStepWait,
     PhMultIntegral,
     PhSubIntegral,
     PhClampIntegral,
+    PhSignIntegral,
     PhMultProportional,
     PhSubProportional,
     PhClampOutput,
+    PhSignOutput,
     PhWriteBack,
     PhRound,
     PhAverageDiff,
@@ -94,15 +102,13 @@ module elt_servo
     logic a_work;
     logic a_integral;
     logic a_average;
-    logic a_second;
-    logic b_offset;
+    logic a_step;
+    logic b_work;
     logic b_product;
-    logic b_average;
-    logic b_step;
     logic b_fraction;
-    logic b_half_ns;
     logic b_half_lsb;
-    logic sub;
+    logic invert;
+    logic carry;
   } alu_sel_t;
 
   phase_e                                       phase_q;
@@ -113,6 +119,7 @@ module elt_servo
   logic                                         lock_in_q;
   logic                                         unlock_q;
   logic                                         clamped_q;
+  logic                                         clamp_negative_q;
   logic                                         was_locked_q;
   logic                                         host_word_q;
 
@@ -121,8 +128,9 @@ module elt_servo
   logic             [            MultWidth-1:0] mult_q;
   logic signed      [             AccWidth-1:0] acc_sum;
   logic signed      [         ProductWidth-1:0] product;
-  work_t                                        product_sat;
+  logic                                         product_negative;
   logic                                         product_fits;
+  work_t                                        product_operand;
 
   // Working register and adder
   work_t                                        work_d;
@@ -137,9 +145,6 @@ module elt_servo
   work_t                                        alu_b;
   work_t                                        alu_sum;
   alu_sel_t                                     alu_sel;
-  alu_sel_t                                     alu_sel_d;
-  logic                                         offset_negative_next;
-  logic                                         offset_positive_next;
   work_t                                        alu_b_eff;
   logic             [          AluLowWidth-1:0] alu_low;
   logic                                         alu_low_carry;
@@ -154,12 +159,12 @@ module elt_servo
   logic                                         work_negative;
   work_t                                        work_folded;
   logic                                         outside_clamp;
-  logic signed      [             ClampWidth:0] clamp_negated;
+  logic                                         host_fits;
   work_t                                        work_clamped;
   work_t                                        host_scaled;
 
   // Loop state, written through clock-gated banks
-  logic signed      [          OffsetWidth-1:0] offset_q;
+  logic                                         offset_negative;
   logic signed      [            LoopWidth-1:0] integral_q;
   logic signed      [            LoopWidth-1:0] average_q;
   logic signed      [       ServoFreqWidth-1:0] freq_q;
@@ -171,7 +176,6 @@ module elt_servo
   logic                                         integral_clk;
   logic                                         average_clk;
   logic                                         freq_clk;
-  logic signed      [          OffsetWidth-1:0] offset_d;
   logic signed      [            LoopWidth-1:0] integral_d;
   logic signed      [            LoopWidth-1:0] average_d;
   logic signed      [       ServoFreqWidth-1:0] freq_d;
@@ -189,8 +193,6 @@ module elt_servo
   logic                                         step_enabled;
   logic             [  ServoLockCountWidth-1:0] lock_count_next;
   logic                                         lock_reached;
-  logic                                         offset_positive;
-  logic                                         sample_positive;
   logic             [            WorkWidth-1:0] step_limit;
   logic             [            WorkWidth-1:0] lock_limit;
   logic             [            WorkWidth-1:0] unlock_limit;
@@ -206,28 +208,34 @@ module elt_servo
   // saturated on its way into the offset bank, because the range check in
   // front of the multiplier's add left the accumulator under the margin.
   always_comb begin
-    if (offset_d[OffsetWidth-1:SatOffsetWidth-1] == '0
-        || offset_d[OffsetWidth-1:SatOffsetWidth-1] == '1) begin
-      offset_sat_d = offset_d[SatOffsetWidth-1:0];
+    if (sample_offset[OffsetWidth-1:SatOffsetWidth-1] == '0
+        || sample_offset[OffsetWidth-1:SatOffsetWidth-1] == '1) begin
+      offset_sat_d = sample_offset[SatOffsetWidth-1:0];
     end else begin
-      offset_sat_d = {offset_d[OffsetWidth-1], {(SatOffsetWidth - 1) {!offset_d[OffsetWidth-1]}}};
+      offset_sat_d = {
+        sample_offset[OffsetWidth-1], {(SatOffsetWidth - 1) {!sample_offset[OffsetWidth-1]}}
+      };
     end
   end
 
   // Shift-add multiplier, gain bits LSB first, product low bits shift into mult_q
   assign acc_sum = acc_q + (mult_q[0] ? AccWidth'(offset_sat) : AccWidth'(0));
   assign product = {acc_q, mult_q};
+  assign product_negative = acc_q[AccWidth-1];
   assign product_fits = (acc_q[AccWidth-1:ProductSatWidth-1-MultWidth] == '0)
                      || (acc_q[AccWidth-1:ProductSatWidth-1-MultWidth] == '1);
 
-  always_comb begin
-    if (product_fits) begin
-      product_sat = WorkWidth'($signed(product[ProductSatWidth-1:0]));
-    end else begin
-      product_sat = WorkWidth
-          '($signed({product[ProductWidth-1], {(ProductSatWidth - 1) {!product[ProductWidth-1]}}}));
-    end
-  end
+  // A product beyond 44 bits is not saturated but marked by its top three
+  // bits, 010 or 101. That keeps it at least 2^43 from zero, so every sum it
+  // enters lies outside the clamp on the product's side, and under 3 x 2^42,
+  // so such a sum still fits the adder. Both clamps then give what a
+  // saturated product would.
+  assign product_operand = {
+    product_negative,
+    product_negative ^ !product_fits,
+    product_fits ? product[ProductSatWidth-2] : product_negative,
+    product[ProductSatWidth-3:0]
+  };
 
   // Clamp of the working register
   // One compare serves both limits. A negative value is folded to its ones'
@@ -237,25 +245,25 @@ module elt_servo
   assign work_negative = work_q[WorkWidth-1];
   assign work_folded   = work_q ^ {WorkWidth{work_negative}};
   assign outside_clamp = {work_folded, work_negative} > {clamp_value, 1'b0};
-  assign clamp_negated = -$signed({1'b0, cfg.clamp});
 
   always_comb begin
     work_clamped = work_q;
     if (outside_clamp) begin
-      work_clamped = work_negative ? work_t'($signed({clamp_negated, FracBits'(0)})) : clamp_value;
+      work_clamped = clamp_value;
     end
   end
 
-  // Host word in internal units, saturated to the working width
-  always_comb begin
-    if (host_freq[FreqWidth-1:WorkWidth-FracBits-1] == '0
-        || host_freq[FreqWidth-1:WorkWidth-FracBits-1] == '1) begin
-      host_scaled = work_t'({host_freq[WorkWidth-FracBits-1:0], FracBits'(0)});
-    end else begin
-      host_scaled = WorkWidth
-          '($signed({host_freq[FreqWidth-1], {(WorkWidth - 2) {!host_freq[FreqWidth-1]}}}));
-    end
-  end
+  // Host word in internal units. A word too wide for the working register
+  // only has to land outside the clamp on its own side, so its second bit
+  // is forced to the opposite of the sign.
+  assign host_fits = (host_freq[FreqWidth-1:WorkWidth-FracBits-1] == '0)
+                  || (host_freq[FreqWidth-1:WorkWidth-FracBits-1] == '1);
+  assign host_scaled = {
+    host_freq[FreqWidth-1],
+    host_fits ? host_freq[WorkWidth-FracBits-2] : !host_freq[FreqWidth-1],
+    host_freq[WorkWidth-FracBits-3:0],
+    FracBits'(0)
+  };
 
   // Shared adder, operands picked by one-hot selects decoded from the phase
   always_comb begin
@@ -264,13 +272,10 @@ module elt_servo
     if (alu_sel.a_work) alu_a |= work_q;
     if (alu_sel.a_integral) alu_a |= work_t'(integral_q);
     if (alu_sel.a_average) alu_a |= work_t'(average_q);
-    if (alu_sel.a_second) alu_a |= work_t'(NsPerSec);
-    if (alu_sel.b_offset) alu_b |= work_t'(offset_q);
-    if (alu_sel.b_product) alu_b |= product_sat;
-    if (alu_sel.b_average) alu_b |= work_t'(average_q);
-    if (alu_sel.b_step) alu_b |= work_q >>> StepRoundShift;
+    if (alu_sel.a_step) alu_a |= offset_negative ? StepBaseNegative : StepBasePositive;
+    if (alu_sel.b_work) alu_b |= work_q;
+    if (alu_sel.b_product) alu_b |= product_operand;
     if (alu_sel.b_fraction) alu_b |= work_q >>> AverageShift;
-    if (alu_sel.b_half_ns) alu_b |= work_t'(1) <<< (StepRoundShift - 1);
     if (alu_sel.b_half_lsb) alu_b |= work_t'(1) <<< (FracBits - 1);
   end
 
@@ -278,9 +283,9 @@ module elt_servo
   // core cycle at the slow corner. The first keeps only the low half's carry.
   // The operands hold still until the second, which adds the high half on
   // that carry and the low half again beside it, so no low half is stored.
-  assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel.sub}};
+  assign alu_b_eff = alu_b ^ {WorkWidth{alu_sel.invert}};
   assign {alu_low_carry, alu_low} = {1'b0, alu_a[AluLowWidth-1:0]}
-                                  + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel.sub);
+                                  + {1'b0, alu_b_eff[AluLowWidth-1:0]} + (AluLowWidth + 1)'(alu_sel.carry);
   assign alu_high = alu_a[WorkWidth-1:AluLowWidth] + alu_b_eff[WorkWidth-1:AluLowWidth]
                   + (WorkWidth - AluLowWidth)'(alu_carry_q);
   assign alu_sum = {alu_high, alu_low};
@@ -299,9 +304,11 @@ module elt_servo
     alu_carry_q <= alu_low_carry;
   end
 
-  // Every bank's gate also opens while rst_n is low, so a bank takes its reset
-  // value on a clock edge even when rst_n is low from power-up with no falling
-  // edge to trigger the asynchronous reset.
+  // The offset bank's gate also opens while rst_n is low, so it takes its
+  // reset value on a clock edge even when rst_n is low from power-up with no
+  // falling edge to trigger the asynchronous reset. The other banks have no
+  // reset: the integrator is loaded on enable, the average on lock, the word
+  // before host_word_q lets it out, and the working register with each sample.
 
   // Thresholds against the offset magnitude in work_q
   assign step_enabled = (cfg.step_threshold != '0);
@@ -316,8 +323,9 @@ module elt_servo
   // Phases that use the adder last two cycles and act in the second
   always_comb begin
     case (phase_q)
-      PhMagnitude, PhStepRound, PhStepValue, PhSubIntegral, PhSubProportional, PhWriteBack,
-      PhRound, PhAverageDiff, PhAverageAdd, PhHoldover, PhAverageSet, PhInitStore, PhResume:
+      PhMagnitude, PhStepValue, PhSubIntegral, PhSubProportional, PhWriteBack,
+      PhRound, PhAverageDiff, PhAverageAdd, PhHoldover, PhAverageSet, PhInitStore, PhResume,
+      PhSignIntegral, PhSignOutput:
       alu_phase = 1'b1;
       default: alu_phase = 1'b0;
     endcase
@@ -341,8 +349,7 @@ module elt_servo
         end
       end
       PhMagnitude: phase_d = PhDecide;
-      PhDecide: phase_d = (step_enabled && (work_q > step_limit)) ? PhStepRound : PhMultIntegral;
-      PhStepRound: phase_d = PhStepValue;
+      PhDecide: phase_d = (step_enabled && (work_q > step_limit)) ? PhStepValue : PhMultIntegral;
       PhStepValue: phase_d = PhStepLoad;
       PhStepLoad: phase_d = PhStepWait;
       // The refusal or the PHC's pending flag shows one cycle after the load
@@ -358,9 +365,11 @@ module elt_servo
         end
       end
       PhSubIntegral: phase_d = PhClampIntegral;
-      PhClampIntegral: phase_d = PhMultProportional;
+      PhClampIntegral: phase_d = PhSignIntegral;
+      PhSignIntegral: phase_d = PhMultProportional;
       PhSubProportional: phase_d = PhClampOutput;
-      PhClampOutput: phase_d = PhWriteBack;
+      PhClampOutput: phase_d = PhSignOutput;
+      PhSignOutput: phase_d = PhWriteBack;
       PhWriteBack: phase_d = PhRound;
       PhRound: begin
         if (was_locked_q) begin
@@ -389,71 +398,67 @@ module elt_servo
     end
   end
 
-  // Adder operands, decoded from the next phase and registered, so the
-  // selects do not sit in front of the adder. The offset's sign is taken from
-  // the sample in the cycle that loads it.
-  assign offset_negative_next = offset_write ? offset_d[OffsetWidth-1] : offset_q[OffsetWidth-1];
-  assign offset_positive_next = offset_write ? sample_positive : offset_positive;
-
+  // Adder operands
   always_comb begin
-    alu_sel_d = '0;
-    case (phase_d)
+    alu_sel = '0;
+    case (phase_q)
       PhMagnitude: begin
-        alu_sel_d.b_offset = 1'b1;
-        alu_sel_d.sub = offset_negative_next;
+        alu_sel.b_work = 1'b1;
+        alu_sel.invert = offset_negative;
+        alu_sel.carry  = offset_negative;
       end
-      PhStepRound: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_half_ns = 1'b1;
+      // A clamp writes +C, and the sign goes back on here
+      PhSignIntegral, PhSignOutput, PhInitStore: begin
+        alu_sel.b_work = 1'b1;
+        alu_sel.invert = clamp_negative_q;
+        alu_sel.carry  = clamp_negative_q;
       end
       PhStepValue: begin
-        alu_sel_d.a_second = offset_positive_next;
-        alu_sel_d.b_step   = 1'b1;
-        alu_sel_d.sub      = offset_positive_next;
+        alu_sel.a_step = 1'b1;
+        alu_sel.b_work = 1'b1;
+        alu_sel.invert = !offset_negative;
+        alu_sel.carry  = !offset_negative;
       end
       PhSubIntegral: begin
-        alu_sel_d.a_integral = 1'b1;
-        alu_sel_d.b_product  = 1'b1;
-        alu_sel_d.sub        = 1'b1;
+        alu_sel.a_integral = 1'b1;
+        alu_sel.b_product  = 1'b1;
+        alu_sel.invert     = 1'b1;
+        alu_sel.carry      = 1'b1;
       end
       PhSubProportional: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_product = 1'b1;
-        alu_sel_d.sub       = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_product = 1'b1;
+        alu_sel.invert    = 1'b1;
+        alu_sel.carry     = 1'b1;
       end
       PhWriteBack: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_product = 1'b1;
+        alu_sel.a_work    = 1'b1;
+        alu_sel.b_product = 1'b1;
       end
       PhRound: begin
-        alu_sel_d.a_work     = 1'b1;
-        alu_sel_d.b_half_lsb = 1'b1;
+        alu_sel.a_work     = 1'b1;
+        alu_sel.b_half_lsb = 1'b1;
       end
+      // A - O - 1, then A - ((A - O - 1) >> 4) - 1, which is
+      // A + floor((O - A) / 16) without a second copy of A on the b side
       PhAverageDiff: begin
-        alu_sel_d.a_work    = 1'b1;
-        alu_sel_d.b_average = 1'b1;
-        alu_sel_d.sub       = 1'b1;
+        alu_sel.a_average = 1'b1;
+        alu_sel.b_work    = 1'b1;
+        alu_sel.invert    = 1'b1;
       end
       PhAverageAdd: begin
-        alu_sel_d.a_average  = 1'b1;
-        alu_sel_d.b_fraction = 1'b1;
+        alu_sel.a_average  = 1'b1;
+        alu_sel.b_fraction = 1'b1;
+        alu_sel.invert     = 1'b1;
       end
       PhHoldover: begin
-        alu_sel_d.a_average  = 1'b1;
-        alu_sel_d.b_half_lsb = 1'b1;
+        alu_sel.a_average  = 1'b1;
+        alu_sel.b_half_lsb = 1'b1;
       end
-      PhAverageSet, PhInitStore: alu_sel_d.a_work = 1'b1;
-      PhResume: alu_sel_d.a_average = 1'b1;
+      PhAverageSet: alu_sel.a_work = 1'b1;
+      PhResume: alu_sel.a_average = 1'b1;
       default: ;
     endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alu_sel <= '0;
-    end else begin
-      alu_sel <= alu_sel_d;
-    end
   end
 
   // Sequencer
@@ -467,6 +472,7 @@ module elt_servo
       lock_in_q      <= 1'b0;
       unlock_q       <= 1'b0;
       clamped_q      <= 1'b0;
+      clamp_negative_q <= 1'b0;
       was_locked_q   <= 1'b0;
       servo_load_q   <= 1'b0;
       disable_load_q <= 1'b0;
@@ -494,11 +500,17 @@ module elt_servo
         end
 
         PhClampIntegral: begin
-          count_q <= '0;
+          count_q          <= '0;
+          clamp_negative_q <= outside_clamp && work_negative;
         end
 
         PhClampOutput: begin
-          clamped_q <= outside_clamp;
+          clamped_q        <= outside_clamp;
+          clamp_negative_q <= outside_clamp && work_negative;
+        end
+
+        PhInitClamp: begin
+          clamp_negative_q <= outside_clamp && work_negative;
         end
 
         PhRound, PhHoldover: begin
@@ -570,26 +582,27 @@ module elt_servo
     work_write = 1'b1;
     work_d     = alu_sum;
     case (phase_act)
-      PhMagnitude, PhStepRound, PhStepValue, PhSubIntegral, PhSubProportional, PhAverageDiff: ;
+      PhMagnitude, PhStepValue, PhSubIntegral, PhSubProportional, PhAverageDiff: ;
       PhClampIntegral, PhClampOutput, PhInitClamp: work_d = work_clamped;
+      PhSignIntegral, PhSignOutput: ;
       PhInitLoad: work_d = host_scaled;
       default: work_write = 1'b0;
     endcase
+    if (offset_write) begin
+      work_write = 1'b1;
+      work_d     = work_t'(sample_offset);
+    end
   end
 
   elt_clock_gate u_work_gate (
     .clk        (clk),
-    .enable     (work_write | ~rst_n),
+    .enable     (work_write),
     .test_enable(1'b0),
     .gated_clk  (work_clk)
   );
 
-  always_ff @(posedge work_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      work_q <= '0;
-    end else begin
-      work_q <= work_d;
-    end
+  always_ff @(posedge work_clk) begin
+    work_q <= work_d;
   end
 
   // Multiplier bank
@@ -624,10 +637,9 @@ module elt_servo
     mult_q <= mult_d;
   end
 
-  // Offset bank
+  // Offset bank: the saturated sample and its sign, the sample itself goes
+  // to the working register
   assign offset_write    = accept;
-  assign offset_d        = sample_offset;
-  assign sample_positive = !sample_offset[OffsetWidth-1] && (sample_offset != '0);
 
   elt_clock_gate u_offset_gate (
     .clk        (clk),
@@ -638,13 +650,11 @@ module elt_servo
 
   always_ff @(posedge offset_clk or negedge rst_n) begin
     if (!rst_n) begin
-      offset_q        <= '0;
       offset_sat      <= '0;
-      offset_positive <= 1'b0;
+      offset_negative <= 1'b0;
     end else begin
-      offset_q        <= offset_d;
       offset_sat      <= offset_sat_d;
-      offset_positive <= sample_positive;
+      offset_negative <= sample_offset[OffsetWidth-1];
     end
   end
 
@@ -655,17 +665,13 @@ module elt_servo
 
   elt_clock_gate u_integral_gate (
     .clk        (clk),
-    .enable     (integral_write | ~rst_n),
+    .enable     (integral_write),
     .test_enable(1'b0),
     .gated_clk  (integral_clk)
   );
 
-  always_ff @(posedge integral_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      integral_q <= '0;
-    end else begin
-      integral_q <= integral_d;
-    end
+  always_ff @(posedge integral_clk) begin
+    integral_q <= integral_d;
   end
 
   // Average bank
@@ -674,17 +680,13 @@ module elt_servo
 
   elt_clock_gate u_average_gate (
     .clk        (clk),
-    .enable     (average_write | ~rst_n),
+    .enable     (average_write),
     .test_enable(1'b0),
     .gated_clk  (average_clk)
   );
 
-  always_ff @(posedge average_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      average_q <= '0;
-    end else begin
-      average_q <= average_d;
-    end
+  always_ff @(posedge average_clk) begin
+    average_q <= average_d;
   end
 
   // Frequency word bank
@@ -693,17 +695,13 @@ module elt_servo
 
   elt_clock_gate u_freq_gate (
     .clk        (clk),
-    .enable     (freq_write | ~rst_n),
+    .enable     (freq_write),
     .test_enable(1'b0),
     .gated_clk  (freq_clk)
   );
 
-  always_ff @(posedge freq_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      freq_q <= '0;
-    end else begin
-      freq_q <= freq_d;
-    end
+  always_ff @(posedge freq_clk) begin
+    freq_q <= freq_d;
   end
 
   // Outputs
@@ -711,7 +709,8 @@ module elt_servo
   assign freq_adj = (state_q == ServoFreeRun || host_word_q) ? host_freq : FreqWidth'(freq_q);
   assign freq_load = (state_q == ServoFreeRun) ? (host_freq_load || disable_load_q) : servo_load_q;
   assign step_load = (phase_act == PhStepLoad);
-  assign step_value = '{sec: offset_positive ? '1 : '0, ns: work_q[NsWidth-1:0]};
+  // A step always has a nonzero offset, so the sign alone picks the seconds
+  assign step_value = '{sec: offset_negative ? '0 : '1, ns: work_q[StepRoundShift+:NsWidth]};
 
   assign status = '{state: state_q, freq: freq_adj, last_offset: offset_sat};
 
@@ -728,7 +727,7 @@ module elt_servo
 
   // The integrator stays within the clamp it was written under
   assert property (@(posedge clk) disable iff (!rst_n)
-    (phase_q == PhClampIntegral) |=> (work_q <= clamp_value) && (work_q >= -clamp_value));
+    (phase_q == PhMultProportional) |-> (work_q <= clamp_value) && (work_q >= -clamp_value));
 
   // A servo word is loaded only outside free-run
   assert property (@(posedge clk) disable iff (!rst_n) servo_load_q |-> (state_q != ServoFreeRun));
@@ -746,13 +745,14 @@ module elt_servo
   end
   assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q < 7'd100);
 
-  // Registered saturation follows the offset bank
+  // Registered saturation follows the sample
   a_offset_sat_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (offset_q[OffsetWidth-1:SatOffsetWidth-1] == '0 || offset_q[OffsetWidth-1:SatOffsetWidth-1] == '1)
-        ? offset_sat == offset_q[SatOffsetWidth-1:0]
-        : offset_sat == {offset_q[OffsetWidth-1], {(SatOffsetWidth - 1) {!offset_q[OffsetWidth-1]}}})
-  else $error("saturated offset differs from the offset bank");
+    offset_write |=> (work_q[OffsetWidth-1:SatOffsetWidth-1] == '0
+                      || work_q[OffsetWidth-1:SatOffsetWidth-1] == '1)
+        ? offset_sat == work_q[SatOffsetWidth-1:0]
+        : offset_sat == {work_q[OffsetWidth-1], {(SatOffsetWidth - 1) {!work_q[OffsetWidth-1]}}})
+  else $error("saturated offset differs from the sample");
 `endif
 
 endmodule
