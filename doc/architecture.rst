@@ -993,12 +993,13 @@ fraction bits below the frequency LSB, because one frequency LSB moves the
 addend by only 0.18 of its LSB and an integrator rounded to whole LSBs would
 stall. A step needs no multiply and leaves within ten cycles.
 
-The reference unit keeps the last expected edge as PHC nanoseconds and moves
-it on by the period whenever the PHC passes the next one, so the nearest edge
-is known without a divide. The next edge is kept in a register beside it
-(31 flip-flops), because the period's add in front of the compare with the
-PHC left that path with about 105 ps of slack. After a step it counts up from the start of the
-second, one period per cycle. The pulse width is counted at 2.75 ns a core
+The reference unit keeps the next expected edge as PHC nanoseconds and moves
+it on by the period whenever the PHC passes it, so the nearest edge is known
+without a divide. The last edge is always one period earlier, because a
+period change restarts the search, so it is not stored. A capture is first
+taken against the next edge and the period is added back when the last edge
+is the nearer one. After a step it counts up from the start of the second,
+one period per cycle. The pulse width is counted at 2.75 ns a core
 cycle, 11 quarter nanoseconds against four times the minimum width, so that
 no multiply is needed. A missing pulse is only judged when the next expected
 edge passes, which saves a deadline register and its adder.

@@ -1,8 +1,8 @@
 // Reference input capture and periodic output against the PHC
 //
-// The last expected reference edge is kept as PHC nanoseconds and moved on by
-// the period whenever the PHC passes the next one, so the nearest edge to a
-// capture is known without a divide. A synchronized rising edge is turned into
+// The next expected reference edge is kept as PHC nanoseconds and moved on by
+// the period whenever the PHC passes it, so the nearest edge to a capture is
+// known without a divide. A synchronized rising edge is turned into
 // an offset in a few cycles and qualified by its width, then sent to the servo
 // or counted as a discard by the window rules of the servo state. The periodic
 // output keeps its own rise and fall times in the same way.
@@ -36,7 +36,7 @@ module elt_ref_io
 
   localparam int unsigned SubNsBits = 8;
   localparam int unsigned TimeWidth = NsWidth + 1;
-  localparam int unsigned FineWidth = NsWidth + SubNsBits + 1;
+  localparam int unsigned FineWidth = TimeWidth + SubNsBits;
   localparam int unsigned WidthCountWidth = RefWindowWidth + 3;
   localparam int unsigned AdvanceWidth = 3;
   // Offsets stay within half a period, so 30 bits hold them in whole ns
@@ -44,11 +44,11 @@ module elt_ref_io
   localparam int unsigned JudgeWidth = OffsetNsWidth + 1;
 
   // Mean delay from the pin to the PHC value seen with the first synchronized
-  // high, 2.5 nominal core cycles in 2^-8 ns. The PHC value held in a cycle is
-  // the time of the edge that ends it, as for the stamps and TIME_NS, so this
-  // is half a cycle of sampling, the second flop and that last edge.
-  localparam logic [SubNsBits-1:0] SyncDelayFrac = 8'd242;
-  localparam logic [NsWidth-1:0] SyncDelayNs = 30'd6;
+  // high, 2.5 nominal core cycles in 2^-8 ns (6.945 ns). The PHC value held in
+  // a cycle is the time of the edge that ends it, as for the stamps and
+  // TIME_NS, so this is half a cycle of sampling, the second flop and that
+  // last edge.
+  localparam logic signed [OffsetWidth-1:0] SyncDelay = 40'sd1778;
 
   // The width is counted at 2.75 ns a cycle, 11 quarter ns against four times
   // the minimum width, so the threshold is a shift and not a multiply. A pulse
@@ -56,6 +56,7 @@ module elt_ref_io
   localparam logic [WidthCountWidth-1:0] WidthStep = 11;
 
   localparam logic [TimeWidth-1:0] SecondNs = TimeWidth'(NsPerSec);
+  localparam logic [TimeWidth-1:0] SecondNegated = -SecondNs;
 
   typedef enum logic [2:0] {
     CapIdle,
@@ -75,17 +76,15 @@ module elt_ref_io
   logic                                epoch_change;
   logic                                rollover;
   logic                                rollover_next;
-  logic                                sec_low_q;
+  logic                                rollover_q;
   logic        [          NsWidth-1:0] now_ns;
   logic        [          NsWidth-1:0] next_ns;
 
   // Expected edges
   logic        [          NsWidth-1:0] period_q;
   logic        [        TimeWidth-1:0] period_step;
-  logic        [          NsWidth-1:0] edge_prev_q;
   logic        [        TimeWidth-1:0] edge_next_q;
   logic        [        TimeWidth-1:0] edge_next_d;
-  logic        [          NsWidth-1:0] edge_prev_d;
   logic                                edge_write;
   logic                                edge_clk;
   logic                                advance;
@@ -98,8 +97,8 @@ module elt_ref_io
 
   // Capture
   capture_e                            cap_q;
-  logic signed [        FineWidth-1:0] capture_fine;
-  logic signed [        FineWidth-1:0] edge_fine;
+  logic        [        FineWidth-1:0] capture_fine;
+  logic        [        TimeWidth-1:0] edge_base;
   logic signed [      OffsetWidth-1:0] offset_q;
   logic signed [      OffsetWidth-1:0] offset_d;
   logic                                near_next_q;
@@ -122,9 +121,9 @@ module elt_ref_io
   logic                                early_q;
   logic                                late_q;
   logic signed [       JudgeWidth-1:0] judge;
+  logic signed [       JudgeWidth-1:0] window_ns;
   logic                                judge_low;
   logic                                judge_high;
-  logic signed [       JudgeWidth-1:0] window_ns;
 
   // Missing pulses
   logic                                served_prev_q;
@@ -161,6 +160,8 @@ module elt_ref_io
   logic        [        TimeWidth-1:0] out_step;
   logic                                out_write;
   logic        [        TimeWidth-1:0] out_base;
+  logic                                fall_carry;
+  logic        [        TimeWidth-1:0] fall_wrap_sum;
   logic                                out_clk;
   logic                                out_refind_q;
   logic                                level_q;
@@ -187,7 +188,7 @@ module elt_ref_io
   assign now_ns = phc_time.ns;
   assign next_ns = phc_time_next.ns;
   assign epoch_change = (phc_epoch != epoch_q);
-  assign rollover = (phc_time.sec[0] != sec_low_q);
+  assign rollover = rollover_q;
   assign rollover_next = (phc_time_next.sec[0] != phc_time.sec[0]);
 
   // Expected edges
@@ -198,10 +199,9 @@ module elt_ref_io
   assign advance = !restart && (TimeWidth'(now_ns) >= edge_next_q);
   assign edge_write = restart || advance;
 
-  // The next edge is kept beside the last one, so that the advance compare
-  // has no adder in front of it. A period change always restarts, so the
-  // kept sum never lags the period.
-  assign edge_prev_d = restart ? '0 : edge_next_q[NsWidth-1:0];
+  // Only the next edge is kept. The advance compare needs it, and the last
+  // edge is always one period before it, because a period change restarts.
+  // An advance leaves the next edge below 2^30, since the PHC is.
   assign edge_next_d = restart ? period_step : TimeWidth'(edge_next_q[NsWidth-1:0]) + period_step;
 
   // No reset, because start_q restarts the search in the first cycle
@@ -213,24 +213,25 @@ module elt_ref_io
   );
 
   always_ff @(posedge edge_clk) begin
-    edge_prev_q <= edge_prev_d;
     edge_next_q <= edge_next_d;
   end
 
-  // Capture: the offset to the last edge, then to the nearest one
+  // Capture: the offset to the next edge, then to the nearest one. With D
+  // the offset to the last edge and P the period, the first step gives
+  // D - P. The nearest edge is the next one when D >= P / 2, which is
+  // ~(D - P) < P / 2, and otherwise P goes back on. In the first cycle of a
+  // second the next edge is the first one of the new second.
   assign rise = ref_sync && !ref_prev_q;
-  assign capture_fine = FineWidth'({now_ns, phc_time.frac[FracWidth-1-:SubNsBits]});
-  assign edge_fine = FineWidth'({
-    (rollover ? NsWidth'(0) : edge_prev_q) + SyncDelayNs, SyncDelayFrac
-  });
-  assign near_next = (offset_q >= $signed(OffsetWidth'({period_step, 7'd0})));
-  assign capture_write = (cap_q == CapIdle && rise) || (cap_q == CapDiff);
+  assign capture_fine = {1'b0, now_ns, phc_time.frac[FracWidth-1-:SubNsBits]};
+  assign edge_base = rollover ? period_step : edge_next_q;
+  assign near_next = ($signed(~offset_q) < $signed(OffsetWidth'({period_step, 7'd0})));
+  assign capture_write = (cap_q == CapIdle && rise) || (cap_q == CapDiff && !near_next);
 
   always_comb begin
     if (cap_q == CapIdle) begin
-      offset_d = OffsetWidth'(capture_fine - edge_fine);
+      offset_d = OffsetWidth'(capture_fine) - OffsetWidth'({edge_base, SubNsBits'(0)}) - SyncDelay;
     end else begin
-      offset_d = near_next ? offset_q - OffsetWidth'({period_step, SubNsBits'(0)}) : offset_q;
+      offset_d = offset_q + OffsetWidth'({period_step, SubNsBits'(0)});
     end
   end
 
@@ -283,14 +284,16 @@ module elt_ref_io
                 && !(pulse_valid && serve_prev_q);
   assign discard = glitch || missing;
 
-  // One pair of window compares judges the offset, then the spacing a cycle later
+  // One pair of window compares judges the offset, then the spacing to the
+  // last offset a cycle later. The low side compares the ones' complement,
+  // -v - 1 >= W, so that W needs no negation.
   assign offset_ns_new = OffsetNsWidth'(offset_q >>> SubNsBits);
-  assign offset_ns_diff = JudgeWidth'(offset_ns_new) - JudgeWidth'(offset_ns_q);
   assign index_step     = (AdvanceWidth + 2)'(advance_snap_q) + (AdvanceWidth + 2)'(near_next_q)
                         - (AdvanceWidth + 2)'(near_prev_q);
-  assign window_ns = JudgeWidth'(cfg.window);
+  assign offset_ns_diff = JudgeWidth'(offset_ns_new) - JudgeWidth'(offset_ns_q);
   assign judge = (cap_q == CapServe) ? JudgeWidth'(offset_ns_new) : offset_ns_diff;
-  assign judge_low = (judge < -window_ns);
+  assign window_ns = JudgeWidth'(cfg.window);
+  assign judge_low = (~judge >= window_ns);
   assign judge_high = (judge > window_ns);
   assign early = early_q;
   assign in_window = !early_q && !late_q;
@@ -300,7 +303,7 @@ module elt_ref_io
       ref_prev_q      <= 1'b0;
       start_q         <= 1'b1;
       epoch_q         <= '0;
-      sec_low_q       <= 1'b0;
+      rollover_q      <= 1'b0;
       period_q        <= '0;
       ref_enable_q    <= 1'b0;
       refinding_q     <= 1'b1;
@@ -329,7 +332,7 @@ module elt_ref_io
       ref_prev_q     <= ref_sync;
       start_q        <= 1'b0;
       epoch_q        <= phc_epoch;
-      sec_low_q      <= phc_time.sec[0];
+      rollover_q     <= rollover_next;
       period_q       <= cfg.period;
       ref_enable_q   <= cfg.ref_enable;
       sample_valid_q <= 1'b0;
@@ -503,7 +506,7 @@ module elt_ref_io
 
   // Periodic output, first stage: the level from the next-cycle time. It
   // skips the cycle in which the second stage moves the rise and fall times.
-  assign out_step = (cfg.out_period == '0) ? SecondNs : TimeWidth'(cfg.out_period);
+  assign out_step = TimeWidth'(cfg.out_period);
   assign out_busy = rise_hit_q || start_hit_q || rollover || out_refind_q || epoch_change || start_q;
   assign rise_due = !out_busy && !rollover_next && (TimeWidth'(next_ns) >= rise_q);
   assign fall_due = !out_busy && (TimeWidth'(next_ns) >= fall_q);
@@ -548,16 +551,26 @@ module elt_ref_io
   assign out_base   = start_hit_q ? TimeWidth'(cfg.out_start) : rise_q;
   assign out_search = out_refind_q && (TimeWidth'(now_ns) >= rise_q);
 
+  // A fall time in the new second loses a second at the boundary. The carry
+  // of that constant add replaces the compare against a second, and the add
+  // stays apart from the width add because rollover has a large fanout and
+  // must only pick the result.
+  assign {fall_carry, fall_wrap_sum} = (TimeWidth + 1)'(fall_q) + (TimeWidth + 1)'(SecondNegated);
+
   always_comb begin
     out_write = 1'b1;
     rise_d    = out_base + out_step;
+    // With a period of 0 the next rise is past every nanosecond of the second
+    if (cfg.out_period == '0) begin
+      rise_d[NsWidth] = 1'b1;
+    end
     fall_d    = out_base + TimeWidth'(cfg.out_width);
     if (epoch_change || start_q) begin
       rise_d = TimeWidth'(cfg.out_start);
       fall_d = '0;
     end else if (rollover && !start_hit_q) begin
       rise_d = TimeWidth'(cfg.out_start);
-      fall_d = (fall_q >= SecondNs) ? fall_q - SecondNs : '0;
+      fall_d = fall_carry ? fall_wrap_sum : '0;
     end else if (out_search) begin
       fall_d = '0;
     end else if (!rise_hit_q && !start_hit_q) begin
