@@ -1001,7 +1001,9 @@ The servo is a short program on two pieces of arithmetic: a shift-add
 multiplier for the two gain products and one 45-bit adder for everything
 else (integrator, clamps, rounding, average and the step value). The offset is
 saturated to 32 bits before it reaches the multiplier and the gains are 24
-bits, so a product takes 28 cycles and a whole update about 70. The adder
+bits, so a product takes 28 cycles and a whole update about 75. A product
+beyond 44 bits is not saturated. Its top bits are forced so that it stays
+far enough from zero for both clamps to treat it as a saturated one. The adder
 takes two cycles per operation, because a 45-bit ripple add does not close at
 360 MHz. The first cycle keeps only the carry out of the low half. The
 operands do not change until the second cycle, which adds the high half on
@@ -1011,12 +1013,13 @@ fraction bits below the frequency LSB, because one frequency LSB moves the
 addend by only 0.18 of its LSB and an integrator rounded to whole LSBs would
 stall. A step needs no multiply and leaves within ten cycles.
 
-The reference unit keeps the last expected edge as PHC nanoseconds and moves
-it on by the period whenever the PHC passes the next one, so the nearest edge
-is known without a divide. The next edge is kept in a register beside it
-(31 flip-flops), because the period's add in front of the compare with the
-PHC left that path with about 105 ps of slack. After a step it counts up from the start of the
-second, one period per cycle. The pulse width is counted at 2.75 ns a core
+The reference unit keeps the next expected edge as PHC nanoseconds and moves
+it on by the period whenever the PHC passes it, so the nearest edge is known
+without a divide. The last edge is always one period earlier, because a
+period change restarts the search, so it is not stored. A capture is first
+taken against the next edge and the period is added back when the last edge
+is the nearer one. After a step it counts up from the start of the second,
+one period per cycle. The pulse width is counted at 2.75 ns a core
 cycle, 11 quarter nanoseconds against four times the minimum width, so that
 no multiply is needed. A missing pulse is only judged when the next expected
 edge passes, which saves a deadline register and its adder.
