@@ -1,10 +1,11 @@
 // Record output: order check, extension, gap records and compaction
 //
-// Released records are checked against the last released key and queued, and the queue
+// Released records go straight from the matrix into a three-entry queue, and the queue
 // entry is the record's only copy until the packer takes it. Every entry is read twice: as
-// the lookahead its seconds are extended and its compaction against the record written
-// before it is decided, and a cycle later it is formed into an 8 or 16-byte record from the
-// entry and those few registered results and handed to the packer. Losses are summed into
+// the lookahead it is checked against the last released key, its seconds are extended and
+// its compaction against the record written before it is decided, and a cycle later it is
+// formed into an 8 or 16-byte record from the entry and those few registered results and
+// handed to the packer. Losses are summed into
 // one pending count, written as a gap record before the next record at the time of the last
 // record written, so a gap never moves log time.
 module elt_merger_output
@@ -13,7 +14,7 @@ module elt_merger_output
 #(
     parameter int unsigned Streams = 8,
     parameter int unsigned Sources = 4,
-    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned QueueDepth = 3,
     parameter int unsigned GapFlushCycles = 16
 ) (
     input logic clk,
@@ -47,35 +48,12 @@ module elt_merger_output
     output logic                gap_written
 );
 
-  localparam int unsigned QueueIndexWidth = $clog2(QueueDepth);
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned FlushWidth = $clog2(GapFlushCycles + 1);
   localparam int unsigned StreamSumWidth = EntryLossWidth + 1 + $clog2(Streams);
 
-  // Order check of the released record against the last released key
-  logic            check_below;
-  logic            check_drop;
-  elt_merger_rec_t check_rec;
-
-  // An inclusion, and an exclusion below the last released key, keep at_last and are
-  // written at the time of the last record written. Their own key is not used for it.
-  always_comb begin
-    check_below = last_valid && capture_before(pop_rec.key, last_key);
-    check_rec   = pop_rec;
-    check_drop  = 1'b0;
-    if (pop_rec.kind == KindExcl) begin
-      check_rec.at_last = check_below;
-    end else if (!pop_rec.at_last && check_below) begin
-      check_drop = 1'b1;
-    end
-  end
-
-  logic check_push;
   logic last_load;
   logic ref_changed;
-
-  assign check_push = pop_valid && !check_drop;
-  assign last_load  = check_push && !check_rec.two_step && !check_rec.at_last;
 
   // Age of the last released key. The key compares with live records on the narrowed key
   // only while they are less than a second apart. A record below it can come only from a
@@ -123,22 +101,29 @@ module elt_merger_output
       .gated_clk  (last_clk)
   );
 
-  always_ff @(posedge last_clk) begin
-    last_key <= check_rec.key;
-  end
-
   // Record queue. An entry is taken by the lookahead and freed a cycle later, when the
   // record it holds goes to the log.
+  // The pointers are one-hot, so each read is an AND-OR over the entries and no select
+  // is decoded on the lookahead path.
   elt_merger_rec_t [     QueueDepth-1:0] queue_q;
-  logic            [QueueIndexWidth-1:0] queue_tail_q;
-  logic            [QueueIndexWidth-1:0] queue_look_q;
-  logic            [QueueIndexWidth-1:0] queue_head_q;
+  logic            [     QueueDepth-1:0] queue_tail_q;
+  logic            [     QueueDepth-1:0] queue_look_q;
+  logic            [     QueueDepth-1:0] queue_head_q;
   logic            [QueueCountWidth-1:0] queue_count_q;
   logic                                  look_take;
   logic                                  queue_free;
 
-  function automatic logic [QueueIndexWidth-1:0] queue_next(logic [QueueIndexWidth-1:0] index);
-    return (index == QueueIndexWidth'(QueueDepth - 1)) ? '0 : index + 1'b1;
+  function automatic logic [QueueDepth-1:0] queue_next(logic [QueueDepth-1:0] index);
+    return {index[QueueDepth-2:0], index[QueueDepth-1]};
+  endfunction
+
+  function automatic elt_merger_rec_t queue_read(logic [QueueDepth-1:0] index);
+    elt_merger_rec_t rec;
+    rec = '0;
+    for (int entry = 0; entry < QueueDepth; entry++) begin
+      rec = elt_merger_rec_t'(rec | ({$bits(elt_merger_rec_t) {index[entry]}} & queue_q[entry]));
+    end
+    return rec;
   endfunction
 
   for (genvar entry = 0; entry < QueueDepth; entry++) begin : g_queue
@@ -147,13 +132,13 @@ module elt_merger_output
 
     elt_clock_gate u_gate (
         .clk        (clk),
-        .enable     (check_push && queue_tail_q == QueueIndexWidth'(entry)),
+        .enable     (pop_valid && queue_tail_q[entry]),
         .test_enable(1'b0),
         .gated_clk  (entry_clk)
     );
 
     always_ff @(posedge entry_clk) begin
-      entry_q <= check_rec;
+      entry_q <= pop_rec;
     end
 
     assign queue_q[entry] = entry_q;
@@ -161,12 +146,12 @@ module elt_merger_output
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_tail_q  <= '0;
-      queue_look_q  <= '0;
-      queue_head_q  <= '0;
+      queue_tail_q  <= QueueDepth'(1);
+      queue_look_q  <= QueueDepth'(1);
+      queue_head_q  <= QueueDepth'(1);
       queue_count_q <= '0;
     end else begin
-      if (check_push) begin
+      if (pop_valid) begin
         queue_tail_q <= queue_next(queue_tail_q);
       end
       if (look_take) begin
@@ -175,20 +160,18 @@ module elt_merger_output
       if (queue_free) begin
         queue_head_q <= queue_next(queue_head_q);
       end
-      queue_count_q <= queue_count_q + QueueCountWidth'(check_push) - QueueCountWidth'(queue_free);
+      queue_count_q <= queue_count_q + QueueCountWidth'(pop_valid) - QueueCountWidth'(queue_free);
     end
   end
 
   // Release credit. The matrix pop of this cycle is assumed, which keeps the late pop
   // decision out of this path. The entries freed in this cycle and the next are counted.
-  // A record holds its entry for two cycles, so three entries carry one record per
-  // cycle, and the fourth keeps release going through a gap record, which holds the
-  // lookahead back for a cycle. With three, a gap cost two cycles of release, and at the
-  // edge of the lossless envelope that overflowed the event FIFOs.
+  // A record holds its entry for two cycles, so two entries carry one record per cycle,
+  // and the third keeps release going through a gap record, which holds the lookahead
+  // back for a cycle.
   logic [QueueCountWidth:0] in_flight;
 
-  assign in_flight = (QueueCountWidth + 1)'(queue_count_q) +
-                     (QueueCountWidth + 1)'(pop_valid) + 1'b1 -
+  assign in_flight = (QueueCountWidth + 1)'(queue_count_q) + 1'b1 -
                      (QueueCountWidth + 1)'(queue_free) - (QueueCountWidth + 1)'(look_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,6 +232,10 @@ module elt_merger_output
   logic                               look_current;
   logic                               look_previous;
   logic                               look_stale;
+  logic                               look_below;
+  logic                               look_drop;
+  logic                               look_lost;
+  logic                               look_at_last;
   logic                               look_completion;
   logic                               look_event;
   logic            [    SecWidth-1:0] ref_sec;
@@ -258,16 +245,12 @@ module elt_merger_output
   logic                               sec_down;
   logic            [HighSecWidth-1:0] sec_high;
 
-  assign look = queue_q[queue_look_q];
+  assign look = queue_read(queue_look_q);
   assign look_present = queue_count_q > QueueCountWidth'(write_take_q);
   // A record of the next epoch, from a port that reached the step before the PHC, waits
-  // for the PHC to apply it. The entry after one marked at_last waits a cycle, so that it
-  // compacts against the previous written record, which then holds the time written.
-  // We wait rather than take at_last into the compaction's base select, because
-  // synthesis then shares the two compactions and the path misses the core clock.
+  // for the PHC to apply it.
   assign look_ready = look_present && !ref_changed && settle_q == '0 &&
-                      !(step_pending && look.key.epoch == phc_epoch + 1'b1) &&
-                      !(write_take_q && head_at_last);
+                      !(step_pending && look.key.epoch == phc_epoch + 1'b1);
   assign look_current = look.key.epoch == phc_epoch;
   assign look_previous = look.key.epoch == phc_epoch - 1'b1;
   assign look_event = look.kind == KindTxSof || look.kind == KindCommit ||
@@ -275,8 +258,22 @@ module elt_merger_output
   // Only events are dropped as stale. A record marked at_last is written at the time of
   // the last record written, whatever its epoch.
   assign look_stale = look_event && !look_current && !look_previous;
+
+  // Order check against the last released key. An inclusion, and an exclusion below the
+  // key, are marked at_last and written at the time of the last record written, so their
+  // own key is not used for it. Anything else below the key is dropped.
+  assign look_below = last_valid && capture_before(look.key, last_key);
+  assign look_at_last = look.kind == KindExcl ? look_below : look.at_last;
+  assign look_drop = look_below && !look_at_last;
+  assign look_lost = look_stale || look_drop;
+  assign last_load = look_take && !look_drop && !look.two_step && !look_at_last;
+
+  always_ff @(posedge last_clk) begin
+    last_key <= look.key;
+  end
+
   // Only TX events set two_step, so no stream check is needed.
-  assign look_completion = !look_stale && look.two_step && look.kind == KindTxSof;
+  assign look_completion = !look_lost && look.two_step && look.kind == KindTxSof;
   assign ref_sec = look_current ? phc_sec : prev_sec_q;
   assign ref_low = ref_sec[LowSecWidth-1:0];
   assign sec_step = look.key.sec - ref_low;
@@ -339,30 +336,28 @@ module elt_merger_output
     end
   end
 
-  // Write stage: the entry at the queue head with what the lookahead found for it. The
-  // capture is registered as well, so the compaction base of the next lookahead comes from
-  // registers. Through the head multiplexer that path kept too little slack.
+  // Write stage: the entry at the queue head with what the lookahead found for it
   logic                               write_valid_q;
   logic                               write_gap_q;
   logic                               write_log_q;
   logic                               write_completion_q;
+  logic                               write_at_last_q;
   logic                               write_compact_q;
   logic            [  DeltaWidth-1:0] write_delta_q;
   logic            [HighSecWidth-1:0] write_sec_high_q;
-  elt_capture_t                       write_key_q;
   elt_merger_rec_t                    head;
   elt_stamp_t                         head_stamp;
   elt_stamp_t                         record_stamp;
 
-  assign head = queue_q[queue_head_q];
-  assign head_at_last = head.at_last;
+  assign head = queue_read(queue_head_q);
+  assign head_at_last = write_at_last_q;
   assign queue_free = write_take_q;
 
   always_comb begin
-    head_stamp.epoch = write_key_q.epoch;
-    head_stamp.sec   = {write_sec_high_q, write_key_q.sec};
-    head_stamp.ns    = write_key_q.ns;
-    head_stamp.subns = write_key_q.subns;
+    head_stamp.epoch = head.key.epoch;
+    head_stamp.sec   = {write_sec_high_q, head.key.sec};
+    head_stamp.ns    = head.key.ns;
+    head_stamp.subns = head.key.subns;
   end
 
   assign ts_cpl.valid    = write_completion_q;
@@ -406,35 +401,40 @@ module elt_merger_output
 
   // Loss accounting. The readers and the port sources register their losses, so the sum
   // goes straight into the counts.
-  logic [StreamSumWidth-1:0] stream_sum;
-  logic [               1:0] local_lost;
-  logic [              31:0] pending_q;
+  logic [StreamSumWidth-1:0]                     stream_sum;
+  logic [               1:0]                     local_lost;
+  logic [              31:0]                     pending_q;
+
+  // Summed as a tree of pairs, because a running sum put eight adders in a row on a path
+  // that starts in the readers
+  logic [       Streams-1:0][StreamSumWidth-1:0] stream_level;
 
   always_comb begin
-    stream_sum = '0;
     for (int s = 0; s < Streams; s++) begin
-      stream_sum = stream_sum + StreamSumWidth'(stream_lost[s]);
+      stream_level[s] = StreamSumWidth'(stream_lost[s]);
     end
-    stream_sum = stream_sum + StreamSumWidth'($countones(source_lost));
+    for (int width = Streams / 2; width > 0; width = width / 2) begin
+      for (int s = 0; s < width; s++) begin
+        stream_level[s] = stream_level[2*s] + stream_level[2*s+1];
+      end
+    end
+    stream_sum = stream_level[0] + StreamSumWidth'($countones(source_lost));
   end
 
   // Records dropped by the order check or as stale are counted a cycle later, which keeps
   // the queue and the check out of the count adders. Two-step captures are not counted,
   // as in the readers.
-  logic check_lost_q;
-  logic stale_lost_q;
+  logic look_lost_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_lost_q <= 1'b0;
-      stale_lost_q <= 1'b0;
+      look_lost_q <= 1'b0;
     end else begin
-      check_lost_q <= pop_valid && check_drop && !pop_rec.two_step;
-      stale_lost_q <= look_take && look_stale && !look.two_step;
+      look_lost_q <= look_take && look_lost && !look.two_step;
     end
   end
 
-  assign local_lost = 2'(check_lost_q) + 2'(stale_lost_q) + 2'(record_lost);
+  assign local_lost = 2'(look_lost_q) + 2'(record_lost);
 
   // Saturating count plus the new losses. The increment fits the low bits, so only they
   // take a carry chain, and the high part is selected from its own increment.
@@ -464,17 +464,16 @@ module elt_merger_output
 
   // Stale drops of this cycle are left out of the decision, to keep the queue out of it
   assign losses_known = pending_q != '0 || reader_lost != '0 || source_lost != '0 || record_lost ||
-                        check_lost_q || stale_lost_q;
+                        look_lost_q;
   assign gap_due = losses_known && log_ready && !(write_valid_q && write_gap_q) &&
-                   ((look_ready && !look_stale && !look_completion) ||
+                   ((look_ready && !look_lost && !look_completion) ||
                     flush_q == GapFlushCycles[FlushWidth-1:0]);
   assign look_take = look_ready && !gap_due;
 
   // Compaction of the lookahead against the record written before it: the head if it is
-  // written in this cycle, else the previous written record. Both are worked out and the
-  // log's room picks one, which keeps that late select off the subtractions. The delta is
-  // taken in its own 24 bits, and the bits above only have to be equal or one apart, so no
-  // carry runs through the whole time.
+  // written in this cycle, else the previous written record. The delta is taken in its own
+  // 24 bits, and the bits above only have to be equal or one apart, so no carry runs
+  // through the whole time.
   localparam int unsigned FineHighWidth = FineWidth - DeltaWidth;
   localparam logic [DeltaWidth-1:0] SecondLow = FinePerSec[DeltaWidth-1:0];
   localparam logic [FineHighWidth-1:0] SecondHigh = FinePerSec[FineWidth-1:DeltaWidth];
@@ -536,22 +535,18 @@ module elt_merger_output
     };
   endfunction
 
-  logic [  DeltaWidth:0] after_head;
-  logic [  DeltaWidth:0] after_previous;
-  logic                  look_compact;
-  logic [DeltaWidth-1:0] look_delta;
+  elt_stamp_t                  compact_base;
+  logic       [  DeltaWidth:0] after_base;
+  logic                        look_compact;
+  logic       [DeltaWidth-1:0] look_delta;
 
-  // A gap in the write stage carries the previous record's time and makes it valid
+  // A gap, or a record marked at_last, in the write stage carries the previous record's
+  // time and makes it valid
   always_comb begin
-    after_head     = compact_against(look.key, sec_high, head_stamp);
-    after_previous = compact_against(look.key, sec_high, prev_q);
-    if (written) begin
-      look_compact = look_event && after_head[DeltaWidth];
-      look_delta   = after_head[DeltaWidth-1:0];
-    end else begin
-      look_compact = look_event && (gap_taken || prev_valid_q) && after_previous[DeltaWidth];
-      look_delta   = after_previous[DeltaWidth-1:0];
-    end
+    compact_base = written && !head_at_last ? head_stamp : prev_q;
+    after_base   = compact_against(look.key, sec_high, compact_base);
+    look_compact = look_event && (written || gap_taken || prev_valid_q) && after_base[DeltaWidth];
+    look_delta   = after_base[DeltaWidth-1:0];
   end
 
   // Write stage registers, loaded only when the lookahead is taken
@@ -568,7 +563,7 @@ module elt_merger_output
     write_compact_q  <= look_compact;
     write_delta_q    <= look_delta;
     write_sec_high_q <= sec_high;
-    write_key_q      <= look.key;
+    write_at_last_q  <= look_at_last;
   end
 
   // Record forms
@@ -626,7 +621,7 @@ module elt_merger_output
       write_valid_q      <= gap_due || look_take;
       write_gap_q        <= gap_due;
       write_take_q       <= look_take;
-      write_log_q        <= look_take && !look_stale && !look_completion;
+      write_log_q        <= look_take && !look_lost && !look_completion;
       write_completion_q <= look_take && look_completion;
 
       if (written || gap_taken) begin
@@ -652,13 +647,13 @@ module elt_merger_output
   // The lookahead reads only the key and the kind, the write stage the rest
   logic unused_fields;
   assign unused_fields = ^{look.port, look.speculative, look.unlocked, look.payload, head.two_step,
-                           head.key};
+                           head.at_last};
 
 `ifndef SYNTHESIS
   // Queue and handshake checks
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_push |-> queue_count_q < QueueCountWidth'(QueueDepth) || queue_free);
+    pop_valid |-> queue_count_q < QueueCountWidth'(QueueDepth) || queue_free);
 
   a_queue_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_free |-> queue_count_q != '0);
@@ -672,14 +667,14 @@ module elt_merger_output
   // The one neighbour kept per reference is on the side the capture wraps to
   a_neighbour_side :
   assert property (@(posedge clk) disable iff (!rst_n)
-    look_take && !look.at_last && !look_stale |->
+    look_take && !look_at_last && !look_lost |->
       !(sec_up && !ref_low[LowSecWidth-1]) && !(sec_down && ref_low[LowSecWidth-1]));
 
   // Log order: released keys never go back
   a_release_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_push && !check_rec.two_step && !check_rec.at_last && last_valid |-> !capture_before(
-      check_rec.key, last_key
+    look_take && !look_lost && !look.two_step && !look_at_last && last_valid |-> !capture_before(
+      look.key, last_key
   ));
 
   // Gap records carry a nonzero count and never come twice in a row

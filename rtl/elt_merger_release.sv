@@ -6,7 +6,8 @@
 // and the other successors, so the bits are right after any set of pops and fills in one
 // cycle, and the loop is a row AND and a multiplexer. A head leaves once it is not above
 // the frontier of any holding port, which is an open port or a closing one that still
-// drains entries written before it closed.
+// drains entries written before it closed. The released record is not registered here,
+// because the output's queue takes it in the cycle of the pop.
 module elt_merger_release
   import elt_pkg::*;
   import elt_merger_pkg::*;
@@ -97,7 +98,9 @@ module elt_merger_release
     end
   end
 
-  // Smallest frontier of the holding ports, from every pair in one cycle
+  // Smallest frontier of the holding ports, from every pair in one cycle. The pairs use the
+  // plain compare, and the eligibility bits behind them the grouped one, which keeps the two
+  // in a row well inside the core clock.
   logic          [Sources-1:0][Sources-1:0] leaf_first;
   logic          [Sources-1:0]              lowest;
   logic                                     min_valid;
@@ -107,7 +110,7 @@ module elt_merger_release
     leaf_first = '0;
     for (int i = 0; i < Sources; i++) begin
       for (int j = i + 1; j < Sources; j++) begin
-        leaf_first[i][j] = !key_before_grouped(widen(leaf_key[j]), widen(leaf_key[i]));
+        leaf_first[i][j] = !narrow_before(leaf_key[j], leaf_key[i]);
         leaf_first[j][i] = !leaf_first[i][j];
       end
     end
@@ -254,40 +257,18 @@ module elt_merger_release
     end
   end
 
-  // Released record
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pop_valid <= 1'b0;
-    end else begin
-      pop_valid <= pop != '0;
-    end
-  end
-
-  logic pop_clk;
-
-  elt_clock_gate u_pop_gate (
-      .clk        (clk),
-      .enable     (pop != '0),
-      .test_enable(1'b0),
-      .gated_clk  (pop_clk)
-  );
-
-  // The pops are one-hot, so the record is an AND-OR over the heads
-  elt_merger_rec_t popped;
+  // Released record. The pops are one-hot, so the record is an AND-OR over the heads.
+  assign pop_valid = pop != '0;
 
   always_comb begin
-    popped = '0;
+    pop_rec = '0;
     for (int i = 0; i < Sources; i++) begin
       elt_merger_rec_t candidate;
       candidate = head_q[i];
       candidate.port = 2'(i);
       candidate.unlocked = head_q[i].unlocked || !port_locked[i];
-      popped = elt_merger_rec_t'(popped | ({$bits(elt_merger_rec_t) {pop[i]}} & candidate));
+      pop_rec = elt_merger_rec_t'(pop_rec | ({$bits(elt_merger_rec_t) {pop[i]}} & candidate));
     end
-  end
-
-  always_ff @(posedge pop_clk) begin
-    pop_rec <= popped;
   end
 
 `ifndef SYNTHESIS

@@ -63,16 +63,14 @@ module elt_merger_release_props
     elt_merger_rec_t [Sources-1:0] model;
     logic [Sources-1:0]            model_held;
 
-    // Released records: the highest key so far, the last one as the output keeps it
-    // (two cycles after the pop), and the record expected at pop_rec
-    logic            high_valid;
-    elt_capture_t    high;
-    logic            stage_valid;
-    elt_capture_t    stage_key;
-    logic            last_valid;
-    elt_capture_t    last_key;
-    logic            expect_pop;
-    elt_merger_rec_t expect_rec;
+    // Released records: the highest key so far and the last one as the output keeps it
+    // (two cycles after the pop)
+    logic         high_valid;
+    elt_capture_t high;
+    logic         stage_valid;
+    elt_capture_t stage_key;
+    logic         last_valid;
+    elt_capture_t last_key;
 
     // The output keeps its last key. Once it drops it as too old, the keys kept here are
     // too old to compare as well and are dropped with it.
@@ -217,8 +215,6 @@ module elt_merger_release_props
       end
     end
 
-    state_d.expect_pop  = popped;
-    state_d.expect_rec  = popped_rec;
     state_d.stage_valid = popped_ordered;
     state_d.stage_key   = popped_rec.key;
     state_d.last_kept   = last_kept;
@@ -269,13 +265,11 @@ module elt_merger_release_props
 
   always_comb begin
     check_one_pop = (head_pop & (head_pop - 1'b1)) == '0;
-    check_popped_rec = state_q.expect_pop ?
-        pop_valid && pop_rec.kind == state_q.expect_rec.kind &&
-        pop_rec.port == state_q.expect_rec.port && pop_rec.key == state_q.expect_rec.key &&
-        pop_rec.payload == state_q.expect_rec.payload &&
-        pop_rec.at_last == state_q.expect_rec.at_last &&
-        pop_rec.two_step == state_q.expect_rec.two_step &&
-        pop_rec.speculative == state_q.expect_rec.speculative : !pop_valid;
+    check_popped_rec = popped ?
+        pop_valid && pop_rec.kind == popped_rec.kind && pop_rec.port == popped_rec.port &&
+        pop_rec.key == popped_rec.key && pop_rec.payload == popped_rec.payload &&
+        pop_rec.at_last == popped_rec.at_last && pop_rec.two_step == popped_rec.two_step &&
+        pop_rec.speculative == popped_rec.speculative : !pop_valid;
 
     for (int i = 0; i < Sources; i++) begin
       promise_stable[i] = !(state_q.offered[i] && succ_offer[i]) || succ[i] == state_q.succ[i];
