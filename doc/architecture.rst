@@ -745,10 +745,11 @@ so the check sees a frontier two cycles late. We register in front of the
 minimum rather than behind it because the stream comparator and a pair
 comparator in a row left too little margin on the core clock. A register
 behind the minimum as well would put the check a cycle later and add a core
-cycle to the release overhead. The six pairs and the eligibility compares
-behind them all use the grouped compare (four groups that ripple side by
-side), because with plain compares the eligibility bits kept too little
-margin. Seeing the frontier late is safe because a frontier only grows while its port gates (an entry of
+cycle to the release overhead. The six pairs use the plain compare and the
+eligibility compares behind them the grouped one (four groups that ripple
+side by side), because with plain compares in both the eligibility bits
+kept too little margin.
+Seeing the frontier late is safe because a frontier only grows while its port gates (an entry of
 a dead epoch is read without moving it, see below), and a port
 that starts to gate holds release for three cycles. A port's successor is left out of
 its frontier, since it is compared with every head before it can become one.
@@ -808,27 +809,38 @@ A record released while the port time core reports its port unlocked
 of a port whose clock-alive detector has seen a shortfall carry the flag at
 once, before the port's next marker.
 
-Released records go through an order check into a four-entry queue, and
-the queue entry is the only copy of a record until the packer takes it. Each
-entry is read twice. As the lookahead, the extension finds the 48-bit seconds
-nearest the PHC seconds of the record's epoch, and the compaction compares the
-result with the record written just before it (the queue head, if that is
-written in the same cycle, else the previous written record). The high
-seconds, the 24-bit delta, the compaction bit and the 48-bit capture go into
-registers (111 flip-flops). In the next cycle the write stage forms the 8 or
+The released record is not registered in the release. The matrix's
+multiplexer writes it straight into a three-entry queue in the cycle of the
+pop, and the queue entry is the only copy of a record until the packer takes
+it. Each entry is read twice. As the lookahead it is checked against the last
+released key, the extension finds the 48-bit seconds nearest the PHC seconds
+of the record's epoch, and the compaction compares the result with the record
+written just before it (the queue head, if that is written in the same cycle,
+else the previous written record). A record below the last released key is
+taken and dropped there, and counted as lost like a stale event. The high
+seconds, the 24-bit delta, the compaction bit and the ``at_last`` mark go into
+registers (64 flip-flops). In the next cycle the write stage forms the 8 or
 16-byte record from the head entry and those registers, and the packer takes
-it straight into its word image. The capture is the one part of the record
-that sits in two places for that cycle, because with the compaction base of
-the next lookahead taken through the head multiplexer the path kept only
-73 ps of slack, less than the 100 ps we keep on every path.
+it straight into its word image. The queue pointers are one-hot, so both
+reads are AND-OR trees with no decoded select on the lookahead path. That
+keeps the compaction fast enough to take its base from the head entry, and
+the capture needs no second copy in the write stage.
 
-An entry is thus held for two cycles, and the matrix is let go a cycle ahead by a registered credit that counts the entries freed in
-the same cycle and the next. Three entries carry one record per cycle, and
-the fourth keeps release going while a gap record holds the lookahead back
-for a cycle. With three entries every gap record cost two cycles of release,
-and under full load with one port losing events the other ports' event FIFOs
-overflowed at the edge of the lossless envelope. A settling extension stops
-release within two cycles.
+The last released key is loaded by the lookahead. In a steady flow the
+lookahead takes a record in the cycle after its pop. While the lookahead
+waits (a settling extension, a next-epoch record, a gap) the key lags by the
+records in the queue. The records are checked in queue order, so each is
+still compared with the last kept record before it, and a late successor
+that the pre-merge lets through is dropped with the same count.
+
+An entry is thus held for two cycles, and the matrix is let go a cycle ahead
+by a registered credit that counts the entries freed in the same cycle and
+the next. Two entries carry one record per cycle, and the third keeps release
+going while a gap record holds the lookahead back for a cycle. With two
+entries every gap record would cost two cycles of release, and under full
+load with one port losing events the other ports' event FIFOs would overflow
+at the edge of the lossless envelope. A settling extension stops release
+within two cycles.
 
 Inclusion records, and exclusion records that fall below the last released
 key, are marked ``at_last`` and skip the extension. The write stage gives
@@ -837,9 +849,10 @@ keeps anyway, so they are right however many steps passed while the log was
 idle. Only events are judged stale, dropped and counted as lost.
 
 The lookahead's extension and compaction share one cycle, so the compaction
-is built to be short. It is worked out against both possible bases, the head
-and the previous written record, and the log's room picks one at the end.
-Within a second the delta is the difference of the low 24 bits of the two
+is built to be short. The log's room picks its base in front of it: the head
+when that is written in this cycle and not marked ``at_last``, else the
+previous written record, which an ``at_last`` record leaves as it is. Within
+a second the delta is the difference of the low 24 bits of the two
 times, and the bits above must be equal, or one apart when the low
 difference borrows. Across a second boundary the delta is the new time plus
 what is left of the base's second, which fits only for a base in the last
@@ -857,7 +870,8 @@ ready, and otherwise when the losses have waited 16 cycles (see Gap records
 in the specification). Two-step captures leave from the write stage and go to
 the port's completion FIFO in the register block. The readers register their
 loss terms (the flags and the count of a loss entry) and the output adds them
-straight into the pending and total counts. Summing the readers' losses
+straight into the pending and total counts, as a tree of pairs, because a
+running sum put eight adders in a row behind the readers. Summing the readers' losses
 before the register put the whole read path in front of the adder, which was
 left with under 100 ps of slack in the extended build. A flag per reader
 tells the gap decision that a loss is on its way, so a gap record is never
