@@ -535,18 +535,25 @@ module elt_merger_output
     };
   endfunction
 
-  elt_stamp_t                  compact_base;
-  logic       [  DeltaWidth:0] after_base;
-  logic                        look_compact;
-  logic       [DeltaWidth-1:0] look_delta;
+  logic [  DeltaWidth:0] after_head;
+  logic [  DeltaWidth:0] after_previous;
+  logic                  look_compact;
+  logic [DeltaWidth-1:0] look_delta;
 
-  // A gap, or a record marked at_last, in the write stage carries the previous record's
-  // time and makes it valid
+  // Both bases are worked out and the log's room picks one at the end, which keeps that
+  // late select off the subtractions. A gap, or a record marked at_last, in the write stage
+  // carries the previous record's time and makes it valid.
   always_comb begin
-    compact_base = written && !head_at_last ? head_stamp : prev_q;
-    after_base   = compact_against(look.key, sec_high, compact_base);
-    look_compact = look_event && (written || gap_taken || prev_valid_q) && after_base[DeltaWidth];
-    look_delta   = after_base[DeltaWidth-1:0];
+    after_head     = compact_against(look.key, sec_high, head_stamp);
+    after_previous = compact_against(look.key, sec_high, prev_q);
+    if (written && !head_at_last) begin
+      look_compact = look_event && after_head[DeltaWidth];
+      look_delta   = after_head[DeltaWidth-1:0];
+    end else begin
+      look_compact = look_event && (written || gap_taken || prev_valid_q) &&
+                     after_previous[DeltaWidth];
+      look_delta   = after_previous[DeltaWidth-1:0];
+    end
   end
 
   // Write stage registers, loaded only when the lookahead is taken
