@@ -849,10 +849,13 @@ keeps anyway, so they are right however many steps passed while the log was
 idle. Only events are judged stale, dropped and counted as lost.
 
 The lookahead's extension and compaction share one cycle, so the compaction
-is built to be short. The log's room picks its base in front of it: the head
-when that is written in this cycle and not marked ``at_last``, else the
-previous written record, which an ``at_last`` record leaves as it is. Within
-a second the delta is the difference of the low 24 bits of the two
+is built to be short. It is worked out against both possible bases, and the
+log's room picks one at the end. The head is the base when it is written in
+this cycle and not marked ``at_last``, else the previous written record,
+which an ``at_last`` record leaves as it is. With the select in front of one
+compaction, the path missed the core clock by 20 ps in the extended build
+(``make synth``).
+Within a second the delta is the difference of the low 24 bits of the two
 times, and the bits above must be equal, or one apart when the low
 difference borrows. Across a second boundary the delta is the new time plus
 what is left of the base's second, which fits only for a base in the last
