@@ -78,8 +78,8 @@ Layout
 We lay out a build whole when ``make synth`` gives it 40,000 cells or fewer,
 and one unit at a time when it is larger. The builds laid out whole are
 listed in ``PNR_WHOLE_BUILDS`` in the Makefile. Today that is the minimal
-build (39,993 cells), while the default build (51,174 cells) and the
-extended build (56,012 cells) are laid out unit by unit. ``make pnr`` reads
+build (38,541 cells), while the default build (47,505 cells) and the
+extended build (51,988 cells) are laid out unit by unit. ``make pnr`` reads
 each build's cell count from ``build/synth/BUILD/units.tsv`` and fails when
 a build at or under 40,000 cells is not in the list, so a build that shrinks
 below the limit must be moved to a whole layout. Every layout uses the same
@@ -295,12 +295,12 @@ build is proved whole, with its 13 macros as boxes. A proof that ends
 undecided fails.
 
 Where the RTL has an x, the netlist may hold any value. The merger needs
-this. Its output queue has three entries, and the RTL reads an x where the
-index passes the last one. In release 1.0 the check required the netlist to
-agree with every value of that x, and it ended undecided. With any value
-allowed there, the same check is decided in under a minute. The reference
-lists every such x in its findings, and only a unit with findings of this
-kind is checked this way.
+this, because its elaborated reference holds an x constant. A check that
+requires the netlist to agree with every value of such an x ended
+undecided in release 1.0, and with any value allowed there the merger's
+check is decided in under a minute. The reference lists every such x in
+its findings, and only a unit with findings of this kind is checked this
+way.
 
 A unit too large to prove whole can be checked part by part. Its submodules
 are listed in ``pnr_parts_UNIT`` in the Makefile (``pnr_parts_elt_merger``
@@ -349,52 +349,57 @@ per-landing CI. ``make pnr`` runs them beside the layouts.
 Results
 -------
 
-The synthesis figures below were measured on commit cdc1dd8. ``make
-synth`` gives these parts of the default build with its units kept apart:
+The synthesis figures below were measured by ``make synth`` on commit
+90ba375. It gives these parts of the default build with its units kept
+apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
 =========================================  ======  ======  ==========  ======
-each ``elt_port``                          2,985   2,000   751         450
-merger, with writers and event FIFOs       17,471  13,500  4,021       6,300
-port time core half                        5,024   2,200   822         600
-registers, with the completion FIFOs       3,893   3,200   1,337       2,300
-PHC                                        5,002   2,200   933         400
-servo                                      1,768   1,300   335         450 for
-reference input and periodic output        1,764   1,100   299         both
-log buffer logic and DMA                   4,329   2,400   910         500
-total, default build                       51,174  33,900  11,663      12,350
+each ``elt_port``                          2,729   2,000   755         450
+merger, with writers and event FIFOs       15,117  13,500  3,396       6,300
+port time core half                        5,014   2,200   822         600
+registers, with the completion FIFOs       3,909   3,200   1,337       2,300
+PHC                                        5,012   2,200   933         400
+servo                                      1,531   1,300   284         450 for
+reference input and periodic output        1,712   1,100   269         both
+log buffer logic and DMA                   4,342   2,400   910         500
+total, default build                       47,505  33,900  10,973      12,350
 =========================================  ======  ======  ==========  ======
 
 The port row is the largest of the four ports. With its own event writer
-and FIFOs a port has 1,075 flip-flops. The default build's total area is
-7,809.8 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
-register files), 14,879.4 um2 in all against 15,684 um2 at release 1.0.
-The minimal build has 39,993 cells and 431 flip-flops in each port. The
-extended build has 56,012 cells, of which the histogram unit with its
-crossing has 3,613 (share 2,500) beside 14 register files, and 830
+and FIFOs a port has 979 flip-flops. The default build's total area is
+7,352.5 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
+register files), 14,422.1 um2 in all against 15,684 um2 at release 1.0.
+The minimal build has 38,541 cells and 431 flip-flops in each port. The
+extended build has 51,988 cells, of which the histogram unit with its
+crossing has 3,571 (share 2,500) beside 14 register files, and 834
 flip-flops in each port.
 
-The PHC grew by 91 cells and 40 flip-flops from the run on commit c1e43a0,
-for its own copy of the slew extra and sign and the count that times the
-ending of a replaced slew. The other units' RTL did not change between the
-two runs, and their counts moved by up to 47 cells, which is how far the
-synthesis of an unchanged unit moves between runs of the whole block.
+Against commit 27af234 (51,174 cells), the default build lost 3,669 cells
+and 690 flip-flops. The merger gave 2,354 of them (a FIFO write port per
+stream in place of the writer's RX register and shared write multiplexer,
+a pre-merge successor chosen by one select, and a release that hands each
+record straight to a three-entry output queue), the four ports about 1,050
+(stamp registers and synchronizer stages held as their complement, so that
+the inverted-output flip-flops need no inverter), and the servo and the
+reference unit 289. The PHC, the port time core, the registers and the log
+and DMA logic did not change, and their counts moved by up to 16 cells,
+which is how far the synthesis of an unchanged unit moves between runs of
+the whole block.
 
 The whole-block synthesis estimates the worst slow-corner slack at
-+151.0 ps in the default build, +149.9 ps in the minimal build and
++154.4 ps in the default build, +171.4 ps in the minimal build and
 +120.4 ps in the extended build, with ideal clocks and estimated wires, and
 no endpoint of any build has less than 100 ps
 (``endpoints_under_100ps.txt`` of each run). The estimate of one path moves
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make -j2 pnr`` was run from a clean clone of commit 34ebf1b, whose RTL is
-that of commit cdc1dd8, in 36 min 20 s on a shared machine, with no process
-above 1.8 GB. Every layout passed its slack, routing, clock, port delay and
-equivalence checks, and all six gate-level runs passed. The run still fails,
-because the whole layout of the minimal build has 308 unconstrained
-endpoints (see below). Slacks are in picoseconds after detailed routing,
+``make -j2 pnr`` was run from a clean clone of commit 90ba375 in 32 min on
+a shared machine, beside a CI run. It passed: every layout met its slack,
+routing, clock, port delay, constraint and equivalence checks, and all six
+gate-level runs passed. Slacks are in picoseconds after detailed routing,
 with extracted parasitics and propagated clocks, and the setup and hold
 columns are the worst of all checks, recovery and removal included. Cells
 are the standard cells of the layout's own synthesis, and macros are
@@ -408,24 +413,26 @@ Layout                            Cells   Macros  Die (um2)  Util.  WC setup  WC
 ================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 default ``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
 default ``elt_phc``               5,287   0       2,036      48%    162.1     33.5     1,083.7   14.6     proved
-default ``elt_ref_io``            1,827   0       758        48%    208.1     28.6     1,096.5   16.5     proved
-default ``elt_servo``             1,745   0       785        49%    731.6     53.9     1,021.8   16.9     proved
+default ``elt_ref_io``            1,698   0       708        50%    123.8     29.8     1,046.7   16.8     proved
+default ``elt_servo``             1,516   0       651        51%    896.4     41.2     1,011.7   16.3     proved
 default ``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
-default ``elt_port``              3,027   0       1,244      54%    531.5     34.1     801.3     13.4     proved
+default ``elt_port``              2,804   0       1,217      56%    538.4     37.6     791.1     14.7     proved
 default ``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
-default ``elt_merger``            17,748  16      11,209     45%    559.6     27.1     926.5     20.9     proved
-minimal ``elt_tsu``               38,485  13      32,337     43%    477.1     26.5     935.7     17.7     proved
-extended ``elt_hist``             3,643   14      6,093      43%    581.7     34.9     849.6     17.9     proved
-extended ``elt_port``             3,259   0       1,346      52%    465.8     25.1     806.2     14.1     proved
+default ``elt_merger``            15,168  16      10,291     45%    558.8     26.2     1,000.1   20.5     proved
+minimal ``elt_tsu``               36,340  13      31,605     43%    547.8     24.8     937.0     13.9     proved
+extended ``elt_hist``             3,613   14      6,092      43%    640.5     28.5     876.8     20.0     proved
+extended ``elt_port``             3,037   0       1,321      56%    553.0     36.4     802.0     10.1     proved
 extended ``elt_regs``             3,842   2       2,630      53%    1,322.5   27.7     1,588.5   14.3     proved
 ================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 
-The default units came out exactly as in their earlier layouts on commits
-c1e43a0 and cdc1dd8, figure for figure. The whole minimal build took 4 min
-8 s alone (synthesis, flow, check and equivalence), with 1.9 GB at its
-largest process. Its flow took 98 s of that, and its equivalence check
-36 s, with the 13 macros compared at their pins. No floorplan or
-flow setting had to change for it.
+The PHC, the port time core, the registers and the log and DMA logic have
+the same RTL as in their earlier layouts on commits c1e43a0 and cdc1dd8
+and came out figure for figure as before. The whole minimal build took
+about 4 minutes alone (synthesis, flow, check and equivalence) in an
+earlier run on the same flow, with 1.9 GB at its largest process, and its
+equivalence check compares the 13 macros at their pins. No floorplan or
+flow setting had to change for it. The reference unit's WC setup slack fell
+from 208.1 ps to 123.8 ps with its smaller second-boundary logic.
 
 Recovery and removal of the resets are met at both corners:
 
@@ -434,15 +441,15 @@ Layout                            WC recovery  WC removal  BC recovery  BC remov
 ================================  ===========  ==========  ===========  ==========
 default ``elt_regs``              1,739.7      44.9        1,843.5      95.7
 default ``elt_phc``               1,639.1      74.0        1,810.0      99.0
-default ``elt_ref_io``            1,881.3      30.9        1,917.9      84.0
-default ``elt_servo``             1,855.6      65.7        1,906.8      99.4
+default ``elt_ref_io``            1,883.6      29.8        1,918.7      82.7
+default ``elt_servo``             1,901.1      42.1        1,927.3      92.3
 default ``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
-default ``elt_port``              1,484.2      58.9        1,609.0      25.9
+default ``elt_port``              1,474.5      58.3        1,602.1      26.9
 default ``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
-default ``elt_merger``            1,295.1      27.4        1,514.0      54.0
-minimal ``elt_tsu``               2,084.3      49.9        2,347.4      20.5
-extended ``elt_hist``             1,544.7      65.2        1,637.7      47.8
-extended ``elt_port``             1,556.9      25.1        1,644.3      23.8
+default ``elt_merger``            1,380.2      33.0        1,551.1      20.7
+minimal ``elt_tsu``               1,635.5      46.2        2,106.1      18.9
+extended ``elt_hist``             1,552.5      84.5        1,635.6      40.1
+extended ``elt_port``             1,566.0      46.7        1,645.0      21.4
 extended ``elt_regs``             1,718.4      73.0        1,841.9      102.7
 ================================  ===========  ==========  ===========  ==========
 
@@ -461,34 +468,30 @@ default ``elt_port_time_core``    596         0             0              0
 default ``elt_port``              1,030       1             0              0
 default ``elt_log_dma``           694         0             0              0
 default ``elt_merger``            1,831       0             0              0
-minimal ``elt_tsu``               2,635       6             308            1
+minimal ``elt_tsu``               2,635       6             0              1
 extended ``elt_hist``             218         0             0              0
 extended ``elt_port``             1,030       1             0              0
 extended ``elt_regs``             1,778       0             0              0
 ================================  ==========  ============  =============  =================
 
-The 308 unconstrained endpoints of the minimal build are registers of the
-merger's readers that never get a clock. The minimal build has no RX
-stream, so the clock gates of each reader's second next-time register
-(``g_next[1]``, 48 bits) and of its RX payload register (``rx_payload_q``,
-29 bits) are never enabled, and synthesis keeps the four ports' 308
-registers with their clocks tied off. They hold no timing risk, but they
-are dead area and fail the check, so the minimal build does not pass
-``make pnr`` until the readers leave them out when the build has no RX
-stream. The default and extended builds have the RX stream and none of
-these endpoints.
+The unconstrained-endpoint check found one fault in the whole layout of the
+minimal build. That build has no RX stream, so the clock gates of each
+merger reader's RX next-time and RX payload registers never opened, and
+synthesis kept the four ports' 308 such registers with an undriven clock.
+The readers now build those registers only when the build has an RX
+stream, and the count is 0.
 
 ``make gate`` on the netlists of ``make synth`` in the same run gave:
 
 =========================  =========================================  ======
 Run                        Result                                     Time
 =========================  =========================================  ======
-``gate.main``              pass, 197,412 checks, no failure           623 s
-``gate.reset``             pass, 62,002 checks, no failure            7 s
-``gate.main_minimal``      pass, 199,424 checks, no failure           407 s
-``gate.reset_minimal``     pass, 62,002 checks, no failure            8 s
-``gate.main_extended``     pass, 242,609 checks, no failure           464 s
-``gate.reset_extended``    pass, 62,002 checks, no failure            8 s
+``gate.main``              pass, 197,412 checks, no failure           490 s
+``gate.reset``             pass, 62,002 checks, no failure            6 s
+``gate.main_minimal``      pass, 199,424 checks, no failure           384 s
+``gate.reset_minimal``     pass, 62,002 checks, no failure            5 s
+``gate.main_extended``     pass, 242,991 checks, no failure           482 s
+``gate.reset_extended``    pass, 62,002 checks, no failure            7 s
 =========================  =========================================  ======
 
 The unit-by-unit layouts do not cover the top level's own five cells or
