@@ -776,3 +776,13 @@ a test that does not pass yet is listed in the README's known issues.
      - low
      - A write of zero cancels the slew job, whether it runs or waits.
      - PHC unit test
+   * - 75
+     - The minimal build, which has no RX stream, is laid out whole. The
+       clock gates of each merger reader's RX next-time and RX payload
+       registers never open, and synthesis keeps the 308 registers with an
+       undriven clock: untimed logic in the layout.
+     - low
+     - The reader builds those registers only when the build has an RX
+       stream. The layout check now counts unconstrained endpoints and fails
+       on any.
+     - ``make pnr`` (minimal ``elt_tsu``: 0 unconstrained endpoints)
