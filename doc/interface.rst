@@ -439,32 +439,32 @@ A slew adds an extra amount to the addend every cycle until a signed offset is
 consumed. The extra is ``SLEW_RATE`` ppm of the addend base (1 to 500 ppm), so
 time stays monotonic and its rate excess never exceeds 500 ppm. The extra is
 ready within 100 core cycles of the write (one more computation when a
-frequency word is being computed), and time starts to advance by it 256 core
-cycles later, at most 356 core cycles after the write. For the same reason as
-the ramp, the ports are given the extra in those 256 cycles. They lose it
-again from the first cycle that starts with floor(R / 256) at most the extra,
-where R is the remainder of the offset and both are in 2^-32 ns, or, for an
-extra of 2^24 or more, with R below 1 ns.
+frequency word is being computed). For the same reason as the ramp, the ports
+are given the extra first, and time takes exactly the ports' sequence of
+extras 256 core cycles later, so it starts to advance by a new extra at most
+356 core cycles after the write. The ports lose the extra again from the first
+cycle that starts with floor(R / 256) at most the extra, where R is the
+remainder of the offset in time and both are in 2^-32 ns, or, for an extra of
+2^24 or more, with R below 1 ns. At that end of a slew time goes on until the
+offset is consumed, the last extra in part, which takes at most 257 cycles
+after the ports lost it.
 
 Every ``SLEW_OFFSET`` write starts its slew at once, with the offset it writes
 and the rate that ``SLEW_RATE`` holds at the write, so the new extra reaches
 time within the 356 core cycles above. A write made while the extra is still
-being computed restarts the computation. A write made after the ports were
-given the old extra also ends the old slew, in the same order as it started.
-The ports lose the old extra at once, and from the write on time advances by
-it for as many cycles as the ports had it before the write (256 once time
-advances by it), or until its offset is used up. The new extra reaches the
-ports once it is computed and time 256 cycles later, so time never advances by
-both extras in one cycle. A write of zero ends the old slew the same way, or
-cancels a computation under way, and starts none.
+being computed restarts the computation. A write made while the ports have the
+old extra also ends the old slew. The ports lose that extra at once, and time,
+which follows them 256 cycles behind, takes it for as many cycles as the ports
+had it, or until its offset is used up. The new extra reaches the ports once it
+is computed, after the write, so time never advances by two extras in one
+cycle. A write of zero ends the old slew the same way, or cancels a computation
+under way, and starts none.
 
-Only one replaced slew is ended at a time. A write made while time still
-advances by a replaced slew's extra, after the ports were given the next
-slew's extra, ends that next slew before time advances by it. The ports lose
-its extra at once, and time never takes it. Because the addend is pipelined,
-a write in the last two cycles in which time advances by the replaced extra
-counts as made after them. The slew active bit of ``PHC_STATUS`` stays set
-while a replaced slew is being ended.
+Nothing limits how often ``SLEW_OFFSET`` is written. A new extra needs about 80
+cycles of computation after its write, so up to four slews can be ended within
+one 256-cycle lead, and time takes each of them for as many cycles as the ports
+had it, in the order the ports had them. The slew active bit of ``PHC_STATUS``
+stays set until time has taken the last extra of every slew.
 
 Lock
 ~~~~
