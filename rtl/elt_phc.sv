@@ -60,6 +60,10 @@ module elt_phc
   localparam int unsigned SlewExtraWidth = 31;
   localparam int unsigned SlewWidth = SlewExtraWidth + 1;
   localparam int unsigned SlewLeadWidth = 8;
+  localparam int unsigned SlewSettleCycles = 4;
+  localparam int unsigned SlewQueueDepth = 3;
+  localparam int unsigned SlewQueueIndexWidth = 2;
+  localparam int unsigned SlewQueueExtraWidth = 24;
   localparam int unsigned AdjustWidth = 38;
   localparam int unsigned OffsetSumWidth = AdjustWidth + 1;
   localparam int unsigned FracTotalWidth = FracWidth + 2;
@@ -69,6 +73,15 @@ module elt_phc
   localparam logic [SlewRateWidth-1:0] SlewRateMax = 10'd500;
   localparam logic signed [RateWidth-1:0] RateMax = {1'b0, {(RateWidth - 1) {1'b1}}};
   localparam logic signed [RateWidth-1:0] RateMin = {1'b1, {(RateWidth - 1) {1'b0}}};
+
+  // A slew extra the ports had, with the counter values of its first cycle
+  // and of the write that ended it
+  typedef struct packed {
+    logic [SlewQueueExtraWidth-1:0] extra;
+    logic                           negative;
+    logic [SlewLeadWidth-1:0]       start;
+    logic [SlewLeadWidth-1:0]       stop;
+  } slew_segment_t;
 
   // Rollover test: with at most 256 ns added per cycle, ns can only pass
   // 10^9 from the last 1024-ns block, at its offset 512.
@@ -114,18 +127,37 @@ module elt_phc
   logic        [       SlewRateWidth-1:0] slew_rate_q;
   logic                                   slew_start;
 
-  // Slew the ports are given, and slew the PHC takes
+  // Slew the ports are given
+  logic        [       SlewLeadWidth-1:0] slew_cycle_q;
+  logic        [       SlewLeadWidth-1:0] slew_cycle_next;
   logic                                   slew_wait_q;
+  logic                                   slew_settle_q;
+  logic                                   slew_hold_q;
   logic                                   slew_lead_q;
-  logic        [       SlewLeadWidth-1:0] slew_lead_count_q;
-  logic                                   slew_lead_done;
   logic                                   slew_negative_q;
-  logic                                   slew_run_q;
-  logic                                   slew_end_q;
-  logic                                   slew_end_lead;
-  logic        [       SlewLeadWidth-1:0] slew_end_count_q;
+  logic        [       SlewLeadWidth-1:0] slew_open_start_q;
+  logic                                   slew_ports_take;
+  logic                                   slew_close;
+  logic                                   slew_told;
+
+  // Segments ended in their lead, waiting for the PHC
+  logic        [      SlewQueueDepth-1:0] slew_queue_valid_q;
+  logic        [ SlewQueueIndexWidth-1:0] slew_queue_write_q;
+  logic        [ SlewQueueIndexWidth-1:0] slew_queue_read_q;
+  logic                                   slew_head_valid;
+  logic                                   slew_push;
+  logic                                   slew_head_take;
+
+  // Slew the PHC takes
+  logic                                   slew_open_take;
+  logic                                   slew_take;
+  logic                                   slew_counted_q;
+  logic                                   slew_closed_q;
+  logic                                   slew_run;
+  logic                                   slew_run_done;
+  logic                                   slew_close_run;
+  logic        [       SlewLeadWidth-1:0] slew_phc_end_q;
   logic                                   slew_last_q;
-  logic                                   slew_keep;
   logic        [      SlewExtraWidth-1:0] slew_phc_extra_q;
   logic                                   slew_phc_negative_q;
   logic                                   slew_remainder_load;
@@ -142,8 +174,6 @@ module elt_phc
   // with its sign, so the sign is only a sign extension and a carry-in.
   logic        [      SlewExtraWidth-1:0] slew_bits_q;
   logic                                   slew_sign_q;
-  logic                                   slew_hold_q;
-  logic                                   slew_told_q;
   logic                                   slew_tail;
   logic        [      SlewExtraWidth-1:0] slew_rate_bits;
   logic                                   slew_rate_sign;
@@ -215,15 +245,14 @@ module elt_phc
     end
   end
 
-  // Every write starts its slew at once. A write after the ports were given
-  // the extra also ends the slew they have, and the PHC keeps that extra for
-  // as many cycles as the ports had it ahead: 256 from the run, or the lead's
-  // cycles so far, taken at once. Only one slew is ended at a time, so a
-  // write in the next slew's lead while one is being ended drops that slew.
-  assign slew_start     = slew_load && (slew_offset != '0);
-  assign slew_lead_done = slew_lead_q && !slew_load && (&slew_lead_count_q);
-  assign slew_end_lead  = slew_load && slew_lead_q && !slew_end_q;
-  assign slew_magnitude = slew_offset[SlewOffsetWidth-1] ? -slew_offset : slew_offset;
+  // Every write starts its slew at once and ends the extra the ports have.
+  // The ports' extras form a sequence of segments, each stamped with a
+  // free-running cycle counter, and the PHC replays the sequence 256 cycles
+  // later. It starts a segment when the counter comes round to the segment's
+  // start and stops it when the counter comes round to its stop.
+  assign slew_start      = slew_load && (slew_offset != '0);
+  assign slew_magnitude  = slew_offset[SlewOffsetWidth-1] ? -slew_offset : slew_offset;
+  assign slew_cycle_next = slew_cycle_q + 1'b1;
 
   elt_phc_rate #(
     .SlewRateWidth (SlewRateWidth),
@@ -245,6 +274,164 @@ module elt_phc
     .busy       (rate_busy)
   );
 
+  // Ports' extra. The ports take a computed extra four cycles after it is
+  // ready, 85 cycles after its write at the earliest. Segments then start at
+  // least 85 cycles apart, so no more than three ended ones wait for the PHC.
+  // The extra stays in the rate unit's register while the ports have it,
+  // because only the next write starts a new computation.
+  assign slew_ports_take = slew_settle_q && !slew_load && (slew_cycle_q == slew_open_start_q);
+  assign slew_close      = slew_load && slew_hold_q;
+  assign slew_push       = slew_close && slew_lead_q && !slew_open_take;
+  assign slew_told       = slew_counted_q && !slew_lead_q && slew_tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_cycle_q  <= '0;
+      slew_wait_q   <= 1'b0;
+      slew_settle_q <= 1'b0;
+      slew_hold_q   <= 1'b0;
+      slew_lead_q   <= 1'b0;
+    end else begin
+      slew_cycle_q <= slew_cycle_next;
+      if (slew_load) begin
+        slew_wait_q   <= slew_start;
+        slew_settle_q <= 1'b0;
+        slew_hold_q   <= 1'b0;
+        slew_lead_q   <= 1'b0;
+      end else begin
+        if (slew_wait_q && slew_valid) begin
+          slew_wait_q   <= 1'b0;
+          slew_settle_q <= 1'b1;
+        end
+        if (slew_ports_take) begin
+          slew_settle_q <= 1'b0;
+          slew_hold_q   <= 1'b1;
+          slew_lead_q   <= 1'b1;
+        end else if (slew_told) begin
+          slew_hold_q <= 1'b0;
+        end
+        if (slew_open_take) begin
+          slew_lead_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Rate and sign of the ports' slew. The rate unit checks the rate in every
+  // cycle, so the rate is reset and its gate opens in reset.
+  logic slew_load_clk;
+
+  elt_clock_gate u_slew_load_gate (
+    .clk        (clk),
+    .enable     (slew_load | ~rst_n),
+    .test_enable(1'b0),
+    .gated_clk  (slew_load_clk)
+  );
+
+  always_ff @(posedge slew_load_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_rate_q <= SlewRateWidth'(1);
+    end else begin
+      slew_rate_q <= slew_rate_clamped;
+    end
+  end
+
+  always_ff @(posedge slew_load_clk) begin
+    slew_negative_q <= slew_offset[SlewOffsetWidth-1];
+  end
+
+  // Start of the ports' segment, data only
+  logic slew_open_clk;
+
+  elt_clock_gate u_slew_open_gate (
+    .clk        (clk),
+    .enable     (slew_wait_q & slew_valid & ~slew_load),
+    .test_enable(1'b0),
+    .gated_clk  (slew_open_clk)
+  );
+
+  always_ff @(posedge slew_open_clk) begin
+    slew_open_start_q <= slew_cycle_q + SlewLeadWidth'(SlewSettleCycles);
+  end
+
+  // Segments ended in their lead, entries data only
+  slew_segment_t [SlewQueueDepth-1:0] slew_queue;
+  slew_segment_t                      slew_head;
+
+  for (genvar i = 0; i < SlewQueueDepth; i++) begin : g_slew_queue
+    logic          entry_clk;
+    slew_segment_t entry_q;
+
+    elt_clock_gate u_entry_gate (
+      .clk        (clk),
+      .enable     (slew_push && (slew_queue_write_q == SlewQueueIndexWidth'(i))),
+      .test_enable(1'b0),
+      .gated_clk  (entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q.extra    <= slew_extra[SlewQueueExtraWidth-1:0];
+      entry_q.negative <= slew_negative_q;
+      entry_q.start    <= slew_open_start_q;
+      entry_q.stop     <= slew_cycle_q;
+    end
+
+    assign slew_queue[i] = entry_q;
+  end
+
+  always_comb begin
+    slew_head       = slew_queue[0];
+    slew_head_valid = slew_queue_valid_q[0];
+    for (int unsigned i = 1; i < SlewQueueDepth; i++) begin
+      if (slew_queue_read_q == SlewQueueIndexWidth'(i)) begin
+        slew_head       = slew_queue[i];
+        slew_head_valid = slew_queue_valid_q[i];
+      end
+    end
+  end
+
+  assign slew_head_take = slew_head_valid && (slew_head.start == slew_cycle_next);
+
+  function automatic logic [SlewQueueIndexWidth-1:0] queue_next(
+      input logic [SlewQueueIndexWidth-1:0] index);
+    return (index == SlewQueueIndexWidth'(SlewQueueDepth - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_queue_valid_q <= '0;
+      slew_queue_write_q <= '0;
+      slew_queue_read_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < SlewQueueDepth; i++) begin
+        if (slew_head_take && slew_queue_read_q == SlewQueueIndexWidth'(i)) begin
+          slew_queue_valid_q[i] <= 1'b0;
+        end
+        if (slew_push && slew_queue_write_q == SlewQueueIndexWidth'(i)) begin
+          slew_queue_valid_q[i] <= 1'b1;
+        end
+      end
+      if (slew_head_take) begin
+        slew_queue_read_q <= queue_next(slew_queue_read_q);
+      end
+      if (slew_push) begin
+        slew_queue_write_q <= queue_next(slew_queue_write_q);
+      end
+    end
+  end
+
+  // PHC's segment. The PHC acts a cycle ahead of the stamps, because a taken
+  // extra reaches the addend pipeline a cycle later. A segment still open at
+  // the end of its lead is taken counted: it runs against the remainder of
+  // the offset until a write stops it or the offset is used up. A segment
+  // stopped in its lead is taken closed and needs no remainder, because 255
+  // extras below 2^24 stay under the least offset of 1 ns.
+  assign slew_open_take = slew_lead_q && (slew_open_start_q == slew_cycle_next);
+  assign slew_take = slew_head_take || slew_open_take;
+  assign slew_run = slew_counted_q || slew_closed_q;
+  assign slew_run_done = slew_last_q || (slew_closed_q && (slew_phc_end_q == slew_cycle_next));
+  assign slew_close_run = slew_close && !slew_push;
+
   // Slew consumption. The extra only reaches the fraction. Its borrow is
   // registered and taken from the whole ns a cycle later, so the remainder
   // is whole - borrow : frac. Rippling the borrow through the whole ns in the
@@ -253,7 +440,7 @@ module elt_phc
   // extra exactly when the remainder before it is at most two.
   assign slew_frac_after = {1'b0, slew_frac_q} - (FracWidth + 1)'(slew_phc_extra_q);
   assign slew_whole_zero = slew_whole_q == SlewOffsetWidth'(slew_borrow_q);
-  assign slew_last_next  = slew_whole_zero && (slew_frac_q <= {slew_phc_extra_q, 1'b0});
+  assign slew_last_next = slew_whole_zero && (slew_frac_q <= {slew_phc_extra_q, 1'b0});
   assign slew_amount = slew_last_q ? SlewExtraWidth'(slew_frac_q) : slew_phc_extra_q;
 
   // The ports lose the extra once floor(R / 256) is at most the extra, R
@@ -263,116 +450,76 @@ module elt_phc
   assign slew_tail = slew_whole_zero && ((slew_phc_extra_q >> (FracWidth - SlewLeadWidth)) != '0
       || slew_frac_q[FracWidth-1:SlewLeadWidth] <= slew_phc_extra_q[FracWidth-SlewLeadWidth-1:0]);
 
-  // A running slew goes on, and one being ended until its count runs out
-  assign slew_keep = slew_run_q || (slew_end_q && !(&slew_end_count_q));
-
   // The register holds the offset until the next write, so the remainder
-  // takes it in any cycle after which the PHC is free while the ports' slew
-  // is still ahead of it. That includes an ending's last cycle, because a
-  // write in the next cycle can end the ports' slew from its lead.
-  assign slew_remainder_load = (slew_wait_q || slew_lead_q) && !slew_load &&
-                               !(slew_keep && !slew_last_q);
+  // takes it in any cycle in which the ports' segment is still ahead of the
+  // PHC and no counted segment uses the remainder
+  assign slew_remainder_load = (slew_wait_q || slew_settle_q || slew_lead_q) && !slew_load &&
+                               !(slew_counted_q && !slew_last_q);
 
+  // The offset is at least 1 ns and the extra below 1 ns, so the first extra
+  // of a counted segment is never the last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slew_rate_q     <= SlewRateWidth'(1);
-      slew_wait_q     <= 1'b0;
-      slew_lead_q     <= 1'b0;
-      slew_negative_q <= 1'b0;
-      slew_run_q      <= 1'b0;
-      slew_end_q      <= 1'b0;
-      slew_last_q     <= 1'b0;
-      slew_bits_q     <= '0;
-      slew_sign_q     <= 1'b0;
-      slew_hold_q     <= 1'b0;
-      slew_told_q     <= 1'b0;
+      slew_counted_q <= 1'b0;
+      slew_closed_q  <= 1'b0;
+      slew_last_q    <= 1'b0;
+      slew_bits_q    <= '0;
+      slew_sign_q    <= 1'b0;
     end else begin
       slew_bits_q <= '0;
       slew_sign_q <= 1'b0;
-      slew_hold_q <= 1'b0;
-      slew_told_q <= 1'b0;
-
-      // Ports' slew: computed, then led
-      if (slew_load) begin
-        slew_rate_q     <= slew_rate_clamped;
-        slew_negative_q <= slew_offset[SlewOffsetWidth-1];
-        slew_wait_q     <= slew_start;
-        slew_lead_q     <= 1'b0;
-      end else if (slew_wait_q && slew_valid) begin
-        slew_wait_q <= 1'b0;
-        slew_lead_q <= 1'b1;
-      end else if (slew_lead_q) begin
-        // The ports are given the extra 256 cycles before the PHC takes it,
-        // because a port adopts a new trim one to two markers later
-        slew_hold_q <= 1'b1;
-        if (&slew_lead_count_q) begin
-          slew_lead_q <= 1'b0;
-        end
-      end
-
-      // PHC's slew. The offset is at least 1 ns and the extra below 1 ns, so
-      // the first extra of a run or of an ending in the lead is never the last.
-      if (slew_lead_done) begin
-        slew_run_q  <= 1'b1;
-        slew_last_q <= 1'b0;
-      end else if (slew_end_lead) begin
-        slew_end_q  <= 1'b1;
-        slew_last_q <= 1'b0;
-      end else if (slew_keep) begin
+      if (slew_run) begin
         slew_bits_q <= slew_amount ^ {SlewExtraWidth{slew_phc_negative_q}};
         slew_sign_q <= slew_phc_negative_q;
-        slew_told_q <= slew_tail || slew_end_q || slew_load;
-        slew_last_q <= slew_last_next;
-        if (slew_last_q) begin
-          slew_run_q <= 1'b0;
-          slew_end_q <= 1'b0;
-        end else if (slew_load && slew_run_q) begin
-          slew_run_q <= 1'b0;
-          slew_end_q <= 1'b1;
+        slew_last_q <= slew_counted_q && slew_last_next;
+        if (slew_run_done) begin
+          slew_counted_q <= 1'b0;
+          slew_closed_q  <= 1'b0;
+          slew_last_q    <= 1'b0;
+        end else if (slew_close_run) begin
+          slew_closed_q <= 1'b1;
         end
-      end else begin
-        slew_end_q <= 1'b0;
+      end
+      if (slew_take) begin
+        slew_counted_q <= slew_open_take && !slew_load;
+        slew_closed_q  <= slew_head_take || slew_load;
+        slew_last_q    <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slew_lead_count_q <= '0;
-    end else if (slew_lead_q) begin
-      slew_lead_count_q <= slew_lead_count_q + 1'b1;
-    end else begin
-      slew_lead_count_q <= '0;
-    end
-  end
-
-  // Ending count: 256 extras from the run, the lead's count from the lead
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slew_end_count_q <= '0;
-    end else if (slew_end_lead) begin
-      slew_end_count_q <= ~slew_lead_count_q;
-    end else if (slew_end_q) begin
-      slew_end_count_q <= slew_end_count_q + 1'b1;
-    end else begin
-      slew_end_count_q <= '0;
-    end
-  end
-
-  // PHC's extra and sign, data only. The new slew's computation overwrites
-  // the rate unit's extra while the PHC still ends the old one.
+  // PHC's extra and sign, data only
   logic slew_phc_clk;
 
   elt_clock_gate u_slew_phc_gate (
     .clk        (clk),
-    .enable     (slew_lead_q & ~slew_end_q),
+    .enable     (slew_take),
     .test_enable(1'b0),
     .gated_clk  (slew_phc_clk)
   );
 
   always_ff @(posedge slew_phc_clk) begin
-    slew_phc_extra_q    <= slew_extra;
-    slew_phc_negative_q <= slew_negative_q;
+    if (slew_head_take) begin
+      slew_phc_extra_q    <= SlewExtraWidth'(slew_head.extra);
+      slew_phc_negative_q <= slew_head.negative;
+    end else begin
+      slew_phc_extra_q    <= slew_extra;
+      slew_phc_negative_q <= slew_negative_q;
+    end
+  end
+
+  // PHC's stop stamp, data only
+  logic slew_stop_clk;
+
+  elt_clock_gate u_slew_stop_gate (
+    .clk        (clk),
+    .enable     (slew_head_take | slew_close_run),
+    .test_enable(1'b0),
+    .gated_clk  (slew_stop_clk)
+  );
+
+  always_ff @(posedge slew_stop_clk) begin
+    slew_phc_end_q <= slew_head_take ? slew_head.stop : slew_cycle_q;
   end
 
   // Slew remainder, data only
@@ -380,7 +527,7 @@ module elt_phc
 
   elt_clock_gate u_slew_left_gate (
     .clk        (clk),
-    .enable     (slew_remainder_load | slew_keep),
+    .enable     (slew_remainder_load | slew_counted_q),
     .test_enable(1'b0),
     .gated_clk  (slew_left_clk)
   );
@@ -401,7 +548,8 @@ module elt_phc
     end
   end
 
-  assign slew_active = slew_wait_q || slew_lead_q || slew_run_q || slew_end_q;
+  assign slew_active = slew_wait_q || slew_settle_q || slew_lead_q || (|slew_queue_valid_q) ||
+                       slew_run;
 
   // Addend and rate offset, one stage after the slew extra. The addend sum
   // is carry-selected at bit SplitLow, because a 40-bit ripple add does not
@@ -452,11 +600,10 @@ module elt_phc
   endfunction
 
   assign offset_wide = OffsetSumWidth'(freq_offset);
-  // During the lead the ports take the extra straight from its register,
-  // which keeps a gate out of the addend's carry path
-  assign slew_rate_bits = slew_hold_q ? slew_extra ^ {SlewExtraWidth{slew_negative_q}}
-                                      : slew_bits_q & {SlewExtraWidth{!slew_told_q}};
-  assign slew_rate_sign = slew_hold_q ? slew_negative_q : slew_sign_q && !slew_told_q;
+  // The ports take their extra straight from the rate unit's register
+  assign slew_rate_bits = (slew_extra ^ {SlewExtraWidth{slew_negative_q}})
+                        & {SlewExtraWidth{slew_hold_q}};
+  assign slew_rate_sign = slew_negative_q && slew_hold_q;
   assign slew_rate_wide = {{(OffsetSumWidth - SlewExtraWidth) {slew_rate_sign}}, slew_rate_bits};
   assign offset_sum = add_lookahead(offset_wide, slew_rate_wide, slew_rate_sign);
 
@@ -714,16 +861,84 @@ module elt_phc
   assert property (@(posedge clk) disable iff (!rst_n)
     ((slew_q < 0 ? -64'(slew_q) : 64'(slew_q)) * 64'(2000)) <= 64'(addend_base));
 
-  // A slew being ended is kept from the ports, and only one slew reaches
-  // the PHC at a time
-  a_slew_end_told :
-  assert property (@(posedge clk) disable iff (!rst_n) slew_end_q && slew_keep |=> slew_told_q);
+  // Slew history. Time's extra of each cycle is the extra the ports had 256
+  // cycles before, except for the last part of an offset used up.
+  localparam int unsigned SlewHistoryDepth = 2 ** SlewLeadWidth;
 
-  a_slew_one_phc :
-  assert property (@(posedge clk) disable iff (!rst_n) !(slew_run_q && slew_end_q));
+  logic signed [      SlewWidth-1:0] ports_extra;
+  logic signed [      SlewWidth-1:0] time_extra;
+  logic signed [      SlewWidth-1:0] ports_history    [SlewHistoryDepth];
+  logic signed [      SlewWidth-1:0] ports_lagged;
+  logic        [    SlewLeadWidth:0] history_cycles_q;
+  logic                              slew_partial_q;
+  logic        [SlewOffsetWidth-1:0] ports_offset_q;
+  logic        [  SlewLeadWidth-1:0] segment_length;
 
-  a_slew_lead_free :
-  assert property (@(posedge clk) disable iff (!rst_n) slew_lead_done |-> !slew_end_q);
+  assign ports_extra = $signed({slew_rate_sign, slew_rate_bits}) + SlewWidth'(slew_rate_sign);
+  assign time_extra = $signed({slew_sign_q, slew_bits_q}) + SlewWidth'(slew_sign_q);
+  assign ports_lagged = ports_history[slew_cycle_q];
+  assign segment_length = slew_cycle_q - slew_open_start_q;
+
+  always_ff @(posedge clk) begin
+    ports_history[slew_cycle_q] <= ports_extra;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_cycles_q <= '0;
+      slew_partial_q   <= 1'b0;
+      ports_offset_q   <= '0;
+    end else begin
+      if (!history_cycles_q[SlewLeadWidth]) begin
+        history_cycles_q <= history_cycles_q + 1'b1;
+      end
+      slew_partial_q <= slew_run && slew_last_q;
+      if (slew_load) begin
+        ports_offset_q <= slew_magnitude;
+      end
+    end
+  end
+
+  a_slew_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    history_cycles_q[SlewLeadWidth] && !slew_partial_q |-> time_extra == ports_lagged);
+
+  // The offset is never used up while the ports still have the extra
+  a_slew_used_up_told :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slew_run && slew_last_q |-> !(slew_hold_q && !slew_lead_q));
+
+  // One extra at a time, segments in the order the ports had them
+  a_slew_one_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_take |-> !slew_run || slew_run_done);
+
+  a_slew_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n) slew_open_take |-> slew_queue_valid_q == '0);
+
+  a_slew_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slew_push && slew_queue_valid_q[slew_queue_write_q] |->
+        slew_head_take && slew_queue_read_q == slew_queue_write_q);
+
+  // A queued segment ends inside its lead, fits the queue's extra width and
+  // never needs the remainder
+  a_slew_queue_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slew_push |-> segment_length >= 1 && segment_length <= SlewLeadWidth'(254));
+
+  a_slew_queue_extra :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slew_push |-> (slew_extra >> SlewQueueExtraWidth) == '0);
+
+  a_slew_queue_no_remainder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slew_push |-> 64'(slew_extra) * 64'(segment_length) < {ports_offset_q, 32'd0});
+
+  // A counted segment starts from the whole offset
+  a_slew_remainder_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slew_open_take && !slew_load |->
+        slew_whole_q == slew_magnitude && slew_frac_q == '0 && !slew_borrow_q);
 
   a_step_swap_once :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> step_pending ##1 !swap);
