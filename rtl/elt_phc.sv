@@ -857,9 +857,12 @@ module elt_phc
       {1'b0, freq_q}
   ) + (AddendWidth + 1)'(slew_q));
 
+  // A new extra is at most 500 ppm of the base it was computed from. A base
+  // load aborts the job, so that is the base of the cycle before the result.
+  // Time only takes extras the ports had, so the bound holds for time too.
   a_slew_ceiling :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((slew_q < 0 ? -64'(slew_q) : 64'(slew_q)) * 64'(2000)) <= 64'(addend_base));
+    slew_valid |-> 64'(slew_extra) * 64'(2000) <= 64'($past(addend_base)));
 
   // Slew history. Time's extra of each cycle is the extra the ports had 256
   // cycles before, except for the last part of an offset used up.
