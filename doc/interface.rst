@@ -436,18 +436,19 @@ applied it. Ports that are not included are not waited for, so a port whose
 clock stops during a step cannot hold it pending.
 
 A slew adds an extra amount to the addend every cycle until a signed offset is
-consumed. The extra is ``SLEW_RATE`` ppm of the addend base (1 to 500 ppm), so
-time stays monotonic and its rate excess never exceeds 500 ppm. The extra is
+consumed. The extra is ``SLEW_RATE`` ppm (1 to 500 ppm) of the addend base at
+its computation, and a later write of the base leaves it as it is. Time stays
+monotonic, and its rate excess never exceeds 500 ppm of that base. The extra is
 ready within 100 core cycles of the write (one more computation when a
 frequency word is being computed). For the same reason as the ramp, the ports
-are given the extra first, and time takes exactly the ports' sequence of
-extras 256 core cycles later, so it starts to advance by a new extra at most
-356 core cycles after the write. The ports lose the extra again from the first
-cycle that starts with floor(R / 256) at most the extra, where R is the
-remainder of the offset in time and both are in 2^-32 ns, or, for an extra of
-2^24 or more, with R below 1 ns. At that end of a slew time goes on until the
-offset is consumed, the last extra in part, which takes at most 257 cycles
-after the ports lost it.
+are given the extra first, and time takes exactly the ports' sequence of extras
+256 core cycles later, so it starts to advance by a new extra at most 356 core
+cycles after the write. The ports lose the extra again from the first cycle
+that starts with floor(R / 256) at most the extra, where R is the remainder of
+the offset in time and both are in 2^-32 ns, or, for an extra of 2^24 or more,
+with R below 1 ns. At that end of a slew time goes on until the offset is
+consumed, the last extra in part, which takes at most 257 cycles after the
+ports lost it.
 
 Every ``SLEW_OFFSET`` write starts its slew at once, with the offset it writes
 and the rate that ``SLEW_RATE`` holds at the write, so the new extra reaches
@@ -460,11 +461,11 @@ is computed, after the write, so time never advances by two extras in one
 cycle. A write of zero ends the old slew the same way, or cancels a computation
 under way, and starts none.
 
-Nothing limits how often ``SLEW_OFFSET`` is written. A new extra needs about 80
-cycles of computation after its write, so up to four slews can be ended within
-one 256-cycle lead, and time takes each of them for as many cycles as the ports
-had it, in the order the ports had them. The slew active bit of ``PHC_STATUS``
-stays set until time has taken the last extra of every slew.
+Nothing limits how often ``SLEW_OFFSET`` is written. A new extra reaches the
+ports no earlier than 85 cycles after its write, so up to three slews can be
+ended within one 256-cycle lead, and time takes each of them for as many cycles
+as the ports had it, in the order the ports had them. The slew active bit of
+``PHC_STATUS`` stays set until time has taken the last extra of every slew.
 
 Lock
 ~~~~
