@@ -25,6 +25,7 @@ module tb_phc;
   // and in which slew_active may still trail the model
   localparam int unsigned ReplaceTail = 4;
   localparam int unsigned ActiveLatency = 4;
+  localparam int unsigned HistoryDepth = 512;
 
   // Frequency ramp: the low 21 bits of the word come at once, the bits above
   // move by one every 79 cycles, and while steps remain the rate offset leads
@@ -48,14 +49,27 @@ module tb_phc;
   typedef enum int {
     SlewIdle,
     SlewWait,
-    SlewRun
+    SlewGiven
   } slew_state_e;
 
-  typedef enum int {
-    HandoverNone,
-    HandoverArmed,
-    HandoverOpen
-  } handover_e;
+  // One slew's extra as the ports had it, and what time has taken of it
+  typedef struct {
+    wide_t           value;
+    wide_t           left;
+    wide_t           total;
+    wide_t           sum;
+    wide_t           base;
+    int              had;
+    int              lingered;
+    int              taken;
+    bit              ended;
+    bit              natural;
+    bit              replacing;
+    longint unsigned write_cycle;
+    longint unsigned given_cycle;
+    longint unsigned end_cycle;
+    longint unsigned deadline;
+  } segment_t;
 
   // DUT signals
   logic                            clk;
@@ -155,6 +169,12 @@ module tb_phc;
     end
   endtask
 
+  // A summary failure, shown however many came before
+  task automatic fail_summary(input string what);
+    failed++;
+    $display("ERROR: cycle %0d: %s", cycle, what);
+  endtask
+
   function automatic wide_t linear(elt_time_t value);
     return ((wide_t'(value.sec) * NsPerSecWide) + wide_t'(value.ns)) * FracScale + wide_t'(value.frac);
   endfunction
@@ -207,75 +227,63 @@ module tb_phc;
   longint unsigned                   m_ramp_end_cycle;
   bit                                m_ramp_ended;
 
-  // Slew
+  // Latest write, while its extra is computed
   slew_state_e                       m_slew;
   int                                m_slew_sign;
-  wide_t                             m_slew_left;
+  wide_t                             m_slew_offset;
   wide_t                             m_slew_total;
-  wide_t                             m_slew_sum;
-  wide_t                             m_slew_step;
   wide_t                             m_slew_rate;
   longint unsigned                   m_slew_cycle;
   longint unsigned                   m_slew_deadline;
   bit                                m_slew_in_ramp;
-  longint unsigned                   m_cancel_cycle;
   bit                                m_slew_late;
-  int                                m_announce_count;
-  wide_t                             m_announce;
-  longint unsigned                   m_announce_cycle;
   bit                                m_slew_idle;
-  int                                m_idle_slew_start;
-  longint unsigned                   m_start_delay;
   bit                                m_slew_replacing;
-
-  longint unsigned                   m_run_cycle;
+  int                                m_idle_slew_start;
+  int                                m_idle_ready;
+  longint unsigned                   m_cancel_cycle;
   longint unsigned                   m_write_cycle;
+  longint unsigned                   m_start_delay;
 
-  // Replaced slew, ended while the next one starts
-  bit                                m_stop;
-  bit                                m_stop_from_lead;
-  int                                m_stop_untold;
-  int                                m_stop_delay;
-  int                                m_stop_told;
-  int                                m_stop_linger;
-  longint unsigned                   m_stop_end_cycle;
-  longint unsigned                   m_stop_cycle;
-  longint unsigned                   m_active_grace;
-  int                                active_graced;
-  int                                m_last_told;
-  bit                                m_last_used_up;
-  int                                m_tail_sign;
-  wide_t                             m_tail_left;
-  wide_t                             m_tail_step;
-  int                                m_tail_had;
-  int                                m_tail_linger;
-  wide_t                             m_tail_value;
+  // Extras the ports had, oldest first, until time has taken them. Only the
+  // last can still be with the ports.
+  segment_t                          m_segments[$];
+  // Cycles in which the ports may still show the extra a write ended
+  int                                m_linger;
 
   // Slew whose computation a write restarted, in case its extra reached the
   // ports in the cycle of the write
   int                                m_restart_window;
   int                                m_restart_sign;
   wide_t                             m_restart_rate;
-  wide_t                             m_restart_left;
+  wide_t                             m_restart_offset;
+  wide_t                             m_restart_total;
+  longint unsigned                   m_restart_cycle;
+  longint unsigned                   m_restart_deadline;
+  bit                                m_restart_replacing;
   int                                slew_collisions;
 
-  // Next slew's extra, dropped from the ports by a nested write
-  int                                m_drop_linger;
-  wide_t                             m_drop_value;
-  int                                m_drop_seen;
+  // Last slew that time finished
+  int                                m_last_had;
+  int                                m_last_taken;
+  int                                m_last_lingered;
+  bit                                m_last_used_up;
+  bit                                m_last_natural;
 
-  // A write in the last cycles of a replaced slew may instead be taken after
-  // it, which ends the next slew from its lead. Time shows which.
-  handover_e                         m_handover;
-  wide_t                             m_handover_value;
-  wide_t                             m_handover_left;
-  int                                m_handover_sign;
-  int                                m_handover_had;
-  bit                                m_drop_to_tail;
-  int                                handovers_ended;
-  int                                handovers_dropped;
+  // Time against the ports' extras, from the unit's outputs alone
+  wide_t                             port_history     [HistoryDepth];
+  wide_t                             prev_observed_next;
+  bit                                direct_ready;
+  longint unsigned                   direct_start;
+  wide_t                             ports_sum;
+  wide_t                             time_sum;
+  longint unsigned                   direct_extras;
+  int                                direct_partials;
+  int                                direct_missed;
+  wide_t                             direct_missed_sum;
+  longint unsigned                   last_time_extra;
 
-  // Slew status and replacement counts
+  // Slew status and counts
   bit                                m_slew_busy;
   longint unsigned                   m_busy_cycle;
   bit                                m_active_track;
@@ -283,15 +291,23 @@ module tb_phc;
   int                                worst_active_rise;
   int                                worst_active_fall;
   int                                worst_active_early;
+  int                                active_quiet;
+  int                                worst_active_quiet;
   int                                worst_linger;
   int                                stops_from_run;
   int                                stops_from_lead;
   int                                stops_in_tail;
   int                                stops_by_zero;
-  int                                slew_drops;
+  int                                natural_ends;
   int                                slew_restarts;
   int                                slew_writes;
   longint unsigned                   worst_replace_start;
+  longint unsigned                   worst_start;
+  longint unsigned                   worst_start_relaxed;
+  wide_t                             slew_base_max;
+  longint unsigned                   m_end_cycles     [$];
+  int                                most_ended_in_lead;
+  int                                longest_chain;
 
   // Step
   bit                                m_pending;
@@ -425,84 +441,164 @@ module tb_phc;
     m_slew_gap     = 0;
   endtask
 
-  // The ports lose a running slew's extra once 256 extras or fewer remain
+  // The ports lose a slew's extra once 256 extras or fewer remain in time
   function automatic bit slew_told(input wide_t left, input wide_t step);
     return left < FracScale && ((step >>> 24) != 0 || (left >>> 8) <= step);
   endfunction
 
-  // Extras still to come when nothing but the last slew or replaced slew
-  // remains, otherwise a large number
-  function automatic int slew_extras_left();
-    if (m_handover == HandoverOpen) begin
-      return 0;
+  function automatic wide_t wrap_offset(input wide_t value);
+    if (value >= WrapSpan / 2) begin
+      return value - WrapSpan;
+    end else if (value <= -WrapSpan / 2) begin
+      return value + WrapSpan;
     end
-    if (m_slew == SlewWait || (m_stop && m_slew == SlewRun)) begin
+    return value;
+  endfunction
+
+  // Extras time will take of a slew: as many as the ports had, or up to its
+  // offset after the end rule took the extra from the ports
+  function automatic int segment_extras(input segment_t segment);
+    wide_t step;
+    wide_t count;
+    step  = abs_wide(segment.value);
+    count = (abs_wide(segment.total) + step - 1) / step;
+    if (!segment.natural && count > segment.had) begin
+      count = segment.had;
+    end
+    return int'(count);
+  endfunction
+
+  // Extras time takes after this cycle until it has taken the last of every
+  // slew, or a large number while an extra is computed or with the ports
+  function automatic longint slew_cycles_left();
+    segment_t last;
+    if (m_slew != SlewIdle) begin
       return 1 << 30;
     end
-    if (m_stop) begin
-      if (m_stop_delay > 0 || m_tail_linger > 0 || m_stop_untold > 0) begin
-        return 1 << 30;
-      end
-      return slew_tail_left();
+    if (m_segments.size() == 0) begin
+      return 0;
     end
-    if (m_slew == SlewRun) begin
-      return int'((m_slew_left + m_slew_step - 1) / m_slew_step);
+    last = m_segments[m_segments.size()-1];
+    return longint'(last.given_cycle + SlewLeadCycles) + segment_extras(last) - 1 -
+        longint'(cycle);
+  endfunction
+
+  // Extras time takes after this cycle until it has finished the oldest slew
+  function automatic int head_cycles_left();
+    segment_t head;
+    head = m_segments[0];
+    return int'(longint'(head.given_cycle + SlewLeadCycles) + segment_extras(head) - 1 -
+                longint'(cycle));
+  endfunction
+
+  function automatic segment_t new_segment(input wide_t value, input wide_t offset,
+                                           input wide_t total, input longint unsigned written,
+                                           input longint unsigned deadline, input bit replacing);
+    segment_t segment;
+    segment.value       = value;
+    segment.left        = offset;
+    segment.total       = total;
+    segment.sum         = 0;
+    segment.base        = m_base;
+    segment.had         = 1;
+    segment.lingered    = 0;
+    segment.taken       = 0;
+    segment.ended       = 1'b0;
+    segment.natural     = 1'b0;
+    segment.replacing   = replacing;
+    segment.write_cycle = written;
+    segment.given_cycle = cycle;
+    segment.end_cycle   = 0;
+    segment.deadline    = deadline;
+    if (m_base > slew_base_max) begin
+      slew_base_max = m_base;
     end
-    return 1 << 30;
+    return segment;
   endfunction
 
-  // Extras a replaced slew still has for time
-  function automatic int slew_tail_left();
-    wide_t used;
-    wide_t counted;
-    used    = (m_tail_left + m_tail_step - 1) / m_tail_step;
-    counted = (m_stop_from_lead ? m_tail_had : int'(SlewLeadCycles)) - m_stop_told;
-    return int'((used < counted) ? used : counted);
+  // A write takes the extra from the ports, and time takes it as many times
+  // as they had it
+  function automatic void end_given();
+    segment_t given;
+    given           = m_segments[m_segments.size()-1];
+    given.ended     = 1'b1;
+    given.end_cycle = cycle;
+    m_segments[m_segments.size()-1] = given;
+    m_linger = ReplaceTail;
+    m_end_cycles.push_back(cycle);
   endfunction
 
-  // Slew extra for one cycle, from the model schedule
-  function automatic wide_t slew_expected(input wide_t left, input wide_t step, input int sign);
-    return wide_t'(sign) * ((left < step) ? left : step);
+  function automatic bit partial_of(input wide_t part, input wide_t whole);
+    return part != 0 && (part < 0) == (whole < 0) && abs_wide(part) < abs_wide(whole);
   endfunction
 
-  // A slew ended from its lead: time takes its extra value as many times as
-  // the ports had it
-  function automatic void stop_from_lead(input wide_t left, input int sign, input wide_t value,
-                                         input int had, input int stop_linger,
-                                         input int tail_linger);
-    m_stop           = 1'b1;
-    m_stop_cycle     = cycle;
-    m_stop_from_lead = 1'b1;
-    m_stop_untold    = 0;
-    m_stop_delay     = ReplaceTail;
-    m_stop_told      = 0;
-    m_stop_linger    = stop_linger;
-    m_tail_left      = left;
-    m_tail_step      = abs_wide(value);
-    m_tail_sign      = sign;
-    m_tail_had       = had;
-    m_tail_value     = value;
-    m_tail_linger    = tail_linger;
+  // Port extra read the given number of cycles ago, zero before the first read
+  function automatic wide_t port_extra_back(input int unsigned back);
+    if (cycle < direct_start + back) begin
+      return 0;
+    end
+    return port_history[(cycle-back)%HistoryDepth];
   endfunction
+
+  // Time's slew part must be the ports' extra of 256 reads before. The bench
+  // reads rate_offset a cycle late, so time_next shows each extra 257 cycles
+  // after rate_offset does, the lead and one fixed cycle of pipeline. A
+  // slew's last extra may be taken in part, in the ports' last cycle with it
+  // or, below 256, in the cycle after.
+  task automatic check_direct(input wide_t time_part, input wide_t port_part);
+    wide_t lead;
+    wide_t following;
+    wide_t previous;
+    port_history[cycle%HistoryDepth] = port_part;
+    ports_sum = ports_sum + port_part;
+    time_sum  = time_sum + time_part;
+    lead      = port_extra_back(SlewLeadCycles);
+    following = port_extra_back(SlewLeadCycles - 1);
+    previous  = port_extra_back(SlewLeadCycles + 1);
+    if (time_part != 0) begin
+      last_time_extra = cycle;
+      direct_extras++;
+    end
+    if (time_part == lead) begin
+      passed++;
+    end else if (lead != 0 && following == 0 && partial_of(time_part, lead)) begin
+      direct_partials++;
+      passed++;
+    end else if (lead == 0 && previous != 0 && partial_of(time_part, previous) &&
+                 abs_wide(time_part) < 256) begin
+      direct_partials++;
+      passed++;
+    end else if (time_part == 0) begin
+      direct_missed++;
+      direct_missed_sum = direct_missed_sum + lead;
+      check(1'b0, $sformatf(
+            "time took no slew extra, but the ports had %0d at cycle %0d: a slew was dropped", lead,
+            cycle - SlewLeadCycles));
+    end else begin
+      check(1'b0, $sformatf("time took slew extra %0d, the ports had %0d at cycle %0d", time_part,
+                            lead, cycle - SlewLeadCycles));
+    end
+  endtask
 
   // One cycle of model update and checks, called just after the falling edge
   task automatic monitor();
     wide_t observed_next;
     wide_t observed_now;
-    wide_t advance;
+    wide_t time_part;
+    wide_t port_part;
     wide_t extra;
     wide_t unstepped;
     wide_t expected_next;
     wide_t expected_rate;
-    bit told;
+    wide_t exact_floor;
+    wide_t ahead;
     longint unsigned busy_limit;
     wide_t old_sec;
     wide_t new_sec;
     bit    hit;
-    bit    near_step;
-    bit    stop_extra;
-    bit    lingering;
     bit    slew_busy;
+    segment_t given;
+    segment_t head;
 
     observed_next = linear(time_next);
     observed_now  = linear(time_now);
@@ -511,240 +607,105 @@ module tb_phc;
 
     if (model_live) begin
 
-      // Slew part, from the model schedule
-      advance = observed_next - m_next - wide_t'(applied_addend);
-      if (advance >= WrapSpan / 2) begin
-        advance = advance - WrapSpan;
-      end else if (advance <= -WrapSpan / 2) begin
-        advance = advance + WrapSpan;
+      // Ports' extra from rate_offset and time's slew part from time_next,
+      // with a step taken out in the cycle it applies
+      port_part = wide_t'(prev_rate_offset) - wide_t'(applied_addend) + applied_base - lead_applied;
+      time_part = wrap_offset(observed_next - prev_observed_next - wide_t'(applied_addend));
+      if (m_armed && abs_wide(wrap_offset(time_part - m_step)) < abs_wide(time_part)) begin
+        time_part = wrap_offset(time_part - m_step);
       end
-      near_step = m_armed && (m_next + wide_t'(applied_addend) >= m_target - FracScale * 512);
-      if (near_step) begin
-        // Near a step, take the slew part from the model alone
-        advance = 0;
-      end
-      extra = 0;
-      told  = 1'b0;
-      lingering = m_stop_untold > 0 || m_tail_linger > 0 || m_drop_linger > 0 ||
-          m_restart_window > 0;
-
-      // A replaced slew keeps its extra after the ports lost it, for as many
-      // extras as they had it ahead
-      if (m_stop && m_stop_delay > 0) begin
-        // From the lead, the first extra still has the addend pipeline to pass
-        if (advance == 0 && !near_step) begin
-          m_stop_delay--;
-          if (m_stop_delay == 0 && m_handover == HandoverOpen) begin
-            // Time never took the next slew's extra, so the write dropped it
-            m_stop           = 1'b0;
-            m_stop_end_cycle = cycle;
-            m_handover       = HandoverNone;
-            m_drop_to_tail   = 1'b0;
-            handovers_dropped++;
-          end
-        end else begin
-          m_stop_delay = 0;
-          if (m_handover == HandoverOpen) begin
-            m_handover = HandoverNone;
-            handovers_ended++;
-          end
-        end
-      end
-      stop_extra = m_stop && m_stop_delay == 0;
-      if (stop_extra) begin
-        extra = slew_expected(m_tail_left, m_tail_step, m_tail_sign);
-        if (!near_step) begin
-          check(advance == extra, $sformatf("slew extra %0d after replacement, expected %0d",
-                                            advance, extra));
-        end
-        m_tail_left = m_tail_left - abs_wide(extra);
-        told = 1'b1;
-      end
-      unique case (m_slew)
-        SlewIdle: begin
-        end
-        SlewWait: begin
-          if (m_announce != 0 && cycle - m_announce_cycle == SlewLeadCycles) begin
-            // Time takes the extra exactly 256 cycles after the ports, and
-            // never together with a replaced slew's
-            check(!stop_extra, $sformatf(
-                  "time took two slew extras in one cycle, %0d of the slew written at cycle %0d",
-                  m_announce, m_slew_cycle));
-            if (!near_step) begin
-              check(advance == extra + m_announce, $sformatf(
-                    "slew extra %0d reached time 256 cycles after the ports had %0d",
-                    advance - extra, m_announce));
-            end
-            m_start_delay = cycle - m_slew_cycle;
-            if (m_slew_replacing && m_start_delay > worst_replace_start) begin
-              worst_replace_start = m_start_delay;
-            end
-            check(cycle <= m_slew_deadline, $sformatf(
-                  "slew of %0d ns reached time %0d cycles after its write at cycle %0d, limit %0d",
-                  m_slew_total / FracScale, m_start_delay, m_slew_cycle,
-                  m_slew_deadline - m_slew_cycle));
-            if (m_slew_idle) begin
-              check_idle_slew(m_start_delay, m_announce_cycle - m_slew_cycle);
-            end
-            extra       = extra + m_announce;
-            m_slew_step = abs_wide(m_announce);
-            m_slew_left = m_slew_left - m_slew_step;
-            m_slew_sum  = m_slew_sum + m_announce;
-            m_announce  = 0;
-            m_slew      = SlewRun;
-            m_run_cycle = cycle;
-          end else begin
-            if (m_announce != 0 && !near_step && advance == extra + m_announce) begin
-              check(1'b0, $sformatf("slew extra reached time %0d cycles after the ports had it",
-                                    cycle - m_announce_cycle));
-            end
-            if (!m_slew_late && cycle > m_slew_deadline) begin
-              check(1'b0, $sformatf(
-                    "slew of %0d ns did not reach time within %0d cycles of its write at cycle %0d",
-                    m_slew_total / FracScale, m_slew_deadline - m_slew_cycle, m_slew_cycle));
-              m_slew_late = 1'b1;
-            end
-          end
-        end
-        SlewRun: begin
-          check(!stop_extra, "time took a replaced slew's extra and a running one's in one cycle");
-          // The ports lose the extra once 256 extras or fewer remain
-          told = slew_told(m_slew_left, m_slew_step);
-          extra       = slew_expected(m_slew_left, m_slew_step, m_slew_sign);
-          m_slew_left = m_slew_left - abs_wide(extra);
-          m_slew_sum  = m_slew_sum + extra;
-        end
-        default: ;
-      endcase
-      if (m_slew == SlewRun && m_slew_left == 0) begin
-        check(m_slew_sum == m_slew_total, $sformatf("slew total %0d, written %0d", m_slew_sum,
-                                                    m_slew_total));
-        m_slew = SlewIdle;
-        slews_done++;
-      end
-
-      // Rate bound: the extra never exceeds base x rate, in the model or at time
-      check(abs_wide(extra) * 1_000_000 <= m_base * 500, "slew above 500 ppm");
-      if (!near_step) begin
-        check(abs_wide(advance) * 1_000_000 <= m_base * 500, $sformatf(
-              "time advanced %0d over its addend, above 500 ppm", advance));
+      if (direct_ready) begin
+        check_direct(time_part, port_part);
+      end else begin
+        direct_start = cycle;
+        port_history[cycle%HistoryDepth] = port_part;
+        direct_ready = 1'b1;
       end
 
       // rate_offset of the last cycle is its whole addend minus the base, plus
-      // the ramp's lead and a slew extra that the ports get ahead of time.
-      // That extra first shows here, and must be one the slew may take.
-      expected_rate = wide_t'(applied_addend) + (told ? 0 : extra) - applied_base + lead_applied;
-      expected_rate = expected_rate + m_announce;
-      if (m_announce != 0) begin
-        m_announce_count++;
-      end
+      // the ramp's lead and the extra of the slew that the ports have
+      expected_rate = wide_t'(applied_addend) - applied_base + lead_applied;
 
-      // Extras the ports lose at a write may still show for a few cycles, and
-      // a replaced slew's count from the lead takes them in
-      if (m_tail_linger > 0) begin
-        m_tail_linger--;
-        if (wide_t'(prev_rate_offset) == expected_rate + m_tail_value) begin
-          expected_rate = expected_rate + m_tail_value;
-          m_tail_had++;
-          m_stop_linger++;
+      // The ports keep the extra until a write ends it or the end rule takes it
+      if (m_slew == SlewGiven) begin
+        given = m_segments[m_segments.size()-1];
+        if (slew_told(given.left, abs_wide(given.value))) begin
+          given.ended     = 1'b1;
+          given.natural   = 1'b1;
+          given.end_cycle = cycle;
+          m_slew          = SlewIdle;
+          natural_ends++;
         end else begin
-          m_tail_linger = 0;
+          expected_rate = expected_rate + given.value;
+          given.had++;
         end
-      end
-      if (m_drop_linger > 0) begin
-        m_drop_linger--;
-        if (wide_t'(prev_rate_offset) == expected_rate + m_drop_value) begin
-          expected_rate = expected_rate + m_drop_value;
-          m_drop_seen++;
-          if (m_drop_to_tail) begin
-            m_tail_had++;
+        m_segments[m_segments.size()-1] = given;
+      end else if (m_linger > 0) begin
+        // An extra a write ended may show for a few cycles, and time takes
+        // those too. Where the end rule comes first, time uses the offset up.
+        given = m_segments[m_segments.size()-1];
+        m_linger--;
+        if (slew_told(given.left, abs_wide(given.value))) begin
+          given.natural = 1'b1;
+          m_linger      = 0;
+          natural_ends++;
+        end else if (wide_t'(prev_rate_offset) == expected_rate + given.value) begin
+          expected_rate = expected_rate + given.value;
+          given.had++;
+          given.lingered++;
+          if (given.lingered > worst_linger) begin
+            worst_linger = given.lingered;
           end
         end else begin
-          m_drop_linger = 0;
+          m_linger = 0;
         end
-        if (m_drop_seen > worst_linger) begin
-          worst_linger = m_drop_seen;
-        end
-      end
-
-      // The PHC then takes the replaced slew's extra the number of times counted here
-      if (stop_extra) begin
-        if (m_stop_untold > 0 && wide_t'(prev_rate_offset) == expected_rate + extra) begin
-          expected_rate = expected_rate + extra;
-          m_stop_linger++;
-        end else begin
-          m_stop_untold = 0;
-          m_stop_told++;
-        end
-        if (m_stop_untold > 0) begin
-          m_stop_untold--;
-        end
-        if (m_stop_linger > worst_linger) begin
-          worst_linger = m_stop_linger;
-        end
-        if (m_tail_left == 0 || (m_tail_linger == 0 &&
-            m_stop_told == (m_stop_from_lead ? m_tail_had : int'(SlewLeadCycles)))) begin
-          check(m_tail_left == 0 || m_stop_told > 0, "replaced slew stopped without a lead");
-          m_stop           = 1'b0;
-          m_stop_end_cycle = cycle;
-          m_last_told      = m_stop_told;
-          m_last_used_up   = m_tail_left == 0;
-          if (m_last_used_up && !m_stop_from_lead) begin
-            m_active_grace = m_stop_cycle + SlewLeadCycles + ReplaceTail + ActiveLatency;
-          end
-          if (m_stop_from_lead) begin
-            stops_from_lead++;
-          end else begin
-            stops_from_run++;
-          end
-          if (m_handover == HandoverArmed) begin
-            m_handover = HandoverOpen;
-            stop_from_lead(m_handover_left, m_handover_sign, m_handover_value,
-                           m_handover_had + m_drop_seen, 0, 0);
-            m_drop_to_tail = m_drop_linger > 0;
-          end
-        end
+        m_segments[m_segments.size()-1] = given;
       end
 
       // A write in the cycle the old extra reached the ports ends it as a lead
-      // of one cycle, or drops it while a replaced slew is being ended
+      // of one cycle
       if (m_restart_window > 0) begin
-        wide_t exact_floor;
-        wide_t ahead;
         m_restart_window--;
         exact_floor = floor_div(m_base * m_restart_rate, 64'd1_000_000);
         ahead = wide_t'(prev_rate_offset) - expected_rate;
         if (ahead != 0 && (ahead == m_restart_sign * exact_floor ||
                            ahead == m_restart_sign * (exact_floor - 1))) begin
+          m_segments.push_back(new_segment(ahead, m_restart_offset, m_restart_total,
+                                           m_restart_cycle, m_restart_deadline,
+                                           m_restart_replacing));
+          end_given();
           expected_rate    = expected_rate + ahead;
           m_restart_window = 0;
           slew_collisions++;
-          if (m_stop) begin
-            m_drop_value  = ahead;
-            m_drop_linger = ReplaceTail;
-            m_drop_seen   = 1;
-          end else begin
-            stop_from_lead(m_restart_left, m_restart_sign, ahead, 1, 1, ReplaceTail);
-          end
         end
       end
 
-      // A new extra for the ports, once no lost one can still show
-      if (m_slew == SlewWait && m_announce == 0 && !lingering) begin
-        wide_t exact_floor;
-        wide_t ahead;
+      // A new extra for the ports, once no ended one can still show
+      if (m_slew == SlewWait && m_linger == 0 && m_restart_window == 0) begin
         exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
         ahead = wide_t'(prev_rate_offset) - expected_rate;
         if (ahead != 0 && (ahead == m_slew_sign * exact_floor ||
                            ahead == m_slew_sign * (exact_floor - 1))) begin
-          m_announce       = ahead;
-          m_announce_cycle = cycle;
-          m_announce_count = 1;
-          expected_rate    = expected_rate + ahead;
+          m_segments.push_back(new_segment(ahead, m_slew_offset, m_slew_total, m_slew_cycle,
+                                           m_slew_deadline, m_slew_replacing));
+          m_slew        = SlewGiven;
+          expected_rate = expected_rate + ahead;
           check(cycle + SlewLeadCycles <= m_slew_deadline, $sformatf(
                 "slew extra ready %0d cycles after its write at cycle %0d", cycle - m_slew_cycle,
                 m_slew_cycle));
+          if (m_slew_idle) begin
+            check_idle_slew(cycle + SlewLeadCycles - m_slew_cycle, cycle - m_slew_cycle);
+            if (m_idle_ready < 0) begin
+              m_idle_ready = int'(cycle - m_slew_cycle);
+            end
+          end
         end
+      end
+      if (m_slew == SlewWait && !m_slew_late && cycle + SlewLeadCycles > m_slew_deadline) begin
+        check(1'b0, $sformatf(
+              "slew of %0d ns written at cycle %0d not with the ports %0d cycles before its limit",
+              m_slew_total / FracScale, m_slew_cycle, SlewLeadCycles));
+        m_slew_late = 1'b1;
       end
       if (expected_rate > RateMax) begin
         expected_rate = RateMax;
@@ -755,8 +716,78 @@ module tb_phc;
             "rate_offset %0d, expected %0d", prev_rate_offset, expected_rate));
       check(rate_change == (rate_offset != prev_rate_offset), "rate_change");
 
-      // Slew active while a slew, or a replaced one, is under way
-      slew_busy = m_slew != SlewIdle || m_stop;
+      // Time takes the ports' extras 256 cycles after they had them, oldest
+      // slew first, and after the end rule until the offset is used up
+      extra = 0;
+      if (m_segments.size() != 0) begin
+        head = m_segments[0];
+        if (cycle >= head.given_cycle + SlewLeadCycles) begin
+          if (head.taken == 0) begin
+            m_start_delay = cycle - head.write_cycle;
+            check(cycle == head.given_cycle + SlewLeadCycles, $sformatf(
+                  "slew extra of cycle %0d reached time %0d cycles after the ports had it",
+                  head.given_cycle, cycle - head.given_cycle));
+            check(cycle <= head.deadline, $sformatf(
+                  "slew of %0d ns reached time %0d cycles after its write at cycle %0d, limit %0d",
+                  head.total / FracScale, m_start_delay, head.write_cycle,
+                  head.deadline - head.write_cycle));
+            if (head.deadline - head.write_cycle == SlewStartCycles) begin
+              if (m_start_delay > worst_start) begin
+                worst_start = m_start_delay;
+              end
+            end else if (cycle + SlewStartCycles + SlewJobCycles - head.deadline >
+                         worst_start_relaxed) begin
+              worst_start_relaxed = cycle + SlewStartCycles + SlewJobCycles - head.deadline;
+            end
+            if (head.replacing && m_start_delay > worst_replace_start) begin
+              worst_replace_start = m_start_delay;
+            end
+          end
+          extra      = wide_t'(head.value < 0 ? -1 : 1) *
+              ((head.left < abs_wide(head.value)) ? head.left : abs_wide(head.value));
+          head.left  = head.left - abs_wide(extra);
+          head.sum   = head.sum + extra;
+          head.taken++;
+          check(abs_wide(extra) * 1_000_000 <= head.base * 500, "slew above 500 ppm");
+          if (head.left == 0 || (head.ended && !head.natural && head.taken == head.had)) begin
+            if (head.left == 0) begin
+              check(head.sum == head.total, $sformatf("slew total %0d, written %0d", head.sum,
+                                                      head.total));
+              slews_done++;
+            end
+            if (head.natural) begin
+              check(head.left == 0 && cycle <= head.end_cycle + SlewLeadCycles, $sformatf(
+                    "slew ended by the rule %0d cycles after the ports lost its extra, %0d left",
+                    cycle - head.end_cycle, head.left));
+            end
+            m_last_had      = head.had;
+            m_last_taken    = head.taken;
+            m_last_lingered = head.lingered;
+            m_last_used_up  = head.left == 0;
+            m_last_natural  = head.natural;
+            void'(m_segments.pop_front());
+          end else begin
+            m_segments[0] = head;
+          end
+        end
+      end
+      if (abs_wide(time_part) * 1_000_000 > slew_base_max * 500) begin
+        check(1'b0, $sformatf("time advanced %0d over its addend, above 500 ppm", time_part));
+      end
+
+      // Chains
+      if (m_segments.size() > longest_chain) begin
+        longest_chain = m_segments.size();
+      end
+      while (m_end_cycles.size() != 0 && cycle - m_end_cycles[0] >= SlewLeadCycles) begin
+        void'(m_end_cycles.pop_front());
+      end
+      if (m_end_cycles.size() > most_ended_in_lead) begin
+        most_ended_in_lead = m_end_cycles.size();
+      end
+
+      // Slew active until time has taken the last extra of every slew
+      slew_busy = m_slew != SlewIdle || m_segments.size() != 0;
       if (slew_busy != m_slew_busy) begin
         m_slew_busy    = slew_busy;
         m_busy_cycle   = cycle;
@@ -770,21 +801,25 @@ module tb_phc;
           worst_active_fall = int'(cycle - m_busy_cycle);
         end
         m_active_track = 1'b0;
-      end else if (!m_slew_busy && cycle <= m_active_grace) begin
-        // A slew replaced in its tail may keep slew_active until its 256
-        // extras are counted, although its offset was used up before
-        active_graced++;
-      end else if (m_slew_busy && slew_extras_left() <= ActiveLatency) begin
+      end else if (m_slew_busy && slew_cycles_left() <= ActiveLatency) begin
         // Time shows the last extras a few cycles after the PHC took them
-        if (slew_extras_left() > worst_active_early) begin
-          worst_active_early = slew_extras_left();
+        if (slew_cycles_left() > worst_active_early) begin
+          worst_active_early = int'(slew_cycles_left());
         end
       end else begin
         check(m_active_track && cycle - m_busy_cycle <= ActiveLatency, $sformatf(
-              "slew_active %0b %0d cycles after the model's slews became %s", slew_active,
-              cycle - m_busy_cycle, m_slew_busy ? "active" : "idle"));
+              "slew_active %0b %0d cycles after the model's slews became %s, %0d extras to come",
+              slew_active, cycle - m_busy_cycle, m_slew_busy ? "active" : "idle",
+              slew_cycles_left()));
       end
-
+      if (slew_active && m_segments.size() != 0 && extra == 0) begin
+        active_quiet++;
+        if (active_quiet > worst_active_quiet) begin
+          worst_active_quiet = active_quiet;
+        end
+      end else begin
+        active_quiet = 0;
+      end
       // Time
       unstepped     = m_next + wide_t'(applied_addend) + extra;
       expected_next = unstepped;
@@ -827,13 +862,16 @@ module tb_phc;
         end
       end
 
-      check(observed_next == m_next, $sformatf(
-            "time_next %0d.%09d.%08h, model %0d",
-            time_next.sec,
-            time_next.ns,
-            time_next.frac,
-            m_next / SecScale
-            ));
+      if (observed_next == m_next) begin
+        passed++;
+      end else begin
+        check(1'b0, $sformatf("time_next %0d.%09d.%08h, model %0d.%09d.%08h, %0d apart",
+                              time_next.sec, time_next.ns, time_next.frac, m_next / SecScale,
+                              (m_next % SecScale) / FracScale, m_next % FracScale,
+                              wrap_offset(observed_next - m_next)));
+        // Follow the unit from here, so that later cycles are judged on their own
+        m_next = observed_next;
+      end
       check(observed_now == m_now, "time_now");
       check(epoch == m_epoch, "epoch");
       check(prev_sec_offset == SecWidth'(m_prev_offset), "prev_sec_offset");
@@ -957,6 +995,7 @@ module tb_phc;
     prev_addend      = addend_current;
     m_rate_moved     = rate_offset != prev_rate_offset;
     prev_rate_offset = rate_offset;
+    prev_observed_next = observed_next;
   endtask
 
   // Port models: echo the step at a random time around T
@@ -1006,7 +1045,7 @@ module tb_phc;
     m_idle_load  = !rate_busy && !m_freq_wait && m_slew != SlewWait;
     // A frequency load while the slew extra is being computed restarts that
     // computation, so the slew is timed from here with one computation more
-    if (m_slew == SlewWait && m_announce == 0) begin
+    if (m_slew == SlewWait) begin
       m_slew_deadline = cycle + SlewStartCycles + SlewJobCycles;
     end
     m_ramp_ended = 1'b0;
@@ -1134,9 +1173,8 @@ module tb_phc;
     wait_step_done();
   endtask
 
-  // A SLEW_OFFSET write. The slew starts at once. What the ports already
-  // have of the slew before is ended, or dropped when a replaced slew is
-  // still being ended.
+  // A SLEW_OFFSET write. The slew starts at once, and the ports lose the
+  // extra of the slew before, which time then takes as often as they had it.
   task automatic load_slew(input wide_t offset_ns, input int unsigned rate);
     wide_t clamped;
     bit    restart;
@@ -1144,13 +1182,11 @@ module tb_phc;
     slew_rate   = 10'(rate);
     slew_load   = 1'b1;
     clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
-    restart     = m_slew == SlewWait && m_announce == 0;
-    m_slew_replacing = m_stop || m_slew == SlewRun || (m_slew == SlewWait && m_announce != 0);
-    m_slew_idle = !rate_busy && !m_freq_wait && m_slew == SlewIdle && !m_stop;
+    restart     = m_slew == SlewWait;
+    m_slew_replacing = m_slew != SlewIdle || m_segments.size() != 0;
+    m_slew_idle = !rate_busy && !m_freq_wait && m_slew == SlewIdle && m_segments.size() == 0;
     slew_writes++;
-    m_write_cycle  = cycle;
-    m_handover     = HandoverNone;
-    m_drop_to_tail = 1'b0;
+    m_write_cycle = cycle;
 
     // Slew job during a ramp. Each write in one ramp may hold the steps
     // back by one more computation.
@@ -1166,99 +1202,79 @@ module tb_phc;
       end
     end
 
-    if (m_slew == SlewRun) begin
-      check(!m_stop, "a slew ran while a replaced one was being ended");
-      if (slew_told(m_slew_left, m_slew_step)) begin
-        stops_in_tail++;
+    if (m_slew == SlewGiven) begin
+      if (cycle >= m_segments[m_segments.size()-1].given_cycle + SlewLeadCycles) begin
+        stops_from_run++;
+      end else begin
+        stops_from_lead++;
       end
-      m_stop           = 1'b1;
-      m_stop_cycle     = cycle;
-      m_stop_from_lead = 1'b0;
-      m_stop_untold    = ReplaceTail;
-      m_stop_delay     = 0;
-      m_stop_told      = 0;
-      m_stop_linger    = 0;
-      m_tail_left      = m_slew_left;
-      m_tail_step      = m_slew_step;
-      m_tail_sign      = m_slew_sign;
-      m_tail_linger    = 0;
       stops_by_zero += (offset_ns == 0);
-    end else if (m_slew == SlewWait && m_announce != 0 && m_stop) begin
-      // Time never takes the next slew's extra
-      m_drop_value  = m_announce;
-      m_drop_linger = ReplaceTail;
-      m_drop_seen   = 0;
-      slew_drops++;
-      if (m_stop_delay == 0 && m_stop_untold == 0 && m_tail_linger == 0 &&
-          slew_tail_left() <= int'(ReplaceTail)) begin
-        m_handover       = HandoverArmed;
-        m_handover_value = m_announce;
-        m_handover_left  = m_slew_left;
-        m_handover_sign  = m_slew_sign;
-        m_handover_had   = m_announce_count;
-      end
-    end else if (m_slew == SlewWait && m_announce != 0) begin
-      stop_from_lead(m_slew_left, m_slew_sign, m_announce, m_announce_count, 0, ReplaceTail);
-      stops_by_zero += (offset_ns == 0);
+      end_given();
     end else if (restart) begin
       slew_restarts++;
-      m_restart_window = 2;
-      m_restart_sign   = m_slew_sign;
-      m_restart_rate   = m_slew_rate;
-      m_restart_left   = m_slew_left;
+      m_restart_window    = 2;
+      m_restart_sign      = m_slew_sign;
+      m_restart_rate      = m_slew_rate;
+      m_restart_offset    = m_slew_offset;
+      m_restart_total     = m_slew_total;
+      m_restart_cycle     = m_slew_cycle;
+      m_restart_deadline  = m_slew_deadline;
+      m_restart_replacing = m_slew_replacing;
+      m_cancel_cycle      = cycle;
     end
-    m_announce = 0;
+    if (m_segments.size() != 0 && m_segments[m_segments.size()-1].natural) begin
+      stops_in_tail++;
+    end
 
     if (offset_ns == 0) begin
       m_slew = SlewIdle;
     end else begin
       m_slew          = SlewWait;
       m_slew_sign     = (offset_ns < 0) ? -1 : 1;
-      m_slew_left     = abs_wide(offset_ns) * FracScale;
+      m_slew_offset   = abs_wide(offset_ns) * FracScale;
       m_slew_total    = offset_ns * FracScale;
-      m_slew_sum      = 0;
       m_slew_rate     = clamped;
       m_slew_cycle    = cycle;
       m_slew_late     = 1'b0;
       m_slew_deadline = cycle + SlewStartCycles + (m_freq_wait ? SlewJobCycles : 0);
       m_slew_in_ramp  = m_freq_wait;
     end
-    if (restart) begin
-      m_cancel_cycle = cycle;
-    end
   endtask
 
+  // Time takes the extra of the latest slew
+  function automatic bit slew_at_time();
+    return m_slew == SlewGiven && m_segments[m_segments.size()-1].taken != 0;
+  endfunction
+
+  // A slew that a write or the end rule took from the ports is still with time
+  function automatic bit ended_slew_left();
+    return m_segments.size() != 0 && m_segments[0].ended;
+  endfunction
+
   task automatic wait_slew_run(input int unsigned extra_cycles);
-    `WAIT_WHILE(m_slew != SlewRun, 2000, "slew never ran")
+    `WAIT_WHILE(!slew_at_time(), 2000, "slew never reached time")
     ticks(extra_cycles);
   endtask
 
   task automatic wait_slew_done();
     tick();
-    `WAIT_WHILE(m_slew != SlewIdle || m_stop || slew_active, 200_000, "slew never finished")
+    `WAIT_WHILE(m_slew != SlewIdle || m_segments.size() != 0 || slew_active, 200_000,
+                "slew never finished")
     ticks(4);
   endtask
 
   task automatic wait_slew_announce();
-    `WAIT_WHILE(!(m_slew == SlewWait && m_announce != 0), 1000,
-                "slew extra never reached the ports")
+    `WAIT_WHILE(m_slew != SlewGiven, 1000, "slew extra never reached the ports")
   endtask
 
-  task automatic wait_stop_done();
-    `WAIT_WHILE(m_stop, 1000, "replaced slew never ended")
+  task automatic wait_ended_done();
+    `WAIT_WHILE(ended_slew_left(), 2000, "time never finished an ended slew")
   endtask
 
-  // Until the ports lose the running slew's extra, then a few cycles more
+  // Until the end rule takes the extra from the ports, then a few cycles more
   task automatic wait_slew_told(input int unsigned extra_cycles);
-    int unsigned guard;
-    guard = 0;
-    while (m_slew == SlewWait && guard < 2000) begin
-      tick();
-      guard++;
-    end
-    while (m_slew == SlewRun && !slew_told(m_slew_left, m_slew_step)) begin
-      tick();
-    end
+    `WAIT_WHILE(m_slew == SlewWait, 2000, "slew extra never reached the ports")
+    `WAIT_WHILE(m_slew == SlewGiven, 400_000, "the ports never lost the slew extra")
     ticks(extra_cycles);
   endtask
 
@@ -1529,9 +1545,7 @@ module tb_phc;
     ticks(SlewLeadCycles + 20);
     check(!slew_active, "zero offset did not stop the slew after the lead");
     load_slew(-3, 500);
-    while (m_announce == 0) begin
-      tick();
-    end
+    wait_slew_announce();
     ticks(100);
     load_slew(3, 500);
     wait_slew_done();
@@ -1559,44 +1573,46 @@ module tb_phc;
     settle_freq();
   endtask
 
-  // Every SLEW_OFFSET write starts its slew at once, while the slew before
-  // is ended, or dropped when a replaced one is still being ended
+  // Every SLEW_OFFSET write starts its slew at once and ends the ports' extra
+  // of the slew before, and time takes each extra as often as the ports had it
   task automatic test_slew_replace();
     int had;
 
-    // Reversal in the run: the old extra 256 more times, the new one at time
-    // within 356 cycles of the write, and the new slew run to its end
+    // Reversal in the run: the old extra for as long as the ports had it,
+    // the new one at time within 356 cycles of the write
     load_slew(40, 500);
     ticks(1200);
-    check(m_slew == SlewRun, "40 ns slew not running after 1,200 cycles");
+    check(slew_at_time(), "40 ns slew not running after 1,200 cycles");
     load_slew(-40, 500);
-    wait_stop_done();
-    check(m_last_told == SlewLeadCycles && !m_last_used_up, $sformatf(
-          "run replaced: old extra taken %0d times after the ports lost it", m_last_told));
+    wait_ended_done();
+    check(m_last_taken == m_last_had && !m_last_used_up, $sformatf(
+          "run replaced: the ports had the old extra %0d times, time took it %0d times",
+          m_last_had, m_last_taken));
     wait_slew_run(0);
     $display("tb_phc: run replaced, new extra at time %0d cycles after the write", m_start_delay);
     wait_slew_done();
 
-    // Reversal in the lead: time takes the old extra as often as the ports had it
+    // Reversal in the lead
     load_slew(30, 500);
     wait_slew_announce();
     ticks(120);
-    had = m_announce_count;
     load_slew(-30, 500);
-    wait_stop_done();
-    check(m_last_told >= had && m_last_told <= had + int'(ReplaceTail), $sformatf(
-          "lead replaced after %0d cycles: old extra taken %0d times", had, m_last_told));
+    wait_ended_done();
+    check(m_last_taken == m_last_had && m_last_had > 120 &&
+              m_last_had <= 121 + int'(ReplaceTail), $sformatf(
+          "lead replaced after 120 cycles: the ports had the old extra %0d times, time took it %0d",
+          m_last_had, m_last_taken));
     wait_slew_run(0);
-    $display("tb_phc: lead replaced after %0d cycles, old extra %0d times, new one %0d cycles on",
-             had, m_last_told, m_start_delay);
+    $display("tb_phc: lead replaced, old extra %0d times, new one at time %0d cycles on",
+             m_last_taken, m_start_delay);
 
-    // Write in the run's tail, once the ports lost the extra
+    // Write once the ports lost the extra: time uses the old offset up
     load_slew(1, 500);
     wait_slew_told(50);
-    check(m_slew == SlewRun, "1 ns slew over before its tail");
+    check(m_segments.size() == 1 && m_segments[0].natural, "1 ns slew over before its end");
     load_slew(-2, 500);
-    wait_stop_done();
-    check(m_last_used_up, "slew replaced in its tail not used up");
+    wait_ended_done();
+    check(m_last_used_up && m_last_natural, "slew written over in its end not used up");
     wait_slew_done();
 
     // Zero in the lead and in the run
@@ -1609,7 +1625,8 @@ module tb_phc;
     wait_slew_run(500);
     load_slew(0, 500);
     wait_slew_done();
-    check(m_last_told == SlewLeadCycles, "zero in the run: old extra not taken 256 more times");
+    check(m_last_taken == m_last_had && !m_last_used_up,
+          "zero in the run: old extra not taken as often as the ports had it");
 
     // Write while the extra is being computed, and a SLEW_RATE write alone
     load_slew(20, 500);
@@ -1622,53 +1639,58 @@ module tb_phc;
     load_slew(0, 500);
     wait_slew_done();
 
-    // Nested: the next slew's extra is with the ports while the replaced one
-    // is still ended, so a write drops it and time never takes it
+    // Chain: the next slew's extra is with the ports while time still takes
+    // the replaced one, and a write ends it from its lead. Time takes both.
     load_slew(30, 500);
     wait_slew_run(800);
     load_slew(-30, 500);
     wait_slew_announce();
     ticks(60);
-    check(m_stop && m_announce != 0, "no nested window");
+    check(m_segments.size() == 2, "no chain of two slews");
     load_slew(20, 500);
+    wait_ended_done();
+    check(m_last_taken == m_last_had && m_last_had > 60, $sformatf(
+          "second slew of a chain: the ports had it %0d times, time took it %0d", m_last_had,
+          m_last_taken));
     wait_slew_run(0);
-    check(slew_drops >= 1, "next slew not dropped");
-    $display("tb_phc: nested write, third slew at time %0d cycles after its write", m_start_delay);
+    $display("tb_phc: chain of three, third slew at time %0d cycles after its write",
+             m_start_delay);
     load_slew(0, 500);
     wait_slew_done();
 
-    // Nested zero
+    // Chain ended by a zero write
     load_slew(-30, 500);
     wait_slew_run(300);
     load_slew(30, 500);
     wait_slew_announce();
     ticks(100);
-    check(m_stop, "nested zero too late");
+    check(m_segments.size() == 2, "zero write after the chain ended");
+    had = m_segments[1].had;
     load_slew(0, 500);
     wait_slew_done();
+    check(m_last_taken == m_last_had && m_last_had > had,
+          "chain ended by zero: last slew not taken in full");
 
-    // Restart in the nested window, then a drop of the restarted slew, then
-    // a lead ending once the replaced slew is over
+    // Restart while a replaced slew is with time, then two slews ended from
+    // their lead in turn
     load_slew(15, 500);
     wait_slew_run(200);
     load_slew(-15, 500);
     ticks(30);
-    check(m_stop && m_slew == SlewWait && m_announce == 0, "no restart in the nested window");
+    check(m_segments.size() == 1 && m_slew == SlewWait, "no restart while a replaced slew ran");
     load_slew(12, 400);
     wait_slew_announce();
     ticks(40);
-    check(m_stop, "no drop of the restarted slew");
+    check(m_segments.size() == 2, "restarted slew not in a chain");
     load_slew(-12, 450);
-    wait_stop_done();
+    wait_ended_done();
     wait_slew_announce();
     ticks(90);
-    check(!m_stop, "replaced slew still ended");
     load_slew(8, 500);
     wait_slew_run(0);
     load_slew(0, 500);
     wait_slew_done();
-    check(slew_drops >= 3 && slew_restarts >= 2, $sformatf("%0d drops, %0d restarts", slew_drops,
-                                                            slew_restarts));
+    check(slew_restarts >= 2, $sformatf("%0d restarts", slew_restarts));
 
     // Writes during a ramp, each allowed one computation more
     load_freq(wide_t'(CoreAddendNominal), 64'sd58_982_400);
@@ -1720,80 +1742,53 @@ module tb_phc;
     settle_freq();
   endtask
 
-  // A write swept across the end of a replaced slew while the next slew's
-  // extra is with the ports. Before that end the write drops the next slew,
-  // and from the cycle after it the write ends the next slew from its lead.
-  // In the last few cycles either is allowed, and time shows which. The
-  // replaced slew ends used up, or by its count with an offset left.
+  // A write swept across the cycle in which time finishes a replaced slew,
+  // while the next slew's extra is with the ports. The write ends that next
+  // slew from its lead, and time takes it as often as the ports had it. The
+  // first slew is either written over in its run or past the end rule.
   task automatic test_slew_handover();
     int unsigned run_cycles[2];
     wide_t       last_offsets[2];
     int          left;
     int          had;
-    int          drops;
-    int          ended;
-    int          dropped_runs;
-    int          ended_runs;
-    bit          used_up;
+    int          runs;
 
     run_cycles   = '{500, 300};
     last_offsets = '{0, -1};
-    dropped_runs = 0;
-    ended_runs   = 0;
+    runs         = 0;
     foreach (run_cycles[r]) begin
       foreach (last_offsets[o]) begin
         for (int shift = -6; shift <= 6; shift++) begin
-          used_up = run_cycles[r] == 500;
           load_slew(1, 500);
           wait_slew_run(run_cycles[r]);
+          check((m_slew == SlewGiven) == (run_cycles[r] == 300),
+                "1 ns slew not in the phase the sweep wants");
           load_slew(40, 500);
-          tick();
-          while (m_stop && (m_stop_untold > 0 || m_stop_delay > 0 || m_tail_linger > 0)) begin
-            tick();
-          end
-          check(m_stop, "replaced 1 ns slew ended before its count could be read");
-          left = slew_tail_left();
-          check(left > 100 && left < 300, $sformatf("replaced 1 ns slew has %0d extras left",
+          ticks(1 + ReplaceTail);
+          check(ended_slew_left(), "first slew finished before its count could be read");
+          left = head_cycles_left();
+          check(left > 100 && left < 300, $sformatf("first slew has %0d cycles left in time",
                                                      left));
           ticks(left + shift);
 
-          check(m_slew == SlewWait && m_announce != 0, "40 ns slew not with the ports");
-          check(m_stop == (shift < 0), $sformatf(
-                "replaced slew %s %0d cycles from its end", m_stop ? "running" : "over", shift));
-          if (!m_stop) begin
-            check(m_last_used_up == used_up && (used_up || m_last_told == SlewLeadCycles),
-                  $sformatf("replaced 1 ns slew ended after %0d extras, used up %0b",
-                            m_last_told, m_last_used_up));
-          end
-          had   = m_announce_count;
-          drops = slew_drops;
-          ended = handovers_ended;
+          check(m_slew == SlewGiven, "40 ns slew not with the ports");
+          check((m_segments.size() == 2) == (shift < 0), $sformatf(
+                "first slew %s %0d cycles from its end", (m_segments.size() == 2) ? "running" :
+                "over", shift));
+          had = m_segments[m_segments.size()-1].had;
           load_slew(last_offsets[o], 500);
-          tick();
-          if (shift < 0) begin
-            check(slew_drops == drops + 1, "40 ns slew not dropped");
-            check((m_handover != HandoverNone) == (shift >= -int'(ReplaceTail)),
-                  "write near the replaced slew's end not left open");
-          end else begin
-            check(m_stop && m_stop_from_lead, "40 ns slew not ended from its lead");
-          end
-          wait_stop_done();
-          if (shift >= 0 || handovers_ended > ended) begin
-            check(m_last_told >= had && m_last_told <= had + int'(ReplaceTail), $sformatf(
-                  "40 ns slew ended after %0d cycles with the ports, taken %0d times", had,
-                  m_last_told));
-            ended_runs++;
-          end else begin
-            dropped_runs++;
-          end
+          wait_ended_done();
+          check(m_last_taken == m_last_had && m_last_had >= had &&
+                    m_last_had <= had + 1 + int'(ReplaceTail), $sformatf(
+                "40 ns slew with the ports %0d cycles at the write, taken %0d times of %0d",
+                had, m_last_taken, m_last_had));
+          runs++;
           wait_slew_done();
         end
       end
     end
-    $display("tb_phc: handover sweep, %0d next slews dropped, %0d ended from the lead",
-             dropped_runs, ended_runs);
+    $display("tb_phc: handover sweep, %0d slews ended from their lead and taken in full", runs);
   endtask
-
   function automatic wide_t random_slew_offset();
     wide_t size;
     if ($urandom_range(7) == 0) begin
@@ -1817,35 +1812,33 @@ module tb_phc;
   endfunction
 
   // Cycles in which a write could meet a slew edge in the same cycle, which
-  // the random writes leave alone: the extra reaching the ports or time, the
-  // ports losing it, a replaced slew's end, and a write just before
+  // the random writes leave alone: the extra reaching the ports, the ports
+  // losing it by the end rule, and a write just before
   function automatic bit slew_edge_near();
+    segment_t given;
+    wide_t    step;
     if (cycle - m_write_cycle < ReplaceTail + 2) begin
       return 1'b1;
     end
-    if (m_slew == SlewWait && m_announce == 0) begin
+    if (m_slew == SlewWait) begin
       return m_rate_moved || m_freq_wait || m_slew_in_ramp || cycle - m_slew_cycle > 60;
     end
-    if (m_slew == SlewWait && (cycle - m_announce_cycle < 4 ||
-                               cycle - m_announce_cycle + 4 >= SlewLeadCycles)) begin
-      return 1'b1;
+    if (m_slew == SlewGiven) begin
+      given = m_segments[m_segments.size()-1];
+      step  = abs_wide(given.value);
+      return cycle - given.given_cycle < 4 || slew_told(given.left - 4 * step, step);
     end
-    if (m_slew == SlewRun && (cycle - m_run_cycle < 4 || m_slew_left <= 4 * m_slew_step ||
-                              slew_told(m_slew_left, m_slew_step) !=
-                              slew_told(m_slew_left + 4 * m_slew_step, m_slew_step) ||
-                              slew_told(m_slew_left, m_slew_step) !=
-                              slew_told(m_slew_left - 4 * m_slew_step, m_slew_step))) begin
-      return 1'b1;
-    end
-    if (m_stop && (m_stop_delay > 0 || slew_tail_left() <= 4)) begin
-      return 1'b1;
-    end
-    return !m_stop && cycle - m_stop_end_cycle < 4;
+    return 1'b0;
   endfunction
 
   task automatic wait_slew_clear();
     `WAIT_WHILE(slew_edge_near(), 2000, "no cycle clear of slew edges")
   endtask
+
+  // A slew whose end comes within about 20,000 cycles
+  function automatic bit slew_ends_soon();
+    return m_slew == SlewIdle || m_slew_offset / (m_slew_rate * 10_000) < 20_000;
+  endfunction
 
   // Random writes landing in every phase of the slew before, with ramps and
   // SLEW_RATE writes between
@@ -1860,22 +1853,21 @@ module tb_phc;
       end else if (pick < 9) begin
         ticks($urandom_range(1500, 350));
       end else if (pick < 10) begin
-        wait_slew_told($urandom_range(200, 5));
+        if (slew_ends_soon()) begin
+          wait_slew_told($urandom_range(200, 5));
+        end
       end else if (pick < 11) begin
-        if (m_stop && m_slew == SlewWait) begin
-          while (m_stop && m_slew == SlewWait && m_announce == 0) begin
-            tick();
-          end
+        if (ended_slew_left() && m_slew == SlewWait) begin
+          `WAIT_WHILE(m_slew == SlewWait, 2000, "slew extra never reached the ports")
           ticks($urandom_range(40, 4));
         end
       end else if (pick < 12) begin
         // To the end, when that comes soon
-        if (m_slew_left / (m_slew_rate * 10_000) < 20_000 || m_slew == SlewIdle) begin
+        if (slew_ends_soon()) begin
           wait_slew_done();
         end
       end else if (pick < 13) begin
-        if (!(m_slew == SlewWait && m_announce == 0) &&
-            cycle - m_cancel_cycle > RateLimitCycles + 10) begin
+        if (m_slew != SlewWait && cycle - m_cancel_cycle > RateLimitCycles + 10) begin
           load_freq(wide_t'(CoreAddendNominal), ($urandom_range(3) == 0) ? 0 : random_word(1'b0));
         end
         ticks($urandom_range(300, 1));
@@ -1895,6 +1887,10 @@ module tb_phc;
     load_freq(wide_t'(CoreAddendNominal), 0);
     settle_freq();
   endtask
+
+  function automatic real ns_of(input wide_t value);
+    return real'(longint'(value)) / 4_294_967_296.0;
+  endfunction
 
   initial begin
     int unsigned seed;
@@ -1954,49 +1950,48 @@ module tb_phc;
     m_freq_cycle             = 0;
     m_freq_idle              = 0;
     m_slew                   = SlewIdle;
+    m_slew_sign              = 1;
+    m_slew_offset            = 0;
+    m_slew_total             = 0;
+    m_slew_rate              = 1;
     m_slew_cycle             = 0;
     m_slew_deadline          = 0;
     m_slew_in_ramp           = 1'b0;
-    m_cancel_cycle           = 0;
     m_slew_late              = 1'b0;
-    m_start_delay            = 0;
     m_slew_replacing         = 1'b0;
-    m_stop                   = 1'b0;
-    m_stop_from_lead         = 1'b0;
-    m_stop_untold            = 0;
-    m_stop_delay             = 0;
-    m_stop_told              = 0;
-    m_stop_linger            = 0;
-    m_stop_end_cycle         = 0;
-    m_stop_cycle             = 0;
-    m_active_grace           = 0;
-    active_graced            = 0;
-    m_last_told              = 0;
-    m_last_used_up           = 1'b0;
-    m_run_cycle              = 0;
+    m_idle_ready             = -1;
+    m_cancel_cycle           = 0;
     m_write_cycle            = 0;
-    m_tail_had               = 0;
-    m_tail_linger            = 0;
-    m_tail_value             = 0;
-    m_drop_linger            = 0;
+    m_start_delay            = 0;
+    m_segments.delete();
+    m_linger                 = 0;
     m_restart_window         = 0;
     m_restart_sign           = 1;
     m_restart_rate           = 1;
-    m_restart_left           = 0;
+    m_restart_offset         = 0;
+    m_restart_total          = 0;
+    m_restart_cycle          = 0;
+    m_restart_deadline       = 0;
+    m_restart_replacing      = 1'b0;
     slew_collisions          = 0;
-    m_drop_value             = 0;
-    m_drop_seen              = 0;
-    m_handover               = HandoverNone;
-    m_handover_value         = 0;
-    m_handover_left          = 0;
-    m_handover_sign          = 1;
-    m_handover_had           = 0;
-    m_drop_to_tail           = 1'b0;
-    handovers_ended          = 0;
-    handovers_dropped        = 0;
-    m_announce_count         = 0;
-    m_announce               = 0;
-    m_announce_cycle         = 0;
+    m_last_had               = 0;
+    m_last_taken             = 0;
+    m_last_lingered          = 0;
+    m_last_used_up           = 1'b0;
+    m_last_natural           = 1'b0;
+    foreach (port_history[i]) begin
+      port_history[i] = 0;
+    end
+    prev_observed_next       = 0;
+    direct_ready             = 1'b0;
+    direct_start             = 0;
+    ports_sum                = 0;
+    time_sum                 = 0;
+    direct_extras            = 0;
+    direct_partials          = 0;
+    direct_missed            = 0;
+    direct_missed_sum        = 0;
+    last_time_extra          = 0;
     m_slew_busy              = 1'b0;
     m_busy_cycle             = 0;
     m_active_track           = 1'b0;
@@ -2004,15 +1999,23 @@ module tb_phc;
     worst_active_rise        = 0;
     worst_active_fall        = 0;
     worst_active_early       = 0;
+    active_quiet             = 0;
+    worst_active_quiet       = 0;
     worst_linger             = 0;
-    worst_replace_start      = 0;
     stops_from_run           = 0;
     stops_from_lead          = 0;
     stops_in_tail            = 0;
     stops_by_zero            = 0;
-    slew_drops               = 0;
+    natural_ends             = 0;
     slew_restarts            = 0;
     slew_writes              = 0;
+    worst_replace_start      = 0;
+    worst_start              = 0;
+    worst_start_relaxed      = 0;
+    slew_base_max            = wide_t'(CoreAddendNominal);
+    m_end_cycles.delete();
+    most_ended_in_lead       = 0;
+    longest_chain            = 0;
     m_pending                = 1'b0;
     m_armed                  = 1'b0;
     m_refuse_next            = 1'b0;
@@ -2064,8 +2067,13 @@ module tb_phc;
     check(rollovers >= 100, "too few second rollovers");
     check(slews_done >= 6, "too few slews");
     check(stops_from_run >= 50 && stops_from_lead >= 50 && stops_in_tail >= 5 &&
-              stops_by_zero >= 10 && slew_drops >= 10 && slew_restarts >= 20,
+              stops_by_zero >= 10 && natural_ends >= 50 && slew_restarts >= 20,
           "too few slew replacements of some kind");
+    if (direct_missed != 0) begin
+      fail_summary($sformatf(
+                   "time missed %0d slew extras that the ports were given, %.6f ns in all",
+                   direct_missed, ns_of(direct_missed_sum)));
+    end
     check(steps_unstepped_rollover >= 3, "too few steps applied in a second rollover cycle");
     check(steps_stepped_rollover >= 3, "too few stepped times rolling over at T");
 
@@ -2075,19 +2083,25 @@ module tb_phc;
              rollovers, phases, steps_applied, slews_done, refusals);
     $display("tb_phc: %0d steps in a rollover cycle, %0d stepped times rolling over at T",
              steps_unstepped_rollover, steps_stepped_rollover);
-    $display("tb_phc: %0d slew writes, %0d replaced in the run (%0d in its tail), %0d in the lead",
-             slew_writes, stops_from_run, stops_in_tail, stops_from_lead);
-    $display("tb_phc: %0d replaced by zero, %0d next slews dropped, %0d computations restarted",
-             stops_by_zero, slew_drops, slew_restarts);
-    $display("tb_phc: %0d restarts as the extra was ready, latest replacement start %0d cycles on",
-             slew_collisions, worst_replace_start);
-    $display("tb_phc: ports lost a replaced extra within %0d cycles", worst_linger);
-    $display("tb_phc: writes at a replaced slew's end, %0d taken after it, %0d before",
-             handovers_ended, handovers_dropped);
+    $display("tb_phc: %0d slew writes, %0d ended in the run, %0d in the lead, %0d by zero",
+             slew_writes, stops_from_run, stops_from_lead, stops_by_zero);
+    $display("tb_phc: %0d ended by the rule, %0d writes after that, %0d computations restarted",
+             natural_ends, stops_in_tail, slew_restarts);
+    $display("tb_phc: %0d restarts as the extra was ready, an ended extra gone within %0d cycles",
+             slew_collisions, worst_linger);
+    $display("tb_phc: at most %0d slews ended within one lead, longest chain %0d slews",
+             most_ended_in_lead, longest_chain);
+    $display("tb_phc: time took a new extra at most %0d cycles after its write (limit %0d)",
+             worst_start, SlewStartCycles);
+    $display("tb_phc: with a frequency computation %0d (limit %0d), after a replacement %0d",
+             worst_start_relaxed, SlewStartCycles + SlewJobCycles, worst_replace_start);
+    $display("tb_phc: time took %0d slew extras 256 cycles after the ports, %0d last ones in part",
+             direct_extras, direct_partials);
+    $display("tb_phc: %0d extras the ports had were missed", direct_missed);
     $display("tb_phc: slew_active followed in %0d rising and %0d falling, %0d early",
              worst_active_rise, worst_active_fall, worst_active_early);
-    $display("tb_phc: slew_active held %0d cycles after a slew replaced in its tail was used up",
-             active_graced);
+    $display("tb_phc: slew_active held through %0d cycles in which time took no extra",
+             worst_active_quiet);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
