@@ -1888,9 +1888,175 @@ module tb_phc;
     settle_freq();
   endtask
 
+  // Base and word at the bounds that the register block gives the unit
+  localparam wide_t BaseLow = 64'sh02_C71A_9FBF;
+  localparam wide_t BaseHigh = 64'sh02_C71E_43CF;
+  localparam wide_t WordBound = 64'sd58_982_400;
+
+  // At the rate bounds, with every write ending the slew before in time's
+  // lead: base and word at one bound, a slew at the other sign, then 60 times
+  // a reversal and a write back 195 to 250 cycles later, 360 to 600 idle
+  // cycles apart. Time must take every extra the ports had.
+  task automatic test_slew_bounds(input int sign);
+    wide_t ports_start;
+    wide_t time_start;
+    int    natural_start;
+    int    chain_start;
+
+    load_freq((sign > 0) ? BaseHigh : BaseLow, sign * WordBound);
+    ticks(6000);
+    check(!m_freq_wait, "ramp to the word bound not over after 6,000 cycles");
+    ports_start   = ports_sum;
+    time_start    = time_sum;
+    natural_start = natural_ends;
+    chain_start   = longest_chain;
+    load_slew(sign * 300, 500);
+    ticks(1000);
+    repeat (60) begin
+      load_slew(-sign * 300, 500);
+      ticks($urandom_range(250, 195));
+      load_slew(sign * 300, 500);
+      ticks($urandom_range(600, 360));
+    end
+    load_slew(0, 500);
+    wait_slew_done();
+    check(natural_ends == natural_start, "a 300 ns slew ran out at the bounds");
+    if (ports_sum - ports_start != time_sum - time_start) begin
+      fail_summary($sformatf(
+                   "at the %s bounds the ports were given %.6f ns of slew, time took %.6f ns",
+                   (sign > 0) ? "upper" : "lower", ns_of(ports_sum - ports_start),
+                   ns_of(time_sum - time_start)));
+    end
+    $display("tb_phc: %s bounds, 121 slews, ports given %.6f ns of slew, time took %.6f ns",
+             (sign > 0) ? "upper" : "lower", ns_of(ports_sum - ports_start),
+             ns_of(time_sum - time_start));
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
   function automatic real ns_of(input wide_t value);
     return real'(longint'(value)) / 4_294_967_296.0;
   endfunction
+
+  function automatic wide_t dense_offset();
+    wide_t size;
+    if ($urandom_range(7) == 0) begin
+      return 0;
+    end
+    size = $urandom_range(300, 1);
+    return ($urandom_range(1) == 0) ? size : -size;
+  endfunction
+
+  // Dense SLEW_OFFSET writes: mostly 81 to 300 cycles apart, some at the
+  // cycle the ports get the extra, some during the computation, and some in
+  // the last 257 cycles of a slew the end rule took from the ports, with
+  // SLEW_RATE writes and frequency and base loads between
+  task automatic test_slew_dense();
+    int unsigned pick;
+    int          collisions;
+    int          tails;
+    int          ready;
+
+    check(m_idle_ready > 0, "no idle slew computation measured before the dense writes");
+    ready = (m_idle_ready > 0) ? m_idle_ready : 84;
+
+    // The write that ends a slew swept across the cycle its extra reaches
+    // the ports
+    collisions = slew_collisions;
+    for (int delay = ready - 4; delay <= ready + 2; delay++) begin
+      load_slew(5, 500);
+      ticks(delay);
+      load_slew(-5, 500);
+      ticks(300);
+      load_slew(0, 500);
+      wait_slew_done();
+    end
+    check(slew_collisions > collisions, "no write in the cycle the extra reached the ports");
+
+    tails = stops_in_tail;
+    repeat (3000) begin
+      pick = $urandom_range(19);
+      if (pick < 11) begin
+        ticks($urandom_range(299, 80));
+      end else if (pick < 13) begin
+        ticks(ready - 5 + $urandom_range(4));
+      end else if (pick < 15) begin
+        ticks($urandom_range(79, 1));
+      end else if (pick < 16) begin
+        write_slew_rate(random_slew_rate());
+        ticks($urandom_range(299, 80));
+      end else if (pick < 17) begin
+        if (m_slew != SlewWait && cycle - m_cancel_cycle > RateLimitCycles + 10) begin
+          load_freq(($urandom_range(1) == 0) ? wide_t'(CoreAddendNominal) :
+                    BaseLow + wide_t'($urandom_range(int'(BaseHigh - BaseLow))),
+                    wide_t'($signed(32'($urandom_range(2 * WordBound)))) - WordBound);
+        end
+        ticks($urandom_range(299, 80));
+      end else begin
+        // A short slew at full rate, written over once the ports lost it
+        ticks($urandom_range(299, 80));
+        load_slew(($urandom_range(1) == 0) ? 1 : -2, 500);
+        tick();
+        wait_slew_told($urandom_range(257));
+      end
+      load_slew(dense_offset(), random_slew_rate());
+      tick();
+    end
+    load_slew(0, 500);
+    wait_slew_done();
+    check(stops_in_tail - tails >= 50, "too few dense writes after the end rule");
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  // The slew active bit stays set while time has an extra to come, also in
+  // the gaps of a chain, and falls once time took the last
+  task automatic test_slew_active();
+    longint unsigned fall;
+
+    for (int kind = 0; kind < 3; kind++) begin
+      if (kind == 0) begin
+        // Run replaced, the next slew ended from its lead
+        load_slew(20, 500);
+        wait_slew_run(100);
+        load_slew(-20, 500);
+        wait_slew_announce();
+        ticks(60);
+        load_slew(0, 500);
+      end else if (kind == 1) begin
+        // Ended in the cycle the extra reached the ports
+        load_slew(20, 500);
+        wait_slew_run(100);
+        load_slew(-20, 500);
+        ticks(m_idle_ready - 2);
+        load_slew(0, 500);
+      end else begin
+        // Used up after the end rule
+        load_slew(1, 500);
+        tick();
+        wait_slew_told(0);
+      end
+      fall = 0;
+      while (m_slew != SlewIdle || m_segments.size() != 0) begin
+        check(slew_active || slew_cycles_left() <= ActiveLatency, $sformatf(
+              "slew_active clear with %0d extras of slews still to come", slew_cycles_left()));
+        if (!slew_active && fall == 0) begin
+          fall = cycle;
+        end
+        tick();
+      end
+      `WAIT_WHILE(slew_active, 2 * ActiveLatency, "slew_active held after the last extra")
+      if (fall == 0) begin
+        fall = cycle;
+      end
+      check(fall <= last_time_extra + ActiveLatency && fall + ActiveLatency >= last_time_extra,
+            $sformatf("slew_active fell %0d cycles after time took the last extra",
+                      longint'(fall) - longint'(last_time_extra)));
+      $display("tb_phc: slew_active case %0d fell %0d cycles after time's last extra", kind,
+               longint'(fall) - longint'(last_time_extra));
+      wait_slew_done();
+    end
+  endtask
 
   initial begin
     int unsigned seed;
@@ -2055,6 +2221,10 @@ module tb_phc;
     test_slew_replace();
     test_slew_handover();
     test_slew_random();
+    test_slew_bounds(1);
+    test_slew_bounds(-1);
+    test_slew_dense();
+    test_slew_active();
     test_rollover_phases();
 
     phases = 0;
@@ -2069,6 +2239,7 @@ module tb_phc;
     check(stops_from_run >= 50 && stops_from_lead >= 50 && stops_in_tail >= 5 &&
               stops_by_zero >= 10 && natural_ends >= 50 && slew_restarts >= 20,
           "too few slew replacements of some kind");
+    check(most_ended_in_lead >= 3 && longest_chain >= 4, "no chain of slews ended within a lead");
     if (direct_missed != 0) begin
       fail_summary($sformatf(
                    "time missed %0d slew extras that the ports were given, %.6f ns in all",
