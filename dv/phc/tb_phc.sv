@@ -570,7 +570,7 @@ module tb_phc;
       passed++;
     end else if (time_part == 0) begin
       direct_missed++;
-      direct_missed_sum = direct_missed_sum + lead;
+      direct_missed_sum = direct_missed_sum + abs_wide(lead);
       check(1'b0, $sformatf(
             "time took no slew extra, but the ports had %0d at cycle %0d: a slew was dropped", lead,
             cycle - SlewLeadCycles));
