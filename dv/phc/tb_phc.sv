@@ -1893,10 +1893,10 @@ module tb_phc;
   localparam wide_t BaseHigh = 64'sh02_C71E_43CF;
   localparam wide_t WordBound = 64'sd58_982_400;
 
-  // At the rate bounds, with every write ending the slew before in time's
-  // lead: base and word at one bound, a slew at the other sign, then 60 times
-  // a reversal and a write back 195 to 250 cycles later, 360 to 600 idle
-  // cycles apart. Time must take every extra the ports had.
+  // At the rate bounds, with writes that end the slew before in time's lead:
+  // base and word at one bound, a 300 ns slew the same way, then 60 times a
+  // reversal and a write back 195 to 250 cycles later, 360 to 600 idle cycles
+  // apart. Time must take every extra the ports had.
   task automatic test_slew_bounds(input int sign);
     wide_t ports_start;
     wide_t time_start;
