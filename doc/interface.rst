@@ -437,35 +437,44 @@ clock stops during a step cannot hold it pending.
 
 A slew adds an extra amount to the addend every cycle until a signed offset is
 consumed. The extra is ``SLEW_RATE`` ppm (1 to 500 ppm) of the addend base at
-its computation, and a later write of the base leaves it as it is. Time stays
-monotonic, and its rate excess never exceeds 500 ppm of that base. The extra is
-ready within 100 core cycles of the write (one more computation when a
-frequency word is being computed). For the same reason as the ramp, the ports
-are given the extra first, and time takes exactly the ports' sequence of extras
-256 core cycles later, so it starts to advance by a new extra at most 356 core
-cycles after the write. The ports lose the extra again from the first cycle
-that starts with floor(R / 256) at most the extra, where R is the remainder of
-the offset in time and both are in 2^-32 ns, or, for an extra of 2^24 or more,
-with R below 1 ns. At that end of a slew time goes on until the offset is
-consumed, the last extra in part, which takes at most 257 cycles after the
-ports lost it.
+its computation, truncated to 2^-32 ns, and a later write of the base leaves
+it as it is. Time stays monotonic, and its rate excess never exceeds 500 ppm
+of that base. With the base within its bounds the extra stays below 2^23.
+
+A ``SLEW_OFFSET`` write takes effect in the cycle after its access phase. With
+the rate unit idle the extra is ready within 100 core cycles of the write. A
+frequency job under way at the write (a ramp step, or the word computed after
+a core reset) is finished first, which adds up to one computation (79 cycles),
+and a frequency word or base written before the extra is ready restarts the
+extra's computation after that word's. For the same reason as the ramp, the
+ports are given the extra first, never earlier than 85 cycles after the write,
+and time takes exactly the ports' sequence of extras 256 core cycles later.
+Time therefore starts to advance by a new extra at most 356 core cycles after
+a write that finds the rate unit idle, and at most 435 after one that finds a
+frequency job under way and is not followed by a frequency write. The ports
+lose the extra again from the first cycle that starts with floor(R / 256) at
+most the extra, where R is the remainder of the offset in time and both are in
+2^-32 ns. At that end of a slew time goes on until the offset is consumed, the
+last extra in part, which takes at most 257 cycles after the ports lost it.
 
 Every ``SLEW_OFFSET`` write starts its slew at once, with the offset it writes
 and the rate that ``SLEW_RATE`` holds at the write, so the new extra reaches
-time within the 356 core cycles above. A write made while the extra is still
-being computed restarts the computation. A write made while the ports have the
-old extra also ends the old slew. The ports lose that extra at once, and time,
-which follows them 256 cycles behind, takes it for as many cycles as the ports
-had it, or until its offset is used up. The new extra reaches the ports once it
-is computed, after the write, so time never advances by two extras in one
-cycle. A write of zero ends the old slew the same way, or cancels a computation
-under way, and starts none.
+time within the bounds above. A write made while the extra is still being
+computed, up to and including the cycle in which the ports would get it,
+restarts the computation, and the ports never get that extra. A write made
+while the ports have the old extra also ends the old slew. The ports lose that
+extra at once, and time, which follows them 256 cycles behind, takes it for as
+many cycles as the ports had it, or until its offset is used up. The new extra
+reaches the ports once it is computed, after the write, so time never advances
+by two extras in one cycle. A write of zero ends the old slew the same way, or
+cancels a computation under way, and starts none.
 
-Nothing limits how often ``SLEW_OFFSET`` is written. A new extra reaches the
-ports no earlier than 85 cycles after its write, so up to three slews can be
-ended within one 256-cycle lead, and time takes each of them for as many cycles
-as the ports had it, in the order the ports had them. The slew active bit of
-``PHC_STATUS`` stays set until time has taken the last extra of every slew.
+Nothing limits how often ``SLEW_OFFSET`` is written. Because the ports get a
+new extra no earlier than 85 cycles after its write, up to three slews can be
+ended within one 256-cycle lead, and time takes each of them for as many
+cycles as the ports had it, in the order the ports had them. The slew active
+bit of ``PHC_STATUS`` is set from a write that starts a slew until time has
+taken the last extra of every slew.
 
 Lock
 ~~~~
@@ -2089,6 +2098,15 @@ Requests that meet
 +------------------------------------------------+----------------------------------------------+
 | FREQ_ADJ write while the rate unit is busy     | the ramp turns towards the newest word from  |
 |                                                | the word in force                            |
++------------------------------------------------+----------------------------------------------+
+| SLEW_OFFSET write while a frequency job runs   | the frequency job ends first, then the slew  |
+|                                                | extra is computed                            |
++------------------------------------------------+----------------------------------------------+
+| FREQ_ADJ or base write while a slew extra is   | the slew's computation is restarted after    |
+| computed                                       | the frequency job                            |
++------------------------------------------------+----------------------------------------------+
+| SLEW_OFFSET writes that keep restarting a      | the slew goes first, so the ramp's next step |
+| slew's computation during a ramp               | waits until a slew extra is ready            |
 +------------------------------------------------+----------------------------------------------+
 | TS_FRAME_ID read in the cycle a step is        | the seconds are rebuilt against the          |
 | applied                                        | capture's own epoch, so they are exact       |
