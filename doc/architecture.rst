@@ -145,27 +145,31 @@ later. Towards the end the rate drops it once floor(R / 256) is at most the
 extra, R being the remainder, so the ports stop about 256 cycles before the
 PHC does. A port then adopts the change between 0.5 marker periods early and
 0.5 late, which the loop model puts at 0.26 ns at most, against 0.59 ns
-before. The slew's delay needs an 8-bit counter, a flag that keeps the extra
-out of the addend and one that keeps it out of the rate.
+before.
 
 A slew that is replaced, reversed or stopped by a new write ends the same way,
 while the new slew starts at once. The rate for the ports drops the old extra
-at once and takes the new one as soon as the rate unit has it, and the PHC
-keeps taking the old extra for 256 more cycles and the new one 256 cycles
-after the ports. A write in the lead, when the ports have had the extra for n
-cycles and the PHC not at all, has the PHC take it for n cycles at once.
-Because the new extra overwrites the rate unit's result while the PHC still
-ends the old slew, the PHC keeps its own copy of the extra it takes and its
-sign (32 flip-flops), and an 8-bit counter times the ending. The remainder is loaded
-from the register, which holds the offset until the next write, in the cycles in
-which the PHC is free. The new slew's computation and lead take over 330
-cycles, so the ending, at most 256, is always over before the new run starts.
-Only one slew is ended at a time. A write in the next slew's lead while one is
-still being ended drops that slew before the PHC takes it. That needs two
-writes within 0.71 us, and it leaves a port off by at most the extras it was
-given of the dropped slew, which its loop takes out. A port sees a reversal as
-two slew edges, each with the lead, and never has to recover a lag with the
-trim near its limit.
+at once and takes the new one once the rate unit has it, so the ports see a
+sequence of segments, each a run of one extra, with gaps of at least one
+computation between them. The PHC replays that sequence 256 cycles later. A
+free-running 8-bit counter stamps the cycle in which the ports get a segment
+and the write that ends it, and the PHC starts and stops the segment when the
+counter comes round to those stamps. The new extra only overwrites the rate
+unit's result after the write that ended the old segment, so the ports' open
+segment needs no copy. A segment ended inside its lead goes into a small
+queue with its extra, sign and both stamps, and a segment still open when its
+lead ends is taken by the PHC against the remainder of the offset, which the
+register still holds. Only that open segment can run to its natural end,
+because 255 extras of at most 500 ppm of the base (below 2^24 in 2^-32 ns)
+stay under the least offset of 1 ns.
+
+Writes can come at any rate, so several segments can be ended within one
+lead. The ports take a new extra four cycles after the rate unit has it, at
+least 85 cycles after its write, so segments start at least 85 cycles apart
+and no more than three ended ones wait for the PHC. The queue holds three
+entries of 41 bits (24-bit extra, sign, two stamps). The ports never lag or
+lead the PHC by more than the extras of the current lead, and a port sees
+every change of its rate 256 cycles before the PHC makes it.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks
@@ -206,7 +210,7 @@ running seconds trail them by a cycle. That is safe because a rollover is
 never followed by another in the next cycle, and after a step the flags are
 taken from the stepped seconds, which the scheduler prepared long before.
 
-The PHC keeps about 890 flip-flops, more than twice its budget of 400. The
+The PHC keeps about 1,030 flip-flops, more than twice its budget of 400. The
 table gives what they hold. Time, the two addend registers and the slew
 remainder are the clock itself. The step scheduler keeps the step, T and the
 stepped seconds, because the ports need the step and T, the merger needs the
@@ -217,7 +221,8 @@ Storage                                               Flip-flops
 ====================================================  ==========
 time (seconds, nanoseconds, fraction)                        110
 addend, next and in force                                     80
-slew remainder, extra, rate, lead counter and state         123
+slew remainder, extra, rate, stamps and state              131
+slew queue (three segments, valid bits, pointers)           130
 rate offset for the ports and its change flag                 33
 epoch, seconds offset of the last step                        52
 carry, rollover and seconds byte flags                        15
