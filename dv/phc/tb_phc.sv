@@ -158,6 +158,10 @@ module tb_phc;
   int unsigned steps_stepped_rollover;
   bit rollover_phase_seen[256];
 
+  // A run that fails in every cycle stops early, because the design's own
+  // assertions then print every cycle and slow the simulator to a crawl
+  localparam int unsigned FailureLimit = 100_000;
+
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passed++;
@@ -165,6 +169,9 @@ module tb_phc;
       failed++;
       if (failed <= 20) begin
         $display("ERROR: cycle %0d: %s", cycle, what);
+      end
+      if (failed >= FailureLimit) begin
+        $fatal(1, "tb_phc: stopped after %0d failed checks", failed);
       end
     end
   endtask
