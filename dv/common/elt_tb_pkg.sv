@@ -435,6 +435,18 @@ package elt_tb_pkg;
     CaptureEither
   } tb_capture_e;
 
+  // Time takes the ports' slew extras this many cycles after them
+  localparam int SlewLeadCycles = 256;
+
+  typedef struct {
+    longint left;
+    longint step;
+    int     in_lead;
+    longint last_cycle;
+    bit     natural_end;
+    longint tail_from;
+  } tb_slew_t;
+
   class elt_phc_model;
     bit           anchored;
     tb_time_t     now;
@@ -447,12 +459,15 @@ package elt_tb_pkg;
     int           freq_adj;
     int           word;
     longint       slew_left;
-    int           slew_wait;
-    longint       slew_step;
     longint       slew_rate;
-    longint       replaced_left;
-    int           replaced_cycles;
-    longint       replaced_step;
+    tb_slew_t     slews[int];
+    int           slew_count;
+    int           slew_newest;
+    int           slew_computing;
+    int           slew_compute_wait;
+    int           slew_in_ports_id;
+    int           slew_lead[SlewLeadCycles];
+    longint       slew_cycle;
     int           epoch;
     bit           step_pending;
     bit           step_is_write;
@@ -482,12 +497,15 @@ package elt_tb_pkg;
       freq_adj = 0;
       word = 0;
       slew_left = 0;
-      slew_wait = 0;
-      slew_step = 0;
       slew_rate = 100;
-      replaced_left = 0;
-      replaced_cycles = 0;
-      replaced_step = 0;
+      slews.delete();
+      slew_count = 0;
+      slew_newest = -1;
+      slew_computing = -1;
+      slew_compute_wait = 0;
+      slew_in_ports_id = -1;
+      foreach (slew_lead[i]) slew_lead[i] = -1;
+      slew_cycle = 0;
       epoch = 0;
       step_pending = 0;
       epoch_step.delete();
@@ -532,65 +550,132 @@ package elt_tb_pkg;
       addend_wait = LoadCycles;
     endfunction
 
-    // A slew changes time at most 356 cycles after its write, and we take 338.
-    // The ports then have the extra from 82 cycles after the write, where the
-    // design may take 1 to 100, and that count sets how long a slew replaced
-    // in its lead keeps its extra. The error is a few cycles of the extra.
-    localparam int SlewStartCycles = 338;
-    localparam int SlewLeadCycles = 256;
+    // The ports have a new extra 82 cycles after its write, where the design
+    // may take 1 to 100, and time takes it 256 cycles after them. The count
+    // also sets how long the ports had a slew ended by a write, so time takes
+    // a few cycles of the extra more or less than the design for each slew.
+    localparam int SlewReadyCycles = 82;
 
     function longint slew_part(longint left, longint step);
       if (left > 0) return (left < step) ? left : step;
       return (-left < step) ? left : -step;
     endfunction
 
-    // Every write starts its slew at once, at the rate and base of the write
-    function void start_slew(longint offset);
+    // Every write ends the slew the ports have and any computation, and
+    // starts its own at the rate and base of the write
+    function void write_slew(longint offset);
+      slew_in_ports_id = -1;
+      slew_computing = -1;
+      slew_newest = -1;
+      if (offset != 0) begin
+        tb_slew_t slew;
+        slew.left = offset;
+        slew.step = longint'($rtoi(real'(addend_base) * real'(slew_rate) * 1.0e-6));
+        slew.in_lead = 0;
+        slew.last_cycle = -1;
+        slew.natural_end = 0;
+        slew.tail_from = 0;
+        slews[slew_count] = slew;
+        slew_computing = slew_count;
+        slew_compute_wait = SlewReadyCycles;
+        slew_newest = slew_count;
+        slew_count++;
+      end
       slew_left = offset;
-      slew_wait = SlewStartCycles;
-      slew_step = longint'($rtoi(real'(addend_base) * real'(slew_rate) * 1.0e-6));
       if (ramping()) addend_wait += SlewJobCycles;
     endfunction
 
     function bit slew_in_ports();
-      return slew_left != 0 && slew_wait <= SlewLeadCycles;
+      return slew_in_ports_id >= 0;
     endfunction
 
     function bit slew_active();
-      return slew_left != 0 || replaced_cycles > 0;
+      return slews.size() > 0;
     endfunction
 
-    // A slew the ports have is ended: time keeps its extra for as many cycles
-    // as the ports had it (256 in its run). While one is being ended, a write
-    // drops the next slew unseen if the ports have that one's extra.
-    function void replace_slew(longint offset);
-      if (slew_in_ports() && replaced_cycles == 0) begin
-        replaced_left = slew_left;
-        replaced_step = slew_step;
-        replaced_cycles = SlewLeadCycles - slew_wait;
+    // Cycles until time has taken the extras of every slew the ports no
+    // longer have
+    function int ending_cycles();
+      longint last;
+      last = -1;
+      foreach (slews[id]) begin
+        if (id == slew_in_ports_id || id == slew_computing) continue;
+        if (slews[id].last_cycle > last) last = slews[id].last_cycle;
+        if (slews[id].natural_end && slews[id].tail_from > last) last = slews[id].tail_from;
       end
-      start_slew(offset);
+      return (last < 0) ? 0 : int'(last + SlewLeadCycles + 1 - slew_cycle);
     endfunction
 
-    // The replaced slew ends before the new one reaches time, so at most one
-    // of the two adds to a cycle
+    // The ports lose the extra in the first cycle that starts with
+    // floor(R / 256) at most the extra, R being the remainder in time
+    function bit slew_run_ends(tb_slew_t slew);
+      longint remainder;
+      remainder = (slew.left < 0) ? -slew.left : slew.left;
+      if (slew.step >= (64'sd1 << 24)) return remainder < NfPerNs;
+      return (remainder / SlewLeadCycles) <= slew.step;
+    endfunction
+
+    // Time takes the ports' extra of 256 cycles before, up to its slew's
+    // remainder. After the natural end it goes on until the offset is used up.
     function longint slew_extra();
       longint extra;
       longint part;
+      int     slot;
+      int     id;
+      int     finished[$];
       extra = 0;
-      if (replaced_cycles > 0) begin
-        extra = slew_part(replaced_left, replaced_step);
-        replaced_left -= extra;
-        replaced_cycles--;
-        if (replaced_left == 0) replaced_cycles = 0;
+      slot  = int'(slew_cycle % SlewLeadCycles);
+
+      // Ports
+      if (slew_computing >= 0) begin
+        if (slew_compute_wait == 0) begin
+          slew_in_ports_id = slew_computing;
+          slew_computing   = -1;
+        end else begin
+          slew_compute_wait--;
+        end
       end
-      if (slew_wait > 0) begin
-        slew_wait--;
-      end else if (slew_left != 0) begin
-        part = slew_part(slew_left, slew_step);
-        slew_left -= part;
-        extra += part;
+      if (slew_in_ports_id >= 0 && slew_run_ends(slews[slew_in_ports_id])) begin
+        slews[slew_in_ports_id].natural_end = 1;
+        slews[slew_in_ports_id].tail_from = slew_cycle;
+        slew_in_ports_id = -1;
       end
+
+      // Time
+      id = slew_lead[slot];
+      if (id >= 0) begin
+        part = slew_part(slews[id].left, slews[id].step);
+        slews[id].left -= part;
+        slews[id].in_lead--;
+        extra = part;
+      end else begin
+        foreach (slews[k]) begin
+          if (slews[k].natural_end && slews[k].in_lead == 0 && slews[k].left != 0 &&
+              slew_cycle >= slews[k].tail_from + SlewLeadCycles) begin
+            part = slew_part(slews[k].left, slews[k].step);
+            slews[k].left -= part;
+            extra = part;
+            break;
+          end
+        end
+      end
+
+      // This cycle's extra into the lead
+      slew_lead[slot] = slew_in_ports_id;
+      if (slew_in_ports_id >= 0) begin
+        slews[slew_in_ports_id].in_lead++;
+        slews[slew_in_ports_id].last_cycle = slew_cycle;
+      end
+      slew_cycle++;
+
+      // Slews time has finished with
+      foreach (slews[k]) begin
+        if (k == slew_in_ports_id || k == slew_computing || slews[k].in_lead > 0) continue;
+        if (slews[k].natural_end && slews[k].left != 0) continue;
+        finished.push_back(k);
+      end
+      foreach (finished[i]) slews.delete(finished[i]);
+      slew_left = slews.exists(slew_newest) ? slews[slew_newest].left : 0;
       return extra;
     endfunction
 
@@ -678,7 +763,7 @@ package elt_tb_pkg;
         RegFreqAdj: begin
           load_word(int'(regs.mirror_of(RegFreqAdj)));
         end
-        RegSlewOffset: replace_slew(longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs);
+        RegSlewOffset: write_slew(longint'(int'(regs.mirror_of(RegSlewOffset))) * NfPerNs);
         RegSlewRate: slew_rate = regs.mirror_of(RegSlewRate) & 32'h3FF;
         default: ;
       endcase

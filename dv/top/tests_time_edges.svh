@@ -1,4 +1,4 @@
-// Lock flag after a clock restart, slew reversals, replacements and drops, 48-bit seconds wrap
+// Lock flag after a clock restart, slew reversals, replacements and nested ends, seconds wrap
 
   function automatic bit time_edges_test(string name);
     return name inside {"lock_restart", "slew_reversals_up", "slew_reversals_down",
@@ -528,34 +528,80 @@
       sign = -1;
     end else begin
       int bound_read;
-      found = -1;
-      for (int k = replace_read + 1; k < count.size(); k++)
-        if (found < 0 && count[k] < count[k-1]) found = k;
-      check(found < 0, $sformatf(
-            "%s: time took the dropped slew's extra in the 8 cycles before E+%0d",
-            name, found * SlewReadSpacing - replace_edge));
-      for (int k = peak + 1; k * SlewReadSpacing < nested_edge + SlewLeadLength; k++)
-        check(count[k] == count[peak], $sformatf(
-              "%s: %0d cycles of extra between the replaced slew's end and the third slew's lead, at E3+%0d",
-              name, count[k] - count[peak], k * SlewReadSpacing - nested_edge));
+      int low;
+      int taken;
+      int second_from;
+      int second_end;
+
+      // The second slew after the first's ending, 256 cycles after the ports
+      // had it and for as many cycles as they had it
       found = -1;
       for (int k = peak + 1; k < count.size(); k++)
-        if (found < 0 && count[k] > count[peak]) found = k;
+        if (found < 0 && count[k] < count[k-1]) found = k;
+      check(found > 0, $sformatf("%s: time never took the second slew's extra", name));
+      low = (found > 0) ? found : peak;
+      while (low + 1 < count.size() && count[low+1] < count[low]) low++;
+      taken = count[peak] - count[low];
+      figure($sformatf("%s.round%0d_second_cycles", tag, round + 1), $sformatf("%0d", taken));
+      if (found > 0) begin
+        second_from = found * SlewReadSpacing - (count[found-1] - count[found]) + 1;
+        second_end = second_from + taken;
+        figure($sformatf("%s.round%0d_second_from", tag, round + 1), $sformatf(
+               "%0d", second_from - replace_edge));
+        check(taken >= nested_gap - SlewReadyBound - SlewKeptSlack &&
+              taken <= nested_gap + SlewKeptSlack, $sformatf(
+              "%s: time took the second slew's extra for %0d cycles, the ports had it for %0d to %0d",
+              name,
+              taken,
+              nested_gap - SlewReadyBound,
+              nested_gap - 1
+              ));
+        check(second_from >= replace_edge + SlewLeadLength + 1 - SlewKeptSlack &&
+              second_from <= replace_edge + SlewReachBound + SlewKeptSlack, $sformatf(
+              "%s: time took the second slew's extra from E+%0d, expected E+%0d to E+%0d",
+              name,
+              second_from - replace_edge,
+              SlewLeadLength + 1,
+              SlewReachBound
+              ));
+        check(second_end >= nested_edge + SlewLeadLength - SlewKeptSlack &&
+              second_end <= nested_edge + SlewLeadLength + SlewKeptSlack, $sformatf(
+              "%s: time took the second slew's extra until E3+%0d, expected E3+%0d",
+              name,
+              second_end - nested_edge,
+              SlewLeadLength
+              ));
+        for (int k = found + 1; k < low; k++)
+          check(count[k] - count[k-1] == -SlewReadSpacing, $sformatf(
+                "%s: %0d cycles of the second slew's extra in the 8 cycles before E+%0d",
+                name, count[k-1] - count[k], k * SlewReadSpacing - replace_edge));
+      end
+
+      // Then the third, and no more of the second
+      found = -1;
+      for (int k = low + 1; k < count.size(); k++)
+        if (found < 0 && count[k] < count[low]) found = k;
+      check(found < 0, $sformatf(
+            "%s: time took a negative extra again in the 8 cycles before E3+%0d",
+            name, found * SlewReadSpacing - nested_edge));
+      found = -1;
+      for (int k = low + 1; k < count.size(); k++)
+        if (found < 0 && count[k] > count[low]) found = k;
       bound_read = slew_ceil_read(nested_edge + SlewReachBound);
-      check(count[bound_read] > count[peak], $sformatf(
+      check(count[bound_read] > count[low], $sformatf(
             "%s: the third slew's extra is not in the time read at E3+%0d (%s), the specification's bound is E3+%0d",
             name,
             bound_read * SlewReadSpacing - nested_edge,
             found < 0 ? "never seen" : $sformatf(
                 "first seen at E3+%0d, from about E3+%0d",
                 found * SlewReadSpacing - nested_edge,
-                found * SlewReadSpacing - (count[found] - count[peak]) + 1 - nested_edge
+                found * SlewReadSpacing - (count[found] - count[low]) + 1 - nested_edge
             ),
             SlewReachBound
             ));
       if (found > 0)
         figure($sformatf("%s.round%0d_third_from", tag, round + 1), $sformatf(
-               "%0d", found * SlewReadSpacing - (count[found] - count[peak]) + 1 - nested_edge));
+               "%0d", found * SlewReadSpacing - (count[found] - count[low]) + 1 - nested_edge));
       sign = 1;
     end
 
@@ -598,56 +644,57 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Slew reversals with the replacing slew dropped
+  // Slew reversals with nested ends
   // ---------------------------------------------------------------------------
 
-  localparam int SlewDropGapMin = 100;
-  localparam int SlewDropGapMax = 250;
+  localparam int SlewNestedGapMin = 100;
+  localparam int SlewNestedGapMax = 250;
 
   // A write issued at a core edge completes three edges later
   localparam int SlewWriteCycles = 3;
 
   // The slew_reversals setting, where the given number of replacements are
   // followed 100 to 250 cycles later by a write of the replaced slew's sign.
-  // The replaced slew is then still being ended and the ports already have
-  // the replacing slew's extra, so that slew is dropped and the third runs on.
-  task automatic test_slew_reversals_nested(string tag, int sign, int reversals, int drops,
+  // Time is then still taking the replaced slew's extra and the ports already
+  // have the replacing slew's, so the replacing slew is ended in its lead and
+  // time takes both, one after the other, before the third.
+  task automatic test_slew_reversals_nested(string tag, int sign, int reversals, int nests,
                                             int last_ns);
-    bit      dropped      [int];
+    bit      nested       [int];
     int      order        [$];
-    int      dropped_positive;
-    int      dropped_negative;
+    int      nested_positive;
+    int      nested_negative;
     int      running;
     int      made;
     int      gap_low;
     int      gap_high;
     int      tries;
 
-    // Which replacements get a drop, with slews of both signs dropped
+    // Which replacements are nested, with replacing slews of both signs
     for (int k = 1; k < reversals; k++) order.push_back(k);
     tries = 0;
     do begin
       order.shuffle();
-      dropped.delete();
-      for (int i = 0; i < drops && i < order.size(); i++) dropped[order[i]] = 1;
-      dropped_positive = 0;
-      dropped_negative = 0;
+      nested.delete();
+      for (int i = 0; i < nests && i < order.size(); i++) nested[order[i]] = 1;
+      nested_positive = 0;
+      nested_negative = 0;
       running = sign;
       for (int k = 1; k < reversals; k++) begin
-        if (!dropped.exists(k)) running = -running;
-        else if (running > 0) dropped_negative++;
-        else dropped_positive++;
+        if (!nested.exists(k)) running = -running;
+        else if (running > 0) nested_negative++;
+        else nested_positive++;
       end
       tries++;
-    end while ((dropped_positive < drops / 4 || dropped_negative < drops / 4) && tries < 100);
-    check(dropped_positive >= drops / 4 && dropped_negative >= drops / 4, $sformatf(
-          "%s: no choice of %0d drops among %0d replacements drops slews of both signs", tag, drops,
-          reversals - 1));
+    end while ((nested_positive < nests / 4 || nested_negative < nests / 4) && tries < 100);
+    check(nested_positive >= nests / 4 && nested_negative >= nests / 4, $sformatf(
+          "%s: no choice of %0d nested ends among %0d replacements covers slews of both signs", tag,
+          nests, reversals - 1));
 
     slew_reversals_start(tag, sign);
     made = 0;
-    gap_low = SlewDropGapMax;
-    gap_high = SlewDropGapMin;
+    gap_low = SlewNestedGapMax;
+    gap_high = SlewNestedGapMin;
     running = 0;
     for (int k = 0; k < reversals; k++) begin
       int      offset_ns;
@@ -659,22 +706,22 @@
       written_t = $realtime;
 
       // Third write while the replaced slew is still being ended
-      if (dropped.exists(k)) begin
+      if (nested.exists(k)) begin
         int gap;
         int seen_gap;
         int third_ns;
-        gap = $urandom_range(SlewDropGapMax, SlewDropGapMin);
+        gap = $urandom_range(SlewNestedGapMax, SlewNestedGapMin);
         third_ns = $urandom_range(29, 10) * running;
         cycles(gap - SlewWriteCycles);
-        check(phc.replaced_cycles > SlewWriteCycles && phc.slew_in_ports(), $sformatf(
-              "%s: slew %0d of %0d ns would not be dropped by a write %0d cycles after it (model: replaced slew %0d cycles left, extra in the ports %0b)",
-              tag, k + 1, offset_ns, gap, phc.replaced_cycles, phc.slew_in_ports()));
+        check(phc.ending_cycles() > SlewWriteCycles && phc.slew_in_ports(), $sformatf(
+              "%s: slew %0d of %0d ns would not be ended in its lead by a write %0d cycles after it (model: replaced slew %0d cycles left, extra in the ports %0b)",
+              tag, k + 1, offset_ns, gap, phc.ending_cycles(), phc.slew_in_ports()));
         write_reg(RegSlewOffset, 32'(third_ns));
         seen_gap = $rtoi(($realtime - written_t) / CorePeriodNs + 0.5);
-        check(seen_gap >= SlewDropGapMin && seen_gap <= SlewDropGapMax, $sformatf(
-              "%s: the dropping write completed %0d cycles after the replacing one", tag, seen_gap));
+        check(seen_gap >= SlewNestedGapMin && seen_gap <= SlewNestedGapMax, $sformatf(
+              "%s: the third write completed %0d cycles after the replacing one", tag, seen_gap));
         if (trace_stamps)
-          $display("SLEW %0d ns at %t, dropped %0d cycles later by %0d ns", offset_ns, written_t,
+          $display("SLEW %0d ns at %t, ended %0d cycles later by %0d ns", offset_ns, written_t,
                    seen_gap, third_ns);
         if (seen_gap < gap_low) gap_low = seen_gap;
         if (seen_gap > gap_high) gap_high = seen_gap;
@@ -693,11 +740,12 @@
       check_time_read();
       wait_ns(cut_ns - ($realtime - written_t));
     end
-    check(made >= drops, $sformatf("%s: %0d slews dropped, %0d planned", tag, made, drops));
-    figure($sformatf("%s.slews_dropped", tag), $sformatf("%0d", made));
-    figure($sformatf("%s.slews_dropped_positive", tag), $sformatf("%0d", dropped_positive));
-    figure($sformatf("%s.slews_dropped_negative", tag), $sformatf("%0d", dropped_negative));
-    figure($sformatf("%s.drop_gap_cycles", tag), $sformatf("%0d to %0d", gap_low, gap_high));
+    check(made >= nests, $sformatf(
+          "%s: %0d slews ended in their lead, %0d planned", tag, made, nests));
+    figure($sformatf("%s.nested_ends", tag), $sformatf("%0d", made));
+    figure($sformatf("%s.nested_positive", tag), $sformatf("%0d", nested_positive));
+    figure($sformatf("%s.nested_negative", tag), $sformatf("%0d", nested_negative));
+    figure($sformatf("%s.nested_gap_cycles", tag), $sformatf("%0d to %0d", gap_low, gap_high));
     slew_reversals_end(tag, sign, last_ns);
   endtask
 
