@@ -1384,5 +1384,6 @@ module tb_top;
   `include "tests_servo.svh"
   `include "tests_probe_req.svh"
   `include "tests_time_edges.svh"
+  `include "tests_slew_train.svh"
 
 endmodule

@@ -4,7 +4,8 @@
     return name inside {"lock_restart", "slew_reversals_up", "slew_reversals_down",
                           "slew_reversals_minimal", "slew_replace_run", "slew_replace_lead",
                           "slew_replace_nested", "slew_reversals_nested",
-                          "slew_reversals_nested_down", "sec_wrap"};
+                          "slew_reversals_nested_down", "slew_train_up", "slew_train_down",
+                          "slew_train_minimal", "slew_train_extended", "sec_wrap"};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -819,6 +820,10 @@
       "slew_reversals_nested": test_slew_reversals_nested("slew_reversals_nested", 1, 24, 18, 20);
       "slew_reversals_nested_down":
       test_slew_reversals_nested("slew_reversals_nested_down", -1, 24, 18, 20);
+      "slew_train_up": test_slew_train("slew_train_up", 1);
+      "slew_train_down": test_slew_train("slew_train_down", -1);
+      "slew_train_minimal": test_slew_train("slew_train_minimal", 1);
+      "slew_train_extended": test_slew_train("slew_train_extended", 1);
       "sec_wrap": test_sec_wrap();
       default: ;
     endcase
