@@ -161,6 +161,10 @@
       check(unlocked_rounds[p] == 0, $sformatf(
             "%s: port %0d read unlocked in %0d of %0d rounds, first in round %0d", tag, p,
             unlocked_rounds[p], TrainRounds, first_unlocked[p]));
+    figure($sformatf("%s.port_unlocked_round", tag), $sformatf("%0d", status_round));
+    for (int p = 0; p < NumPorts; p++)
+      figure($sformatf("%s.port%0d_unlocked_rounds", tag, p), $sformatf(
+             "%0d, first %0d", unlocked_rounds[p], first_unlocked[p]));
     figure($sformatf("%s.gap_cycles", tag), $sformatf("%0d to %0d", gap_low, gap_high));
     figure($sformatf("%s.idle_cycles", tag), $sformatf("%0d to %0d", idle_low, idle_high));
     figure($sformatf("%s.worst_round_time_ns", tag), $sformatf("%.3f", worst_time_ns));
