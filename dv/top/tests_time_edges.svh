@@ -381,6 +381,7 @@
     int          replace_edge;
     int          nested_edge;
     int          replace_read;
+    int          rise;
     int          peak;
     int          kept;
     int          found;
@@ -471,13 +472,18 @@
               name, count[k] - count[k-1], k * SlewReadSpacing));
     end
 
-    // The replaced slew's extra from the replacing write E on, until it stops
+    // The replaced slew's extra after the replacing write E, until it stops.
+    // Replaced in its lead, it reaches time only after E.
     replace_read = replace_edge / SlewReadSpacing;
-    peak = replace_read;
+    rise = replace_read;
+    if (kind == SlewCaseLead)
+      while (rise + 1 < count.size() && count[rise+1] == count[rise]) rise++;
+    peak = rise;
     while (peak + 1 < count.size() && count[peak+1] > count[peak]) peak++;
     kept = count[peak] - count[replace_read];
     figure($sformatf("%s.round%0d_kept_cycles", tag, round + 1), $sformatf("%0d", kept));
     if (kind == SlewCaseLead) begin
+      int kept_from;
       check(kept >= first_gap - SlewReadyBound - SlewKeptSlack && kept <= first_gap + SlewKeptSlack,
             $sformatf(
             "%s: time kept the replaced slew's extra for %0d cycles after E, the ports had it for %0d to %0d",
@@ -486,6 +492,26 @@
             first_gap - SlewReadyBound,
             first_gap - 1
             ));
+      if (kept > 0) begin
+        kept_from = (rise + 1) * SlewReadSpacing - (count[rise+1] - count[rise]) + 1;
+        figure($sformatf("%s.round%0d_first_from", tag, round + 1), $sformatf(
+               "%0d", kept_from - SlewFirstWrite));
+        check(kept_from >= SlewFirstWrite + SlewLeadLength + 1 - SlewKeptSlack &&
+              kept_from <= SlewFirstWrite + SlewReachBound + SlewKeptSlack, $sformatf(
+              "%s: time took the first slew's extra from %0d cycles after its write, expected %0d to %0d",
+              name,
+              kept_from - SlewFirstWrite,
+              SlewLeadLength + 1,
+              SlewReachBound
+              ));
+        check(kept_from + kept >= replace_edge + SlewLeadLength - SlewKeptSlack &&
+              kept_from + kept <= replace_edge + SlewLeadLength + SlewKeptSlack, $sformatf(
+              "%s: time took the replaced slew's extra until E+%0d, expected E+%0d",
+              name,
+              kept_from + kept - replace_edge,
+              SlewLeadLength
+              ));
+      end
     end else begin
       check(kept >= SlewLeadLength - SlewKeptSlack && kept <= SlewLeadLength + SlewKeptSlack,
             $sformatf(
@@ -494,7 +520,7 @@
             kept
             ));
     end
-    for (int k = replace_read + 2; k < peak; k++)
+    for (int k = rise + 2; k < peak; k++)
       check(count[k] - count[k-1] == SlewReadSpacing, $sformatf(
             "%s: %0d cycles of the replaced slew's extra in the 8 cycles before E+%0d",
             name, count[k] - count[k-1], k * SlewReadSpacing - replace_edge));
