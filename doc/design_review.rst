@@ -22,7 +22,9 @@ rows 43 to 51, rows 52 to 54 came from the trim range's limits, row 55 from a
 merger unit test in Verilator, and row 56 from an assertion in a top-level
 test. Rows 61 to 71 came from runs of the released block against the
 specification, and a reading of the mend of row 70 and its unit test found
-rows 72 to 74.
+rows 72 to 74. Row 76 came from a run at the rate bounds, and a reading of
+its mend, from the requirements, the specification and the plan, found rows
+77 to 85.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names
 a test that does not pass yet is listed in the README's known issues.
@@ -786,3 +788,117 @@ a test that does not pass yet is listed in the README's known issues.
        stream. The layout check now counts unconstrained endpoints and fails
        on any.
      - ``make pnr`` (minimal ``elt_tsu``: 0 unconstrained endpoints)
+   * - 76
+     - Addend base at +10 ppm, ``FREQ_ADJ`` at +900 ppm, ``SLEW_RATE`` 500,
+       every port 100 ppm slow with TX traffic. ``SLEW_OFFSET`` +300, then
+       60 rounds of -300, +300 195 to 250 cycles later, and 360 to 600 idle
+       cycles. The second write of a round came while the replaced +300
+       slew was still being ended and the ports had the -300 extra, so that
+       slew was dropped. The ports kept up to 175 cycles of its extra and
+       time never took it. Every port lost lock, and stamps marked locked
+       were 1.56 ns off.
+     - high
+     - Time takes exactly the ports' sequence of extras 256 cycles later. A
+       free-running 8-bit counter stamps the cycle in which the ports get a
+       segment and the write that ends it. A segment ended in its lead
+       waits in a three-entry queue, and the PHC starts and stops each
+       segment when the counter comes round to its stamps.
+     - top tests ``slew_train_up``, ``slew_train_down``,
+       ``slew_train_minimal``, ``slew_train_extended``, PHC unit test
+   * - 77
+     - A second write made exactly 256 cycles after the ports got the first
+       extra. With 8-bit stamps a segment of 0 cycles and one of 256 look
+       alike, so the plan could queue the segment and stop it at once, or
+       start it open and load the remainder from the offset the write
+       replaces. The same alias appeared at the cycle in which the ports
+       get an extra.
+     - high
+     - A write in the cycle in which the PHC takes the open segment gives it
+       its stop stamp, and the PHC runs it closed for 256 cycles. A write in
+       the cycle in which the ports would get an extra restarts the
+       computation, so no segment is shorter than one cycle. A queued
+       segment is asserted to last 1 to 254 cycles.
+     - PHC unit test (writes swept across both boundaries)
+   * - 78
+     - ``SLEW_OFFSET`` +1 ns at 500 ppm runs to its end, and +300 ns is
+       written 10 cycles after the ports lose the first extra. The end test
+       read the first slew's remainder while the second was in its lead, so
+       the ports would lose the new extra in its first cycle and time would
+       then take 300 ns that the ports never had.
+     - high
+     - The end test is made only while time runs the ports' own open
+       segment, and the remainder is loaded whenever no open segment in
+       time uses it.
+     - PHC unit test (second write swept over the first slew's last
+       cycles)
+   * - 79
+     - ``FREQ_ADJ`` written, then ``SLEW_OFFSET`` two cycles later. The slew
+       job waits for the frequency job, and time took the extra about 416
+       cycles after the write, against the 356 stated for every write. A
+       frequency write during the slew's computation restarts it again.
+       ``SLEW_OFFSET`` written every 60 cycles during a ramp holds the
+       ramp's next step back.
+     - medium
+     - The specification gives 356 cycles for a write that finds the rate
+       unit idle, 435 for one that finds a frequency job under way, and the
+       order between slew and frequency jobs in its requests that meet. The
+       ramp held back by slew restarts is listed in the README's known
+       issues.
+     - PHC unit test (a write in the first cycle after reset, writes during
+       ramp steps)
+   * - 80
+     - The specification gave neither the cycle a ``SLEW_OFFSET`` write
+       counts from, nor the least delay before the ports get the extra,
+       nor the outcome of a write in the cycle the ports would get it, nor
+       when the slew active bit rises, so a test could not place a write on
+       those boundaries.
+     - medium
+     - The specification gives the write's cycle, the 85 cycles, the
+       boundary outcomes and the rise of the slew active bit.
+     - PHC unit test
+   * - 81
+     - A 500 ppm slew runs with the base at +10 ppm, and the base is then
+       written at -10 ppm. The specification did not say whether the extra
+       follows the base. The PHC's ceiling assertion compared the running
+       extra with the new base and failed in every cycle.
+     - low
+     - The extra is fixed at its computation, truncated, and a later base
+       write leaves it. The ceiling is asserted on each new extra against
+       the base it was computed from.
+     - PHC unit test (base written under a running slew)
+   * - 82
+     - The specification's end rule for an extra of 2^24 or more cannot be
+       reached, because the base bound keeps every extra below 2^23.
+     - low
+     - The clause is gone. The PHC asserts that a queued extra fits 24 bits.
+     - PHC unit test
+   * - 83
+     - With a three-entry queue the specification's "about 80 cycles" and
+       "up to four" slews ended in one lead were wrong, and three entries
+       suffice only if a queued segment reaches time within 257 cycles of
+       its start.
+     - low
+     - The ports take a new extra at least 85 cycles after its write, and a
+       write in that cycle restarts the computation, so segments start at
+       least 86 cycles apart. A queued segment reaches time 255 cycles
+       after its start. The specification says 85 and three, and the PHC
+       asserts that the queue never overflows.
+     - PHC unit test (three slews ended within one lead, the third write
+       swept)
+   * - 84
+     - A core reset while the ports have an extra. The plan's check that
+       time follows the ports would compare against extras from before the
+       reset, and its counter was not listed among the reset registers.
+     - low
+     - The counter is reset, and the check waits 256 cycles after a reset.
+     - PHC unit test (core reset with ended segments pending)
+   * - 85
+     - Base at +10 ppm, ports 100 ppm slow, a +500 ppm slew running and
+       ``FREQ_ADJ`` ramping from 0 to 900 ppm. In the last three ramp steps
+       the ports are given the word, the ramp's lead and the slew, and with
+       the loop's own part they need 1,551 to 1,615 ppm against the
+       1,526 ppm trim, for about 0.66 us.
+     - low
+     - None in this round. The condition lasts under a microsecond and is
+       listed in the README's known issues.
+     - none
