@@ -1044,9 +1044,11 @@ module tb_phc;
   task automatic load_freq(input wide_t base, input wide_t word);
     m_idle_load  = !rate_busy && !m_freq_wait && m_slew != SlewWait;
     // A frequency load while the slew extra is being computed restarts that
-    // computation, so the slew is timed from here with one computation more
+    // computation, so the slew is timed from here with one computation more.
+    // The restarted job comes after the first step and holds the next one.
     if (m_slew == SlewWait) begin
       m_slew_deadline = cycle + SlewStartCycles + SlewJobCycles;
+      m_ramp_jobs++;
     end
     m_ramp_ended = 1'b0;
     m_slew_between = 1'b0;
