@@ -71,6 +71,15 @@ module tb_phc;
     longint unsigned deadline;
   } segment_t;
 
+  // One extra held over consecutive cycles, by the ports or by time. Time
+  // may take a slew's last extra in part, which stays with its run.
+  typedef struct {
+    longint unsigned start;
+    int              length;
+    wide_t           value;
+    wide_t           partial;
+  } run_t;
+
   // DUT signals
   logic                            clk;
   logic                            rst_n;
@@ -282,6 +291,18 @@ module tb_phc;
   int                                direct_missed;
   wide_t                             direct_missed_sum;
   longint unsigned                   last_time_extra;
+
+  // Directed slew scenarios: every cycle's port extra, time's slew part and
+  // slew_active from trace_start on, and the runs in each
+  bit                                trace_on;
+  longint unsigned                   trace_start;
+  wide_t                             trace_ports      [$];
+  wide_t                             trace_time       [$];
+  bit                                trace_active     [$];
+  run_t                              port_runs        [$];
+  run_t                              time_runs        [$];
+  int                                fall_earliest;
+  int                                fall_latest;
 
   // Slew status and counts
   bit                                m_slew_busy;
@@ -620,6 +641,11 @@ module tb_phc;
         direct_start = cycle;
         port_history[cycle%HistoryDepth] = port_part;
         direct_ready = 1'b1;
+      end
+      if (trace_on) begin
+        trace_ports.push_back(port_part);
+        trace_time.push_back(time_part);
+        trace_active.push_back(slew_active);
       end
 
       // rate_offset of the last cycle is its whole addend minus the base, plus
@@ -2073,6 +2099,767 @@ module tb_phc;
     end
   endtask
 
+  // Directed slew scenarios
+
+  task automatic begin_trace();
+    trace_ports.delete();
+    trace_time.delete();
+    trace_active.delete();
+    trace_start = cycle + 1;
+    trace_on    = 1'b1;
+  endtask
+
+  task automatic collect_runs(input bit of_time);
+    run_t  runs    [$];
+    run_t  current;
+    bit    open;
+    wide_t value;
+    open = 1'b0;
+    current = '{start: 0, length: 0, value: 0, partial: 0};
+    for (int i = 0; i < trace_time.size(); i++) begin
+      value = of_time ? trace_time[i] : trace_ports[i];
+      if (open && current.partial == 0 && value == current.value) begin
+        current.length++;
+      end else if (open && of_time && current.partial == 0 &&
+                   partial_of(value, current.value)) begin
+        current.partial = value;
+      end else begin
+        if (open) begin
+          runs.push_back(current);
+        end
+        open    = value != 0;
+        current = '{start: trace_start + longint'(i), length: 1, value: value, partial: 0};
+      end
+    end
+    if (open) begin
+      runs.push_back(current);
+    end
+    if (of_time) begin
+      time_runs = runs;
+    end else begin
+      port_runs = runs;
+    end
+  endtask
+
+  function automatic bit active_at(input longint unsigned at);
+    if (at < trace_start || at - trace_start >= trace_active.size()) begin
+      return 1'b0;
+    end
+    return trace_active[at-trace_start];
+  endfunction
+
+  // First cycle from which slew_active stays low, less the last cycle in
+  // which time took an extra
+  function automatic int active_fall_offset();
+    int last_take;
+    int fall;
+    last_take = -1;
+    fall      = 0;
+    for (int i = 0; i < trace_time.size(); i++) begin
+      if (trace_time[i] != 0) begin
+        last_take = i;
+      end
+      if (trace_active[i]) begin
+        fall = i + 1;
+      end
+    end
+    return fall - last_take;
+  endfunction
+
+  // Cycles with slew_active low between its first and last high cycle
+  function automatic int active_holes();
+    int first;
+    int last;
+    int holes;
+    first = -1;
+    last  = -1;
+    holes = 0;
+    foreach (trace_active[i]) begin
+      if (trace_active[i]) begin
+        if (first < 0) begin
+          first = i;
+        end
+        last = i;
+      end
+    end
+    for (int i = first; i >= 0 && i <= last; i++) begin
+      holes += !trace_active[i];
+    end
+    return holes;
+  endfunction
+
+  task automatic end_trace();
+    int fall;
+    trace_on = 1'b0;
+    collect_runs(1'b0);
+    collect_runs(1'b1);
+    if (time_runs.size() != 0) begin
+      fall = active_fall_offset();
+      if (fall < fall_earliest) begin
+        fall_earliest = fall;
+      end
+      if (fall > fall_latest) begin
+        fall_latest = fall;
+      end
+    end
+  endtask
+
+  function automatic string signed_text(input int value);
+    return (value < 0) ? $sformatf("-%0d", -value) : $sformatf("+%0d", value);
+  endfunction
+
+  // SLEW_RATE ppm of the base, truncated
+  function automatic wide_t slew_extra(input wide_t base, input int unsigned rate, input int sign);
+    return wide_t'(sign) * ((base * wide_t'(rate)) / 1_000_000);
+  endfunction
+
+  // The ports' own view runs a cycle ahead of rate_offset, the fixed cycle
+  // that also puts time_next 257 cycles behind rate_offset. An extra the
+  // bench first sees in cycle given is therefore with the ports from
+  // given - 2. A write loaded in cycle written takes effect in written + 1,
+  // when the ports lose the extra, so they had it written + 3 - given
+  // cycles. At zero or below the write came up to the cycle the ports would
+  // get it, and restarts the computation.
+  function automatic int held_cycles(input longint unsigned written, input longint unsigned given);
+    longint held;
+    held = longint'(written) + 3 - longint'(given);
+    return (held > 0) ? int'(held) : 0;
+  endfunction
+
+  function automatic bit slews_idle();
+    return !rate_busy && !m_freq_wait && !slew_active && m_slew == SlewIdle &&
+        m_segments.size() == 0;
+  endfunction
+
+  // A run of the ports' extras; a negative start or length is not checked
+  task automatic check_port_run(input string what, input int index, input wide_t value,
+                                input longint start, input int length);
+    if (index < 0 || index >= port_runs.size()) begin
+      check(1'b0, $sformatf("%s: the ports had %0d runs of extras, run %0d expected", what,
+                            port_runs.size(), index));
+      return;
+    end
+    check(port_runs[index].value == value, $sformatf(
+          "%s: the ports had extra %0d in run %0d, the specification gives %0d", what,
+          port_runs[index].value, index, value));
+    if (start >= 0) begin
+      check(longint'(port_runs[index].start) == start, $sformatf(
+            "%s: run %0d reached the ports in cycle %0d, expected %0d", what, index,
+            port_runs[index].start, start));
+    end
+    if (length >= 0) begin
+      check(port_runs[index].length == length, $sformatf(
+            "%s: the ports had run %0d for %0d cycles, expected %0d", what, index,
+            port_runs[index].length, length));
+    end
+  endtask
+
+  // Time takes the ports' runs in their order, each 256 cycles later and as
+  // often as the ports had it. The run that the end rule closed is taken
+  // until its offset is used up.
+  task automatic compare_runs(input string what, input int natural_index,
+                              input wide_t natural_total);
+    wide_t taken;
+    check(time_runs.size() == port_runs.size(), $sformatf(
+          "%s: time took %0d runs of slew extras, the ports had %0d", what, time_runs.size(),
+          port_runs.size()));
+    for (int i = 0; i < port_runs.size() && i < time_runs.size(); i++) begin
+      check(time_runs[i].value == port_runs[i].value &&
+                time_runs[i].start == port_runs[i].start + SlewLeadCycles, $sformatf(
+            "%s: run %0d, the ports had %0d from cycle %0d, time took %0d from cycle %0d", what,
+            i, port_runs[i].value, port_runs[i].start, time_runs[i].value, time_runs[i].start));
+      if (i == natural_index) begin
+        taken = time_runs[i].value * time_runs[i].length + time_runs[i].partial;
+        check(taken == natural_total &&
+                  time_runs[i].length + (time_runs[i].partial != 0) >= port_runs[i].length,
+              $sformatf(
+              "%s: slew of %0d ended by the rule, the ports had it %0d cycles, time took %0d",
+              what, natural_total, port_runs[i].length, taken));
+      end else begin
+        check(time_runs[i].length == port_runs[i].length && time_runs[i].partial == 0,
+              $sformatf("%s: the ports had extra %0d %0d cycles, time %0d, and %0d in part", what,
+                        port_runs[i].value, port_runs[i].length, time_runs[i].length,
+                        time_runs[i].partial));
+      end
+    end
+  endtask
+
+  // Boundary writes. The write that ends a slew is swept across the cycle
+  // its extra would reach the ports, then across the cycle in which the
+  // ports have had it 256 cycles and time is about to start it.
+  task automatic test_slew_boundary();
+    int              lead;
+    int              low;
+    int              high;
+    int              expected;
+    int              earliest;
+    int              latest;
+    longint unsigned written;
+    longint unsigned ended;
+    wide_t           first_extra;
+    wide_t           second_extra;
+    string           what;
+    string           port_counts;
+    string           time_counts;
+
+    lead = m_idle_ready;
+    check(lead > 0, "no idle slew computation measured before the boundary writes");
+    for (int pass = 0; pass < 2; pass++) begin
+      low         = (pass == 0) ? -5 : 251;
+      high        = (pass == 0) ? 3 : 259;
+      port_counts = "";
+      time_counts = "";
+      earliest    = 1 << 30;
+      latest      = 0;
+      for (int shift = low; shift <= high; shift++) begin
+        what = $sformatf("boundary write at W+L%s", signed_text(shift));
+        check(slews_idle(), $sformatf("%s: rate unit or slew busy before the first write", what));
+        first_extra  = slew_extra(m_base, 500, 1);
+        second_extra = slew_extra(m_base, 300, -1);
+        begin_trace();
+        tick();
+        written = cycle;
+        load_slew(2, 500);
+        ticks(lead + shift);
+        ended = cycle;
+        load_slew(-2, 300);
+        wait_slew_done();
+        end_trace();
+
+        expected = held_cycles(ended, written + lead);
+        check(port_runs.size() == ((expected > 0) ? 2 : 1), $sformatf(
+              "%s: the ports had %0d runs of extras, expected %0d", what, port_runs.size(),
+              (expected > 0) ? 2 : 1));
+        if (expected > 0) begin
+          check_port_run(what, 0, first_extra, written + lead, expected);
+        end
+        check_port_run(what, port_runs.size() - 1, second_extra, -1, -1);
+        compare_runs(what, port_runs.size() - 1, -2 * FracScale);
+        check(!active_at(written) && active_at(written + 1), $sformatf(
+              "%s: slew_active %0b in the write's cycle and %0b in the next", what,
+              active_at(written), active_at(written + 1)));
+        if (port_runs.size() > 1 && time_runs.size() > 1) begin
+          port_counts = {port_counts, $sformatf(" %0d", port_runs[0].length)};
+          time_counts = {time_counts, $sformatf(" %0d", time_runs[0].length)};
+        end else begin
+          port_counts = {port_counts, (port_runs.size() > 1) ? " ?" : " 0"};
+          time_counts = {time_counts, (time_runs.size() > 1) ? " ?" : " 0"};
+        end
+        if (port_runs.size() != 0) begin
+          if (int'(port_runs[$].start - ended) < earliest) begin
+            earliest = int'(port_runs[$].start - ended);
+          end
+          if (int'(port_runs[$].start - ended) > latest) begin
+            latest = int'(port_runs[$].start - ended);
+          end
+        end
+      end
+      $display("tb_phc: boundary writes at W+L%s..W+L%s (L %0d): ports had the old extra%s, time%s",
+               signed_text(low), signed_text(high), lead, port_counts, time_counts);
+      $display("tb_phc: boundary writes W+L%s..W+L%s, new extra with the ports %0d..%0d cycles on",
+               signed_text(low), signed_text(high), earliest, latest);
+    end
+  endtask
+
+  // A new slew written 1 to 20 cycles after the ports lost a 1 ns slew by the
+  // end rule, while time still takes that slew's last extras. The ports keep
+  // the new extra until a write ends it, and time takes exactly that.
+  task automatic test_slew_stale_remainder();
+    longint unsigned written;
+    longint unsigned ended;
+    longint unsigned zeroed;
+    int              told;
+    int              kept_low;
+    int              kept_high;
+    int              tail_low;
+    int              tail_high;
+    int              tail;
+    wide_t           extra;
+    string           what;
+
+    // Cycles from the write to the first one in which the bench sees the
+    // ports without the 1 ns slew's extra
+    check(slews_idle(), "rate unit or slew busy before the 1 ns slew");
+    written = cycle;
+    load_slew(1, 500);
+    wait_slew_told(0);
+    told = int'(cycle - written);
+    wait_slew_done();
+
+    kept_low  = 1 << 30;
+    kept_high = 0;
+    tail_low  = 1 << 30;
+    tail_high = 0;
+    for (int after = 1; after <= 20; after++) begin
+      what = $sformatf("300 ns written %0d cycles after the ports lost 1 ns", after);
+      check(slews_idle(), $sformatf("%s: rate unit or slew busy before the 1 ns slew", what));
+      extra = slew_extra(m_base, 500, 1);
+      begin_trace();
+      tick();
+      written = cycle;
+      load_slew(1, 500);
+      ticks(told + after - 2);
+      ended = cycle;
+      load_slew(300, 500);
+      wait_slew_announce();
+      check(m_segments.size() == 2 && m_segments[0].natural && m_segments[0].taken != 0,
+            $sformatf("%s: time not on the 1 ns slew as the new extra reached the ports", what));
+      ticks(300);
+      zeroed = cycle;
+      load_slew(0, 500);
+      wait_slew_done();
+      end_trace();
+
+      check(port_runs.size() == 2, $sformatf("%s: the ports had %0d runs of extras, expected 2",
+                                             what, port_runs.size()));
+      check_port_run(what, 0, extra, written + m_idle_ready, told - m_idle_ready);
+      if (port_runs.size() == 2) begin
+        check_port_run(what, 1, extra, -1, held_cycles(zeroed, port_runs[1].start));
+        if (port_runs[1].length < kept_low) begin
+          kept_low = port_runs[1].length;
+        end
+        if (port_runs[1].length > kept_high) begin
+          kept_high = port_runs[1].length;
+        end
+      end
+      compare_runs(what, 0, FracScale);
+      if (port_runs.size() == 2 && time_runs.size() == 2) begin
+        tail = int'(time_runs[0].start + time_runs[0].length + (time_runs[0].partial != 0) -
+                    port_runs[0].start - port_runs[0].length);
+        check(port_runs[1].start < time_runs[0].start + time_runs[0].length, $sformatf(
+              "%s: time had finished the 1 ns slew before the new extra reached the ports", what));
+        if (tail < tail_low) begin
+          tail_low = tail;
+        end
+        if (tail > tail_high) begin
+          tail_high = tail;
+        end
+      end
+    end
+    $display("tb_phc: stale remainder, ports kept the new extra %0d..%0d cycles, time took as many",
+             kept_low, kept_high);
+    $display("tb_phc: stale remainder, time ended the 1 ns slew %0d..%0d cycles after the ports",
+             tail_low, tail_high);
+  endtask
+
+  // A SLEW_RATE write after the SLEW_OFFSET write, while the slew's
+  // computation waits behind a ramp step. The extra keeps the rate of the
+  // write.
+  task automatic test_slew_rate_held();
+    int              delays    [6];
+    int              held;
+    int              later;
+    int              sign;
+    int              ready_low;
+    int              ready_high;
+    longint unsigned written;
+    string           what;
+
+    delays     = '{1, 8, 20, 40, 60, 75};
+    ready_low  = 1 << 30;
+    ready_high = 0;
+    foreach (delays[i]) begin
+      held  = (i % 2 == 0) ? 500 : 37;
+      later = (i % 2 == 0) ? 1 : 499;
+      sign  = (i % 2 == 0) ? 1 : -1;
+      what  = $sformatf("SLEW_RATE %0d written %0d cycles after a slew at %0d ppm", later,
+                        delays[i], held);
+      load_freq(wide_t'(CoreAddendNominal), sign * WordBound);
+      ticks(150);
+      check(rate_busy && m_freq_wait, $sformatf("%s: no ramp step under way", what));
+      begin_trace();
+      tick();
+      written = cycle;
+      load_slew(sign * 3, held);
+      ticks(delays[i]);
+      check(m_slew == SlewWait, $sformatf("%s: extra with the ports before the rate write", what));
+      write_slew_rate(later);
+      wait_slew_announce();
+      if (int'(cycle - written) < ready_low) begin
+        ready_low = int'(cycle - written);
+      end
+      if (int'(cycle - written) > ready_high) begin
+        ready_high = int'(cycle - written);
+      end
+      ticks(300);
+      load_slew(0, 500);
+      wait_slew_done();
+      end_trace();
+      check(port_runs.size() == 1, $sformatf("%s: the ports had %0d runs of extras", what,
+                                             port_runs.size()));
+      check_port_run(what, 0, slew_extra(m_base, held, sign), -1, -1);
+      compare_runs(what, -1, 0);
+    end
+    $display("tb_phc: rate held at %0d SLEW_RATE writes, extras with the ports %0d..%0d cycles on",
+             $size(delays), ready_low, ready_high);
+    settle_freq();
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  // A FREQ_ADJ or base write while the slew extra is computed. The
+  // computation starts again after the frequency job, with the new base.
+  task automatic test_slew_freq_restart();
+    int              delays    [7];
+    wide_t           base;
+    wide_t           word;
+    string           register_name;
+    longint unsigned written;
+    longint unsigned freq_written;
+    longint unsigned first_step;
+    longint unsigned given;
+    int              after_low;
+    int              after_high;
+    string           what;
+
+    delays = '{1, 2, 3, 15, 35, 55, 70};
+    for (int kind = 0; kind < 2; kind++) begin
+      after_low  = 1 << 30;
+      after_high = 0;
+      if (kind == 0) begin
+        register_name = "FREQ_ADJ";
+      end else begin
+        register_name = "ADDEND_INT";
+      end
+      foreach (delays[i]) begin
+        base = m_base;
+        word = m_word;
+        if (kind == 0) begin
+          word = (m_word == 0) ? 64'sd6_553_600 : 0;
+        end else begin
+          base = (m_base == BaseHigh) ? BaseLow : BaseHigh;
+        end
+        what = $sformatf("%s written %0d cycles after SLEW_OFFSET", register_name, delays[i]);
+        check(slews_idle(), $sformatf("%s: rate unit or slew busy before the write", what));
+        begin_trace();
+        tick();
+        written = cycle;
+        load_slew(4, 500);
+        ticks(delays[i]);
+        check(m_slew == SlewWait, $sformatf("%s: extra with the ports before the write", what));
+        freq_written = cycle;
+        load_freq(base, word);
+        first_step = 0;
+        for (int guard = 0; m_slew == SlewWait && guard < 1000; guard++) begin
+          tick();
+          if (!m_first_step && first_step == 0) begin
+            first_step = m_freq_cycle;
+          end
+        end
+        check(m_slew == SlewGiven, $sformatf("%s: slew extra never reached the ports", what));
+        given = cycle;
+        check(first_step != 0 && given > first_step, $sformatf(
+              "%s: slew extra with the ports %0d cycles after the write, before the new addend",
+              what, given - freq_written));
+        if (first_step == 0) begin
+          `WAIT_WHILE(m_first_step, 1000, "no new addend after a frequency write")
+          first_step = m_freq_cycle;
+        end
+        check(first_step - freq_written <= IdleFirstStepCycles, $sformatf(
+              "%s: new addend %0d cycles after the write, limit %0d", what,
+              first_step - freq_written, IdleFirstStepCycles));
+        if (int'(given - freq_written) < after_low) begin
+          after_low = int'(given - freq_written);
+        end
+        if (int'(given - freq_written) > after_high) begin
+          after_high = int'(given - freq_written);
+        end
+        ticks(200);
+        load_slew(0, 500);
+        wait_slew_done();
+        settle_freq();
+        end_trace();
+        check(port_runs.size() == 1, $sformatf("%s: the ports had %0d runs of extras", what,
+                                               port_runs.size()));
+        check_port_run(what, 0, slew_extra(base, 500, 1), -1, -1);
+        compare_runs(what, -1, 0);
+      end
+      $display("tb_phc: %s while the extra was computed, extra with the ports %0d..%0d cycles on",
+               register_name, after_low, after_high);
+    end
+    load_freq(wide_t'(CoreAddendNominal), 0);
+    settle_freq();
+  endtask
+
+  // The slew active bit rises in the cycle a starting write takes effect,
+  // stays low for a zero write with nothing pending, holds through the gaps
+  // of a chain and falls once time has taken the last extra
+  task automatic test_slew_active_bit();
+    longint unsigned written;
+    longint unsigned zeroed;
+    int              fall;
+    int              rise;
+    string           falls;
+    string           rises;
+    string           what;
+
+    what = "zero write with nothing pending";
+    check(slews_idle(), $sformatf("%s: slew busy before the write", what));
+    begin_trace();
+    tick();
+    load_slew(0, 500);
+    ticks(400);
+    end_trace();
+    foreach (trace_active[i]) begin
+      check(!trace_active[i], $sformatf("%s: slew_active set %0d cycles on", what, i));
+    end
+    check(port_runs.size() == 0 && time_runs.size() == 0, $sformatf("%s: an extra appeared",
+                                                                    what));
+
+    what = "zero write during the computation";
+    begin_trace();
+    tick();
+    written = cycle;
+    load_slew(5, 500);
+    ticks(30);
+    zeroed = cycle;
+    load_slew(0, 500);
+    ticks(400);
+    end_trace();
+    check(port_runs.size() == 0 && time_runs.size() == 0, $sformatf("%s: an extra appeared",
+                                                                    what));
+    check(!active_at(written) && active_at(written + 1) && active_at(zeroed) &&
+              !active_at(zeroed + 2) && active_holes() == 0, $sformatf(
+          "%s: slew_active not set from the write to the zero write's cycle", what));
+    $display("tb_phc: slew_active cleared %0d cycles after a zero write that cancels",
+             active_at(zeroed + 1) ? 2 : 1);
+
+    falls = "";
+    rises = "";
+    for (int kind = 0; kind < 4; kind++) begin
+      check(slews_idle(), "slew busy before a slew_active case");
+      begin_trace();
+      tick();
+      written = cycle;
+      if (kind == 0) begin
+        what = "slew used up";
+        load_slew(1, 500);
+      end else if (kind == 1) begin
+        what = "zero write in the run";
+        load_slew(4, 500);
+        wait_slew_run(200);
+        load_slew(0, 500);
+      end else if (kind == 2) begin
+        what = "chain ended by a zero write";
+        load_slew(6, 500);
+        wait_slew_run(50);
+        load_slew(-6, 400);
+        wait_slew_announce();
+        ticks(30);
+        load_slew(5, 300);
+        wait_slew_announce();
+        ticks(20);
+        load_slew(0, 500);
+      end else begin
+        what = "write after the end rule";
+        load_slew(1, 500);
+        wait_slew_told(30);
+        load_slew(-1, 500);
+      end
+      wait_slew_done();
+      end_trace();
+      fall = active_fall_offset();
+      falls = {falls, $sformatf(" %0d", fall)};
+      rise = 0;
+      while (!active_at(written + rise) && rise < 10) begin
+        rise++;
+      end
+      rises = {rises, $sformatf(" %0d", rise)};
+      check(!active_at(written) && active_at(written + 1), $sformatf(
+            "%s: slew_active %0b in the write's cycle and %0b in the next", what,
+            active_at(written), active_at(written + 1)));
+      check(active_holes() == 0, $sformatf("%s: slew_active low for %0d cycles between slews",
+                                           what, active_holes()));
+      check(fall >= 0 && fall <= 1, $sformatf(
+            "%s: slew_active cleared %0d cycles after time took the last extra", what, fall));
+    end
+    $display("tb_phc: slew_active set%s cycles after the write (1 expected)", rises);
+    $display("tb_phc: slew_active cleared%s cycles after time's last extra (0 or 1 expected)",
+             falls);
+  endtask
+
+  // Writes as dense as the rule allows, so that three slews are ended within
+  // one lead, with the write that ends the third moved cycle by cycle around
+  // the cycle the first queued slew reaches time
+  task automatic test_slew_queue();
+    longint unsigned writes   [6];
+    longint unsigned given_first;
+    int              most_pending;
+    int              span_low;
+    int              span_high;
+    int              pending;
+    wide_t           extras   [5];
+    int              rates    [5];
+    string           what;
+
+    most_pending = 0;
+    span_low     = 1 << 30;
+    span_high    = 0;
+    rates        = '{500, 400, 300, 200, 500};
+    for (int shift = -6; shift <= 6; shift++) begin
+      what = $sformatf("queue, third end at T%s", signed_text(shift));
+      check(slews_idle(), $sformatf("%s: rate unit or slew busy before the first write", what));
+      foreach (rates[k]) begin
+        extras[k] = slew_extra(m_base, rates[k], (k % 2 == 0) ? 1 : -1);
+      end
+      begin_trace();
+      tick();
+      writes[0] = cycle;
+      load_slew(5, rates[0]);
+      wait_slew_announce();
+      given_first = cycle;
+      ticks(11);
+      writes[1] = cycle;
+      load_slew(-5, rates[1]);
+      wait_slew_announce();
+      tick();
+      writes[2] = cycle;
+      load_slew(5, rates[2]);
+      wait_slew_announce();
+      ticks(int'(longint'(given_first) + longint'(SlewLeadCycles) + shift - longint'(cycle)));
+      writes[3] = cycle;
+      load_slew(-5, rates[3]);
+      pending = 0;
+      foreach (m_segments[k]) begin
+        pending += m_segments[k].ended;
+      end
+      if (pending > most_pending) begin
+        most_pending = pending;
+      end
+      wait_slew_announce();
+      tick();
+      writes[4] = cycle;
+      load_slew(3, rates[4]);
+      wait_slew_announce();
+      ticks(100);
+      writes[5] = cycle;
+      load_slew(0, 500);
+      wait_slew_done();
+      end_trace();
+
+      check(writes[3] - writes[1] < SlewLeadCycles, $sformatf(
+            "%s: three slews ended over %0d cycles", what, writes[3] - writes[1]));
+      if (int'(writes[3] - writes[1]) < span_low) begin
+        span_low = int'(writes[3] - writes[1]);
+      end
+      if (int'(writes[3] - writes[1]) > span_high) begin
+        span_high = int'(writes[3] - writes[1]);
+      end
+      check(port_runs.size() == 5, $sformatf("%s: the ports had %0d runs of extras, expected 5",
+                                             what, port_runs.size()));
+      for (int k = 0; k < 5 && k < port_runs.size(); k++) begin
+        check_port_run(what, k, extras[k], -1, held_cycles(writes[k+1], port_runs[k].start));
+      end
+      compare_runs(what, -1, 0);
+    end
+    $display("tb_phc: queue sweep, three slews ended within %0d..%0d cycles, %0d pending at most",
+             span_low, span_high, most_pending);
+  endtask
+
+  // Core reset from the stimulus thread, between two edges. The register
+  // block's fields return to their reset values with it.
+  task automatic core_reset();
+    #2 rst_n = 1'b0;
+    freq_load       = 1'b0;
+    step_load       = 1'b0;
+    set_load        = 1'b0;
+    servo_step_load = 1'b0;
+    slew_load       = 1'b0;
+    step_echo       = '0;
+    addend_base     = CoreAddendNominal;
+    freq_adj        = '0;
+    slew_offset     = '0;
+    slew_rate       = 10'd100;
+    repeat (3) @(negedge clk);
+    reset_model();
+    #1 rst_n = 1'b1;
+    model_live   = 1'b1;
+    m_freq_cycle = cycle;
+  endtask
+
+  // Core reset with slews in flight: one in time that a write ended in its
+  // run, one ended from its lead and one with the ports, and a computation or
+  // a ramp under way. Time then starts from zero and takes only the slews
+  // written after the reset, the first in the first cycle after it.
+  task automatic test_slew_reset();
+    longint unsigned written;
+    int              limit;
+    int              reached;
+    int              in_flight;
+    wide_t           extra;
+    string           what;
+
+    for (int kind = 0; kind < 3; kind++) begin
+      check(slews_idle(), "rate unit or slew busy before the slews a reset meets");
+      load_slew(30, 500);
+      wait_slew_run(100);
+      load_slew(-30, 400);
+      wait_slew_announce();
+      ticks(20);
+      load_slew(20, 300);
+      wait_slew_announce();
+      ticks(10);
+      if (kind == 1) begin
+        load_slew(-10, 200);
+        ticks(20);
+      end else if (kind == 2) begin
+        load_freq(wide_t'(CoreAddendNominal), WordBound);
+        ticks(5);
+      end
+      in_flight = m_segments.size();
+      check(m_segments.size() == 3 && m_segments[0].ended && m_segments[0].taken != 0 &&
+                m_segments[1].ended && m_segments[1].taken == 0 &&
+                m_segments[2].ended == (kind == 1) && (m_slew == SlewWait) == (kind == 1),
+            $sformatf("reset case %0d: slews in flight not as the case wants", kind));
+
+      core_reset();
+      begin_trace();
+      if (kind == 0) begin
+        what  = "write in the first cycle after reset";
+        limit = SlewStartCycles + SlewJobCycles;
+      end else if (kind == 1) begin
+        what  = "write 40 cycles after reset";
+        limit = SlewStartCycles + SlewJobCycles;
+        ticks(40);
+      end else begin
+        what  = "write once the rate unit is idle after reset";
+        limit = SlewStartCycles;
+        `WAIT_WHILE(rate_busy || m_freq_wait, 1000, "rate unit busy 1,000 cycles after reset")
+        ticks(10);
+      end
+      written = cycle;
+      extra   = slew_extra(wide_t'(CoreAddendNominal), 500, 1);
+      load_slew(3, 500);
+      wait_slew_run(100);
+      load_slew(-3, 400);
+      wait_slew_announce();
+      ticks(50);
+      load_slew(0, 500);
+      wait_slew_done();
+      end_trace();
+
+      check(port_runs.size() == 2, $sformatf("%s: the ports had %0d runs of extras, expected 2",
+                                             what, port_runs.size()));
+      check_port_run(what, 0, extra, -1, -1);
+      check_port_run(what, 1, slew_extra(wide_t'(CoreAddendNominal), 400, -1), -1, -1);
+      compare_runs(what, -1, 0);
+      if (written + 1 == trace_start) begin
+        check(active_at(trace_start), $sformatf("%s: slew_active not set from the write", what));
+      end else begin
+        for (longint unsigned at = trace_start; at <= written; at++) begin
+          check(!active_at(at), $sformatf("%s: slew_active set %0d cycles after reset", what,
+                                          at - trace_start));
+        end
+        check(active_at(written + 1), $sformatf("%s: slew_active not set from the write", what));
+      end
+      reached = (time_runs.size() != 0) ? int'(time_runs[0].start - written) : 0;
+      check(time_runs.size() != 0 && reached <= limit, $sformatf(
+            "%s: time took the extra %0d cycles after it, limit %0d", what, reached, limit));
+      $display("tb_phc: reset with %0d slews in flight, %s, at time %0d cycles on (limit %0d)",
+               in_flight, what, reached, limit);
+    end
+  endtask
+
   // Model state as the unit leaves a core reset
   task automatic reset_model();
     m_next                   = 0;
@@ -2217,6 +3004,10 @@ module tb_phc;
     worst_start              = 0;
     worst_start_relaxed      = 0;
     slew_base_max            = wide_t'(CoreAddendNominal);
+    trace_on                 = 1'b0;
+    trace_start              = 0;
+    fall_earliest            = 1 << 30;
+    fall_latest              = -(1 << 30);
     most_ended_in_lead       = 0;
     longest_chain            = 0;
     m_idle_first_step        = -1;
@@ -2248,6 +3039,13 @@ module tb_phc;
     test_slew_bounds(-1);
     test_slew_dense();
     test_slew_active();
+    test_slew_boundary();
+    test_slew_stale_remainder();
+    test_slew_rate_held();
+    test_slew_freq_restart();
+    test_slew_active_bit();
+    test_slew_queue();
+    test_slew_reset();
     test_rollover_phases();
 
     phases = 0;
@@ -2295,6 +3093,8 @@ module tb_phc;
              worst_active_rise, worst_active_fall, worst_active_early);
     $display("tb_phc: slew_active held through %0d cycles in which time took no extra",
              worst_active_quiet);
+    $display("tb_phc: directed slews, slew_active cleared %0d..%0d cycles after time's last extra",
+             fall_earliest, fall_latest);
     $display("%0d cycles of a budget of %0d", clock_cycles, CycleBudget);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
