@@ -119,9 +119,11 @@ module elt_phc_rate
 
   // Job selection: a new word first, then a slew, then the ramp's next step.
   // A slew load or cancel holds back a slew job for a cycle, so that the job
-  // takes the new rate or is not run.
+  // takes the new rate or is not run. A frequency load holds back every job
+  // for the cycle in which its request is not yet registered, because a job
+  // started then is past the abort and would keep the new word waiting.
   assign start_slew = !freq_req_q && slew_req_q;
-  assign start = (state_q == StIdle) && (freq_req_q || slew_req_q || ramp_req_q) &&
+  assign start = (state_q == StIdle) && (freq_req_q || slew_req_q || ramp_req_q) && !freq_load &&
                  !(start_slew && (slew_load || slew_cancel));
   assign word_wide = FreqWidth'($signed(word_next));
   assign start_word = start_slew ? FreqWidth'(slew_rate) << PpmScaleShift : word_wide;
