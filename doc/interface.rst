@@ -473,8 +473,9 @@ Nothing limits how often ``SLEW_OFFSET`` is written. Because the ports get a
 new extra no earlier than 85 cycles after its write, up to three slews can be
 ended within one 256-cycle lead, and time takes each of them for as many
 cycles as the ports had it, in the order the ports had them. The slew active
-bit of ``PHC_STATUS`` is set from a write that starts a slew until time has
-taken the last extra of every slew.
+bit of ``PHC_STATUS`` is set in the cycle after a write that starts a slew. It
+is cleared once the last extra of every slew is in the addend pipeline, two
+cycles before time advances by that extra.
 
 Lock
 ~~~~
