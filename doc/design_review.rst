@@ -24,7 +24,7 @@ test. Rows 61 to 71 came from runs of the released block against the
 specification, and a reading of the mend of row 70 and its unit test found
 rows 72 to 74. Row 76 came from a run at the rate bounds, and a reading of
 its mend, from the requirements, the specification and the plan, found rows
-77 to 85.
+77 to 85. Row 86 came from a PHC unit test written for those rows.
 Every row below held for the plan it was found in, and the plan was changed.
 The last column names the test or run that covers the row. A row that names
 a test that does not pass yet is listed in the README's known issues.
@@ -902,3 +902,13 @@ a test that does not pass yet is listed in the README's known issues.
      - None in this round. The condition lasts under a microsecond and is
        listed in the README's known issues.
      - none
+   * - 86
+     - ``SLEW_OFFSET`` written, and a frequency load (a servo update, or
+       ``FREQ_ADJ`` or the base in the unit) one cycle later. The slew job
+       started in the cycle of the load, before its request was registered,
+       so the abort missed it. The new word's first step came 158 cycles
+       after the load, and the extra took the new base without the restart.
+     - low
+     - The rate unit starts no job in the cycle of a frequency load.
+     - PHC unit test (a frequency or base load 1 to 70 cycles after a slew
+       write)
