@@ -46,6 +46,7 @@
   localparam int SlewTrainMediumMin = 340;
   localparam int SlewTrainMediumMax = 600;
   localparam int SlewTightMax = 110;
+  localparam int SlewBurstMax = 85;
 
   localparam int SlewOffsetMaxNs = 300;
   localparam int SlewZeroPct = 6;
@@ -79,6 +80,7 @@
   bit          slew_polling;
   int          slew_train_left;
   bit          slew_train_first;
+  int          slew_burst_left;
   real         slew_stretch_worst_ns;
   int          slew_in_lead;
   int          slew_most_in_lead;
@@ -251,13 +253,20 @@
     return ($urandom_range(99, 0) < SlewAgainstPct) ? -sign : sign;
   endfunction
 
-  // Half the dense gaps are kept to 110 cycles or less, so that three or
-  // four slews are ended within one lead. The first of a train is longer, so
-  // that the ports have the slew it ends for longer.
-  function automatic int slew_dense_gap();
+  // Half the dense gaps are kept to 110 cycles or less, so that three slews
+  // are ended within one lead, and in dense stretches one in ten starts three
+  // gaps of at most 85 cycles, which end four. The first of a train is
+  // longer, so that the ports have the slew it ends for longer.
+  function automatic int slew_dense_gap(slew_kind_e kind);
     if (slew_train_first) begin
       slew_train_first = 0;
       return $urandom_range(SlewDenseMax, SlewTightMax + 1);
+    end
+    if (slew_burst_left == 0 && kind == SlewDense && $urandom_range(9, 0) == 0)
+      slew_burst_left = 3;
+    if (slew_burst_left > 0) begin
+      slew_burst_left--;
+      return $urandom_range(SlewBurstMax, SlewDenseMin);
     end
     return $urandom_range($urandom_range(1, 0) ? SlewTightMax : SlewDenseMax, SlewDenseMin);
   endfunction
@@ -305,6 +314,7 @@
     gap = 0;
     slew_train_left = 0;
     slew_train_first = 0;
+    slew_burst_left = 0;
     for (int k = 0; k < writes; k++) begin
       int offset_ns;
       band = slew_band(kind);
@@ -327,7 +337,7 @@
       end
 
       case (band)
-        SlewGapDense: gap = slew_dense_gap();
+        SlewGapDense: gap = slew_dense_gap(kind);
         SlewGapMedium: begin
           if (kind == SlewTrains) gap = $urandom_range(SlewTrainMediumMax, SlewTrainMediumMin);
           else gap = $urandom_range(SlewMediumMax, SlewDenseMax);
