@@ -193,7 +193,7 @@
           first_clear - start));
     while (slew_model_active && core_cycle - first_clear < SlewClearSlack) cycles(1);
     outside = 0;
-    if (slew_model_active) outside = int'(core_cycle - first_clear);
+    if (slew_model_active) outside = SlewClearSlack + 1;
     else if (slew_model_clear_cycle > first_clear)
       outside = int'(slew_model_clear_cycle - first_clear);
     else if (last_set >= 0 && slew_model_clear_cycle <= last_set)
