@@ -17,27 +17,24 @@
     SlewMixed
   } slew_kind_e;
 
-  typedef struct {
-    slew_kind_e kind;
-    bit         against;
-    int         writes;
-  } slew_plan_t;
-
-  // Stretches in order, signs against FREQ_ADJ or random
-  localparam slew_plan_t SlewPlan[12] = '{
-      '{SlewDense, 1, 48},
-      '{SlewTrains, 0, 36},
-      '{SlewMedium, 1, 24},
-      '{SlewMixed, 0, 30},
-      '{SlewTrains, 1, 96},
-      '{SlewDense, 0, 48},
-      '{SlewMixed, 1, 30},
-      '{SlewMedium, 0, 24},
-      '{SlewTrains, 1, 96},
-      '{SlewDense, 1, 48},
-      '{SlewMixed, 0, 30},
-      '{SlewTrains, 1, 96}
-  };
+  // Stretches in order: kind, signs against FREQ_ADJ or random, writes
+  task automatic slew_plan(int index, output slew_kind_e kind, output bit against,
+                           output int writes);
+    case (index)
+      0: {kind, against, writes} = {SlewDense, 1'b1, 32'd48};
+      1: {kind, against, writes} = {SlewTrains, 1'b0, 32'd36};
+      2: {kind, against, writes} = {SlewMedium, 1'b1, 32'd24};
+      3: {kind, against, writes} = {SlewMixed, 1'b0, 32'd30};
+      4: {kind, against, writes} = {SlewTrains, 1'b1, 32'd96};
+      5: {kind, against, writes} = {SlewDense, 1'b0, 32'd48};
+      6: {kind, against, writes} = {SlewMixed, 1'b1, 32'd30};
+      7: {kind, against, writes} = {SlewMedium, 1'b0, 32'd24};
+      8: {kind, against, writes} = {SlewTrains, 1'b1, 32'd96};
+      9: {kind, against, writes} = {SlewDense, 1'b1, 32'd48};
+      10: {kind, against, writes} = {SlewMixed, 1'b0, 32'd30};
+      default: {kind, against, writes} = {SlewTrains, 1'b1, 32'd96};
+    endcase
+  endtask
 
   // Gap bands between write completions, in core cycles
   localparam int SlewDenseMin = 81;
@@ -469,8 +466,13 @@
       slew_poll_locks(tag);
     join_none
 
-    for (int s = 0; s < stretches; s++)
-      slew_stretch(tag, s, sign, SlewPlan[s].against, SlewPlan[s].kind, SlewPlan[s].writes);
+    for (int s = 0; s < stretches; s++) begin
+      slew_kind_e kind;
+      bit         against;
+      int         writes;
+      slew_plan(s, kind, against, writes);
+      slew_stretch(tag, s, sign, against, kind, writes);
+    end
     slew_polling = 0;
     wait_ns(SlewLockPollNs + 1000.0);
     slew_watch = 0;
