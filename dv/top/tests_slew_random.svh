@@ -198,9 +198,9 @@
     slew_idle_checks++;
     if (outside > slew_worst_idle_cycles) slew_worst_idle_cycles = outside;
     check(outside <= SlewClearSlack, $sformatf(
-          "%s: slew active bit cleared between cycles %0d and %0d, the model's at %0d%s",
-          tag, last_set, first_clear, slew_model_clear_cycle,
-          slew_model_active ? " (still active)" : ""));
+          "%s: slew active bit cleared between cycles %0d and %0d, the model's %s", tag,
+          last_set, first_clear, slew_model_active ? $sformatf(
+          "still set at %0d", core_cycle) : $sformatf("at %0d", slew_model_clear_cycle)));
   endtask
 
   // One SLEW_OFFSET write, gap cycles after the last one completed. A write
