@@ -144,7 +144,8 @@
         end
         read_reg(port_reg(p, PortPhaseErr), value);
         phase_ns = real'(int'(value)) / 65536.0;
-        if (magnitude(phase_ns) > slew_worst_phase_ns[p]) slew_worst_phase_ns[p] = magnitude(phase_ns);
+        if (magnitude(phase_ns) > slew_worst_phase_ns[p])
+          slew_worst_phase_ns[p] = magnitude(phase_ns);
       end
       wait_ns(SlewLockPollNs);
     end
@@ -161,7 +162,8 @@
     real      difference;
     read_time(seen, expected, valid);
     difference = tb_diff_ns(seen, expected);
-    if (magnitude(difference) > slew_stretch_worst_ns) slew_stretch_worst_ns = magnitude(difference);
+    if (magnitude(difference) > slew_stretch_worst_ns)
+      slew_stretch_worst_ns = magnitude(difference);
     if (magnitude(difference) > worst_time_read_ns) worst_time_read_ns = magnitude(difference);
     check(valid && magnitude(difference) < 0.5, $sformatf(
           "%s: PHC read %s, model %s (%.3f ns)", tag, tb_str(seen), tb_str(expected), difference));
@@ -367,10 +369,9 @@
       if (value[StatusPortUnlocked]) clear_status(32'(1) << StatusPortUnlocked);
     end
     figure($sformatf("%s.stretch%0d", tag, index), $sformatf(
-           "%.1f to %.1f us, %s, %s, %0d writes, %0d dense %0d medium %0d long, %0d ended in a lead, time %.3f ns",
+           "%.1f to %.1f us, %s %s, gaps %0d/%0d/%0d, %0d ended in a lead, time %.3f ns",
            start_t / 1000.0, $realtime / 1000.0, kind.name(), against ? "against" : "random",
-           writes, bands[0], bands[1], bands[2], slew_in_lead - in_lead_before,
-           slew_stretch_worst_ns));
+           bands[0], bands[1], bands[2], slew_in_lead - in_lead_before, slew_stretch_worst_ns));
   endtask
 
   // Worst error of stamps marked locked, each port alone
