@@ -329,6 +329,38 @@ Test                                    Build     Result  Wall (s)
 ``top.onestep_short_extended``          extended  pass          16
 ======================================  ========  ======  ========
 
+The tests added with the mend of the slew delay line, the tests whose
+expectation changed with it, and the other slew tests were run the same way
+on the RTL of commit 60e63ec, which the later commits leave as it is. The
+last column is the worst stamp error that the test reports:
+
+==================================  ========  ======  ========  ===========
+Test                                Build     Result  Wall (s)  Stamp (ns)
+==================================  ========  ======  ========  ===========
+``phc``                             default   pass         181
+``phc_text.timing``                 default   pass         158
+``top.slew_train_up``               default   pass         132        0.991
+``top.slew_train_down``             default   pass         130        0.846
+``top.slew_train_minimal``          minimal   pass         118        0.903
+``top.slew_train_extended``         extended  pass         140        1.042
+``top.slew_random_up``              default   pass         586        1.300
+``top.slew_random_down``            default   pass         549        1.028
+``top.slew_random_minimal``         minimal   pass         466        1.396
+``top.slew_replace_run``            default   pass          16
+``top.slew_replace_run_minimal``    minimal   pass          17
+``top.slew_replace_lead``           default   pass          11
+``top.slew_replace_nested``         default   pass          16
+``top.slew_reversals_up``           default   pass         378        0.833
+``top.slew_reversals_down``         default   pass         400        0.802
+``top.slew_reversals_minimal``      minimal   pass         141        0.803
+``top.slew_reversals_nested``       default   pass         474        0.888
+``top.slew_reversals_nested_down``  default   pass         397        0.799
+``top.freq_step_slew``              default   pass          71        0.898
+``top.main``                        default   pass          42        0.512
+==================================  ========  ======  ========  ===========
+
+All of them pass in the simulator as well (``make test``).
+
 Bench constructs that Verilator runs differently
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
