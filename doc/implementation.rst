@@ -68,8 +68,8 @@ its own event writers and FIFOs in the merger, taken from the parts run.
 The parts run counts cells only. Its timing is not judged, because with
 every submodule kept apart no logic moves across a boundary, and paths
 that cross one are slower than in the unit's own synthesis. For example,
-the PHC's carry into the step unit's landing registers shows -39.5 ps in
-the parts run of ``make synth`` on commit cdc1dd8, while the laid-out PHC
+the PHC's carry into the step unit's landing registers shows -143.4 ps in
+the parts run of ``make synth`` on commit 60e63ec, while the laid-out PHC
 meets it with its setup slack given below.
 
 Layout
@@ -78,8 +78,8 @@ Layout
 We lay out a build whole when ``make synth`` gives it 40,000 cells or fewer,
 and one unit at a time when it is larger. The builds laid out whole are
 listed in ``PNR_WHOLE_BUILDS`` in the Makefile. Today that is the minimal
-build (38,541 cells), while the default build (47,505 cells) and the
-extended build (51,988 cells) are laid out unit by unit. ``make pnr`` reads
+build (38,933 cells), while the default build (47,582 cells) and the
+extended build (52,299 cells) are laid out unit by unit. ``make pnr`` reads
 each build's cell count from ``build/synth/BUILD/units.tsv`` and fails when
 a build at or under 40,000 cells is not in the list, so a build that shrinks
 below the limit must be moved to a whole layout. Every layout uses the same
@@ -350,31 +350,39 @@ Results
 -------
 
 The synthesis figures below were measured by ``make synth`` on commit
-90ba375. It gives these parts of the default build with its units kept
+60e63ec. It gives these parts of the default build with its units kept
 apart:
 
 =========================================  ======  ======  ==========  ======
 Part                                       Cells   Share   Flip-flops  Budget
 =========================================  ======  ======  ==========  ======
-each ``elt_port``                          2,729   2,000   755         450
-merger, with writers and event FIFOs       15,117  13,500  3,396       6,300
-port time core half                        5,014   2,200   822         600
-registers, with the completion FIFOs       3,909   3,200   1,337       2,300
-PHC                                        5,012   2,200   933         400
-servo                                      1,531   1,300   284         450 for
-reference input and periodic output        1,712   1,100   269         both
-log buffer logic and DMA                   4,342   2,400   910         500
-total, default build                       47,505  33,900  10,973      12,350
+each ``elt_port``                          2,732   2,000   755         450
+merger, with writers and event FIFOs       15,010  13,500  3,396       6,300
+port time core half                        5,029   2,200   822         600
+registers, with the completion FIFOs       3,915   3,200   1,337       2,300
+PHC                                        5,251   2,200   1,071       400
+servo                                      1,511   1,300   284         450 for
+reference input and periodic output        1,702   1,100   269         both
+log buffer logic and DMA                   4,302   2,400   910         500
+total, default build                       47,582  33,900  11,111      12,350
 =========================================  ======  ======  ==========  ======
 
 The port row is the largest of the four ports. With its own event writer
 and FIFOs a port has 979 flip-flops. The default build's total area is
-7,352.5 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
-register files), 14,422.1 um2 in all against 15,684 um2 at release 1.0.
-The minimal build has 38,541 cells and 431 flip-flops in each port. The
-extended build has 51,988 cells, of which the histogram unit with its
-crossing has 3,571 (share 2,500) beside 14 register files, and 834
+7,397.1 um2 of cells and 7,069.6 um2 of macros (the two log macros and 21
+register files), 14,466.7 um2 in all against 15,684 um2 at release 1.0.
+The minimal build has 38,933 cells and 431 flip-flops in each port. The
+extended build has 52,299 cells, of which the histogram unit with its
+crossing has 3,574 (share 2,500) beside 14 register files, and 834
 flip-flops in each port.
+
+Against commit 90ba375 (47,505 cells, 10,973 flip-flops), the PHC grew by
+239 cells and 138 flip-flops for its slew delay line: the three-entry queue
+of ended segments (123 flip-flops), the cycle counter and the stamps of the
+open and the running segment, less the old lead and ending counters. No
+other unit's RTL changed, and their counts moved by up to 107 cells (the
+merger), which is how far the synthesis of an unchanged unit moves between
+runs of the whole block. The figures of the area round before that follow.
 
 Against commit 27af234 (51,174 cells), the default build lost 3,669 cells
 and 690 flip-flops. The merger gave 2,354 of them (a FIFO write port per
@@ -384,20 +392,19 @@ record straight to a three-entry output queue), the four ports about 1,050
 (stamp registers and synchronizer stages held as their complement, so that
 the inverted-output flip-flops need no inverter), and the servo and the
 reference unit 289. The PHC, the port time core, the registers and the log
-and DMA logic did not change, and their counts moved by up to 16 cells,
-which is how far the synthesis of an unchanged unit moves between runs of
-the whole block.
+and DMA logic did not change, and their counts moved by up to 16 cells.
 
 The whole-block synthesis estimates the worst slow-corner slack at
-+154.4 ps in the default build, +171.4 ps in the minimal build and
-+120.4 ps in the extended build, with ideal clocks and estimated wires, and
++188.4 ps in the default build, +193.9 ps in the minimal build and
++124.3 ps in the extended build, with ideal clocks and estimated wires, and
 no endpoint of any build has less than 100 ps
-(``endpoints_under_100ps.txt`` of each run). The estimate of one path moves
+(``endpoints_under_100ps.txt`` of each build's run; the parts run is not
+judged, as said above). The estimate of one path moves
 by up to 100 ps between runs of unrelated changes, which is why every path
 under that margin was pipelined or restructured in the RTL.
 
-``make -j2 pnr`` was run from a clean clone of commit 90ba375 in 32 min on
-a shared machine, beside a CI run. It passed: every layout met its slack,
+``make -j2 pnr`` was run from a clean clone of commit 60e63ec in 23 min on
+a shared machine. It passed: every layout met its slack,
 routing, clock, port delay, constraint and equivalence checks, and all six
 gate-level runs passed. Slacks are in picoseconds after detailed routing,
 with extracted parasitics and propagated clocks, and the setup and hold
@@ -412,22 +419,26 @@ violations.
 Layout                            Cells   Macros  Die (um2)  Util.  WC setup  WC hold  BC setup  BC hold  Equivalence
 ================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 default ``elt_regs``              3,843   2       2,626      52%    1,330.3   32.2     1,580.3   12.8     proved
-default ``elt_phc``               5,287   0       2,036      48%    162.1     33.5     1,083.7   14.6     proved
+default ``elt_phc``               5,320   0       2,165      48%    131.5     35.9     1,057.3   11.9     proved
 default ``elt_ref_io``            1,698   0       708        50%    123.8     29.8     1,046.7   16.8     proved
 default ``elt_servo``             1,516   0       651        51%    896.4     41.2     1,011.7   16.3     proved
 default ``elt_port_time_core``    4,942   1       2,199      46%    298.9     26.0     842.2     17.4     proved
 default ``elt_port``              2,804   0       1,217      56%    538.4     37.6     791.1     14.7     proved
 default ``elt_log_dma``           4,293   2       16,068     42%    282.3     54.9     1,149.3   22.6     proved
 default ``elt_merger``            15,168  16      10,291     45%    558.8     26.2     1,000.1   20.5     proved
-minimal ``elt_tsu``               36,340  13      31,605     43%    547.8     24.8     937.0     13.9     proved
+minimal ``elt_tsu``               36,466  13      31,728     43%    587.6     16.0     915.1     18.6     proved
 extended ``elt_hist``             3,613   14      6,092      43%    640.5     28.5     876.8     20.0     proved
 extended ``elt_port``             3,037   0       1,321      56%    553.0     36.4     802.0     10.1     proved
 extended ``elt_regs``             3,842   2       2,630      53%    1,322.5   27.7     1,588.5   14.3     proved
 ================================  ======  ======  =========  =====  ========  =======  ========  =======  ===========
 
-The PHC, the port time core, the registers and the log and DMA logic have
-the same RTL as in their earlier layouts on commits c1e43a0 and cdc1dd8
-and came out figure for figure as before. The whole minimal build took
+Since the layouts of commit 90ba375 only the PHC's RTL changed, so only
+the default build's PHC and the minimal build's whole layout were new, and
+the other ten layouts came out figure for figure as there. The PHC's WC
+setup slack went from 162.1 ps to 131.5 ps. Its worst path runs from the
+addend register through the accumulator's sum to the ``time_next`` output,
+whose logic did not change, and it moved with the placement of the larger
+unit. The whole minimal build took
 about 4 minutes alone (synthesis, flow, check and equivalence) in an
 earlier run on the same flow, with 1.9 GB at its largest process, and its
 equivalence check compares the 13 macros at their pins. No floorplan or
@@ -440,14 +451,14 @@ Recovery and removal of the resets are met at both corners:
 Layout                            WC recovery  WC removal  BC recovery  BC removal
 ================================  ===========  ==========  ===========  ==========
 default ``elt_regs``              1,739.7      44.9        1,843.5      95.7
-default ``elt_phc``               1,639.1      74.0        1,810.0      99.0
+default ``elt_phc``               1,781.5      60.4        1,878.5      94.1
 default ``elt_ref_io``            1,883.6      29.8        1,918.7      82.7
 default ``elt_servo``             1,901.1      42.1        1,927.3      92.3
 default ``elt_port_time_core``    1,823.2      63.4        1,895.0      92.0
 default ``elt_port``              1,474.5      58.3        1,602.1      26.9
 default ``elt_log_dma``           1,622.1      71.7        1,804.2      90.8
 default ``elt_merger``            1,380.2      33.0        1,551.1      20.7
-minimal ``elt_tsu``               1,635.5      46.2        2,106.1      18.9
+minimal ``elt_tsu``               1,717.4      41.2        2,154.8      20.6
 extended ``elt_hist``             1,552.5      84.5        1,635.6      40.1
 extended ``elt_port``             1,566.0      46.7        1,645.0      21.4
 extended ``elt_regs``             1,718.4      73.0        1,841.9      102.7
@@ -486,12 +497,12 @@ stream, and the count is 0.
 =========================  =========================================  ======
 Run                        Result                                     Time
 =========================  =========================================  ======
-``gate.main``              pass, 197,412 checks, no failure           490 s
-``gate.reset``             pass, 62,002 checks, no failure            6 s
-``gate.main_minimal``      pass, 199,424 checks, no failure           384 s
+``gate.main``              pass, 197,412 checks, no failure           350 s
+``gate.reset``             pass, 62,002 checks, no failure            3 s
+``gate.main_minimal``      pass, 199,424 checks, no failure           262 s
 ``gate.reset_minimal``     pass, 62,002 checks, no failure            5 s
-``gate.main_extended``     pass, 242,991 checks, no failure           482 s
-``gate.reset_extended``    pass, 62,002 checks, no failure            7 s
+``gate.main_extended``     pass, 242,991 checks, no failure           464 s
+``gate.reset_extended``    pass, 62,002 checks, no failure            6 s
 =========================  =========================================  ======
 
 The unit-by-unit layouts do not cover the top level's own five cells or
