@@ -734,8 +734,9 @@ a test that does not pass yet is listed in the README's known issues.
      - medium
      - Every write starts its slew at once. The PHC ends the old slew with
        its own copy of the extra and an 8-bit count, while the new extra is
-       computed and led. Only one slew is ended at a time, and a write in
-       the next slew's lead while one is being ended drops that slew.
+       computed and led. Only one slew was ended at a time, and a write in
+       the next slew's lead while one was being ended dropped that slew.
+       Row 76 replaced that rule with the delay line.
      - PHC unit test, top tests ``slew_replace_run``,
        ``slew_replace_run_minimal``, ``slew_replace_lead`` and
        ``slew_replace_nested``
