@@ -109,8 +109,11 @@ vmodel = $(2)/obj/$(call test_unit,$(1)).$(test_$(1)_build)
 VTEST_UNOPTIMIZED :=
 VERILATOR_UNOPTIMIZED := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 vmodel_options_vtest := $(if $(VTEST_UNOPTIMIZED),$(VERILATOR_UNOPTIMIZED))
-# Coverage models are built with more compile jobs
+# Coverage models are built with more compile jobs, except the top-level
+# ones: they compile side by side and beside the proofs, and four of them at
+# eight jobs each ran the machine out of memory
 vmodel_options_cover := $(VERILATOR_COVER) -j 8
+$(BUILD)/cover/obj/top.%/built: vmodel_options_cover := $(VERILATOR_COVER) -j 3
 $(BUILD)/cover/obj/top.%/built: vmodel_speed := $(VERILATOR_UNOPTIMIZED)
 $(BUILD)/vtest/obj/top.%/built: vmodel_speed := $(VERILATOR_UNOPTIMIZED)
 define vmodel_rule
