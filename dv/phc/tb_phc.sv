@@ -2941,6 +2941,16 @@ module tb_phc;
     end
   endtask
 
+  // A scenario that failed ends the run, because a design that goes wrong
+  // early can leave later scenarios waiting on bounds that take the
+  // simulator far past the run's time limit
+  task automatic stop_if_failed(input string scenario);
+    if (failed != 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "tb_phc: stopped after %s failed", scenario);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned phases;
@@ -3038,23 +3048,41 @@ module tb_phc;
     test_addend_accuracy();
     test_steps();
     test_refusal();
+    stop_if_failed("test_refusal");
     test_echo_wait();
+    stop_if_failed("test_echo_wait");
     test_slew();
+    stop_if_failed("test_slew");
     test_slew_replace();
+    stop_if_failed("test_slew_replace");
     test_slew_handover();
+    stop_if_failed("test_slew_handover");
     test_slew_random();
+    stop_if_failed("test_slew_random");
     test_slew_bounds(1);
+    stop_if_failed("test_slew_bounds");
     test_slew_bounds(-1);
+    stop_if_failed("test_slew_bounds");
     test_slew_dense();
+    stop_if_failed("test_slew_dense");
     test_slew_active();
+    stop_if_failed("test_slew_active");
     test_slew_boundary();
+    stop_if_failed("test_slew_boundary");
     test_slew_stale_remainder();
+    stop_if_failed("test_slew_stale_remainder");
     test_slew_rate_held();
+    stop_if_failed("test_slew_rate_held");
     test_slew_freq_restart();
+    stop_if_failed("test_slew_freq_restart");
     test_slew_active_bit();
+    stop_if_failed("test_slew_active_bit");
     test_slew_queue();
+    stop_if_failed("test_slew_queue");
     test_slew_reset();
+    stop_if_failed("test_slew_reset");
     test_rollover_phases();
+    stop_if_failed("test_rollover_phases");
 
     phases = 0;
     for (int i = 0; i < 256; i++) begin
