@@ -36,7 +36,7 @@ include tools/tools.mk
 all: lint test elab
 
 # Tools
-OPEN_TOOLS := verilator verilator_coverage slang verible-verilog-format timeout shuf awk \
+OPEN_TOOLS := verilator verilator_coverage slang flock verible-verilog-format timeout shuf awk \
   yosys sby yosys-abc yices-smt2
 check-tools:
 	@missing=0; \
@@ -115,6 +115,12 @@ vmodel_options_vtest := $(if $(VTEST_UNOPTIMIZED),$(VERILATOR_UNOPTIMIZED))
 vmodel_options_cover := $(VERILATOR_COVER) -j 8
 $(BUILD)/cover/obj/top.%/built: vmodel_options_cover := $(VERILATOR_COVER) -j 3
 $(BUILD)/cover/obj/top.%/built: vmodel_speed := $(VERILATOR_UNOPTIMIZED)
+# The top-level coverage models each need up to about 5 GB for their largest
+# file, and three at once beside the unit models and the proofs ran a 24 GB
+# machine out of memory, so the default and macro builds take turns
+vmodel_wait :=
+$(BUILD)/cover/obj/top.default/built $(BUILD)/cover/obj/top.macro/built: \
+  vmodel_wait = flock $(BUILD)/cover/obj/top.lock
 $(BUILD)/vtest/obj/top.%/built: vmodel_speed := $(VERILATOR_UNOPTIMIZED)
 define vmodel_rule
 $(BUILD)/$(1)/obj/%/built: FORCE
@@ -123,7 +129,7 @@ $(BUILD)/$(1)/obj/%/built: FORCE
 	  defines="$$(define_default)"; \
 	  case $$$$build in minimal) defines="$$(define_minimal)";; extended) defines="$$(define_extended)";; macro) defines="$$(define_macro)";; esac; \
 	  echo "verilator model $$* ($(1))"; \
-	  if $$(VERILATOR_TEST) $$(vmodel_options_$(1)) $$(vmodel_speed) --top-module tb_$$$$unit $$$$defines \
+	  if $$(vmodel_wait) $$(VERILATOR_TEST) $$(vmodel_options_$(1)) $$(vmodel_speed) --top-module tb_$$$$unit $$$$defines \
 	    -f $$(DV)/$$$$unit/tb.f --Mdir $$(@D) > $$(@D)/build.log 2>&1; then \
 	    echo tb_$$$$unit > $$@; \
 	  else echo "verilator model $$*: build failed, see $$(@D)/build.log"; fi
