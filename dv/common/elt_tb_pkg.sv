@@ -550,11 +550,14 @@ package elt_tb_pkg;
       addend_wait = LoadCycles;
     endfunction
 
-    // The ports have a new extra 82 cycles after its write, where the design
-    // may take 1 to 100, and time takes it 256 cycles after them. The count
-    // also sets how long the ports had a slew ended by a write, so time takes
-    // a few cycles of the extra more or less than the design for each slew.
-    localparam int SlewReadyCycles = 82;
+    // The ports have a new extra 85 cycles after its write, the least the
+    // specification allows and what a rate unit that is idle at the write
+    // gives, and time takes it 256 cycles after them. The write is seen at
+    // the edge that ends its access phase and takes effect in the cycle that
+    // edge starts, so the count is one less. It also sets how long the ports
+    // had a slew ended by a write, so behind a busy rate unit the model takes
+    // a few cycles of the extra more than the design for each slew ended.
+    localparam int SlewReadyCycles = 84;
 
     function longint slew_part(longint left, longint step);
       if (left > 0) return (left < step) ? left : step;

@@ -43,7 +43,8 @@
   localparam int SlewTrainMediumMin = 340;
   localparam int SlewTrainMediumMax = 600;
   localparam int SlewTightMax = 110;
-  localparam int SlewBurstMax = 85;
+  localparam int SlewBurstMin = 85;
+  localparam int SlewBurstMax = 87;
 
   localparam int SlewOffsetMaxNs = 300;
   localparam int SlewZeroPct = 6;
@@ -52,7 +53,7 @@
   localparam int SlewRandomActiveBit = 5;
 
   // Slew timing from the specification, in core cycles
-  localparam int SlewCompute = 80;
+  localparam int SlewPortsCycles = 85;
   localparam int SlewReadyMax = 100;
   localparam int SlewLead = 256;
   localparam int SlewTail = 257;
@@ -206,8 +207,9 @@
   endtask
 
   // One SLEW_OFFSET write, gap cycles after the last one completed. A write
-  // is taken to end the running slew once the ports have its extra, from 80
-  // cycles after its write until 256 cycles before its offset runs out.
+  // is taken to end the running slew once the ports have its extra, from 85
+  // cycles after its write until 256 cycles before its offset runs out. An
+  // earlier write restarts the computation and ends nothing.
   task automatic slew_write(int gap, int offset_ns);
     slew_write_t entry;
     int          wait_cycles;
@@ -224,7 +226,7 @@
       longint      since;
       previous = slew_writes[$];
       since = entry.cycle - previous.cycle;
-      entry.ends = previous.offset_ns != 0 && since > SlewCompute &&
+      entry.ends = previous.offset_ns != 0 && since >= SlewPortsCycles &&
           since <= slew_run_cycles(previous.offset_ns, previous.extra) - SlewLead;
     end
     if (entry.offset_ns == 0) slew_zero_writes++;
@@ -252,9 +254,10 @@
     return ($urandom_range(99, 0) < SlewAgainstPct) ? -sign : sign;
   endfunction
 
-  // Half the dense gaps are kept to 110 cycles or less, so that three slews
-  // are ended within one lead, and in dense stretches one in ten starts three
-  // gaps of at most 85 cycles, which end four. The first of a train is
+  // Half the dense gaps are kept to 110 cycles or less, so that several
+  // slews are ended within one lead, and in dense stretches one in ten starts
+  // three gaps of 85 to 87 cycles, so that the slews ended within one lead
+  // fill the PHC's queue. The first of a train is
   // longer, so that the ports have the slew it ends for longer.
   function automatic int slew_dense_gap(slew_kind_e kind);
     if (slew_train_first) begin
@@ -265,7 +268,7 @@
       slew_burst_left = 3;
     if (slew_burst_left > 0) begin
       slew_burst_left--;
-      return $urandom_range(SlewBurstMax, SlewDenseMin);
+      return $urandom_range(SlewBurstMax, SlewBurstMin);
     end
     return $urandom_range($urandom_range(1, 0) ? SlewTightMax : SlewDenseMax, SlewDenseMin);
   endfunction
