@@ -40,6 +40,13 @@ module tb_phc;
   localparam int unsigned SlewStartCycles = 356;
   localparam int unsigned SlewJobCycles = 79;
 
+  // A slew written with the rate unit idle reaches the ports 85 cycles after
+  // its write, and its computation ends 5 cycles before that. The bench sees
+  // the ports' extra two cycles after they have it.
+  localparam int unsigned SlewGiveCycles = 85;
+  localparam int unsigned SlewComputeCycles = 80;
+  localparam int unsigned PortViewLag = 2;
+
   typedef enum int {
     ReqStep,
     ReqSet,
@@ -255,6 +262,10 @@ module tb_phc;
   bit                                m_slew_late;
   bit                                m_slew_idle;
   bit                                m_slew_replacing;
+  wide_t                             m_slew_base;
+  bit                                m_slew_timed;
+  longint unsigned                   m_slew_computed_cycle;
+  longint unsigned                   m_slew_ports_cycle;
   int                                m_idle_slew_start;
   int                                m_idle_ready;
   longint unsigned                   m_cancel_cycle;
@@ -277,7 +288,12 @@ module tb_phc;
   longint unsigned                   m_restart_cycle;
   longint unsigned                   m_restart_deadline;
   bit                                m_restart_replacing;
+  wide_t                             m_restart_base;
+  bit                                m_restart_due;
   int                                slew_collisions;
+  int                                slews_timed;
+  int                                freq_restarts;
+  int                                freq_kept;
 
   // Last slew that time finished
   int                                m_last_had;
@@ -520,14 +536,15 @@ module tb_phc;
   endfunction
 
   function automatic segment_t new_segment(input wide_t value, input wide_t offset,
-                                           input wide_t total, input longint unsigned written,
+                                           input wide_t total, input wide_t base,
+                                           input longint unsigned written,
                                            input longint unsigned deadline, input bit replacing);
     segment_t segment;
     segment.value       = value;
     segment.left        = offset;
     segment.total       = total;
     segment.sum         = 0;
-    segment.base        = m_base;
+    segment.base        = base;
     segment.had         = 1;
     segment.lingered    = 0;
     segment.taken       = 0;
@@ -538,8 +555,8 @@ module tb_phc;
     segment.given_cycle = cycle;
     segment.end_cycle   = 0;
     segment.deadline    = deadline;
-    if (m_base > slew_base_max) begin
-      slew_base_max = m_base;
+    if (base > slew_base_max) begin
+      slew_base_max = base;
     end
     return segment;
   endfunction
@@ -699,30 +716,42 @@ module tb_phc;
       // of one cycle
       if (m_restart_window > 0) begin
         m_restart_window--;
-        exact_floor = floor_div(m_base * m_restart_rate, 64'd1_000_000);
+        exact_floor = floor_div(m_restart_base * m_restart_rate, 64'd1_000_000);
         ahead = wide_t'(prev_rate_offset) - expected_rate;
         if (ahead != 0 && (ahead == m_restart_sign * exact_floor ||
                            ahead == m_restart_sign * (exact_floor - 1))) begin
           m_segments.push_back(new_segment(ahead, m_restart_offset, m_restart_total,
-                                           m_restart_cycle, m_restart_deadline,
+                                           m_restart_base, m_restart_cycle, m_restart_deadline,
                                            m_restart_replacing));
           end_given();
           expected_rate    = expected_rate + ahead;
           m_restart_window = 0;
+          m_restart_due    = 1'b0;
           slew_collisions++;
+        end else if (m_restart_window == 0 && m_restart_due) begin
+          check(1'b0, $sformatf(
+                "the ports never had the extra of the slew written at cycle %0d, due at %0d",
+                m_restart_cycle, m_restart_cycle + SlewGiveCycles));
+          m_restart_due = 1'b0;
         end
       end
 
       // A new extra for the ports, once no ended one can still show
       if (m_slew == SlewWait && m_linger == 0 && m_restart_window == 0) begin
-        exact_floor = floor_div(m_base * m_slew_rate, 64'd1_000_000);
+        exact_floor = floor_div(m_slew_base * m_slew_rate, 64'd1_000_000);
         ahead = wide_t'(prev_rate_offset) - expected_rate;
         if (ahead != 0 && (ahead == m_slew_sign * exact_floor ||
                            ahead == m_slew_sign * (exact_floor - 1))) begin
-          m_segments.push_back(new_segment(ahead, m_slew_offset, m_slew_total, m_slew_cycle,
-                                           m_slew_deadline, m_slew_replacing));
+          m_segments.push_back(new_segment(ahead, m_slew_offset, m_slew_total, m_slew_base,
+                                           m_slew_cycle, m_slew_deadline, m_slew_replacing));
           m_slew        = SlewGiven;
           expected_rate = expected_rate + ahead;
+          if (m_slew_timed) begin
+            check(cycle == m_slew_ports_cycle + PortViewLag, $sformatf(
+                  "slew extra with the ports %0d cycles after its write at cycle %0d, expected %0d",
+                  cycle - PortViewLag - m_slew_cycle, m_slew_cycle, SlewGiveCycles));
+            slews_timed++;
+          end
           check(cycle + SlewLeadCycles <= m_slew_deadline, $sformatf(
                 "slew extra ready %0d cycles after its write at cycle %0d", cycle - m_slew_cycle,
                 m_slew_cycle));
@@ -733,6 +762,12 @@ module tb_phc;
             end
           end
         end
+      end
+      if (m_slew == SlewWait && m_slew_timed && cycle >= m_slew_ports_cycle + PortViewLag) begin
+        check(1'b0, $sformatf(
+              "slew extra of the write at cycle %0d not with the ports %0d cycles after it",
+              m_slew_cycle, SlewGiveCycles));
+        m_slew_timed = 1'b0;
       end
       if (m_slew == SlewWait && !m_slew_late && cycle + SlewLeadCycles > m_slew_deadline) begin
         check(1'b0, $sformatf(
@@ -1079,14 +1114,23 @@ module tb_phc;
     // A frequency load while the slew extra is being computed restarts that
     // computation, so the slew is timed from here with one computation more.
     // The restarted job comes after the first step and holds the next one.
+    // Once the computation of an idle write has ended the extra stays as
+    // computed, and reaches the ports on time.
     if (m_slew == SlewWait) begin
-      m_slew_deadline = cycle + SlewStartCycles + SlewJobCycles;
-      m_ramp_jobs++;
+      if (m_slew_timed && cycle >= m_slew_computed_cycle) begin
+        freq_kept++;
+      end else begin
+        m_slew_deadline = cycle + SlewStartCycles + SlewJobCycles;
+        m_ramp_jobs++;
+        m_slew_base  = base;
+        m_slew_timed = 1'b0;
+        m_slew_idle  = 1'b0;
+        freq_restarts++;
+      end
     end
     m_ramp_ended = 1'b0;
     m_slew_between = 1'b0;
     m_slew_gap   = 0;
-    m_slew_idle  = 1'b0;
     addend_base  = AddendWidth'(base);
     freq_adj     = FreqWidth'(word);
     freq_load    = 1'b1;
@@ -1213,11 +1257,16 @@ module tb_phc;
   task automatic load_slew(input wide_t offset_ns, input int unsigned rate);
     wide_t clamped;
     bit    restart;
+    bit    rate_idle;
     slew_offset = 32'(offset_ns);
     slew_rate   = 10'(rate);
     slew_load   = 1'b1;
     clamped     = (rate == 0) ? 1 : ((rate > 500) ? 500 : rate);
     restart     = m_slew == SlewWait;
+    // The model sees the extra two cycles after the ports, so an extra still
+    // awaited may already be with them
+    rate_idle   = !rate_busy && !m_freq_wait &&
+        (m_slew != SlewWait || (m_slew_timed && cycle >= m_slew_ports_cycle));
     m_slew_replacing = m_slew != SlewIdle || m_segments.size() != 0;
     m_slew_idle = !rate_busy && !m_freq_wait && m_slew == SlewIdle && m_segments.size() == 0;
     slew_writes++;
@@ -1247,7 +1296,12 @@ module tb_phc;
       end_given();
     end else if (restart) begin
       slew_restarts++;
-      m_restart_window    = 2;
+      // Before the ports have a timed extra the write restarts its
+      // computation and they never get it. From then on it ends a slew they
+      // had for a cycle or two.
+      m_restart_due       = m_slew_timed && cycle >= m_slew_ports_cycle;
+      m_restart_window    = (m_slew_timed && !m_restart_due) ? 0 : 2;
+      m_restart_base      = m_slew_base;
       m_restart_sign      = m_slew_sign;
       m_restart_rate      = m_slew_rate;
       m_restart_offset    = m_slew_offset;
@@ -1273,6 +1327,10 @@ module tb_phc;
       m_slew_late     = 1'b0;
       m_slew_deadline = cycle + SlewStartCycles + (m_freq_wait ? SlewJobCycles : 0);
       m_slew_in_ramp  = m_freq_wait;
+      m_slew_base     = m_base;
+      m_slew_timed    = rate_idle;
+      m_slew_computed_cycle = cycle + SlewComputeCycles;
+      m_slew_ports_cycle    = cycle + SlewGiveCycles;
     end
   endtask
 
@@ -2223,13 +2281,13 @@ module tb_phc;
   // The ports' own view runs a cycle ahead of rate_offset, the fixed cycle
   // that also puts time_next 257 cycles behind rate_offset. An extra the
   // bench first sees in cycle given is therefore with the ports from
-  // given - 2. A write loaded in cycle written takes effect in written + 1,
-  // when the ports lose the extra, so they had it written + 3 - given
-  // cycles. At zero or below the write came up to the cycle the ports would
-  // get it, and restarts the computation.
+  // given - 2. A write loaded in cycle written takes effect in that cycle,
+  // and the ports lose the extra from the next, so they had it
+  // written + 3 - given cycles. At zero or below the write came before the
+  // ports had the extra, and restarts the computation.
   function automatic int held_cycles(input longint unsigned written, input longint unsigned given);
     longint held;
-    held = longint'(written) + 3 - longint'(given);
+    held = longint'(written) + 1 + PortViewLag - longint'(given);
     return (held > 0) ? int'(held) : 0;
   endfunction
 
@@ -2291,9 +2349,10 @@ module tb_phc;
     end
   endtask
 
-  // Boundary writes. The write that ends a slew is swept across the cycle
-  // its extra would reach the ports, then across the cycle in which the
-  // ports have had it 256 cycles and time is about to start it.
+  // Boundary writes. A second SLEW_OFFSET write is swept from 80 to 90
+  // cycles after the first, across the end of the first extra's computation
+  // and the first cycles in which the ports have it, then across the cycle
+  // in which the ports have had it 256 cycles and time is about to start it.
   task automatic test_slew_boundary();
     int              lead;
     int              low;
@@ -2301,6 +2360,7 @@ module tb_phc;
     int              expected;
     int              earliest;
     int              latest;
+    int unsigned     checks_before;
     longint unsigned written;
     longint unsigned ended;
     wide_t           first_extra;
@@ -2309,17 +2369,19 @@ module tb_phc;
     string           port_counts;
     string           time_counts;
 
-    lead = m_idle_ready;
-    check(lead > 0, "no idle slew computation measured before the boundary writes");
+    lead = SlewGiveCycles + PortViewLag;
+    check(m_idle_ready == lead, $sformatf(
+          "idle slew extra seen %0d cycles after its write, expected %0d", m_idle_ready, lead));
+    checks_before = passed;
     for (int pass = 0; pass < 2; pass++) begin
-      low         = (pass == 0) ? -5 : 251;
-      high        = (pass == 0) ? 3 : 259;
+      low         = (pass == 0) ? 80 : lead + 251;
+      high        = (pass == 0) ? 90 : lead + 259;
       port_counts = "";
       time_counts = "";
       earliest    = 1 << 30;
       latest      = 0;
-      for (int shift = low; shift <= high; shift++) begin
-        what = $sformatf("boundary write at W+L%s", signed_text(shift));
+      for (int gap = low; gap <= high; gap++) begin
+        what = $sformatf("second SLEW_OFFSET write %0d cycles after the first", gap);
         check(slews_idle(), $sformatf("%s: rate unit or slew busy before the first write", what));
         first_extra  = slew_extra(m_base, 500, 1);
         second_extra = slew_extra(m_base, 300, -1);
@@ -2327,12 +2389,15 @@ module tb_phc;
         tick();
         written = cycle;
         load_slew(2, 500);
-        ticks(lead + shift);
+        ticks(gap);
         ended = cycle;
         load_slew(-2, 300);
         wait_slew_done();
         end_trace();
 
+        // Up to 84 cycles the second write restarts the computation, and
+        // from 85 it ends a slew the ports had gap - 84 cycles. Either way
+        // the new extra reaches the ports 85 cycles after its write.
         expected = held_cycles(ended, written + lead);
         check(port_runs.size() == ((expected > 0) ? 2 : 1), $sformatf(
               "%s: the ports had %0d runs of extras, expected %0d", what, port_runs.size(),
@@ -2340,7 +2405,7 @@ module tb_phc;
         if (expected > 0) begin
           check_port_run(what, 0, first_extra, written + lead, expected);
         end
-        check_port_run(what, port_runs.size() - 1, second_extra, -1, -1);
+        check_port_run(what, port_runs.size() - 1, second_extra, ended + lead, -1);
         compare_runs(what, port_runs.size() - 1, -2 * FracScale);
         check(!active_at(written) && active_at(written + 1), $sformatf(
               "%s: slew_active %0b in the write's cycle and %0b in the next", what,
@@ -2361,11 +2426,12 @@ module tb_phc;
           end
         end
       end
-      $display("tb_phc: boundary writes at W+L%s..W+L%s (L %0d): ports had the old extra%s, time%s",
-               signed_text(low), signed_text(high), lead, port_counts, time_counts);
-      $display("tb_phc: boundary writes W+L%s..W+L%s, new extra with the ports %0d..%0d cycles on",
-               signed_text(low), signed_text(high), earliest, latest);
+      $display("tb_phc: second writes %0d..%0d cycles on: ports had the first extra%s, time%s",
+               low, high, port_counts, time_counts);
+      $display("tb_phc: second writes %0d..%0d cycles on, its extra seen %0d..%0d cycles later",
+               low, high, earliest, latest);
     end
+    $display("tb_phc: boundary writes, %0d checks", passed - checks_before);
   endtask
 
   // A new slew written 1 to 20 cycles after the ports lost a 1 ns slew by the
@@ -2504,88 +2570,110 @@ module tb_phc;
     settle_freq();
   endtask
 
-  // A FREQ_ADJ or base write while the slew extra is computed. The
-  // computation starts again after the frequency job, with the new base.
+  // A FREQ_ADJ or base write d cycles after a SLEW_OFFSET write that found
+  // the rate unit idle, up and down at every d. Until the slew's computation
+  // ends the write restarts it after the frequency job, with the new base.
+  // From then on the extra keeps the old base and reaches the ports on time.
   task automatic test_slew_freq_restart();
-    int              delays    [7];
+    localparam int LastDelay = 100;
     wide_t           base;
+    wide_t           old_base;
     wide_t           word;
+    wide_t           extra;
+    int              sign;
+    bit              kept;
     string           register_name;
     longint unsigned written;
     longint unsigned freq_written;
     longint unsigned first_step;
-    longint unsigned given;
-    int              after_low;
-    int              after_high;
+    int              restart_delay;
+    int              restarts;
+    int              keeps;
+    int unsigned     checks_before;
     string           what;
 
-    delays = '{1, 2, 3, 15, 35, 55, 70};
+    checks_before = passed;
     for (int kind = 0; kind < 2; kind++) begin
-      after_low  = 1 << 30;
-      after_high = 0;
-      if (kind == 0) begin
-        register_name = "FREQ_ADJ";
-      end else begin
-        register_name = "ADDEND_INT";
-      end
-      foreach (delays[i]) begin
-        base = m_base;
-        word = m_word;
-        if (kind == 0) begin
-          word = (m_word == 0) ? 64'sd6_553_600 : 0;
-        end else begin
-          base = (m_base == BaseHigh) ? BaseLow : BaseHigh;
-        end
-        what = $sformatf("%s written %0d cycles after SLEW_OFFSET", register_name, delays[i]);
-        check(slews_idle(), $sformatf("%s: rate unit or slew busy before the write", what));
-        begin_trace();
-        tick();
-        written = cycle;
-        load_slew(4, 500);
-        ticks(delays[i]);
-        check(m_slew == SlewWait, $sformatf("%s: extra with the ports before the write", what));
-        freq_written = cycle;
-        load_freq(base, word);
-        first_step = 0;
-        for (int guard = 0; m_slew == SlewWait && guard < 1000; guard++) begin
-          tick();
-          if (!m_first_step && first_step == 0) begin
-            first_step = m_freq_cycle;
+      register_name = (kind == 0) ? "FREQ_ADJ" : "ADDEND_INT";
+      restart_delay = -1;
+      restarts      = 0;
+      keeps         = 0;
+      for (int delay = 1; delay <= LastDelay; delay++) begin
+        for (int direction = 0; direction < 2; direction++) begin
+          old_base = m_base;
+          base     = m_base;
+          word     = m_word;
+          if (kind == 0) begin
+            word = (direction == 0) ? 64'sd6_553_600 : 0;
+          end else begin
+            base = (direction == 0) ? BaseHigh : BaseLow;
           end
+          sign = (delay % 2 == 0) ? 1 : -1;
+          kept = delay >= SlewComputeCycles;
+          what = $sformatf("%s %s written %0d cycles after SLEW_OFFSET %s4", register_name,
+                           (direction == 0) ? "up" : "down", delay, (sign < 0) ? "-" : "+");
+          check(slews_idle(), $sformatf("%s: rate unit or slew busy before the write", what));
+          begin_trace();
+          tick();
+          written = cycle;
+          load_slew(sign * 4, 500);
+          ticks(delay);
+          check(kept || m_slew == SlewWait, $sformatf("%s: extra with the ports before the write",
+                                                      what));
+          freq_written = cycle;
+          load_freq(base, word);
+          first_step = 0;
+          for (int guard = 0; (m_slew == SlewWait || m_first_step) && guard < 1000; guard++) begin
+            tick();
+            if (!m_first_step && first_step == 0) begin
+              first_step = m_freq_cycle;
+            end
+          end
+          check(m_slew != SlewWait, $sformatf("%s: slew extra never reached the ports", what));
+          check(first_step != 0 && first_step - freq_written <= IdleFirstStepCycles, $sformatf(
+                "%s: new addend %0d cycles after the write, limit %0d", what,
+                first_step - freq_written, IdleFirstStepCycles));
+          ticks(200);
+          load_slew(0, 500);
+          wait_slew_done();
+          settle_freq();
+          end_trace();
+
+          // One run of extras, of the base the computation saw
+          check(port_runs.size() == 1, $sformatf("%s: the ports had %0d runs of extras", what,
+                                                 port_runs.size()));
+          if (kept) begin
+            extra = slew_extra(old_base, 500, sign);
+            check_port_run(what, 0, extra, written + SlewGiveCycles + PortViewLag, -1);
+            keeps++;
+          end else begin
+            extra = slew_extra(base, 500, sign);
+            check_port_run(what, 0, extra, -1, -1);
+            restarts++;
+            if (port_runs.size() != 0) begin
+              check(port_runs[0].start > first_step, $sformatf(
+                    "%s: extra with the ports %0d cycles after the write, before the new addend",
+                    what, port_runs[0].start - freq_written));
+              if (restart_delay < 0) begin
+                restart_delay = int'(port_runs[0].start - freq_written);
+              end
+              check(port_runs[0].start - freq_written == restart_delay, $sformatf(
+                    "%s: restarted extra with the ports %0d cycles after the write, %0d before",
+                    what, port_runs[0].start - freq_written, restart_delay));
+            end
+          end
+          compare_runs(what, -1, 0);
         end
-        check(m_slew == SlewGiven, $sformatf("%s: slew extra never reached the ports", what));
-        given = cycle;
-        check(first_step != 0 && given > first_step, $sformatf(
-              "%s: slew extra with the ports %0d cycles after the write, before the new addend",
-              what, given - freq_written));
-        if (first_step == 0) begin
-          `WAIT_WHILE(m_first_step, 1000, "no new addend after a frequency write")
-          first_step = m_freq_cycle;
-        end
-        check(first_step - freq_written <= IdleFirstStepCycles, $sformatf(
-              "%s: new addend %0d cycles after the write, limit %0d", what,
-              first_step - freq_written, IdleFirstStepCycles));
-        if (int'(given - freq_written) < after_low) begin
-          after_low = int'(given - freq_written);
-        end
-        if (int'(given - freq_written) > after_high) begin
-          after_high = int'(given - freq_written);
-        end
-        ticks(200);
-        load_slew(0, 500);
-        wait_slew_done();
-        settle_freq();
-        end_trace();
-        check(port_runs.size() == 1, $sformatf("%s: the ports had %0d runs of extras", what,
-                                               port_runs.size()));
-        check_port_run(what, 0, slew_extra(base, 500, 1), -1, -1);
-        compare_runs(what, -1, 0);
       end
-      $display("tb_phc: %s while the extra was computed, extra with the ports %0d..%0d cycles on",
-               register_name, after_low, after_high);
+      $display("tb_phc: %s 1..%0d cycles after SLEW_OFFSET, %0d kept the extra, %0d restarted",
+               register_name, LastDelay, keeps, restarts);
+      $display("tb_phc: %s restarts, extra seen %0d cycles after the write", register_name,
+               restart_delay);
     end
     load_freq(wide_t'(CoreAddendNominal), 0);
     settle_freq();
+    $display("tb_phc: frequency writes against a slew's computation, %0d checks",
+             passed - checks_before);
   endtask
 
   // The slew active bit rises in the cycle a starting write takes effect,
@@ -2897,6 +2985,10 @@ module tb_phc;
     m_slew_in_ramp           = 1'b0;
     m_slew_late              = 1'b0;
     m_slew_replacing         = 1'b0;
+    m_slew_base              = wide_t'(CoreAddendNominal);
+    m_slew_timed             = 1'b0;
+    m_slew_computed_cycle    = 0;
+    m_slew_ports_cycle       = 0;
     m_start_delay            = 0;
     m_segments.delete();
     m_linger                 = 0;
@@ -2908,6 +3000,8 @@ module tb_phc;
     m_restart_cycle          = 0;
     m_restart_deadline       = 0;
     m_restart_replacing      = 1'b0;
+    m_restart_base           = wide_t'(CoreAddendNominal);
+    m_restart_due            = 1'b0;
     foreach (port_history[i]) begin
       port_history[i] = 0;
     end
@@ -2995,6 +3089,9 @@ module tb_phc;
     m_cancel_cycle           = 0;
     m_write_cycle            = 0;
     slew_collisions          = 0;
+    slews_timed              = 0;
+    freq_restarts            = 0;
+    freq_kept                = 0;
     m_last_had               = 0;
     m_last_taken             = 0;
     m_last_lingered          = 0;
@@ -3116,6 +3213,10 @@ module tb_phc;
              natural_ends, stops_in_tail, slew_restarts);
     $display("tb_phc: %0d restarts as the extra was ready, an ended extra gone within %0d cycles",
              slew_collisions, worst_linger);
+    $display("tb_phc: %0d extras of idle writes with the ports 85 cycles on",
+             slews_timed);
+    $display("tb_phc: %0d frequency writes restarted a slew's computation, %0d came after it",
+             freq_restarts, freq_kept);
     $display("tb_phc: at most %0d slews ended within one lead, longest chain %0d slews",
              most_ended_in_lead, longest_chain);
     $display("tb_phc: time took a new extra at most %0d cycles after its write (limit %0d)",
