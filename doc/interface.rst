@@ -441,33 +441,34 @@ its computation, truncated to 2^-32 ns, and a later write of the base leaves
 it as it is. Time stays monotonic, and its rate excess never exceeds 500 ppm
 of that base. With the base within its bounds the extra stays below 2^23.
 
-A ``SLEW_OFFSET`` write takes effect in the cycle after its access phase. With
-the rate unit idle the extra is ready within 100 core cycles of the write. A
-frequency job under way at the write (a ramp step, or the word computed after
-a core reset) is finished first, which adds up to one computation (79 cycles),
-and a frequency word or base written before the extra is ready restarts the
-extra's computation after that word's. For the same reason as the ramp, the
-ports are given the extra first, never earlier than 85 cycles after the write,
-and time takes exactly the ports' sequence of extras 256 core cycles later.
-Time therefore starts to advance by a new extra at most 356 core cycles after
-a write that finds the rate unit idle, and at most 435 after one that finds a
-frequency job under way and is not followed by a frequency write. The ports
-lose the extra again from the first cycle that starts with floor(R / 256) at
-most the extra, where R is the remainder of the offset in time and both are in
-2^-32 ns. At that end of a slew time goes on until the offset is consumed, the
-last extra in part, which takes at most 257 cycles after the ports lost it.
+A ``SLEW_OFFSET`` write takes effect in the cycle after its access phase. For
+the same reason as the ramp, the ports are given the extra first, and time
+takes exactly the ports' sequence of extras 256 core cycles later. With the
+rate unit idle at the write, the ports get the extra 85 cycles after the
+write. Time starts to advance by it at most 356 core cycles after a write
+that finds the rate unit idle, and at most 435 after one that finds a
+frequency job under way (a ramp step, a servo update, or the word computed
+after a core reset). The order of slew and frequency jobs, and the
+``FREQ_ADJ`` and base writes that restart a slew's computation and so delay
+its extra further, are given under requests that meet (below).
+
+The ports lose the extra again from the first cycle that starts with
+floor(R / 256) at most the extra, where R is the remainder of the offset in
+time and both are in 2^-32 ns. At that end of a slew time goes on until the
+offset is consumed, the last extra in part, which takes at most 257 cycles
+after the ports lost it.
 
 Every ``SLEW_OFFSET`` write starts its slew at once, with the offset it writes
 and the rate that ``SLEW_RATE`` holds at the write, so the new extra reaches
-time within the bounds above. A write made while the extra is still being
-computed, up to and including the cycle in which the ports would get it,
-restarts the computation, and the ports never get that extra. A write made
-while the ports have the old extra also ends the old slew. The ports lose that
-extra at once, and time, which follows them 256 cycles behind, takes it for as
-many cycles as the ports had it, or until its offset is used up. The new extra
-reaches the ports once it is computed, after the write, so time never advances
-by two extras in one cycle. A write of zero ends the old slew the same way, or
-cancels a computation under way, and starts none.
+time within the bounds above. A write made before the ports have the new
+extra restarts the computation, and the ports never get that extra. A write
+in the first cycle in which they have it ends a slew of one cycle. A write
+made while the ports have the old extra also ends the old slew. The ports
+lose that extra at once, and time, which follows them 256 cycles behind,
+takes it for as many cycles as the ports had it, or until its offset is used
+up. The new extra reaches the ports once it is computed, after the write, so
+time never advances by two extras in one cycle. A write of zero ends the old
+slew the same way, or cancels a computation under way, and starts none.
 
 Nothing limits how often ``SLEW_OFFSET`` is written. Because the ports get a
 new extra no earlier than 85 cycles after its write, up to three slews can be
@@ -2104,10 +2105,16 @@ Requests that meet
 |                                                | extra is computed                            |
 +------------------------------------------------+----------------------------------------------+
 | FREQ_ADJ or base write while a slew extra is   | the slew's computation is restarted after    |
-| computed                                       | the frequency job                            |
+| computed, which is less than 80 cycles after a | the frequency job                            |
+| SLEW_OFFSET write that found the rate unit     |                                              |
+| idle                                           |                                              |
++------------------------------------------------+----------------------------------------------+
+| FREQ_ADJ or base write 80 or more cycles after | the extra stays as computed, because its     |
+| such a SLEW_OFFSET write                       | computation ends there, five cycles before   |
+|                                                | the ports get it                             |
 +------------------------------------------------+----------------------------------------------+
 | SLEW_OFFSET writes that keep restarting a      | the slew goes first, so the ramp's next step |
-| slew's computation during a ramp               | waits until a slew extra is ready            |
+| slew's computation during a ramp               | waits until a slew's computation ends        |
 +------------------------------------------------+----------------------------------------------+
 | TS_FRAME_ID read in the cycle a step is        | the seconds are rebuilt against the          |
 | applied                                        | capture's own epoch, so they are exact       |
