@@ -896,12 +896,11 @@ a test that does not pass yet is listed in the README's known issues.
    * - 85
      - Base at +10 ppm, ports 100 ppm slow, a +500 ppm slew running and
        ``FREQ_ADJ`` ramping from 0 to 900 ppm. In the last three ramp steps
-       the ports are given the word, the ramp's lead and the slew, and with
-       the loop's own part they need 1,551 to 1,615 ppm against the
-       1,526 ppm trim, for about 0.66 us.
+       the ports are given the word, the ramp's lead and the slew, and they
+       need more than their trim for under a microsecond.
      - low
-     - None in this round. The condition lasts under a microsecond and is
-       listed in the README's known issues.
+     - The specification states the exception with its figures (Lock), and
+       the README lists it among the known issues.
      - none
    * - 86
      - ``SLEW_OFFSET`` written, and a frequency load (a servo update, or

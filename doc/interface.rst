@@ -527,8 +527,15 @@ their own loop carries the base's offset. At any setting of these registers
 the PHC runs at most about 1,410 ppm from its nominal rate, and a port whose
 oscillator is 100 ppm the other way needs a trim of about 1,511 ppm. The last
 15 ppm cover the loop's own error. Steps, time writes and servo steps move
-the phase, not the rate. No register setting can therefore take a port
-outside its trim.
+the phase, not the rate. The steady rate bound and the trim therefore keep
+every port inside its trim at any register setting, with one exception.
+During a ramp the ports are given the ramp's lead on top of the word in
+force. In the last three steps of a ramp of the frequency word to 900 ppm
+either way, with the base at its bound and a 500 ppm slew in the same
+direction, a port whose oscillator is 100 ppm the other way needs 1,551 to
+1,615 ppm, for about 0.66 us. Its trim stays at the limit for that time, so
+the port loses at most about 0.04 ns of phase, which its loop takes out
+after the ramp.
 
 A port is not made acquired while a step is pending, and an acquisition that
 is under way when a step applies is restarted from the new PHC time and epoch.
