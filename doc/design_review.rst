@@ -843,8 +843,8 @@ a test that does not pass yet is listed in the README's known issues.
      - The specification gives 356 cycles for a write that finds the rate
        unit idle, 435 for one that finds a frequency job under way, and the
        order between slew and frequency jobs in its requests that meet. The
-       ramp held back by slew restarts is listed in the README's known
-       issues.
+       longer bound and the ramp held back by slew restarts are listed in
+       the README's known issues.
      - PHC unit test (a write in the first cycle after reset, writes during
        ramp steps)
    * - 80
