@@ -815,10 +815,10 @@ a test that does not pass yet is listed in the README's known issues.
        get an extra.
      - high
      - A write in the cycle in which the PHC takes the open segment gives it
-       its stop stamp, and the PHC runs it closed for 256 cycles. A write in
-       the cycle in which the ports would get an extra restarts the
-       computation, so no segment is shorter than one cycle. A queued
-       segment is asserted to last 1 to 254 cycles.
+       its stop stamp, and the PHC runs it closed for the 255 cycles the
+       ports had it. A write in the last cycle before the ports have an
+       extra restarts the computation, so no segment is shorter than one
+       cycle. A queued segment is asserted to last 1 to 254 cycles.
      - PHC unit test (writes swept across both boundaries)
    * - 78
      - ``SLEW_OFFSET`` +1 ns at 500 ppm runs to its end, and +300 ns is
@@ -879,11 +879,12 @@ a test that does not pass yet is listed in the README's known issues.
        suffice only if a queued segment reaches time within 257 cycles of
        its start.
      - low
-     - The ports take a new extra at least 85 cycles after its write, and a
-       write in that cycle restarts the computation, so segments start at
-       least 86 cycles apart. A queued segment reaches time 255 cycles
-       after its start. The specification says 85 and three, and the PHC
-       asserts that the queue never overflows.
+     - The ports get a new extra at least 85 cycles after its write, and
+       only a later write ends it, so segments start at least 85 cycles
+       apart. The PHC takes a queued segment 255 cycles after its start
+       stamp, and time advances by it 256 cycles after the ports. The
+       specification says 85 and three, and the PHC asserts that the queue
+       never overflows.
      - PHC unit test (three slews ended within one lead, the third write
        swept)
    * - 84
