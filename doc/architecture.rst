@@ -169,7 +169,7 @@ least 85 cycles after its write, so segments start at least 85 cycles apart
 and no more than three ended ones wait for the PHC. The queue holds three
 entries of 41 bits (24-bit extra, sign, two stamps). The ports never lag or
 lead the PHC by more than the extras of the current lead, and a port sees
-every change of its rate 256 cycles before the PHC makes it.
+every change of its slew extra 256 cycles before the PHC makes it.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks
