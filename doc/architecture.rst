@@ -210,8 +210,9 @@ running seconds trail them by a cycle. That is safe because a rollover is
 never followed by another in the next cycle, and after a step the flags are
 taken from the stepped seconds, which the scheduler prepared long before.
 
-The PHC keeps about 1,030 flip-flops, more than twice its budget of 400. The
-table gives what they hold. Time, the two addend registers and the slew
+Synthesis keeps 1,071 flip-flops in the PHC (``make synth``, commit
+60e63ec), more than twice its budget of 400. The table gives what the
+registers of the RTL hold. Time, the two addend registers and the slew
 remainder are the clock itself. The step scheduler keeps the step, T and the
 stepped seconds, because the ports need the step and T, the merger needs the
 step's seconds and the crossing needs the stepped time.
@@ -221,8 +222,9 @@ Storage                                               Flip-flops
 ====================================================  ==========
 time (seconds, nanoseconds, fraction)                        110
 addend, next and in force                                     80
-slew remainder, extra, rate, stamps and state              131
+slew remainder, extra, rate, stamps and state              139
 slew queue (three segments, valid bits, pointers)           130
+slew extra and sign in the addend pipeline                   32
 rate offset for the ports and its change flag                 33
 epoch, seconds offset of the last step                        52
 carry, rollover and seconds byte flags                        15
