@@ -388,6 +388,35 @@ avoid them:
   internal error on it in some builds of the bench, depending on the
   options, so the port time bench compares the state's ``name()`` instead.
 
+Slew train tests on the earlier PHC
+-----------------------------------
+
+The slew train tests (``dv/top/README.rst``) fail on the PHC that ended one
+replaced slew at a time and pass on the PHC with its slew delay line. We ran
+them with ``make test`` and the tests of commit e86445a, on the RTL of commit
+08bc060 and on that of commit e86445a, whose RTL is that of commit 60e63ec.
+The table gives the failed checks, the worst stamp error checked, the round
+in which ``STATUS.PORT_UNLOCKED`` was first seen set and the worst distance
+of time from the model at the end of a round.
+
+===========================  ========  =======  ======  ======  ==========  ========  =========
+Test                         Build     RTL      Result  Failed  Stamp (ns)  Unlocked  Time (ns)
+===========================  ========  =======  ======  ======  ==========  ========  =========
+``top.slew_train_up``        default   08bc060  fail     1,954       2.898  round 15     11.622
+``top.slew_train_down``      default   08bc060  fail     2,059      -2.738  round 18    -12.042
+``top.slew_train_minimal``   minimal   08bc060  fail     1,145       2.171  round 15     11.558
+``top.slew_train_extended``  extended  08bc060  fail       143       1.650  round 13     11.245
+``top.slew_train_up``        default   e86445a  pass         0       0.789     never     -0.010
+``top.slew_train_down``      default   e86445a  pass         0       1.055     never      0.010
+``top.slew_train_minimal``   minimal   e86445a  pass         0       0.923     never     -0.010
+``top.slew_train_extended``  extended  e86445a  pass         0       0.762     never     -0.010
+===========================  ========  =======  ======  ======  ==========  ========  =========
+
+On the RTL of commit 08bc060 time leaves the model by about 0.19 ns a round,
+and every port reads unlocked in 40 to 48 of the 60 rounds. In
+``top.slew_train_up`` all four ports are still unlocked at the end of the
+test.
+
 Proofs
 ------
 
