@@ -140,12 +140,12 @@ delays the servo's correction by half its length.
 
 A slew's start and end are 500 ppm steps of the same kind, and we treat them
 with a delay rather than a ramp. The extra goes into the rate for the ports
-as soon as the rate unit has it, and into the addend 256 cycles (0.71 us)
-later. Towards the end the rate drops it once floor(R / 256) is at most the
-extra, R being the remainder, so the ports stop about 256 cycles before the
-PHC does. A port then adopts the change between 0.5 marker periods early and
-0.5 late, which the loop model puts at 0.26 ns at most, against 0.59 ns
-before.
+four cycles after the rate unit has it, and into the addend 256 cycles
+(0.71 us) later. Towards the end the rate drops it once floor(R / 256) is at
+most the extra, R being the remainder, so the ports stop about 256 cycles
+before the PHC does. A port then adopts the change between 0.5 marker periods
+early and 0.5 late, which the loop model puts at 0.26 ns at most, against
+0.59 ns before.
 
 A slew that is replaced, reversed or stopped by a new write ends the same way,
 while the new slew starts at once. The rate for the ports drops the old extra
@@ -163,13 +163,13 @@ register still holds. Only that open segment can run to its natural end,
 because 255 extras of at most 500 ppm of the base (below 2^24 in 2^-32 ns)
 stay under the least offset of 1 ns.
 
-Writes can come at any rate, so several segments can be ended within one
-lead. The ports take a new extra four cycles after the rate unit has it, at
-least 85 cycles after its write, so segments start at least 85 cycles apart
-and no more than three ended ones wait for the PHC. The queue holds three
-entries of 41 bits (24-bit extra, sign, two stamps). The ports never lag or
-lead the PHC by more than the extras of the current lead, and a port sees
-every change of its slew extra 256 cycles before the PHC makes it.
+Writes can come at any rate, so several segments can be ended within one lead.
+The ports take a new extra at least 85 cycles after its write, so segments
+start at least 85 cycles apart and no more than three ended ones wait for the
+PHC. The queue holds three entries of 41 bits (24-bit extra, sign, two
+stamps). The ports never lag or lead the PHC by more than the extras of the
+current lead, and a port sees every change of its slew extra 256 cycles before
+the PHC makes it.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks
