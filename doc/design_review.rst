@@ -879,9 +879,9 @@ a test that does not pass yet is listed in the README's known issues.
        suffice only if a queued segment reaches time within 257 cycles of
        its start.
      - low
-     - The ports get a new extra at least 85 cycles after its write, and
-       only a later write ends it, so segments start at least 85 cycles
-       apart. The PHC takes a queued segment 255 cycles after its start
+     - The ports get a new extra at least 85 cycles after its write, and a
+       write before that restarts the computation, so segments start at
+       least 85 cycles apart. The PHC takes a queued segment 255 cycles after its start
        stamp, and time advances by it 256 cycles after the ports. The
        specification says 85 and three, and the PHC asserts that the queue
        never overflows.
