@@ -140,12 +140,12 @@ delays the servo's correction by half its length.
 
 A slew's start and end are 500 ppm steps of the same kind, and we treat them
 with a delay rather than a ramp. The extra goes into the rate for the ports
-as soon as the rate unit has it, and into the addend 256 cycles (0.71 us)
-later. Towards the end the rate drops it once floor(R / 256) is at most the
-extra, R being the remainder, so the ports stop about 256 cycles before the
-PHC does. A port then adopts the change between 0.5 marker periods early and
-0.5 late, which the loop model puts at 0.26 ns at most, against 0.59 ns
-before.
+four cycles after the rate unit has it, and into the addend 256 cycles
+(0.71 us) later. Towards the end the rate drops it once floor(R / 256) is at
+most the extra, R being the remainder, so the ports stop about 256 cycles
+before the PHC does. A port then adopts the change between 0.5 marker periods
+early and 0.5 late, which the loop model puts at 0.26 ns at most, against
+0.59 ns before.
 
 A slew that is replaced, reversed or stopped by a new write ends the same way,
 while the new slew starts at once. The rate for the ports drops the old extra
@@ -163,13 +163,13 @@ register still holds. Only that open segment can run to its natural end,
 because 255 extras of at most 500 ppm of the base (below 2^24 in 2^-32 ns)
 stay under the least offset of 1 ns.
 
-Writes can come at any rate, so several segments can be ended within one
-lead. The ports take a new extra four cycles after the rate unit has it, at
-least 85 cycles after its write, so segments start at least 85 cycles apart
-and no more than three ended ones wait for the PHC. The queue holds three
-entries of 41 bits (24-bit extra, sign, two stamps). The ports never lag or
-lead the PHC by more than the extras of the current lead, and a port sees
-every change of its rate 256 cycles before the PHC makes it.
+Writes can come at any rate, so several segments can be ended within one lead.
+The ports take a new extra at least 85 cycles after its write, so segments
+start at least 85 cycles apart and no more than three ended ones wait for the
+PHC. The queue holds three entries of 41 bits (24-bit extra, sign, two
+stamps). The ports never lag or lead the PHC by more than the extras of the
+current lead, and a port sees every change of its slew extra 256 cycles before
+the PHC makes it.
 
 Steps are scheduled rather than applied at once. A step, a time write (turned
 into the equivalent step at the instant of the write) or a servo step picks
@@ -210,8 +210,9 @@ running seconds trail them by a cycle. That is safe because a rollover is
 never followed by another in the next cycle, and after a step the flags are
 taken from the stepped seconds, which the scheduler prepared long before.
 
-The PHC keeps about 1,030 flip-flops, more than twice its budget of 400. The
-table gives what they hold. Time, the two addend registers and the slew
+Synthesis keeps 1,071 flip-flops in the PHC (``make synth``, commit
+60e63ec), more than twice its budget of 400. The table gives what the
+registers of the RTL hold. Time, the two addend registers and the slew
 remainder are the clock itself. The step scheduler keeps the step, T and the
 stepped seconds, because the ports need the step and T, the merger needs the
 step's seconds and the crossing needs the stepped time.
@@ -221,8 +222,9 @@ Storage                                               Flip-flops
 ====================================================  ==========
 time (seconds, nanoseconds, fraction)                        110
 addend, next and in force                                     80
-slew remainder, extra, rate, stamps and state              131
+slew remainder, extra, rate, stamps and state              139
 slew queue (three segments, valid bits, pointers)           130
+slew extra and sign in the addend pipeline                   32
 rate offset for the ports and its change flag                 33
 epoch, seconds offset of the last step                        52
 carry, rollover and seconds byte flags                        15
