@@ -1235,7 +1235,8 @@ module tb_top;
                                    closure_test(test_name) || hist_test(test_name) ||
                                    probe_ptp_test(test_name) || probe_log_test(test_name) ||
                                    probe_req_test(test_name) || restart_test(test_name) ||
-                                   time_edges_test(test_name) || slew_random_test(test_name);
+                                   time_edges_test(test_name) || slew_random_test(test_name) ||
+                                   slew_timing_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
@@ -1386,5 +1387,6 @@ module tb_top;
   `include "tests_time_edges.svh"
   `include "tests_slew_train.svh"
   `include "tests_slew_random.svh"
+  `include "tests_slew_timing.svh"
 
 endmodule
