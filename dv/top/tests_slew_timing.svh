@@ -41,7 +41,6 @@
   // Earliest edge, after its write, at which each kind of event can move time
   localparam int TimingStepEarliest = 600;
   localparam int TimingNever = -1;
-  localparam int TimingReadyWindow = 250;
   localparam int TimingQuietCycles = 300;
 
   localparam int TimingStatusSlack = 1;
@@ -289,7 +288,6 @@
     longint          addend;
     longint          extra;
     longint          lump;
-    int              from;
     int              id;
     int              count;
 
@@ -315,7 +313,6 @@
     pending = -1;
     in_ports = -1;
     addend = timing_addend;
-    from = 0;
     timing_cumulative[0] = 0;
     timing_port_at[0] = -1;
 
@@ -613,8 +610,6 @@
   task automatic timing_end(string label);
     string why;
     int    last;
-    int    first;
-    int    wrong;
     bit    fitted;
     string name;
 
