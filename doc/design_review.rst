@@ -911,5 +911,5 @@ a test that does not pass yet is listed in the README's known issues.
        after the load, and the extra took the new base without the restart.
      - low
      - The rate unit starts no job in the cycle of a frequency load.
-     - PHC unit test (a frequency or base load 1 to 70 cycles after a slew
+     - PHC unit test (a frequency or base load 1 to 100 cycles after a slew
        write)

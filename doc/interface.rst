@@ -464,7 +464,8 @@ time within the bounds above. A write made before the ports have the new
 extra restarts the computation, and the ports never get that extra. A write
 in the first cycle in which they have it ends a slew of one cycle. A write
 made while the ports have the old extra also ends the old slew. The ports
-lose that extra at once, and time, which follows them 256 cycles behind,
+lose that extra from the cycle after the write takes effect, and time, which
+follows them 256 cycles behind,
 takes it for as many cycles as the ports had it, or until its offset is used
 up. The new extra reaches the ports once it is computed, after the write, so
 time never advances by two extras in one cycle. A write of zero ends the old
