@@ -432,7 +432,7 @@
       probe_add(natural + delta, RegSlewOffset, 32'(-sign * ProbeSlewNs));
       probe_add(natural + delta + ProbeTailGap, RegSlewOffset, 32'h0);
       probe_play();
-      probe_close($sformatf("%s natural end %+0d", tag, delta), 3000);
+      probe_close($sformatf("%s natural end %s%0d", tag, (delta < 0) ? "" : "+", delta), 3000);
       count++;
     end
 
