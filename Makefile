@@ -92,7 +92,7 @@ $(BUILD)/test/%.result: FORCE
 # plusargs.
 VERILATOR_TEST := verilator --binary --timing --assert -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique -j 2
-VERILATOR_COVER := --coverage-line --coverage-user
+VERILATOR_COVER := --coverage-line --coverage-user +define+ELT_TB_COVERAGE
 COVER_EXCLUSIONS := $(DV)/coverage_exclusions.txt
 COVER_POINTS := $(DV)/top/cover_points.txt
 

@@ -1235,8 +1235,11 @@ module tb_top;
                                    closure_test(test_name) || hist_test(test_name) ||
                                    probe_ptp_test(test_name) || probe_log_test(test_name) ||
                                    probe_req_test(test_name) || restart_test(test_name) ||
-                                   time_edges_test(test_name) || slew_random_test(test_name) ||
-                                   slew_probe_test(test_name) || slew_timing_test(test_name);
+`ifndef ELT_TB_COVERAGE
+                                   slew_random_test(test_name) || slew_probe_test(test_name) ||
+                                   slew_timing_test(test_name) ||
+`endif
+                                   time_edges_test(test_name);
     if (!test_known) begin
       check(0, $sformatf("unknown test %s", test_name));
       test_finished = 1;
@@ -1386,8 +1389,14 @@ module tb_top;
   `include "tests_probe_req.svh"
   `include "tests_time_edges.svh"
   `include "tests_slew_train.svh"
+
+  // The coverage models leave out slew tests that make coverage does not
+  // run. Every test process gets its tasks inlined into one generated
+  // function, and with these the largest took over 6 GB to compile.
+`ifndef ELT_TB_COVERAGE
   `include "tests_slew_random.svh"
   `include "tests_slew_probe.svh"
   `include "tests_slew_timing.svh"
+`endif
 
 endmodule
