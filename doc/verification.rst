@@ -17,7 +17,11 @@ every unit test of ``make test`` and the top-level tests listed in
 ``dv/top/cover_tests.txt`` on their own seeds and plusargs with a random start
 state, and merges the coverage of all runs. The top-level model is compiled
 without optimization, because an optimized one takes over half an hour to
-compile, and the unit benches are compiled with optimization. At that speed
+compile, and the unit benches are compiled with optimization. It is built
+with ``ELT_TB_COVERAGE``, which leaves out the random slew, slew probe and
+slew timing tests, none of which is in the list, because each test process
+is compiled as one function and with them the largest needed over 6 GB. Two
+top-level models compile at a time at most. At that speed
 a top-level test runs several times slower than in the simulator, and the
 servo tests at the 100 us reference period, which simulate milliseconds,
 take ten minutes or more. They stay out of the list. The servo's states and
